@@ -1,0 +1,63 @@
+SHELL := /bin/bash
+BUILD_DIR ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+RUMUR ?= rumur
+BUILDS := large small
+
+include tools/flow.mk
+
+.PHONY: all ci lint test elab model synth synth-unit mutants clean sw
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+# lint: verilator -Wall and slang on each shipped build
+lint: $(BUILDS:%=lint-%)
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt -f rtl/eb_$*.f --top-module eb_top
+	$(SLANG) -q -Irtl/include -f rtl/eb_$*.f --top eb_top
+
+# test: unit and top-level tests on fixed seeds
+test: sw
+	$(PYTHON) dv/run_tests.py
+
+# elab: synthesis reads the whole design, refusing latches, loops, undriven and multiply driven nets
+elab: $(BUILDS:%=elab-%)
+
+elab-%:
+	mkdir -p $(BUILD_DIR)/elab
+	$(call synth_lint,eb_top,rtl/eb_$*.f,$(BUILD_DIR)/elab/$*)
+
+# protocol models, outside ci
+MODELS := $(basename $(notdir $(wildcard model/*.m)))
+
+model: $(MODELS:%=model-%)
+
+model-%:
+	mkdir -p $(BUILD_DIR)/model
+	$(RUMUR) model/$*.m --output $(BUILD_DIR)/model/$*.c
+	cc -O2 -mcx16 -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
+	timeout 300 $(BUILD_DIR)/model/$*
+
+# full-size synthesis at the slow corner
+synth:
+	mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,eb_top,rtl/eb_large.f,$(BUILD_DIR)/synth/eb_top)
+
+synth-unit:
+	mkdir -p $(BUILD_DIR)/synth
+	$(call synth_run,$(UNIT),rtl/eb_large.f,$(BUILD_DIR)/synth/$(UNIT))
+
+# one-line rtl faults against each unit's own test
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+sw:
+	@true
+
+clean:
+	rm -rf $(BUILD_DIR)

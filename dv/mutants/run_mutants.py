@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Applies each mutant of an enabled unit to a copy of the rtl and runs the unit's own test."""
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.join(ROOT, "dv", "mutants")
+WORK = os.path.join(ROOT, "build", "mutants")
+SIM = os.path.join(ROOT, "tools", "sim.sh")
+TIMEOUT = 600
+
+
+def table(name):
+    path = os.path.join(HERE, name)
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return [line.rstrip("\n").split("\t") for line in handle if line.strip() and not line.startswith("#")]
+
+
+def listed(name):
+    rows = {}
+    path = os.path.join(HERE, name)
+    if os.path.exists(path):
+        for line in open(path):
+            line = line.split("#", 1)[0].strip()
+            if line:
+                key, _, reason = line.partition(" ")
+                rows[key] = reason.strip()
+    return rows
+
+
+def run_one(row):
+    ident, unit, path, line, _kind, old, new, test = row[:8]
+    copy = os.path.join(WORK, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(copy, "rtl"))
+    os.symlink(os.path.join(ROOT, "dv"), os.path.join(copy, "dv"))
+    target = os.path.join(copy, path)
+    lines = open(target).read().split("\n")
+    number = int(line) - 1
+    if number >= len(lines) or lines[number].strip() != old:
+        return ident, "gone", f"line {line} of {path} no longer reads as the table says"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + new
+    open(target, "w").write("\n".join(lines))
+    unit_dir = test.split("/", 1)[1]
+    files = os.path.join("dv", "unit", unit_dir, "files.f")
+    seeds_file = os.path.join(ROOT, "dv", "unit", unit_dir, "seeds")
+    seed = open(seeds_file).read().split()[0] if os.path.exists(seeds_file) else "1"
+    elab = subprocess.run([SIM, files, f"tb_{unit_dir}", seed, "--lint-only"], cwd=copy,
+                          capture_output=True, text=True)
+    if elab.returncode != 0:
+        return ident, "nobuild", "the mutant does not build"
+    try:
+        proc = subprocess.run([SIM, files, f"tb_{unit_dir}", seed], cwd=copy, capture_output=True,
+                              text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return ident, "timeout", "wall-clock limit, not a kill"
+    out = proc.stdout + proc.stderr
+    if proc.returncode != 0 or "TEST PASSED" not in out:
+        return ident, "killed", test
+    return ident, "survived", test
+
+
+def main():
+    rows = table("mutants.tsv")[1:]
+    enabled = set(listed("enabled_units.txt"))
+    known = listed("known_survivors.txt")
+    todo = [row for row in rows if row[1] in enabled]
+    if not rows:
+        print("no mutant table")
+        return 1
+    if not todo:
+        print("no unit is enabled for mutants")
+        print("0 passed, 0 failed")
+        return 0
+    bad = killed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        for ident, result, note in pool.map(run_one, todo):
+            if result == "killed":
+                killed += 1
+                print(f"KILLED    {ident}  by {note}")
+            elif result == "survived" and ident in known:
+                print(f"SURVIVED  {ident}  listed: {known[ident]}")
+            else:
+                bad += 1
+                print(f"{result.upper():9} {ident}  {note}")
+    print(f"{killed} of {len(todo)} mutants killed")
+    print(f"{killed} passed, {len(todo) - killed} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,100 @@
+#!/usr/bin/env python3
+"""Runs the unit and top-level tests in parallel and prints one line a test."""
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+SIM = os.path.join(ROOT, "tools", "sim.sh")
+PASS_WORD = "TEST PASSED"
+
+
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append(line.split())
+    return rows
+
+
+def collect():
+    tests = []
+    unit_root = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_root)) if os.path.isdir(unit_root) else []:
+        files = os.path.join("dv", "unit", unit, "files.f")
+        if not os.path.exists(os.path.join(ROOT, files)):
+            continue
+        seeds_file = os.path.join(unit_root, unit, "seeds")
+        seeds = ["1", "2"]
+        if os.path.exists(seeds_file):
+            seeds = open(seeds_file).read().split()
+        for seed in seeds:
+            tests.append((f"unit/{unit}/s{seed}", files, f"tb_{unit}", seed, []))
+    for row in read_table(os.path.join(ROOT, "dv", "tests", "top_tests.txt")):
+        name, build, seed, *args = row
+        files = os.path.join("dv", "tb", f"files_{build}.f")
+        tests.append((f"top/{build}/{name}/s{seed}", files, "tb_top", seed, [f"+test={name}"] + args))
+    return tests
+
+
+def run(test, timeout, logdir):
+    name, files, top, seed, args = test
+    start = time.time()
+    log = os.path.join(logdir, name.replace("/", "_") + ".log")
+    try:
+        proc = subprocess.run([SIM, files, top, seed] + args, cwd=ROOT, capture_output=True,
+                              text=True, timeout=timeout)
+        out = proc.stdout + proc.stderr
+        ok = proc.returncode == 0 and PASS_WORD in out
+        why = "" if ok else f"exit {proc.returncode}" + ("" if PASS_WORD in out else ", no pass line")
+    except subprocess.TimeoutExpired as err:
+        out = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        ok, why = False, f"wall-clock limit of {timeout} s"
+    with open(log, "w") as handle:
+        handle.write(out)
+    return name, ok, why, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--logdir", default=os.path.join(ROOT, "build", "test"))
+    opts = parser.parse_args()
+    os.makedirs(opts.logdir, exist_ok=True)
+    known = {row[0]: " ".join(row[1:]) for row in read_table(os.path.join(ROOT, "dv", "tests", "known_failing.txt"))}
+    tests = [t for t in collect() if opts.filter in t[0]]
+    if not tests:
+        print("no test found")
+        print("0 passed, 1 failed")
+        return 1
+    passed = failed = listed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for name, ok, why, secs, log in pool.map(lambda t: run(t, opts.timeout, opts.logdir), tests):
+            base = name.rsplit("/s", 1)[0]
+            if ok:
+                passed += 1
+                note = "  (listed as a known issue, now passes)" if base in known or name in known else ""
+                print(f"PASS  {name}  {secs:.0f} s{note}", flush=True)
+            else:
+                failed += 1
+                if base in known or name in known:
+                    listed += 1
+                    print(f"KNOWN {name}  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
+                else:
+                    print(f"FAIL  {name}  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
+    print(f"{failed - listed} unlisted failures, {listed} failures listed as known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed - listed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
