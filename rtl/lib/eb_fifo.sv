@@ -33,7 +33,6 @@ module eb_fifo #(
   // ready is held low in reset and during a flush so that no push is lost
   assign push_ready_o = rst_ni && !flush_i && (count_q != CntW'(Depth));
   assign pop_valid_o = (count_q != '0);
-  assign pop_data_o = mem_q[rd_ptr_q];
   assign count_o = count_q;
 
   assign push = push_valid_i && push_ready_o;
@@ -75,7 +74,16 @@ module eb_fifo #(
     end
   end
 
-  // storage
+  // storage, read by a select over the used words only
+  always_comb begin
+    pop_data_o = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (rd_ptr_q == PtrW'(i)) begin
+        pop_data_o = mem_q[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (push) begin
       mem_q[wr_ptr_q] <= push_data_i;

@@ -205,8 +205,8 @@ module eb_ram_1r1w #(
     logic [RowW-1:0] rrow_q;
     logic [PadW-1:0] wdata_pad;
     // verilator lint_off UNUSEDSIGNAL
-    // pad columns and rows beyond Depth are never read back
-    logic [PadW-1:0] rdata_row[NumRows];
+    // pad columns, pad rows and words beyond Depth are never read back
+    logic [PadW-1:0] rdata_row[2**RowW];
     // verilator lint_on UNUSEDSIGNAL
 
     assign waddr_full  = FullAddrW'(waddr_i);
@@ -231,6 +231,10 @@ module eb_ram_1r1w #(
     end
 
     assign rdata_o = rdata_row[rrow_q][Width-1:0];
+
+    for (genvar r = NumRows; r < 2 ** RowW; r++) begin : g_pad_rows
+      assign rdata_row[r] = '0;
+    end
 
     for (genvar r = 0; r < NumRows; r++) begin : g_rows
       logic wen;

@@ -273,8 +273,8 @@ module eb_ram_1rw #(
     logic [RowW-1:0] row_q;
     logic [PadW-1:0] wdata_pad;
     // verilator lint_off UNUSEDSIGNAL
-    // pad columns and rows beyond Depth are never read back
-    logic [PadW-1:0] rdata_row[NumRows];
+    // pad columns, pad rows and words beyond Depth are never read back
+    logic [PadW-1:0] rdata_row[2**RowW];
     // verilator lint_on UNUSEDSIGNAL
 
     assign addr_full  = FullAddrW'(addr_i);
@@ -295,6 +295,10 @@ module eb_ram_1rw #(
     end
 
     assign rdata_o = rdata_row[row_q][Width-1:0];
+
+    for (genvar r = NumRows; r < 2 ** RowW; r++) begin : g_pad_rows
+      assign rdata_row[r] = '0;
+    end
 
     for (genvar r = 0; r < NumRows; r++) begin : g_rows
       logic ce;

@@ -39,11 +39,15 @@ module eb_rr_arb #(
       .idx_o  (any_idx)
   );
 
-  assign idx_o  = masked_valid ? masked_idx : any_idx;
-  assign gnt_o  = valid_o ? N'(1) << idx_o : '0;
+  assign idx_o = masked_valid ? masked_idx : any_idx;
+  assign gnt_o = valid_o ? N'(1) << idx_o : '0;
 
   // next round starts above the granted requester
-  assign mask_d = {N{1'b1}} << idx_o << 1;
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      mask_d[i] = i > 32'(idx_o);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -6,18 +6,21 @@ module eb_rst_sync (
     output logic rst_no
 );
 
-  logic [1:0] sync_q;
+  logic meta_q;
+  logic sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_q <= '0;
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
     end
   end
 
-  assign rst_no = sync_q[1];
+  assign rst_no = sync_q;
 
-  `EB_ASSERT(ReleaseOrder_A, rst_no |-> sync_q[0])
+  `EB_ASSERT(ReleaseOrder_A, rst_no |-> meta_q)
 
 endmodule

@@ -11,42 +11,46 @@ module eb_secded_dec
 );
 
   // same columns as the encoder
-  function automatic logic [EccSynW-1:0] data_column(int unsigned j);
+  function automatic logic [EccDataW-1:0][EccSynW-1:0] data_columns();
+    logic [EccDataW-1:0][EccSynW-1:0] columns;
     int unsigned n;
+    columns = '0;
     n = 0;
     for (int unsigned weight = 3; weight <= 5; weight += 2) begin
       for (int unsigned v = 0; v < 2 ** EccSynW; v++) begin
-        if ($countones(v[EccSynW-1:0]) == weight) begin
-          if (n == j) begin
-            return v[EccSynW-1:0];
-          end
+        if ($countones(v[EccSynW-1:0]) == weight && n < EccDataW) begin
+          columns[n] = v[EccSynW-1:0];
           n++;
         end
       end
     end
-    return '0;
+    return columns;
   endfunction
 
-  // verilator lint_off UNUSEDSIGNAL
-  // only the check half of the re-encoded word is needed
-  logic [EccCodeW-1:0] recode;
-  // verilator lint_on UNUSEDSIGNAL
+  localparam logic [EccDataW-1:0][EccSynW-1:0] Columns = data_columns();
+
   logic [EccDataW-1:0] data;
+  logic [EccSynW-1:0] check;
   logic [EccDataW-1:0] flip;
   logic check_bit;
 
   assign data = code_i[EccDataW-1:0];
 
-  eb_secded_enc u_enc (
-      .data_i(data),
-      .code_o(recode)
-  );
+  // check bits of the received data
+  for (genvar i = 0; i < EccSynW; i++) begin : g_check
+    logic [EccDataW-1:0] row;
 
-  assign syndrome_o = recode[EccCodeW-1:EccDataW] ^ code_i[EccCodeW-1:EccDataW];
+    for (genvar j = 0; j < EccDataW; j++) begin : g_row
+      assign row[j] = data[j] && Columns[j][i];
+    end
+
+    assign check[i] = ^row;
+  end
+
+  assign syndrome_o = check ^ code_i[EccCodeW-1:EccDataW];
 
   for (genvar j = 0; j < EccDataW; j++) begin : g_flip
-    localparam logic [EccSynW-1:0] Column = data_column(j);
-    assign flip[j] = (syndrome_o == Column);
+    assign flip[j] = (syndrome_o == Columns[j]);
   end
 
   assign check_bit = $onehot(syndrome_o);

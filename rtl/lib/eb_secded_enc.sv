@@ -8,38 +8,34 @@ module eb_secded_enc
 );
 
   // hsiao columns: the 56 weight-3 patterns, then the first 8 weight-5 patterns
-  function automatic logic [EccSynW-1:0] data_column(int unsigned j);
+  function automatic logic [EccDataW-1:0][EccSynW-1:0] data_columns();
+    logic [EccDataW-1:0][EccSynW-1:0] columns;
     int unsigned n;
+    columns = '0;
     n = 0;
     for (int unsigned weight = 3; weight <= 5; weight += 2) begin
       for (int unsigned v = 0; v < 2 ** EccSynW; v++) begin
-        if ($countones(v[EccSynW-1:0]) == weight) begin
-          if (n == j) begin
-            return v[EccSynW-1:0];
-          end
+        if ($countones(v[EccSynW-1:0]) == weight && n < EccDataW) begin
+          columns[n] = v[EccSynW-1:0];
           n++;
         end
       end
     end
-    return '0;
+    return columns;
   endfunction
 
-  function automatic logic [EccSynW-1:0][EccDataW-1:0] check_rows();
-    logic [EccSynW-1:0][EccDataW-1:0] rows;
-    for (int unsigned j = 0; j < EccDataW; j++) begin
-      for (int unsigned i = 0; i < EccSynW; i++) begin
-        rows[i][j] = data_column(j) [i];
-      end
-    end
-    return rows;
-  endfunction
-
-  localparam logic [EccSynW-1:0][EccDataW-1:0] CheckRows = check_rows();
+  localparam logic [EccDataW-1:0][EccSynW-1:0] Columns = data_columns();
 
   logic [EccSynW-1:0] check;
 
   for (genvar i = 0; i < EccSynW; i++) begin : g_check
-    assign check[i] = ^(data_i & CheckRows[i]);
+    logic [EccDataW-1:0] row;
+
+    for (genvar j = 0; j < EccDataW; j++) begin : g_row
+      assign row[j] = data_i[j] && Columns[j][i];
+    end
+
+    assign check[i] = ^row;
   end
 
   assign code_o = {check, data_i};

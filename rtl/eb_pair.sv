@@ -1,0 +1,379 @@
+`include "eb_assert.svh"
+
+module eb_pair
+  import eb_pkg::*;
+#(
+    parameter pair_t Pair = '0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // core ports
+    input  core_req_t main_req_i,
+    output core_rsp_t main_rsp_o,
+    input  core_req_t chk_req_i,
+    output core_rsp_t chk_rsp_o,
+    input  ctrl_in_t  ctrl_main_i,
+    input  ctrl_in_t  ctrl_chk_i,
+    output ctrl_out_t ctrl_main_o,
+    output ctrl_out_t ctrl_chk_o,
+
+    // configuration
+    input  pair_cfg_t cfg_i,
+    input  logic      fence_clear_i,
+    input  fw_table_t fw_i,
+    input  inj_cfg_t  inj_i,
+    output logic      inj_done_o,
+
+    // store buffer
+    output logic    sb_wr_valid_o,
+    output sb_wr_t  sb_wr_o,
+    input  logic    sb_wr_ready_i,
+    input  logic    refuse_i,
+    input  refuse_e refuse_reason_i,
+    output logic    flush_o,
+    input  logic    gather_valid_i,
+    input  epoch_t  gather_epoch_i,
+
+    // cacheable reads through fwd
+    output logic    rd_req_valid_o,
+    output rd_req_t rd_req_o,
+    input  logic    rd_req_ready_i,
+    input  logic    rd_rsp_valid_i,
+    input  rd_rsp_t rd_rsp_i,
+    output logic    rd_rsp_ready_o,
+
+    // device accesses and atomics
+    output logic    io_req_valid_o,
+    output io_req_t io_req_o,
+    input  logic    io_req_ready_i,
+    input  logic    io_rsp_valid_i,
+    input  io_rsp_t io_rsp_i,
+    output logic    io_rsp_ready_o,
+    input  logic    commit_defer_i,
+
+    // interrupt delivery
+    input logic    irq_valid_i,
+    input irq_id_t irq_id_i,
+    input count_t  irq_count_i,
+    input logic    irq_close_i,
+
+    // quota closes
+    input logic wm_close_i,
+    input logic reclaim_close_i,
+
+    // checkpoint store
+    input  logic       ckpt_ready_main_i,
+    input  logic       ckpt_ready_chk_i,
+    input  logic       ckpt_free_main_i,
+    input  logic       ckpt_free_chk_i,
+    input  logic       ckpt_done_i,
+    output logic       restore_start_o,
+    input  logic       restore_valid_main_i,
+    input  ckpt_word_t restore_data_main_i,
+    input  logic       restore_valid_chk_i,
+    input  ckpt_word_t restore_data_chk_i,
+    input  logic       restore_done_i,
+    input  logic       restore_err_i,
+
+    // errors from outside the pair
+    input logic force_mismatch_i,
+    input logic uncorr_i,
+    input logic fatal_i,
+
+    // outcome and state
+    output logic         commit_o,
+    output epoch_t       commit_epoch_o,
+    output logic         discard_o,
+    output logic         active_o,
+    output logic         halt_o,
+    output logic         fenced_o,
+    output logic         restoring_o,
+    output logic   [1:0] retries_o,
+    output epoch_t       epoch_o,
+
+    // error events
+    output err_evt_t main_err_o,
+    output err_evt_t chk_err_o,
+    output err_evt_t mismatch_o,
+    output err_evt_t cmp_ecc_o,
+    output err_evt_t epoch_err_o
+);
+
+  // epoch state
+  count_t limit_main;
+  count_t limit_chk;
+  logic close_req;
+  logic restart;
+  epoch_t epoch_main;
+  epoch_t epoch_chk;
+  logic retire_ok_main;
+  logic retire_ok_chk;
+  logic main_idle;
+  logic chk_idle;
+  logic close_front;
+  logic close_margin;
+  cmp_status_t cmp_status;
+
+  // main core towards compare
+  logic main_wr_valid;
+  cmp_wr_t main_wr;
+  logic main_wr_ready;
+  logic main_rd_valid;
+  cmp_rd_t main_rd;
+  logic main_rd_ready;
+  logic repl_r_valid;
+  repl_r_t repl_r;
+  logic repl_b_valid;
+  repl_b_t repl_b;
+
+  // checker core towards compare
+  logic chk_wr_valid;
+  cmp_wr_t chk_wr;
+  logic chk_wr_ready;
+  logic chk_rd_valid;
+  cmp_rd_t chk_rd;
+  logic chk_rd_ready;
+  logic chk_r_valid;
+  core_r_t chk_r;
+  logic chk_r_ready;
+  logic chk_b_valid;
+  core_b_t chk_b;
+  logic chk_b_ready;
+
+  // main core
+  // verilator lint_off PINCONNECTEMPTY
+  // checker responses only reach the checker core
+  eb_capture #(
+      .Pair   (Pair),
+      .Checker(1'b0)
+  ) u_capture_main (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .axi_req_i      (main_req_i),
+      .axi_rsp_o      (main_rsp_o),
+      .fw_i           (fw_i),
+      .domain_i       (cfg_i.domain),
+      .epoch_i        (epoch_main),
+      .retire_ok_i    (retire_ok_main),
+      .halt_i         (halt_o),
+      .idle_o         (main_idle),
+      .close_front_o  (close_front),
+      .close_margin_o (close_margin),
+      .sb_wr_valid_o  (sb_wr_valid_o),
+      .sb_wr_o        (sb_wr_o),
+      .sb_wr_ready_i  (sb_wr_ready_i),
+      .cmp_wr_valid_o (main_wr_valid),
+      .cmp_wr_o       (main_wr),
+      .cmp_wr_ready_i (main_wr_ready),
+      .cmp_rd_valid_o (main_rd_valid),
+      .cmp_rd_o       (main_rd),
+      .cmp_rd_ready_i (main_rd_ready),
+      .repl_r_valid_o (repl_r_valid),
+      .repl_r_o       (repl_r),
+      .repl_b_valid_o (repl_b_valid),
+      .repl_b_o       (repl_b),
+      .chk_r_valid_i  (1'b0),
+      .chk_r_i        ('0),
+      .chk_r_ready_o  (),
+      .chk_b_valid_i  (1'b0),
+      .chk_b_i        ('0),
+      .chk_b_ready_o  (),
+      .fwd_req_valid_o(rd_req_valid_o),
+      .fwd_req_o      (rd_req_o),
+      .fwd_req_ready_i(rd_req_ready_i),
+      .fwd_rsp_valid_i(rd_rsp_valid_i),
+      .fwd_rsp_i      (rd_rsp_i),
+      .fwd_rsp_ready_o(rd_rsp_ready_o),
+      .io_req_valid_o (io_req_valid_o),
+      .io_req_o       (io_req_o),
+      .io_req_ready_i (io_req_ready_i),
+      .io_rsp_valid_i (io_rsp_valid_i),
+      .io_rsp_i       (io_rsp_i),
+      .io_rsp_ready_o (io_rsp_ready_o),
+      .err_o          (main_err_o)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // checker core, everything goes to compare
+  // verilator lint_off PINCONNECTEMPTY
+  // the checker has no store buffer, read, device or replication path, and requests no close
+  eb_capture #(
+      .Pair   (Pair),
+      .Checker(1'b1)
+  ) u_capture_chk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .axi_req_i      (chk_req_i),
+      .axi_rsp_o      (chk_rsp_o),
+      .fw_i           (fw_i),
+      .domain_i       (cfg_i.domain),
+      .epoch_i        (epoch_chk),
+      .retire_ok_i    (retire_ok_chk),
+      .halt_i         (halt_o),
+      .idle_o         (chk_idle),
+      .close_front_o  (),
+      .close_margin_o (),
+      .sb_wr_valid_o  (),
+      .sb_wr_o        (),
+      .sb_wr_ready_i  (1'b0),
+      .cmp_wr_valid_o (chk_wr_valid),
+      .cmp_wr_o       (chk_wr),
+      .cmp_wr_ready_i (chk_wr_ready),
+      .cmp_rd_valid_o (chk_rd_valid),
+      .cmp_rd_o       (chk_rd),
+      .cmp_rd_ready_i (chk_rd_ready),
+      .repl_r_valid_o (),
+      .repl_r_o       (),
+      .repl_b_valid_o (),
+      .repl_b_o       (),
+      .chk_r_valid_i  (chk_r_valid),
+      .chk_r_i        (chk_r),
+      .chk_r_ready_o  (chk_r_ready),
+      .chk_b_valid_i  (chk_b_valid),
+      .chk_b_i        (chk_b),
+      .chk_b_ready_o  (chk_b_ready),
+      .fwd_req_valid_o(),
+      .fwd_req_o      (),
+      .fwd_req_ready_i(1'b0),
+      .fwd_rsp_valid_i(1'b0),
+      .fwd_rsp_i      ('0),
+      .fwd_rsp_ready_o(),
+      .io_req_valid_o (),
+      .io_req_o       (),
+      .io_req_ready_i (1'b0),
+      .io_rsp_valid_i (1'b0),
+      .io_rsp_i       ('0),
+      .io_rsp_ready_o (),
+      .err_o          (chk_err_o)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // compare
+  eb_compare #(
+      .Pair(Pair)
+  ) u_compare (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .main_wr_valid_i  (main_wr_valid),
+      .main_wr_i        (main_wr),
+      .main_wr_ready_o  (main_wr_ready),
+      .main_rd_valid_i  (main_rd_valid),
+      .main_rd_i        (main_rd),
+      .main_rd_ready_o  (main_rd_ready),
+      .repl_r_valid_i   (repl_r_valid),
+      .repl_r_i         (repl_r),
+      .repl_b_valid_i   (repl_b_valid),
+      .repl_b_i         (repl_b),
+      .chk_wr_valid_i   (chk_wr_valid),
+      .chk_wr_i         (chk_wr),
+      .chk_wr_ready_o   (chk_wr_ready),
+      .chk_rd_valid_i   (chk_rd_valid),
+      .chk_rd_i         (chk_rd),
+      .chk_rd_ready_o   (chk_rd_ready),
+      .chk_r_valid_o    (chk_r_valid),
+      .chk_r_o          (chk_r),
+      .chk_r_ready_i    (chk_r_ready),
+      .chk_b_valid_o    (chk_b_valid),
+      .chk_b_o          (chk_b),
+      .chk_b_ready_i    (chk_b_ready),
+      .ctrl_main_i      (ctrl_main_i),
+      .ctrl_chk_i       (ctrl_chk_i),
+      .ckpt_ready_main_i(ckpt_ready_main_i),
+      .ckpt_ready_chk_i (ckpt_ready_chk_i),
+      .epoch_main_i     (epoch_main),
+      .epoch_chk_i      (epoch_chk),
+      .stall_timeout_i  (cfg_i.stall_timeout),
+      .halt_i           (halt_o),
+      .discard_i        (discard_o),
+      .force_mismatch_i (force_mismatch_i),
+      .inj_i            (inj_i),
+      .inj_done_o       (inj_done_o),
+      .status_o         (cmp_status),
+      .mismatch_o       (mismatch_o),
+      .ecc_o            (cmp_ecc_o)
+  );
+
+  // epochs, commit and rollback
+  eb_epoch #(
+      .Pair(Pair)
+  ) u_epoch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctrl_main_i     (ctrl_main_i),
+      .ctrl_chk_i      (ctrl_chk_i),
+      .limit_main_o    (limit_main),
+      .limit_chk_o     (limit_chk),
+      .close_req_o     (close_req),
+      .halt_o          (halt_o),
+      .restart_o       (restart),
+      .epoch_main_o    (epoch_main),
+      .epoch_chk_o     (epoch_chk),
+      .retire_ok_main_o(retire_ok_main),
+      .retire_ok_chk_o (retire_ok_chk),
+      .main_idle_i     (main_idle),
+      .chk_idle_i      (chk_idle),
+      .cfg_i           (cfg_i),
+      .fence_clear_i   (fence_clear_i),
+      .refuse_i        (refuse_i),
+      .refuse_reason_i (refuse_reason_i),
+      .close_front_i   (close_front),
+      .close_margin_i  (close_margin),
+      .wm_close_i      (wm_close_i),
+      .reclaim_close_i (reclaim_close_i),
+      .irq_close_i     (irq_close_i),
+      .cmp_i           (cmp_status),
+      .mismatch_i      (mismatch_o),
+      .gather_valid_i  (gather_valid_i),
+      .gather_epoch_i  (gather_epoch_i),
+      .flush_o         (flush_o),
+      .ckpt_done_i     (ckpt_done_i),
+      .ckpt_free_main_i(ckpt_free_main_i),
+      .ckpt_free_chk_i (ckpt_free_chk_i),
+      .commit_defer_i  (commit_defer_i),
+      .uncorr_i        (uncorr_i),
+      .fatal_i         (fatal_i),
+      .commit_o        (commit_o),
+      .commit_epoch_o  (commit_epoch_o),
+      .discard_o       (discard_o),
+      .restore_start_o (restore_start_o),
+      .restore_done_i  (restore_done_i),
+      .restore_err_i   (restore_err_i),
+      .active_o        (active_o),
+      .fenced_o        (fenced_o),
+      .restoring_o     (restoring_o),
+      .retries_o       (retries_o),
+      .err_o           (epoch_err_o)
+  );
+
+  assign epoch_o = epoch_main;
+
+  // control ports of both cores
+  always_comb begin
+    ctrl_main_o = '0;
+    ctrl_main_o.limit = limit_main;
+    ctrl_main_o.close_req = close_req;
+    ctrl_main_o.ckpt_ready = ckpt_ready_main_i;
+    ctrl_main_o.restore_valid = restore_valid_main_i;
+    ctrl_main_o.restore_data = restore_data_main_i;
+    ctrl_main_o.halt = halt_o;
+    ctrl_main_o.restart = restart;
+    ctrl_main_o.irq_valid = irq_valid_i;
+    ctrl_main_o.irq_id = irq_id_i;
+    ctrl_main_o.irq_count = irq_count_i;
+
+    ctrl_chk_o = ctrl_main_o;
+    ctrl_chk_o.limit = limit_chk;
+    ctrl_chk_o.ckpt_ready = ckpt_ready_chk_i;
+    ctrl_chk_o.restore_valid = restore_valid_chk_i;
+    ctrl_chk_o.restore_data = restore_data_chk_i;
+  end
+
+  `EB_ASSERT(WriteOneAcceptance_A,
+             (sb_wr_valid_o && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
+  `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)
+  `EB_ASSERT(ChkWriteRetireOk_A, (chk_wr_valid && chk_wr_ready) |-> retire_ok_chk)
+  `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)
+  `EB_ASSERT(RestoreBothCores_A, restore_valid_main_i == restore_valid_chk_i)
+
+endmodule
