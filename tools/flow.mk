@@ -17,8 +17,8 @@ MACRO_MODELS := $(sort $(wildcard rtl/macros/*.v rtl/macros/*.sv))
 
 # synth_lint TOP FILELIST OUTPREFIX
 define synth_lint
-	gatesyn lint --top $(1) --rules chip --no-latches -D SYNTHESIS \
-	  $(addprefix --ours ,$(MACRO_MODELS)) --empty-blackboxes \
+	gatesyn lint --top $(1) --rules chip --no-latches \
+	  $(addprefix --ours ,$(MACRO_MODELS)) \
 	  -f $(2) 2>&1 | tee $(3).lint.log; test $${PIPESTATUS[0]} -eq 0
 endef
 
