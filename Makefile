@@ -18,8 +18,8 @@ ci: lint test elab mutants
 lint: $(BUILDS:%=lint-%)
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/verilator.vlt -f rtl/eb_$*.f --top-module eb_top
-	$(SLANG) -q -Irtl/include -f rtl/eb_$*.f --top eb_top
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint/eb_waivers.vlt -f rtl/eb_$*.f -f rtl/eb_macros.f --top-module eb_top
+	$(SLANG) -q -f rtl/eb_$*.f -f rtl/eb_macros.f --top eb_top
 
 # test: unit and top-level tests on fixed seeds
 test: sw
