@@ -3,30 +3,598 @@
 module eb_csr
   import eb_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // apb4
-  input  apb_req_t                         apb_req_i,
-  output apb_rsp_t                         apb_rsp_o,
+    // apb4
+    input  apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
 
-  // configuration
-  output pair_cfg_t  [NumPairs-1:0]        pair_cfg_o,
-  output logic       [NumPairs-1:0]        fence_clear_o,
-  output fw_table_t                        fw_o,
-  output irq_route_t [NumIrqs-1:0]         irq_route_o,
-  output logic                             locked_o,
+    // configuration
+    output pair_cfg_t  [NumPairs-1:0] pair_cfg_o,
+    output logic       [NumPairs-1:0] fence_clear_o,
+    output fw_table_t                 fw_o,
+    output irq_route_t [ NumIrqs-1:0] irq_route_o,
+    output logic                      locked_o,
 
-  // error injection
-  output inj_cfg_t                         inj_o,
-  input  logic                             inj_done_i,
+    // error injection
+    output inj_cfg_t inj_o,
+    input  logic     inj_done_i,
 
-  // ras register window
-  output regwin_req_t                      ras_req_o,
-  input  regwin_rsp_t                      ras_rsp_i,
+    // ras register window
+    output regwin_req_t ras_req_o,
+    input  regwin_rsp_t ras_rsp_i,
 
-  // pair state and events
-  input  pair_stat_t [NumPairs-1:0]        pair_stat_i
+    // pair state and events
+    input pair_stat_t [NumPairs-1:0] pair_stat_i
 );
+
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4542_0100;
+  localparam int unsigned MapW = 12;
+  localparam int unsigned IndexW = IrqIdW;
+  localparam int unsigned PageW = AddrW - RegionGranW;
+  localparam int unsigned IrqPairLsb = 8;
+  localparam int unsigned DefaultBudget = 1024;
+  localparam int unsigned DefaultWeight = 1;
+  localparam int unsigned DefaultLineLimit = NumLines / (2 * NumPairs);
+  localparam int unsigned DefaultHeadroom = 24;
+
+  typedef enum logic [4:0] {
+    RegNone,
+    RegId,
+    RegConfig,
+    RegLock,
+    RegPairCtrl,
+    RegPairBudget,
+    RegPairWeight,
+    RegPairCredits,
+    RegPairLineLimit,
+    RegPairBorrow,
+    RegPairHeadroom,
+    RegPairTimeout,
+    RegPairStatus,
+    RegPairCommits,
+    RegPairRollbacks,
+    RegPairDrainedLo,
+    RegPairDrainedHi,
+    RegFwBase,
+    RegFwLimit,
+    RegFwAllow,
+    RegFwAttr,
+    RegIrqRoute,
+    RegInject,
+    RegRas
+  } reg_e;
+
+  typedef enum logic [1:0] {
+    RasIdle,
+    RasRequest,
+    RasAnswer
+  } ras_state_e;
+
+  typedef logic [ApbDataW-1:0] word_t;
+
+  // registers
+  logic                                        lock_q;
+  logic        [  NumPairs-1:0]                enable_q;
+  domain_t     [  NumPairs-1:0]                domain_q;
+  logic        [  NumPairs-1:0][  BudgetW-1:0] budget_q;
+  logic        [  NumPairs-1:0][  WeightW-1:0] weight_q;
+  logic        [  NumPairs-1:0][  CreditW-1:0] credits_q;
+  line_cnt_t   [  NumPairs-1:0]                line_limit_q;
+  line_cnt_t   [  NumPairs-1:0]                borrow_limit_q;
+  logic        [  NumPairs-1:0]                borrow_en_q;
+  logic        [  NumPairs-1:0][HeadroomW-1:0] headroom_q;
+  logic        [  NumPairs-1:0][ TimeoutW-1:0] timeout_q;
+  logic        [  NumPairs-1:0]                fence_clear_q;
+  fw_table_t                                   fw_q;
+  irq_route_t  [   NumIrqs-1:0]                irq_q;
+  inj_cfg_t                                    inj_q;
+
+  // counters
+  logic        [  NumPairs-1:0][ StatCntW-1:0] commits_q;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] rollbacks_q;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_lo_q;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_hi_q;
+  logic        [  NumPairs-1:0]                drained_carry_q;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_latch_q;
+  logic                                        lo_read_q;
+  pair_t                                       lo_pair_q;
+  logic        [  StatCntW-1:0]                hi_snap_q;
+
+  // access decode
+  reg_e                                        kind;
+  logic        [    IndexW-1:0]                index;
+  pair_t                                       pair_idx;
+  logic        [RegionIdxW-1:0]                region_idx;
+  irq_id_t                                     irq_idx;
+  word_t                                       cur;
+  word_t                                       wmask;
+  word_t                                       lmask;
+  word_t                                       bytes;
+  word_t                                       next;
+  logic                                        read_only;
+  logic                                        bad_value;
+  logic                                        err;
+  logic                                        setup;
+  logic                                        access;
+  logic                                        write_en;
+  word_t                                       rdata_q;
+  logic                                        err_q;
+  ras_state_e                                  ras_state_d;
+  ras_state_e                                  ras_state_q;
+  regwin_req_t                                 ras_req_q;
+
+  // address map
+  always_comb begin
+    logic [MapW-1:0] offset;
+    offset = apb_req_i.paddr[MapW-1:0];
+    kind   = RegNone;
+    index  = '0;
+    if (apb_req_i.paddr[ApbAddrW-1:MapW] == '0 && apb_req_i.paddr[1:0] == 2'b00) begin
+      unique case (offset[11:8])
+        4'h0: begin
+          unique case (offset[7:0])
+            8'h00:   kind = RegId;
+            8'h04:   kind = RegConfig;
+            8'h08:   kind = RegLock;
+            default: kind = RegNone;
+          endcase
+        end
+        4'h1: begin
+          index = IndexW'(offset[7:6]);
+          if (32'(offset[7:6]) < NumPairs) begin
+            unique case (offset[5:0])
+              6'h00:   kind = RegPairCtrl;
+              6'h04:   kind = RegPairBudget;
+              6'h08:   kind = RegPairWeight;
+              6'h0c:   kind = RegPairCredits;
+              6'h10:   kind = RegPairLineLimit;
+              6'h14:   kind = RegPairBorrow;
+              6'h18:   kind = RegPairHeadroom;
+              6'h1c:   kind = RegPairTimeout;
+              6'h20:   kind = RegPairStatus;
+              6'h24:   kind = RegPairCommits;
+              6'h28:   kind = RegPairRollbacks;
+              6'h2c:   kind = RegPairDrainedLo;
+              6'h30:   kind = RegPairDrainedHi;
+              default: kind = RegNone;
+            endcase
+          end
+        end
+        4'h4: begin
+          index = IndexW'(offset[7:4]);
+          unique case (offset[3:0])
+            4'h0:    kind = RegFwBase;
+            4'h4:    kind = RegFwLimit;
+            4'h8:    kind = RegFwAllow;
+            4'hc:    kind = RegFwAttr;
+            default: kind = RegNone;
+          endcase
+        end
+        4'h8: begin
+          index = offset[7:2];
+          kind  = RegIrqRoute;
+        end
+        4'ha: begin
+          kind = (offset[7:0] == 8'h00) ? RegInject : RegNone;
+        end
+        4'hc, 4'hd, 4'he, 4'hf: begin
+          kind = RegRas;
+        end
+        default: kind = RegNone;
+      endcase
+    end
+  end
+
+  // protection attributes are not checked
+  logic unused_pprot;
+
+  assign unused_pprot = ^apb_req_i.pprot;
+
+  assign pair_idx   = pair_t'(index);
+  assign region_idx = index[RegionIdxW-1:0];
+  assign irq_idx    = irq_id_t'(index);
+
+  // current value, writable and locked bits
+  always_comb begin
+    cur       = '0;
+    wmask     = '0;
+    lmask     = '0;
+    read_only = 1'b0;
+    unique case (kind)
+      RegId: begin
+        cur       = IdValue;
+        read_only = 1'b1;
+      end
+      RegConfig: begin
+        cur[3:0]   = 4'(NumPairs);
+        cur[15:4]  = 12'(NumSets);
+        cur[19:16] = 4'(NumWays);
+        read_only  = 1'b1;
+      end
+      RegLock: begin
+        cur[0]   = lock_q;
+        wmask[0] = 1'b1;
+      end
+      RegPairCtrl: begin
+        cur[0]     = enable_q[pair_idx];
+        cur[7:4]   = domain_q[pair_idx];
+        wmask[1:0] = 2'b11;
+        wmask[7:4] = '1;
+        lmask[7:4] = '1;
+      end
+      RegPairBudget: begin
+        cur[BudgetW-1:0]   = budget_q[pair_idx];
+        wmask[BudgetW-1:0] = '1;
+      end
+      RegPairWeight: begin
+        cur[WeightW-1:0]   = weight_q[pair_idx];
+        wmask[WeightW-1:0] = '1;
+        lmask[WeightW-1:0] = '1;
+      end
+      RegPairCredits: begin
+        cur[CreditW-1:0]   = credits_q[pair_idx];
+        wmask[CreditW-1:0] = '1;
+        lmask[CreditW-1:0] = '1;
+      end
+      RegPairLineLimit: begin
+        cur[LineCntW-1:0]   = line_limit_q[pair_idx];
+        wmask[LineCntW-1:0] = '1;
+        lmask[LineCntW-1:0] = '1;
+      end
+      RegPairBorrow: begin
+        cur[LineCntW-1:0]   = borrow_limit_q[pair_idx];
+        cur[16]             = borrow_en_q[pair_idx];
+        wmask[LineCntW-1:0] = '1;
+        wmask[16]           = 1'b1;
+        lmask               = wmask;
+      end
+      RegPairHeadroom: begin
+        cur[HeadroomW-1:0]   = headroom_q[pair_idx];
+        wmask[HeadroomW-1:0] = '1;
+      end
+      RegPairTimeout: begin
+        cur[TimeoutW-1:0]   = timeout_q[pair_idx];
+        wmask[TimeoutW-1:0] = '1;
+      end
+      RegPairStatus: begin
+        cur[0]            = pair_stat_i[pair_idx].enabled;
+        cur[1]            = pair_stat_i[pair_idx].fenced;
+        cur[2]            = pair_stat_i[pair_idx].halted;
+        cur[3]            = pair_stat_i[pair_idx].restoring;
+        cur[7:4]          = pair_stat_i[pair_idx].epoch;
+        cur[9:8]          = pair_stat_i[pair_idx].retries;
+        cur[16+:LineCntW] = pair_stat_i[pair_idx].lines;
+        read_only         = 1'b1;
+      end
+      RegPairCommits: begin
+        cur       = commits_q[pair_idx];
+        read_only = 1'b1;
+      end
+      RegPairRollbacks: begin
+        cur       = rollbacks_q[pair_idx];
+        read_only = 1'b1;
+      end
+      RegPairDrainedLo: begin
+        cur       = drained_lo_q[pair_idx];
+        read_only = 1'b1;
+      end
+      RegPairDrainedHi: begin
+        cur       = drained_latch_q[pair_idx];
+        read_only = 1'b1;
+      end
+      RegFwBase: begin
+        cur[PageW-1:0]   = fw_q[region_idx].base;
+        wmask[PageW-1:0] = '1;
+        lmask            = wmask;
+      end
+      RegFwLimit: begin
+        cur[PageW-1:0]   = fw_q[region_idx].limit;
+        wmask[PageW-1:0] = '1;
+        lmask            = wmask;
+      end
+      RegFwAllow: begin
+        cur[NumDomains-1:0]   = fw_q[region_idx].allow;
+        wmask[NumDomains-1:0] = '1;
+        lmask                 = wmask;
+      end
+      RegFwAttr: begin
+        cur[0]     = fw_q[region_idx].en;
+        cur[1]     = fw_q[region_idx].device;
+        cur[2]     = fw_q[region_idx].shared;
+        wmask[2:0] = '1;
+        lmask      = wmask;
+      end
+      RegIrqRoute: begin
+        cur[0]                 = irq_q[irq_idx].en;
+        cur[IrqPairLsb+:PairW] = irq_q[irq_idx].pair;
+        wmask[0]               = 1'b1;
+        wmask[IrqPairLsb+:2]   = '1;
+      end
+      RegInject: begin
+        cur[0]        = inj_q.arm;
+        cur[6:4]      = inj_q.target;
+        cur[8+:PairW] = inj_q.pair;
+        cur[12]       = inj_q.core;
+        cur[13]       = inj_q.double_bit;
+        cur[22:16]    = inj_q.bit_pos;
+        wmask[0]      = 1'b1;
+        wmask[6:4]    = '1;
+        wmask[9:8]    = '1;
+        wmask[13:12]  = '1;
+        wmask[22:16]  = '1;
+      end
+      default: begin
+        cur = '0;
+      end
+    endcase
+  end
+
+  // write value and its checks
+  always_comb begin
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      bytes[8*b+:8] = {8{apb_req_i.pstrb[b]}};
+    end
+  end
+
+  assign next = ((cur & ~bytes) | (apb_req_i.pwdata & bytes)) & wmask;
+
+  always_comb begin
+    bad_value = 1'b0;
+    if (kind == RegIrqRoute) begin
+      bad_value = 32'(next[IrqPairLsb+:2]) >= NumPairs;
+    end else if (kind == RegInject) begin
+      bad_value = (32'(next[9:8]) >= NumPairs) || (next[6:4] > 3'(InjMismatch));
+    end
+  end
+
+  // the lock bit itself never errs, writing it as zero is ignored
+  assign err = (kind == RegNone) ||
+               (apb_req_i.pwrite && (read_only || bad_value ||
+                                     (lock_q && (((next ^ cur) & lmask) != '0))));
+
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
+  assign access = apb_req_i.psel && apb_req_i.penable;
+  assign write_en = access && apb_req_i.pwrite && !err_q && (kind != RegRas);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      err_q   <= 1'b0;
+    end else if (setup) begin
+      rdata_q <= apb_req_i.pwrite ? '0 : cur;
+      err_q   <= err;
+    end
+  end
+
+  // ras window, one wait state
+  always_comb begin
+    ras_state_d = ras_state_q;
+    unique case (ras_state_q)
+      RasIdle: begin
+        if (setup && kind == RegRas) begin
+          ras_state_d = RasRequest;
+        end
+      end
+      RasRequest: begin
+        ras_state_d = RasAnswer;
+      end
+      RasAnswer: begin
+        ras_state_d = RasIdle;
+      end
+      default: begin
+        ras_state_d = RasIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ras_state_q <= RasIdle;
+      ras_req_q   <= '0;
+    end else begin
+      ras_state_q     <= ras_state_d;
+      ras_req_q.valid <= 1'b0;
+      if (setup && kind == RegRas) begin
+        ras_req_q.valid <= 1'b1;
+        ras_req_q.write <= apb_req_i.pwrite;
+        ras_req_q.addr  <= apb_req_i.paddr[RegWinW-1:0];
+        ras_req_q.wdata <= apb_req_i.pwdata;
+      end
+    end
+  end
+
+  assign ras_req_o = ras_req_q;
+
+  always_comb begin
+    apb_rsp_o.pready  = rst_ni && (ras_state_q != RasRequest);
+    apb_rsp_o.prdata  = rdata_q;
+    apb_rsp_o.pslverr = err_q;
+    if (ras_state_q == RasAnswer) begin
+      apb_rsp_o.prdata  = ras_rsp_i.rdata;
+      apb_rsp_o.pslverr = ras_rsp_i.err;
+    end
+  end
+
+  // configuration registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q         <= 1'b0;
+      enable_q       <= '0;
+      budget_q       <= '0;
+      weight_q       <= '0;
+      credits_q      <= '0;
+      line_limit_q   <= '0;
+      borrow_limit_q <= '0;
+      borrow_en_q    <= '0;
+      headroom_q     <= '0;
+      timeout_q      <= '0;
+      fence_clear_q  <= '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        domain_q[p]     <= domain_t'(p);
+        budget_q[p]     <= BudgetW'(DefaultBudget);
+        weight_q[p]     <= WeightW'(DefaultWeight);
+        credits_q[p]    <= CreditW'(DefaultRdCredits);
+        line_limit_q[p] <= LineCntW'(DefaultLineLimit);
+        headroom_q[p]   <= HeadroomW'(DefaultHeadroom);
+        timeout_q[p]    <= TimeoutW'(DefaultStallTimeout);
+      end
+    end else begin
+      fence_clear_q <= '0;
+      if (write_en) begin
+        unique case (kind)
+          RegLock: begin
+            lock_q <= lock_q || next[0];
+          end
+          RegPairCtrl: begin
+            enable_q[pair_idx]      <= next[0];
+            fence_clear_q[pair_idx] <= next[1];
+            domain_q[pair_idx]      <= next[7:4];
+          end
+          RegPairBudget: begin
+            budget_q[pair_idx] <= next[BudgetW-1:0];
+          end
+          RegPairWeight: begin
+            weight_q[pair_idx] <= next[WeightW-1:0];
+          end
+          RegPairCredits: begin
+            credits_q[pair_idx] <= next[CreditW-1:0];
+          end
+          RegPairLineLimit: begin
+            line_limit_q[pair_idx] <= next[LineCntW-1:0];
+          end
+          RegPairBorrow: begin
+            borrow_limit_q[pair_idx] <= next[LineCntW-1:0];
+            borrow_en_q[pair_idx]    <= next[16];
+          end
+          RegPairHeadroom: begin
+            headroom_q[pair_idx] <= next[HeadroomW-1:0];
+          end
+          RegPairTimeout: begin
+            timeout_q[pair_idx] <= next[TimeoutW-1:0];
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_q  <= '0;
+      irq_q <= '0;
+    end else if (write_en) begin
+      unique case (kind)
+        RegFwBase: begin
+          fw_q[region_idx].base <= next[PageW-1:0];
+        end
+        RegFwLimit: begin
+          fw_q[region_idx].limit <= next[PageW-1:0];
+        end
+        RegFwAllow: begin
+          fw_q[region_idx].allow <= next[NumDomains-1:0];
+        end
+        RegFwAttr: begin
+          fw_q[region_idx].en     <= next[0];
+          fw_q[region_idx].device <= next[1];
+          fw_q[region_idx].shared <= next[2];
+        end
+        RegIrqRoute: begin
+          irq_q[irq_idx].en   <= next[0];
+          irq_q[irq_idx].pair <= next[IrqPairLsb+:PairW];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // injection, the arm bit clears once the injection has happened
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_q <= '0;
+    end else if (write_en && kind == RegInject) begin
+      inj_q.arm        <= next[0];
+      inj_q.target     <= inj_target_e'(next[6:4]);
+      inj_q.pair       <= next[8+:PairW];
+      inj_q.core       <= next[12];
+      inj_q.double_bit <= next[13];
+      inj_q.bit_pos    <= next[22:16];
+    end else if (inj_done_i) begin
+      inj_q.arm <= 1'b0;
+    end
+  end
+
+  // event counters, the drained carry is registered into the high word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commits_q       <= '0;
+      rollbacks_q     <= '0;
+      drained_lo_q    <= '0;
+      drained_hi_q    <= '0;
+      drained_carry_q <= '0;
+      drained_latch_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        commits_q[p] <= commits_q[p] + StatCntW'(pair_stat_i[p].commit);
+        rollbacks_q[p] <= rollbacks_q[p] + StatCntW'(pair_stat_i[p].rollback);
+        {drained_carry_q[p], drained_lo_q[p]} <=
+            (StatCntW + 1)'(drained_lo_q[p]) + (StatCntW + 1)'(pair_stat_i[p].drained);
+        drained_hi_q[p] <= drained_hi_q[p] + StatCntW'(drained_carry_q[p]);
+      end
+      if (access && lo_read_q) begin
+        drained_latch_q[lo_pair_q] <= hi_snap_q;
+      end
+    end
+  end
+
+  // high word taken with the low read at setup and latched in the access phase, to keep the
+  // address decode off the latch enables
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lo_read_q <= 1'b0;
+      lo_pair_q <= '0;
+      hi_snap_q <= '0;
+    end else if (setup) begin
+      lo_read_q <= !apb_req_i.pwrite && (kind == RegPairDrainedLo);
+      lo_pair_q <= pair_idx;
+      hi_snap_q <= drained_hi_q[pair_idx] + StatCntW'(drained_carry_q[pair_idx]);
+    end
+  end
+
+  // outputs
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      pair_cfg_o[p].enable        = enable_q[p];
+      pair_cfg_o[p].budget        = budget_q[p];
+      pair_cfg_o[p].domain        = domain_q[p];
+      pair_cfg_o[p].weight        = weight_q[p];
+      pair_cfg_o[p].rd_credits    = credits_q[p];
+      pair_cfg_o[p].line_limit    = line_limit_q[p];
+      pair_cfg_o[p].borrow_limit  = borrow_limit_q[p];
+      pair_cfg_o[p].borrow_en     = borrow_en_q[p];
+      pair_cfg_o[p].headroom      = headroom_q[p];
+      pair_cfg_o[p].stall_timeout = timeout_q[p];
+    end
+  end
+
+  assign fence_clear_o = fence_clear_q;
+  assign fw_o          = fw_q;
+  assign irq_route_o   = irq_q;
+  assign locked_o      = lock_q;
+  assign inj_o         = inj_q;
+
+  // apb protocol and register invariants
+  `EB_ASSERT(apb_access_follows_setup, apb_req_i.psel && apb_req_i.penable |-> $past(apb_req_i.psel
+                                                                                        ))
+  `EB_ASSERT(apb_addr_stable, apb_req_i.psel && apb_req_i.penable && !$past(apb_req_i.penable)
+                              |-> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite))
+  `EB_ASSERT(lock_sticky, lock_q |=> lock_q)
+  `EB_ASSERT(fence_clear_pulse, fence_clear_q != '0 |=> fence_clear_q == '0 || !$stable
+                                (fence_clear_q))
+  `EB_ASSERT(ras_request_in_access, ras_req_o.valid |-> apb_req_i.psel && apb_req_i.penable)
+  `EB_ASSERT_KNOWN(pready_known, apb_rsp_o.pready)
 
 endmodule

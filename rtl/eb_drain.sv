@@ -3,55 +3,689 @@
 module eb_drain
   import eb_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // manager port
-  output mgr_req_t                             mgr_req_o,
-  input  mgr_rsp_t                             mgr_rsp_i,
+    // manager port
+    output mgr_req_t mgr_req_o,
+    input  mgr_rsp_t mgr_rsp_i,
 
-  // configuration
-  input  pair_cfg_t   [NumPairs-1:0]           cfg_i,
-  input  fw_table_t                            fw_i,
+    // configuration
+    input pair_cfg_t [NumPairs-1:0] cfg_i,
+    input fw_table_t                fw_i,
 
-  // committed lines
-  input  logic        [NumPairs-1:0]           cand_valid_i,
-  input  drain_cand_t [NumPairs-1:0]           cand_i,
-  output logic                                 pick_valid_o,
-  output pair_t                                pick_o,
-  input  logic                                 pick_ready_i,
-  input  logic                                 line_valid_i,
-  input  drain_line_t                          line_i,
-  output logic                                 line_ready_o,
-  output logic                                 free_valid_o,
-  output line_idx_t                            free_o,
+    // committed lines
+    input  logic        [NumPairs-1:0] cand_valid_i,
+    input  drain_cand_t [NumPairs-1:0] cand_i,
+    output logic                       pick_valid_o,
+    output pair_t                      pick_o,
+    input  logic                       pick_ready_i,
+    input  logic                       line_valid_i,
+    input  drain_line_t                line_i,
+    output logic                       line_ready_o,
+    output logic                       free_valid_o,
+    output line_idx_t                  free_o,
 
-  // released device writes
-  input  logic        [NumPairs-1:0]           dwr_valid_i,
-  input  mwr_req_t    [NumPairs-1:0]           dwr_i,
-  output logic        [NumPairs-1:0]           dwr_ready_o,
-  output logic        [NumPairs-1:0]           dwr_rsp_valid_o,
-  output mwr_rsp_t                             dwr_rsp_o,
+    // released device writes
+    input  logic     [NumPairs-1:0] dwr_valid_i,
+    input  mwr_req_t [NumPairs-1:0] dwr_i,
+    output logic     [NumPairs-1:0] dwr_ready_o,
+    output logic     [NumPairs-1:0] dwr_rsp_valid_o,
+    output mwr_rsp_t                dwr_rsp_o,
 
-  // cacheable reads for fwd
-  input  logic        [NumPairs-1:0]           frd_valid_i,
-  input  mrd_req_t    [NumPairs-1:0]           frd_i,
-  output logic        [NumPairs-1:0]           frd_ready_o,
-  output logic                                 frd_rsp_valid_o,
-  output pair_t                                frd_rsp_pair_o,
-  output mrd_rsp_t                             frd_rsp_o,
+    // cacheable reads for fwd
+    input  logic     [NumPairs-1:0] frd_valid_i,
+    input  mrd_req_t [NumPairs-1:0] frd_i,
+    output logic     [NumPairs-1:0] frd_ready_o,
+    output logic                    frd_rsp_valid_o,
+    output pair_t                   frd_rsp_pair_o,
+    output mrd_rsp_t                frd_rsp_o,
 
-  // device reads for eb_io
-  input  logic        [NumPairs-1:0]           ird_valid_i,
-  input  mrd_req_t    [NumPairs-1:0]           ird_i,
-  output logic        [NumPairs-1:0]           ird_ready_o,
-  output logic                                 ird_rsp_valid_o,
-  output pair_t                                ird_rsp_pair_o,
-  output mrd_rsp_t                             ird_rsp_o,
+    // device reads for eb_io
+    input  logic     [NumPairs-1:0] ird_valid_i,
+    input  mrd_req_t [NumPairs-1:0] ird_i,
+    output logic     [NumPairs-1:0] ird_ready_o,
+    output logic                    ird_rsp_valid_o,
+    output pair_t                   ird_rsp_pair_o,
+    output mrd_rsp_t                ird_rsp_o,
 
-  // accounting and errors
-  output logic        [NumPairs-1:0][DrainIncW-1:0] drained_o,
-  output err_evt_t                             err_o
+    // accounting and errors
+    output logic     [NumPairs-1:0][DrainIncW-1:0] drained_o,
+    output err_evt_t                               err_o
 );
+
+  // lines picked and not yet sent, enough to keep one-beat lines streaming past the pick-to-data loop
+  localparam int unsigned LineBufDepth = 12;
+  localparam int unsigned InflightW = $clog2(LineBufDepth + 1);
+  localparam int unsigned FifoCntW = $clog2(LineBufDepth + 1);
+  localparam int unsigned OwedW = $clog2(MgrWrites + 2);
+
+  // memory attributes: normal non-cacheable bufferable for lines, device non-bufferable for eb_io
+  localparam logic [3:0] CacheNormal = 4'b0011;
+  localparam logic [3:0] CacheDevice = 4'b0000;
+  localparam logic [2:0] ProtData = 3'b000;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+  } beat_t;
+
+  typedef beat_t [BeatsPerLine-1:0] burst_data_t;
+
+  typedef struct packed {
+    logic       dev;
+    pair_t      pair;
+    line_idx_t  line;
+    trk_t       tag;
+    addr_t      addr;
+    beat_idx_t  len;
+    logic [2:0] size;
+    axi_burst_e burst;
+  } wmeta_t;
+
+  typedef struct packed {
+    logic   pass;
+    wmeta_t meta;
+  } wcmd_t;
+
+  typedef struct packed {
+    logic      dev;
+    pair_t     pair;
+    line_idx_t line;
+    trk_t      tag;
+    addr_t     addr;
+  } wtrk_t;
+
+  typedef struct packed {
+    logic      pass;
+    pair_t     pair;
+    beat_idx_t len;
+  } worder_t;
+
+  // picking
+  logic                                          room;
+  logic                                          fire;
+  logic                                          dwr_start;
+  pair_t                                         dwr_pair;
+  logic        [   InflightW-1:0]                inflight_d;
+  logic        [   InflightW-1:0]                inflight_q;
+
+  // device write assembly
+  logic                                          asm_busy_q;
+  logic                                          asm_full_q;
+  pair_t                                         asm_pair_q;
+  beat_idx_t                                     asm_cnt_q;
+  wmeta_t                                        asm_meta_q;
+  burst_data_t                                   asm_data_q;
+  logic                                          asm_push;
+  logic                                          dwr_fire;
+
+  // ingress
+  logic                                          line_fire;
+  burst_data_t                                   line_beats;
+  burst_data_t                                   buf_push_data;
+  logic                                          buf_push_ready;
+  logic                                          buf_valid;
+  burst_data_t                                   buf_head;
+  logic                                          buf_pop;
+  logic        [    FifoCntW-1:0]                buf_count;
+  logic        [BeatsPerLine-1:0]                beat_push_ready;
+  logic        [BeatsPerLine-1:0]                beat_valid;
+  logic        [BeatsPerLine-1:0][ FifoCntW-1:0] beat_count;
+  wmeta_t                                        in_meta;
+
+  // firewall stages
+  logic                                          f1_valid_q;
+  logic                                          f2_valid_q;
+  wmeta_t                                        f1_q;
+  wmeta_t                                        f2_q;
+  logic        [  NumRegions-1:0]                hit;
+  logic        [  NumRegions-1:0]                allow;
+  logic        [  NumRegions-1:0]                f2_hit_q;
+  logic        [  NumRegions-1:0]                f2_allow_q;
+  logic                                          first_valid;
+  logic        [  RegionIdxW-1:0]                first_idx;
+
+  // commands
+  logic                                          cmd_push_ready;
+  logic                                          cmd_valid;
+  wcmd_t                                         cmd_head;
+  logic                                          cmd_pop;
+  logic        [    FifoCntW-1:0]                cmd_count;
+
+  // address channel and trackers
+  logic                                          aw_valid_q;
+  mgr_ax_t                                       aw_q;
+  pair_t                                         aw_pair_q;
+  logic                                          aw_free;
+  logic                                          aw_load;
+  logic                                          aw_fire;
+  logic                                          drop;
+  logic        [   MgrWrites-1:0]                busy_d;
+  logic        [   MgrWrites-1:0]                busy_q;
+  wtrk_t       [   MgrWrites-1:0]                trk_q;
+  logic                                          trk_valid;
+  logic        [     MgrTrkW-1:0]                trk_idx;
+
+  // data channel
+  logic                                          order_push;
+  worder_t                                       order_push_data;
+  logic                                          order_push_ready;
+  logic                                          order_valid;
+  worder_t                                       order_head;
+  logic        [    FifoCntW-1:0]                order_count;
+  logic                                          w_valid_q;
+  axi_w_t                                        w_q;
+  pair_t                                         w_pair_q;
+  logic        [   DrainIncW-1:0]                w_bytes_q;
+  logic        [   DrainIncW-1:0]                beat_bytes;
+  beat_idx_t                                     w_beat_q;
+  logic                                          w_load;
+  logic                                          w_fire;
+  logic        [       OwedW-1:0]                w_owed_q;
+
+  // responses
+  logic                                          b_fire;
+  logic                                          b_valid_q;
+  trk_t                                          b_trk_q;
+  axi_resp_e                                     b_resp_q;
+  wtrk_t                                         b_meta;
+  logic                                          b_err;
+  logic                                          free_valid_q;
+  line_idx_t                                     free_q;
+  logic        [    NumPairs-1:0]                dwr_rsp_valid_q;
+  mwr_rsp_t                                      dwr_rsp_q;
+  err_evt_t                                      err_d;
+  err_evt_t                                      err_q;
+  logic        [    NumPairs-1:0][DrainIncW-1:0] drained_d;
+  logic        [    NumPairs-1:0][DrainIncW-1:0] drained_q;
+
+  // reads
+  logic                                          rd_err_req;
+  logic                                          rd_err_gnt;
+  err_evt_t                                      rd_err;
+
+  // pair selection
+  assign room = rst_ni && (inflight_q < InflightW'(LineBufDepth));
+
+  eb_drain_dwrr u_dwrr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .room_i      (room),
+      .cand_valid_i(cand_valid_i),
+      .cand_i      (cand_i),
+      .dwr_valid_i (dwr_valid_i),
+      .dwr_i       (dwr_i),
+      .dwr_busy_i  (asm_busy_q),
+      .pick_valid_o(pick_valid_o),
+      .pick_o      (pick_o),
+      .pick_ready_i(pick_ready_i),
+      .dwr_start_o (dwr_start),
+      .dwr_pair_o  (dwr_pair),
+      .fire_o      (fire)
+  );
+
+  assign inflight_d = inflight_q + InflightW'(fire) - InflightW'(buf_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_d;
+    end
+  end
+
+  // device write assembly
+  always_comb begin
+    dwr_ready_o = '0;
+    if (rst_ni && asm_busy_q && !asm_full_q) begin
+      dwr_ready_o[asm_pair_q] = 1'b1;
+    end
+  end
+
+  assign dwr_fire = dwr_valid_i[asm_pair_q] && dwr_ready_o[asm_pair_q];
+  assign asm_push = asm_full_q && !line_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_busy_q <= 1'b0;
+      asm_full_q <= 1'b0;
+      asm_pair_q <= '0;
+      asm_cnt_q  <= '0;
+    end else begin
+      if (dwr_start) begin
+        asm_busy_q <= 1'b1;
+        asm_pair_q <= dwr_pair;
+        asm_cnt_q  <= '0;
+      end else if (asm_push) begin
+        asm_busy_q <= 1'b0;
+        asm_full_q <= 1'b0;
+      end else if (dwr_fire) begin
+        asm_cnt_q <= asm_cnt_q + 1'b1;
+        if (dwr_i[asm_pair_q].last) begin
+          asm_full_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dwr_fire) begin
+      asm_data_q[asm_cnt_q].data <= dwr_i[asm_pair_q].data;
+      asm_data_q[asm_cnt_q].strb <= dwr_i[asm_pair_q].strb;
+      if (asm_cnt_q == '0) begin
+        asm_meta_q.dev   <= 1'b1;
+        asm_meta_q.pair  <= asm_pair_q;
+        asm_meta_q.line  <= '0;
+        asm_meta_q.tag   <= dwr_i[asm_pair_q].tag;
+        asm_meta_q.addr  <= dwr_i[asm_pair_q].addr;
+        asm_meta_q.len   <= dwr_i[asm_pair_q].len[BeatIdxW-1:0];
+        asm_meta_q.size  <= dwr_i[asm_pair_q].size;
+        asm_meta_q.burst <= dwr_i[asm_pair_q].burst;
+      end
+    end
+  end
+
+  // line beats from the first written beat on
+  always_comb begin
+    for (int k = 0; k < BeatsPerLine; k++) begin
+      line_beats[k].data = line_i.data[DataW*32'(beat_idx_t'(line_i.first+beat_idx_t'(k)))+:DataW];
+      line_beats[k].strb = line_i.mask[StrbW*32'(beat_idx_t'(line_i.first+beat_idx_t'(k)))+:StrbW];
+    end
+  end
+
+  assign line_ready_o = rst_ni && buf_push_ready;
+  assign line_fire    = line_valid_i && line_ready_o;
+
+  always_comb begin
+    if (line_valid_i) begin
+      buf_push_data = line_beats;
+      in_meta.dev   = 1'b0;
+      in_meta.pair  = line_i.pair;
+      in_meta.line  = line_i.line;
+      in_meta.tag   = '0;
+      in_meta.addr  = {line_i.addr, line_i.first, BeatOffW'(0)};
+      in_meta.len   = line_i.last - line_i.first;
+      in_meta.size  = 3'(BeatOffW);
+      in_meta.burst = BurstIncr;
+    end else begin
+      buf_push_data = asm_data_q;
+      in_meta       = asm_meta_q;
+    end
+  end
+
+  // one buffer per beat position, moved in lockstep, to keep each array within the flop limit
+  for (genvar k = 0; k < BeatsPerLine; k++) begin : g_beat_buf
+    eb_fifo #(
+        .Width($bits(beat_t)),
+        .Depth(LineBufDepth)
+    ) u_beat_buf (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(line_fire || asm_push),
+        .push_data_i (buf_push_data[k]),
+        .push_ready_o(beat_push_ready[k]),
+        .pop_valid_o (beat_valid[k]),
+        .pop_data_o  (buf_head[k]),
+        .pop_ready_i (buf_pop),
+        .count_o     (beat_count[k])
+    );
+  end
+
+  assign buf_push_ready = beat_push_ready[0];
+  assign buf_valid      = beat_valid[0];
+  assign buf_count      = beat_count[0];
+
+  // firewall compare, registered ahead of issue
+  eb_drain_fw u_fw (
+      .fw_i    (fw_i),
+      .page_i  (f1_q.addr[AddrW-1:RegionGranW]),
+      .domain_i(cfg_i[f1_q.pair].domain),
+      .hit_o   (hit),
+      .allow_o (allow)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+    end else begin
+      f1_valid_q <= line_fire || asm_push;
+      f2_valid_q <= f1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_fire || asm_push) begin
+      f1_q <= in_meta;
+    end
+    if (f1_valid_q) begin
+      f2_q       <= f1_q;
+      f2_hit_q   <= hit;
+      f2_allow_q <= allow;
+    end
+  end
+
+  eb_find_first #(
+      .Width(NumRegions)
+  ) u_region_first (
+      .vec_i  (f2_hit_q),
+      .valid_o(first_valid),
+      .idx_o  (first_idx)
+  );
+
+  eb_fifo #(
+      .Width($bits(wcmd_t)),
+      .Depth(LineBufDepth)
+  ) u_cmd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(f2_valid_q),
+      .push_data_i ({first_valid && f2_allow_q[first_idx], f2_q}),
+      .push_ready_o(cmd_push_ready),
+      .pop_valid_o (cmd_valid),
+      .pop_data_o  (cmd_head),
+      .pop_ready_i (cmd_pop),
+      .count_o     (cmd_count)
+  );
+
+  // address channel, a refused burst waits for an idle channel to keep the data order
+  eb_find_first #(
+      .Width(MgrWrites)
+  ) u_trk_first (
+      .vec_i  (~busy_q),
+      .valid_o(trk_valid),
+      .idx_o  (trk_idx)
+  );
+
+  assign aw_free = !aw_valid_q || mgr_rsp_i.aw_ready;
+  assign aw_fire = aw_valid_q && mgr_rsp_i.aw_ready;
+  assign aw_load = cmd_valid && cmd_head.pass && aw_free && trk_valid;
+  assign drop    = cmd_valid && !cmd_head.pass && !aw_valid_q && !b_valid_q && !rd_err_req;
+  assign cmd_pop = aw_load || drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_q       <= '0;
+      aw_pair_q  <= '0;
+    end else if (aw_free) begin
+      aw_valid_q <= aw_load;
+      if (aw_load) begin
+        aw_q.id    <= {cmd_head.meta.pair, trk_idx};
+        aw_q.addr  <= cmd_head.meta.addr;
+        aw_q.len   <= 8'(cmd_head.meta.len);
+        aw_q.size  <= cmd_head.meta.size;
+        aw_q.burst <= cmd_head.meta.burst;
+        aw_q.lock  <= 1'b0;
+        aw_q.cache <= cmd_head.meta.dev ? CacheDevice : CacheNormal;
+        aw_q.prot  <= ProtData;
+        aw_pair_q  <= cmd_head.meta.pair;
+      end
+    end
+  end
+
+  always_comb begin
+    busy_d = busy_q;
+    if (b_fire) begin
+      busy_d[mgr_rsp_i.b.id[MgrTrkW-1:0]] = 1'b0;
+    end
+    if (aw_load) begin
+      busy_d[trk_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      trk_q[trk_idx].dev  <= cmd_head.meta.dev;
+      trk_q[trk_idx].pair <= cmd_head.meta.pair;
+      trk_q[trk_idx].line <= cmd_head.meta.line;
+      trk_q[trk_idx].tag  <= cmd_head.meta.tag;
+      trk_q[trk_idx].addr <= cmd_head.meta.addr;
+    end
+  end
+
+  // data order follows the address channel
+  assign order_push           = aw_fire || drop;
+  assign order_push_data.pass = aw_fire;
+  assign order_push_data.pair = aw_fire ? aw_pair_q : cmd_head.meta.pair;
+  assign order_push_data.len  = aw_fire ? beat_idx_t'(aw_q.len) : cmd_head.meta.len;
+
+  eb_fifo #(
+      .Width($bits(worder_t)),
+      .Depth(LineBufDepth)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(order_push),
+      .push_data_i (order_push_data),
+      .push_ready_o(order_push_ready),
+      .pop_valid_o (order_valid),
+      .pop_data_o  (order_head),
+      .pop_ready_i (buf_pop),
+      .count_o     (order_count)
+  );
+
+  // data channel
+  assign w_load = !w_valid_q || mgr_rsp_i.w_ready;
+  assign w_fire = w_valid_q && mgr_rsp_i.w_ready;
+
+  eb_popcount #(
+      .Width(StrbW)
+  ) u_beat_bytes (
+      .vec_i  (buf_head[w_beat_q].strb),
+      .count_o(beat_bytes)
+  );
+
+  always_comb begin
+    buf_pop = 1'b0;
+    if (order_valid && buf_valid) begin
+      if (!order_head.pass) begin
+        buf_pop = 1'b1;
+      end else if (w_load && (w_beat_q == order_head.len)) begin
+        buf_pop = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_q       <= '0;
+      w_pair_q  <= '0;
+      w_bytes_q <= '0;
+      w_beat_q  <= '0;
+    end else if (w_load) begin
+      if (order_valid && buf_valid && order_head.pass) begin
+        w_valid_q <= 1'b1;
+        w_q.data  <= buf_head[w_beat_q].data;
+        w_q.strb  <= buf_head[w_beat_q].strb;
+        w_q.last  <= w_beat_q == order_head.len;
+        w_pair_q  <= order_head.pair;
+        w_bytes_q <= beat_bytes;
+        w_beat_q  <= (w_beat_q == order_head.len) ? '0 : w_beat_q + 1'b1;
+      end else begin
+        w_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // write bursts owed data, for the check that w follows aw
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_owed_q <= '0;
+    end else begin
+      w_owed_q <= w_owed_q + OwedW'(aw_fire) - OwedW'(w_fire && w_q.last);
+    end
+  end
+
+  // bytes drained per pair
+  always_comb begin
+    drained_d = '0;
+    if (w_fire) begin
+      drained_d[w_pair_q] = w_bytes_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '0;
+    end else begin
+      drained_q <= drained_d;
+    end
+  end
+
+  assign drained_o = drained_q;
+
+  // write responses
+  assign b_fire = mgr_rsp_i.b_valid && mgr_req_o.b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_trk_q   <= '0;
+      b_resp_q  <= RespOkay;
+    end else begin
+      b_valid_q <= b_fire;
+      if (b_fire) begin
+        b_trk_q  <= mgr_rsp_i.b.id[MgrTrkW-1:0];
+        b_resp_q <= mgr_rsp_i.b.resp;
+      end
+    end
+  end
+
+  assign b_meta     = trk_q[b_trk_q];
+  assign b_err      = b_valid_q && (b_resp_q == RespSlvErr || b_resp_q == RespDecErr);
+  // error records: write responses, then refused reads, then refused writes
+  assign rd_err_gnt = !b_err;
+
+  // frees, device write answers and error records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q    <= 1'b0;
+      free_q          <= '0;
+      dwr_rsp_valid_q <= '0;
+      dwr_rsp_q       <= '0;
+      err_q           <= '0;
+    end else begin
+      free_valid_q    <= 1'b0;
+      dwr_rsp_valid_q <= '0;
+      err_q           <= err_d;
+      if (b_valid_q) begin
+        if (b_meta.dev) begin
+          dwr_rsp_valid_q[b_meta.pair] <= 1'b1;
+          dwr_rsp_q.tag                <= b_meta.tag;
+          dwr_rsp_q.resp               <= b_resp_q;
+        end else begin
+          free_valid_q <= 1'b1;
+          free_q       <= b_meta.line;
+        end
+      end else if (drop) begin
+        if (cmd_head.meta.dev) begin
+          dwr_rsp_valid_q[cmd_head.meta.pair] <= 1'b1;
+          dwr_rsp_q.tag                       <= cmd_head.meta.tag;
+          dwr_rsp_q.resp                      <= RespSlvErr;
+        end else begin
+          free_valid_q <= 1'b1;
+          free_q       <= cmd_head.meta.line;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    err_d = '0;
+    if (b_err) begin
+      err_d.valid = 1'b1;
+      err_d.kind  = ErrMgrResp;
+      err_d.pair  = b_meta.pair;
+      err_d.addr  = b_meta.addr;
+    end else if (rd_err_req) begin
+      err_d = rd_err;
+    end else if (drop) begin
+      err_d.valid = 1'b1;
+      err_d.kind  = ErrFirewall;
+      err_d.pair  = cmd_head.meta.pair;
+      err_d.addr  = cmd_head.meta.addr;
+    end
+  end
+
+  assign free_valid_o    = free_valid_q;
+  assign free_o          = free_q;
+  assign dwr_rsp_valid_o = dwr_rsp_valid_q;
+  assign dwr_rsp_o       = dwr_rsp_q;
+  assign err_o           = err_q;
+
+  // read path
+  eb_drain_rd u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .fw_i           (fw_i),
+      .ar_valid_o     (mgr_req_o.ar_valid),
+      .ar_o           (mgr_req_o.ar),
+      .ar_ready_i     (mgr_rsp_i.ar_ready),
+      .r_valid_i      (mgr_rsp_i.r_valid),
+      .r_i            (mgr_rsp_i.r),
+      .r_ready_o      (mgr_req_o.r_ready),
+      .frd_valid_i    (frd_valid_i),
+      .frd_i          (frd_i),
+      .frd_ready_o    (frd_ready_o),
+      .frd_rsp_valid_o(frd_rsp_valid_o),
+      .frd_rsp_pair_o (frd_rsp_pair_o),
+      .frd_rsp_o      (frd_rsp_o),
+      .ird_valid_i    (ird_valid_i),
+      .ird_i          (ird_i),
+      .ird_ready_o    (ird_ready_o),
+      .ird_rsp_valid_o(ird_rsp_valid_o),
+      .ird_rsp_pair_o (ird_rsp_pair_o),
+      .ird_rsp_o      (ird_rsp_o),
+      .err_req_o      (rd_err_req),
+      .err_o          (rd_err),
+      .err_gnt_i      (rd_err_gnt)
+  );
+
+  // manager write channels
+  assign mgr_req_o.aw       = aw_q;
+  assign mgr_req_o.aw_valid = aw_valid_q;
+  assign mgr_req_o.w        = w_q;
+  assign mgr_req_o.w_valid  = w_valid_q;
+  assign mgr_req_o.b_ready  = rst_ni;
+
+  // axi handshakes
+  `EB_ASSERT(aw_stable, mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready |=> mgr_req_o.aw_valid && $stable
+                        (mgr_req_o.aw))
+  `EB_ASSERT(w_stable, mgr_req_o.w_valid && !mgr_rsp_i.w_ready |=> mgr_req_o.w_valid && $stable
+                       (mgr_req_o.w))
+  `EB_ASSERT(w_after_aw, mgr_req_o.w_valid |-> w_owed_q != '0)
+  `EB_ASSERT(
+      b_id_outstanding,
+      mgr_rsp_i.b_valid |-> busy_q[mgr_rsp_i.b.id[MgrTrkW-1:0]] && (mgr_rsp_i.b.id[MgrIdW-1:MgrTrkW] == trk_q[mgr_rsp_i.b.id[MgrTrkW-1:0]].pair))
+
+  // trackers and buffers
+  `EB_ASSERT(aw_tracker_free, aw_load |-> !busy_q[trk_idx])
+  `EB_ASSERT(w_owed_bound, w_owed_q <= OwedW'(MgrWrites))
+  `EB_ASSERT(inflight_bound, inflight_q <= InflightW'(LineBufDepth))
+  `EB_ASSERT(line_never_refused, line_valid_i |-> line_ready_o)
+  `EB_ASSERT(cmd_never_full, f2_valid_q |-> cmd_push_ready)
+  `EB_ASSERT(order_never_full, order_push |-> order_push_ready)
+  `EB_ASSERT(order_has_data, order_valid |-> buf_valid)
+  `EB_ASSERT(
+      beat_bufs_lockstep,
+      beat_count == {BeatsPerLine{beat_count[0]}} && (&beat_valid == |beat_valid) && (&beat_push_ready == |beat_push_ready))
+  `EB_ASSERT(buf_covers_queues, buf_count >= cmd_count + order_count)
+  `EB_ASSERT(line_beats_ordered, line_valid_i |-> line_i.first <= line_i.last)
 
 endmodule
