@@ -3,72 +3,647 @@
 module eb_epoch
   import eb_pkg::*;
 #(
-  parameter pair_t Pair = '0
+    parameter pair_t Pair = '0
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+    input logic clk_i,
+    // the reset also disables the concurrent checks
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
-  // control port
-  input  ctrl_in_t    ctrl_main_i,
-  input  ctrl_in_t    ctrl_chk_i,
-  output count_t      limit_main_o,
-  output count_t      limit_chk_o,
-  output logic        close_req_o,
-  output logic        halt_o,
-  output logic        restart_o,
+    // control port
+    input  ctrl_in_t ctrl_main_i,
+    input  ctrl_in_t ctrl_chk_i,
+    output count_t   limit_main_o,
+    output count_t   limit_chk_o,
+    output logic     close_req_o,
+    output logic     halt_o,
+    output logic     restart_o,
 
-  // per-core epoch state for capture
-  output epoch_t      epoch_main_o,
-  output epoch_t      epoch_chk_o,
-  output logic        retire_ok_main_o,
-  output logic        retire_ok_chk_o,
-  input  logic        main_idle_i,
-  input  logic        chk_idle_i,
+    // per-core epoch state for capture
+    output epoch_t epoch_main_o,
+    output epoch_t epoch_chk_o,
+    output logic   retire_ok_main_o,
+    output logic   retire_ok_chk_o,
+    input  logic   main_idle_i,
+    input  logic   chk_idle_i,
 
-  // configuration
-  input  pair_cfg_t   cfg_i,
-  input  logic        fence_clear_i,
+    // configuration
+    input pair_cfg_t cfg_i,
+    input logic      fence_clear_i,
 
-  // close triggers
-  input  logic        refuse_i,
-  input  refuse_e     refuse_reason_i,
-  input  logic        close_front_i,
-  input  logic        close_margin_i,
-  input  logic        wm_close_i,
-  input  logic        reclaim_close_i,
-  input  logic        irq_close_i,
+    // close triggers
+    input logic    refuse_i,
+    input refuse_e refuse_reason_i,
+    input logic    close_front_i,
+    input logic    close_margin_i,
+    input logic    wm_close_i,
+    input logic    reclaim_close_i,
+    input logic    irq_close_i,
 
-  // commit conditions
-  input  cmp_status_t cmp_i,
-  input  err_evt_t    mismatch_i,
-  input  logic        gather_valid_i,
-  input  epoch_t      gather_epoch_i,
-  output logic        flush_o,
-  input  logic        ckpt_done_i,
-  input  logic        ckpt_free_main_i,
-  input  logic        ckpt_free_chk_i,
-  input  logic        commit_defer_i,
+    // commit conditions
+    input  cmp_status_t cmp_i,
+    input  err_evt_t    mismatch_i,
+    input  logic        gather_valid_i,
+    input  epoch_t      gather_epoch_i,
+    output logic        flush_o,
+    input  logic        ckpt_done_i,
+    input  logic        ckpt_free_main_i,
+    input  logic        ckpt_free_chk_i,
+    input  logic        commit_defer_i,
 
-  // errors in pair state
-  input  logic        uncorr_i,
-  input  logic        fatal_i,
+    // errors in pair state
+    input logic uncorr_i,
+    input logic fatal_i,
 
-  // outcome
-  output logic        commit_o,
-  output epoch_t      commit_epoch_o,
-  output logic        discard_o,
+    // outcome
+    output logic   commit_o,
+    output epoch_t commit_epoch_o,
+    output logic   discard_o,
 
-  // restore
-  output logic        restore_start_o,
-  input  logic        restore_done_i,
-  input  logic        restore_err_i,
+    // restore
+    output logic restore_start_o,
+    input  logic restore_done_i,
+    input  logic restore_err_i,
 
-  // state
-  output logic        active_o,
-  output logic        fenced_o,
-  output logic        restoring_o,
-  output logic [1:0]  retries_o,
-  output err_evt_t    err_o
+    // state
+    output logic           active_o,
+    output logic           fenced_o,
+    output logic           restoring_o,
+    output logic     [1:0] retries_o,
+    output err_evt_t       err_o
 );
+
+  localparam int unsigned NumRoles = 2;
+  localparam int unsigned Main = 0;
+  localparam int unsigned Chk = 1;
+  localparam int unsigned HaltCntW = $clog2(HaltAckLimit + 1);
+  localparam int unsigned HighW = CountW - BudgetW;
+
+  typedef enum logic [1:0] {
+    StRun     = 2'd0,
+    StHalt    = 2'd1,
+    StRestore = 2'd2,
+    StFenced  = 2'd3
+  } pair_state_e;
+
+  // markers sent by a core beyond the committed epoch (0, 1 or 2)
+  typedef logic [1:0] ahead_t;
+
+  // core inputs by role
+  count_t [NumRoles-1:0] count;
+  logic   [NumRoles-1:0] marker;
+  logic   [NumRoles-1:0] ack;
+  logic   [NumRoles-1:0] free;
+
+  assign count[Main] = ctrl_main_i.retired;
+  assign count[Chk] = ctrl_chk_i.retired;
+  assign marker[Main] = ctrl_main_i.marker;
+  assign marker[Chk] = ctrl_chk_i.marker;
+  assign ack[Main] = ctrl_main_i.halt_ack;
+  assign ack[Chk] = ctrl_chk_i.halt_ack;
+  assign free[Main] = ckpt_free_main_i;
+  assign free[Chk] = ckpt_free_chk_i;
+
+  // registers
+  pair_state_e state_q, state_d;
+  epoch_t ep_a_q, ep_a_d;
+  logic has_ckpt_q, has_ckpt_d;
+  count_t lim_a_q, lim_a_d;
+  count_t start_a_q, start_a_d;
+  count_t lim_b_q, lim_b_d;
+  logic lim_b_fixed_q, lim_b_fixed_d;
+  logic closed_a_q, closed_a_d;
+  logic margin_pend_q, margin_pend_d;
+  ahead_t [NumRoles-1:0] ahead_q, ahead_d;
+  logic [NumRoles-1:0] issued_q, issued_d;
+  count_t [NumRoles-1:0] limit_q, limit_d;
+  logic [NumRoles-1:0] saw_free_q, saw_free_d;
+  logic [NumRoles-1:0] acked_q, acked_d;
+  logic [1:0] mark_seen_q, mark_seen_d;
+  count_t [1:0] mark_cnt_q, mark_cnt_d;
+  logic [1:0] cnt_ok_q, cnt_ok_d;
+  logic sig_ok_q, sig_ok_d;
+  logic halt_q, halt_d;
+  logic discard_q, discard_d;
+  logic flush_q, flush_d;
+  logic commit_q, commit_d;
+  epoch_t commit_epoch_q, commit_epoch_d;
+  logic restore_start_q, restore_start_d;
+  logic restart_q, restart_d;
+  logic [HaltCntW-1:0] halt_cnt_q, halt_cnt_d;
+  logic rs_done_q, rs_done_d;
+  logic [1:0] retries_q, retries_d;
+  err_evt_t err_q, err_d;
+  logic fence_rec_q, fence_rec_d;
+
+  // next limit pipeline
+  logic   [ BudgetW-1:0] budget_q;
+  logic   [ BudgetW-1:0] budget_eff;
+  logic   [   BudgetW:0] next_low_q;
+  logic   [   HighW-1:0] next_high_q;
+  count_t                next_q;
+  logic   [         1:0] next_age_q;
+  logic                  lim_a_we;
+  logic                  lim_b_avail;
+  count_t                lim_b_eff;
+
+  // margin pipeline
+  count_t                max_q;
+  count_t                margin_q;
+
+  // decisions
+  logic                  running;
+  logic                  both_in_a;
+  logic                  sig_now_ok;
+  logic                  sig_bad;
+  logic                  marker_bad;
+  logic                  detect;
+  logic                  commit_now;
+  logic                  halt_timeout;
+  logic                  fence_now;
+  logic                  rollback_now;
+  logic                  closable;
+  logic                  front_ok;
+  logic                  margin_ok;
+  logic   [         1:0] retries_eff;
+  logic                  has_ckpt_eff;
+  logic   [NumRoles-1:0] marker_run;
+
+  assign running = state_q == StRun;
+  assign marker_run = running ? marker : '0;
+  assign both_in_a = (ahead_q[Main] == 2'd0) && (ahead_q[Chk] == 2'd0) && (&issued_q);
+
+  assign budget_eff = (budget_q == '0) ? BudgetW'(1) : budget_q;
+  assign lim_b_eff = lim_b_fixed_q ? lim_b_q : next_q;
+  assign lim_b_avail = lim_b_fixed_q || (mark_seen_q[0] && (next_age_q == 2'd2));
+
+  // signatures of the oldest open epoch, once both of its markers are in
+  assign sig_now_ok = cmp_i.sig_valid && (cmp_i.sig_epoch == ep_a_q) && cmp_i.sig_equal;
+  assign sig_bad = running && cmp_i.sig_valid && (cmp_i.sig_epoch == ep_a_q) && !cmp_i.sig_equal
+      && (ahead_q[Main] != 2'd0) && (ahead_q[Chk] != 2'd0);
+
+  // commit of the oldest uncommitted epoch
+  assign commit_now = running
+      && (ahead_q[Main] != 2'd0) && (ahead_q[Chk] != 2'd0)
+      && cnt_ok_q[0]
+      && (sig_ok_q || sig_now_ok)
+      && !(cmp_i.pend_valid && (cmp_i.pend_epoch == ep_a_q))
+      && !(gather_valid_i && (gather_epoch_i == ep_a_q))
+      && ckpt_done_i
+      && !commit_defer_i
+      && lim_b_avail;
+
+  // detection and fence
+  assign detect = running && (mismatch_i.valid || uncorr_i || sig_bad || marker_bad);
+  assign retries_eff = commit_now ? 2'd0 : retries_q;
+  assign has_ckpt_eff = has_ckpt_q || commit_now;
+  assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit - 1))
+      && !((acked_q[Main] || ack[Main]) && (acked_q[Chk] || ack[Chk]));
+  assign fence_now = (state_q != StFenced)
+      && (fatal_i
+          || (detect && ((retries_eff == 2'(MaxRetries)) || !has_ckpt_eff))
+          || halt_timeout
+          || ((state_q == StRestore) && restore_err_i));
+  assign rollback_now = detect && !fence_now;
+
+  // closes apply only while both cores run the oldest open epoch
+  assign closable = running && !detect && has_ckpt_q && both_in_a && !(|marker);
+  assign front_ok = closable && (refuse_i || close_front_i)
+      && (count[Main] > start_a_q) && (count[Chk] <= count[Main]) && (count[Main] < lim_a_q);
+  assign margin_ok = closable && margin_pend_q && (margin_q < lim_a_q);
+
+  // marker view after a commit in the same cycle
+  ahead_t [NumRoles-1:0] ahead_s;
+  logic   [         1:0] seen_s;
+  count_t [         1:0] mark_cnt_s;
+  logic   [         1:0] cnt_ok_s;
+  logic   [         1:0] seen_m;
+  count_t [         1:0] mark_cnt_m;
+  logic   [         1:0] cnt_ok_m;
+  logic                  early_we;
+  logic                  early_partner;
+  logic                  early_role;
+  count_t                early_count;
+  count_t                lim_a_s;
+
+  always_comb begin
+    for (int r = 0; r < NumRoles; r++) begin
+      ahead_s[r] = commit_now ? ahead_q[r] - 1'b1 : ahead_q[r];
+    end
+    seen_s = commit_now ? {1'b0, mark_seen_q[1]} : mark_seen_q;
+    mark_cnt_s = commit_now ? {mark_cnt_q[1], mark_cnt_q[1]} : mark_cnt_q;
+    cnt_ok_s = commit_now ? {1'b0, cnt_ok_q[1]} : cnt_ok_q;
+    lim_a_s = commit_now ? lim_b_eff : lim_a_q;
+
+    seen_m = seen_s;
+    mark_cnt_m = mark_cnt_s;
+    cnt_ok_m = cnt_ok_s;
+    marker_bad = 1'b0;
+    early_we = 1'b0;
+    early_partner = 1'b0;
+    early_role = 1'b0;
+    early_count = '0;
+
+    for (int s = 0; s < 2; s++) begin
+      logic   [NumRoles-1:0] hit;
+      logic                  role;
+      count_t                mark_count;
+      for (int r = 0; r < NumRoles; r++) begin
+        hit[r] = marker_run[r] && (ahead_s[r] == 2'(s));
+      end
+      role = hit[Chk] && !hit[Main];
+      mark_count = count[role];
+
+      if (&hit) begin
+        seen_m[s] = 1'b1;
+        mark_cnt_m[s] = count[Main];
+        cnt_ok_m[s] = count[Main] == count[Chk];
+        marker_bad = marker_bad || (count[Main] != count[Chk]);
+      end else if (|hit) begin
+        if (!seen_s[s]) begin
+          seen_m[s] = 1'b1;
+          mark_cnt_m[s] = mark_count;
+        end else begin
+          cnt_ok_m[s] = mark_count == mark_cnt_s[s];
+          marker_bad  = marker_bad || (mark_count != mark_cnt_s[s]);
+        end
+      end
+
+      // an early end at wfi becomes the limit of the partner; a partner already past that
+      // count cannot follow, so the limit is kept and the marker counts will differ
+      if ((s == 0) && (|hit) && !seen_s[0] && (mark_count != lim_a_s)
+          && ((&hit) || (count[!role] <= mark_count))) begin
+        early_we = 1'b1;
+        early_role = role;
+        early_count = mark_count;
+        early_partner = !hit[!role] && (ahead_s[!role] == 2'd0) && issued_q[!role];
+      end
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    ep_a_d = ep_a_q;
+    has_ckpt_d = has_ckpt_q;
+    lim_a_d = lim_a_q;
+    start_a_d = start_a_q;
+    lim_b_d = lim_b_q;
+    lim_b_fixed_d = lim_b_fixed_q;
+    closed_a_d = closed_a_q;
+    margin_pend_d = margin_pend_q;
+    ahead_d = ahead_q;
+    issued_d = issued_q;
+    limit_d = limit_q;
+    saw_free_d = saw_free_q | free;
+    acked_d = acked_q;
+    mark_seen_d = mark_seen_q;
+    mark_cnt_d = mark_cnt_q;
+    cnt_ok_d = cnt_ok_q;
+    sig_ok_d = sig_ok_q;
+    halt_d = halt_q;
+    discard_d = 1'b0;
+    flush_d = 1'b0;
+    commit_d = 1'b0;
+    commit_epoch_d = commit_epoch_q;
+    restore_start_d = 1'b0;
+    restart_d = 1'b0;
+    halt_cnt_d = halt_cnt_q;
+    rs_done_d = rs_done_q;
+    retries_d = retries_q;
+    err_d = '0;
+    fence_rec_d = 1'b0;
+    lim_a_we = 1'b0;
+
+    if (sig_now_ok && (ahead_q[Main] != 2'd0) && (ahead_q[Chk] != 2'd0)) begin
+      sig_ok_d = 1'b1;
+    end
+
+    // commit shifts the second epoch into the first slot
+    if (commit_now) begin
+      commit_d = 1'b1;
+      commit_epoch_d = ep_a_q;
+      ep_a_d = ep_a_q + 1'b1;
+      has_ckpt_d = 1'b1;
+      retries_d = '0;
+      start_a_d = lim_a_q;
+      lim_a_d = lim_b_eff;
+      lim_a_we = 1'b1;
+      lim_b_fixed_d = 1'b0;
+      closed_a_d = 1'b0;
+      sig_ok_d = 1'b0;
+      for (int r = 0; r < NumRoles; r++) begin
+        ahead_d[r] = ahead_q[r] - 1'b1;
+      end
+    end
+
+    // markers
+    mark_seen_d = seen_m;
+    mark_cnt_d = mark_cnt_m;
+    cnt_ok_d = cnt_ok_m;
+    if (early_we && !detect) begin
+      lim_a_d  = early_count;
+      lim_a_we = 1'b1;
+      if (early_partner) begin
+        limit_d[early_role^1'b1] = early_count;
+      end
+    end
+
+    for (int r = 0; r < NumRoles; r++) begin
+      if (marker_run[r]) begin
+        ahead_d[r] = ahead_d[r] + 1'b1;
+        issued_d[r] = 1'b0;
+        limit_d[r] = count[r];
+        saw_free_d[r] = free[r];
+      end
+    end
+    flush_d = marker_run[Main];
+
+    // next limit for a core waiting at its marker; epoch 1 waits for the first commit, since
+    // before it there is no checkpoint to roll back to
+    for (int r = 0; r < NumRoles; r++) begin
+      if (running && !detect && !commit_now && cfg_i.enable && has_ckpt_q && !issued_q[r]
+          && !marker[r]) begin
+        if (ahead_q[r] == 2'd0) begin
+          issued_d[r] = 1'b1;
+          limit_d[r]  = lim_a_q;
+        end else if ((ahead_q[r] == 2'd1) && lim_b_avail && (saw_free_q[r] || free[r])) begin
+          issued_d[r] = 1'b1;
+          limit_d[r] = lim_b_eff;
+          lim_b_d = lim_b_eff;
+          lim_b_fixed_d = 1'b1;
+        end
+      end
+    end
+
+    // closes
+    margin_pend_d = (closable ? 1'b0 : margin_pend_q)
+        | close_margin_i | wm_close_i | reclaim_close_i | irq_close_i;
+    if (front_ok || margin_ok) begin
+      lim_a_d = front_ok ? count[Main] : margin_q;
+      lim_a_we = 1'b1;
+      limit_d[Main] = lim_a_d;
+      limit_d[Chk] = lim_a_d;
+    end
+    if (front_ok || (closable && margin_pend_q)) begin
+      closed_a_d = 1'b1;
+    end
+
+    // rollback sequence
+    case (state_q)
+      StHalt: begin
+        halt_cnt_d = halt_cnt_q + 1'b1;
+        if (halt_cnt_q != '0) begin
+          acked_d = acked_q | ack;
+        end
+        if (&acked_d) begin
+          restore_start_d = 1'b1;
+          rs_done_d = 1'b0;
+          state_d = StRestore;
+        end
+      end
+      StRestore: begin
+        rs_done_d = rs_done_q || restore_done_i;
+        if (rs_done_d && main_idle_i && chk_idle_i) begin
+          restart_d = 1'b1;
+          halt_d = 1'b0;
+          state_d = StRun;
+          for (int r = 0; r < NumRoles; r++) begin
+            limit_d[r] = lim_a_q;
+          end
+        end
+      end
+      StFenced: begin
+        if (fence_clear_i) begin
+          state_d = StRun;
+          halt_d = 1'b0;
+          restart_d = 1'b1;
+          ep_a_d = '0;
+          has_ckpt_d = 1'b0;
+          lim_a_d = '0;
+          lim_a_we = 1'b1;
+          start_a_d = '0;
+          lim_b_fixed_d = 1'b0;
+          closed_a_d = 1'b0;
+          margin_pend_d = 1'b0;
+          retries_d = '0;
+          ahead_d = '0;
+          issued_d = '1;
+          limit_d = '0;
+          mark_seen_d = '0;
+          cnt_ok_d = '0;
+          sig_ok_d = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
+    // detection drops every uncommitted epoch of the pair
+    if (rollback_now || (fence_now && running)) begin
+      halt_d = 1'b1;
+      discard_d = 1'b1;
+      ahead_d = '0;
+      issued_d = '1;
+      mark_seen_d = '0;
+      cnt_ok_d = '0;
+      sig_ok_d = 1'b0;
+      lim_b_fixed_d = 1'b0;
+      flush_d = 1'b0;
+      halt_cnt_d = '0;
+      acked_d = '0;
+    end
+    if (rollback_now) begin
+      state_d   = StHalt;
+      retries_d = retries_eff + 1'b1;
+    end
+
+    if (fence_now) begin
+      state_d = StFenced;
+      halt_d = 1'b1;
+      restore_start_d = 1'b0;
+      restart_d = 1'b0;
+      err_d.valid = 1'b1;
+      err_d.kind = halt_timeout ? ErrHaltTimeout : ErrFence;
+      err_d.pair = Pair;
+      err_d.addr = addr_t'(ep_a_d);
+      fence_rec_d = halt_timeout;
+    end else if (fence_rec_q) begin
+      err_d.valid = 1'b1;
+      err_d.kind  = ErrFence;
+      err_d.pair  = Pair;
+      err_d.addr  = addr_t'(ep_a_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StRun;
+      ep_a_q <= '0;
+      has_ckpt_q <= 1'b0;
+      lim_a_q <= '0;
+      start_a_q <= '0;
+      lim_b_q <= '0;
+      lim_b_fixed_q <= 1'b0;
+      closed_a_q <= 1'b0;
+      margin_pend_q <= 1'b0;
+      ahead_q <= '0;
+      issued_q <= '1;
+      limit_q <= '0;
+      saw_free_q <= '0;
+      acked_q <= '0;
+      mark_seen_q <= '0;
+      mark_cnt_q <= '0;
+      cnt_ok_q <= '0;
+      sig_ok_q <= 1'b0;
+      halt_q <= 1'b0;
+      discard_q <= 1'b0;
+      flush_q <= 1'b0;
+      commit_q <= 1'b0;
+      commit_epoch_q <= '0;
+      restore_start_q <= 1'b0;
+      restart_q <= 1'b0;
+      halt_cnt_q <= '0;
+      rs_done_q <= 1'b0;
+      retries_q <= '0;
+      err_q <= '0;
+      fence_rec_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      ep_a_q <= ep_a_d;
+      has_ckpt_q <= has_ckpt_d;
+      lim_a_q <= lim_a_d;
+      start_a_q <= start_a_d;
+      lim_b_q <= lim_b_d;
+      lim_b_fixed_q <= lim_b_fixed_d;
+      closed_a_q <= closed_a_d;
+      margin_pend_q <= margin_pend_d;
+      ahead_q <= ahead_d;
+      issued_q <= issued_d;
+      limit_q <= limit_d;
+      saw_free_q <= saw_free_d;
+      acked_q <= acked_d;
+      mark_seen_q <= mark_seen_d;
+      mark_cnt_q <= mark_cnt_d;
+      cnt_ok_q <= cnt_ok_d;
+      sig_ok_q <= sig_ok_d;
+      halt_q <= halt_d;
+      discard_q <= discard_d;
+      flush_q <= flush_d;
+      commit_q <= commit_d;
+      commit_epoch_q <= commit_epoch_d;
+      restore_start_q <= restore_start_d;
+      restart_q <= restart_d;
+      halt_cnt_q <= halt_cnt_d;
+      rs_done_q <= rs_done_d;
+      retries_q <= retries_d;
+      err_q <= err_d;
+      fence_rec_q <= fence_rec_d;
+    end
+  end
+
+  // next limit, split add to keep the carry chain short
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= '0;
+      next_low_q <= '0;
+      next_high_q <= '0;
+      next_q <= '0;
+      next_age_q <= '0;
+    end else begin
+      budget_q <= cfg_i.budget;
+      next_low_q <= {1'b0, lim_a_q[BudgetW-1:0]} + {1'b0, budget_eff};
+      next_high_q <= lim_a_q[CountW-1:BudgetW];
+      next_q <= {next_high_q + HighW'(next_low_q[BudgetW]), next_low_q[BudgetW-1:0]};
+      if (lim_a_we || (cfg_i.budget != budget_q)) begin
+        next_age_q <= '0;
+      end else if (next_age_q != 2'd2) begin
+        next_age_q <= next_age_q + 1'b1;
+      end
+    end
+  end
+
+  // margin close target, two cycles behind the counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_q <= '0;
+      margin_q <= '0;
+    end else begin
+      max_q <= (count[Main] > count[Chk]) ? count[Main] : count[Chk];
+      margin_q <= max_q + count_t'(CloseMargin);
+    end
+  end
+
+  // outputs
+  // a core's limit falls to its count in its marker cycle, so an early end is never
+  // taken for a new limit
+  assign limit_main_o = marker_run[Main] ? count[Main] : limit_q[Main];
+  assign limit_chk_o = marker_run[Chk] ? count[Chk] : limit_q[Chk];
+  assign close_req_o = running && closed_a_q && both_in_a;
+  assign halt_o = halt_q;
+  assign restart_o = restart_q;
+  assign epoch_main_o = ep_a_q + epoch_t'(ahead_q[Main]);
+  assign epoch_chk_o = ep_a_q + epoch_t'(ahead_q[Chk]);
+  assign active_o = cfg_i.enable && (state_q != StFenced);
+  assign retire_ok_main_o = active_o && running && !halt_q && !marker[Main]
+      && (count[Main] < limit_q[Main]);
+  assign retire_ok_chk_o = active_o && running && !halt_q && !marker[Chk]
+      && (count[Chk] < limit_q[Chk]);
+  assign flush_o = flush_q;
+  assign commit_o = commit_q;
+  assign commit_epoch_o = commit_epoch_q;
+  assign discard_o = discard_q;
+  assign restore_start_o = restore_start_q;
+  assign fenced_o = state_q == StFenced;
+  assign restoring_o = state_q == StRestore;
+  assign retries_o = retries_q;
+  assign err_o = err_q;
+
+  // inputs not used by this unit
+  logic unused;
+  assign unused = ^{refuse_reason_i, ctrl_main_i.ckpt_valid, ctrl_main_i.ckpt_data,
+                    ctrl_chk_i.ckpt_valid, ctrl_chk_i.ckpt_data, mismatch_i.kind,
+                    mismatch_i.pair, mismatch_i.addr, mismatch_i.syndrome,
+                    mismatch_i.corrected, cfg_i};
+
+`ifndef EB_NO_SVA
+  localparam int unsigned AgeW = $clog2(RestartLimit + 2) + 1;
+
+  // cycles since detection, counting the halt cycle as 1
+  logic [AgeW-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (rollback_now) begin
+      age_q <= AgeW'(1);
+    end else if (restart_q || (state_q == StFenced) || running) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  `EB_ASSERT(RestartInTime,
+             (state_q == StHalt || state_q == StRestore) |-> age_q <= AgeW'(RestartLimit))
+  `EB_ASSERT(AtMostTwoMain, (ahead_q[Main] <= 2'd2) && ((ahead_q[Main] != 2'd2) || !issued_q[Main]))
+  `EB_ASSERT(AtMostTwoChk, (ahead_q[Chk] <= 2'd2) && ((ahead_q[Chk] != 2'd2) || !issued_q[Chk]))
+  `EB_ASSERT(LimitNotBelowMain, (running && !restart_q && !$past(restart_q)
+                                ) |-> limit_q[Main] >= count[Main])
+  `EB_ASSERT(LimitNotBelowChk, (running && !restart_q && !$past(restart_q)
+                               ) |-> (limit_q[Chk] >= count[Chk]) || (limit_q[Chk] == count[Main]))
+  `EB_ASSERT(NoCommitHalted, commit_o |-> !$past(halt_q))
+  // a detection in the cycle a commit is decided replays from the new checkpoint
+  `EB_ASSERT(
+      CommitThenRollback,
+      (commit_o && discard_o) |-> halt_q && (ahead_q == '0) && (ep_a_q == commit_epoch_o + 1'b1))
+  `EB_ASSERT(RestartDeadline, restart_o |-> age_q <= AgeW'(RestartLimit))
+  `EB_ASSERT(CommitOrder, commit_o |-> ep_a_q == commit_epoch_o + 1'b1)
+  `EB_ASSERT(MarkerWhileIssued, (running && marker[Main]) |-> issued_q[Main])
+  `EB_ASSERT(ChkMarkerWhileIssued, (running && marker[Chk]) |-> issued_q[Chk])
+  `EB_ASSERT(RestartPulse, restart_o |=> !restart_o)
+  `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
+  `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
+  `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))
+`endif
 
 endmodule
