@@ -1,0 +1,230 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it. Each row below is a fault that was shown with a failing case, the
+fix now in the architecture or the interface specification, and the test or
+run that covers it. A test marked "not yet run" is planned under that name and
+is listed as a known issue until it passes.
+
+Review of the architecture
+==========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A device read or shared atomic issued right after commit, before the
+       checker's copy arrived. A flipped address bit read the wrong device
+       register, and a rollback while the read was in flight made the replay
+       issue it again.
+     - device read twice, faulty byte escapes
+     - The I/O unit issues only after the checker's copy compared equal.
+       Issued accesses complete and are logged, and a replay waits for a
+       pending entry.
+     - commit and replay model, passed. Not yet run: uc3_replay
+   * - DR-2
+     - A shared atomic took its line lock and then needed a way in a set full
+       of other pairs' open lines of the same line. The lock deferred their
+       commits, so no way was freed.
+     - deadlock
+     - Allocate way and quota first, then lock, then read.
+     - not yet run: io_shared_atomic_full_set
+   * - DR-3
+     - Epoch N+1 failed while N was still closing. Waiting for N pushed restart
+       past 136 cycles and tied recovery to other pairs' traffic.
+     - restart target missed
+     - A rollback discards every uncommitted epoch at once and restores the
+       committed checkpoint. The logs replay N.
+     - commit and replay model, passed. Not yet run: uc1_upset
+   * - DR-4
+     - Pair 0 failed every epoch and its open lines held all four ways of some
+       sets. Pair 1 was refused there until pair 0's discard.
+     - fairness missed, containment broken
+     - Set rule: an uncommitted allocation leaves a free or committed way for
+       each other active pair with no uncommitted line in the set.
+     - store buffer model, see its row. Not yet run: tb_sbuf set rule, uc2_contain
+   * - DR-5
+     - An interrupt due at a boundary closed in front of a presented device
+       read. The core trapped before the read retired, the read issued anyway,
+       and the core read again after the handler.
+     - device read twice, false mismatch
+     - Such an interrupt is delivered at the next count, after the presented
+       instruction retires, and that count is logged.
+     - commit and replay model, passed. Not yet run: uc3_replay
+   * - DR-6
+     - A private AMO retired at its W beat. The next store to the same line
+       merged first, and the AMO's write overwrote it.
+     - data corruption
+     - An atomic serializes its pair. AMOs retire on their R response.
+     - not yet run: io_private_amo_order
+   * - DR-7
+     - The epoch's last line was still in the gather register at commit, so
+       the drain and other pairs' fwd read stale bytes from the bank.
+     - data corruption
+     - The gather register is flushed at the main core's marker, and commit
+       waits for the flush.
+     - store buffer model. Not yet run: tb_sbuf flush at marker
+   * - DR-8
+     - A descriptor line waited behind an older copy while the doorbell device
+       write of the same commit issued at once.
+     - ordering violation
+     - Device accesses wait for the pair's lines committed at or before their
+       epoch.
+     - not yet run: io_doorbell_order
+   * - DR-9
+     - At steady state in use case 2, slow pairs filled the buffer to 85% and
+       pair 1 was refused in half its new lines.
+     - fairness missed
+     - Line limits in proportion to the weights, refused sets move to the front
+       of the drain order, checkpoint streams overlap the next epoch.
+     - not yet run: uc2_contain
+   * - DR-10
+     - A 4-beat fill before each store. A 32-beat replication FIFO stopped the
+       main core at a skew of 8 writes.
+     - skew target missed
+     - Replication FIFO of 128 beats per pair.
+     - not yet run: skew
+   * - DR-11
+     - The byte masks of the lines had no storage.
+     - area, unprotected state
+     - Masks are stored with the data under SECDED, 648 bits per line.
+     - not yet run: tb_sbuf ECC injection
+   * - DR-12
+     - An 8-byte load took bytes 0-3 from an older committed line. A younger
+       copy drained before the load's memory read, which returned its bytes
+       4-7.
+     - torn load (minor)
+     - A line in an outstanding read's overlay is pinned until the read
+       returns.
+     - store buffer model, passed for this case. Not yet run: forward
+   * - DR-13
+     - Freeing a way left its bit in other lines' same-tag masks, so a reused
+       way looked like an older copy.
+     - possible deadlock (minor)
+     - Freeing a way clears its bit in every mask of the set.
+     - store buffer model invariant on the masks. Not yet run: tb_sbuf
+   * - DR-14
+     - Both cores load X = 5, store 6 into their write-through L1s, and the
+       epoch rolls back. Nothing invalidates the L1s, so the replay reads 6
+       and commits 7. Fills answered during halt leave undefined data in L1.
+     - data corruption, false fence
+     - Core contract rule K7: both cores invalidate their L1 data caches and
+       drop halted fills and untaken interrupts before restart, within the
+       restore. The core models have an L1.
+     - not yet run: uc1_upset with L1 core models
+   * - DR-15
+     - Pairs 0 and 1 both run AMOADD on shared X = 5. Both read 5 before
+       either takes the line lock, and X ends at 6.
+     - lost update, broken spinlock
+     - Shared atomics allocate, lock, read, write and unlock in that order. The
+       lock excludes other pairs' shared atomics on the line.
+     - not yet run: io_shared_atomic_race
+   * - DR-16
+     - A device write and the following lock release commit together. The
+       release is visible through fwd at once while the device write waits
+       behind draining lines, so another pair reaches the device first. Under
+       steady stores a single counter never reaches zero.
+     - ordering violation, device write starved
+     - The first ordinary store after a device write closes the epoch in
+       front. That epoch commits after the device write's B, and shared
+       atomics wait for it too. A device write waits only for lines committed
+       at or before its epoch.
+     - not yet run: io_device_write_release
+   * - DR-17
+     - An interrupt delivered at count 1,500 is logged with epoch N+1. The
+       replay closes at 1,200 and 1,400, and the commit of the new N+1 drops
+       the entry before 1,500. The interrupt is never taken.
+     - interrupt lost
+     - The log is keyed by delivery count. An entry is dropped when the epoch
+       whose checkpoint holds the taken interrupt commits, and every restart
+       delivers the remaining entries again.
+     - commit and replay model, failed with the epoch key and passed with the
+       count key. Not yet run: model_irq_log_epoch_key
+   * - DR-18
+     - With eight 4-beat fills outstanding at a mismatch, the halt
+       acknowledgement after the answers and then the restore put restart at
+       about 128 cycles.
+     - restart target missed
+     - Cores acknowledge halt without waiting for their responses. The answers
+       run at one beat per cycle in parallel with the restore, restart waits
+       for both, and each core has at most 64 R beats outstanding.
+     - not yet run: rollback_many_reads
+   * - DR-19
+     - Four active pairs with weights 1:4:2:1 store single beats to random
+       lines. The set rule closes each epoch after about 20 lines, and with an
+       80-cycle checkpoint per epoch pair 1 commits about 0.25 beats per cycle
+       against a share of 0.5.
+     - fairness missed for scattered stores
+     - None in this release. The bound is stated in the interface
+       specification. Three active pairs, or stores that fill lines, are not
+       limited. A per-pair overflow buffer for refused lines is the proposed
+       change and needs its own review.
+     - not yet run: uc2_scatter (expected to miss the share)
+
+Found with the protocol models
+==============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - The main core takes an interrupt due at count c, then presents a store
+       at c that is refused. The limit drops to c, so the checker ends the
+       epoch before taking the interrupt and the checkpoints of a fault-free
+       epoch differ.
+     - false mismatch, replay or fence of a healthy pair
+     - A close in front at a delivery count waits until the checker has taken
+       the interrupt.
+     - commit and replay model, failed without the rule and passed with it.
+       Not yet run: model_irq_front_close
+   * - DR-21
+     - A main core presents a read while its own older store is still
+       presented. The read is looked up before the store merges and later
+       returns memory that already holds the store.
+     - wrong load value
+     - Core contract rule K1: a request is presented only after the previous
+       one was accepted.
+     - seen in an early store buffer model, which now assumes K1. Not yet
+       run: model_read_after_store
+   * - DR-22
+     - A main-core read looks up a line whose gather data is in the flush
+       stage, neither in the gather register nor in the bank.
+     - wrong load value
+     - The overlay covers the pair's flushes in flight, either from the flush
+       stage or by the lookup waiting until the bank is written.
+     - store buffer model, failed without the rule and passed with it. Not
+       yet run: model_fwd_flush
+   * - DR-23
+     - Pair 0's line in way w is flushed and then discarded. Pair 1 allocates
+       way w and reads the line before its own first flush. The overlay takes
+       the bank of way w as pair 1's open line and returns pair 0's
+       discarded byte.
+     - discarded data visible to another pair
+     - Each way has a written flag, cleared at allocation and set by its
+       first flush. A line adds nothing to an overlay until the flag is set.
+     - store buffer model, failed without the flag and passed with it. Not
+       yet run: model_stale_bank
+   * - DR-24
+     - A write is presented at the count where the budget ends. Its lookup
+       allocates a line of the old epoch, the marker flushes the still empty
+       gather register, and the write then takes a second line in the new
+       epoch. The empty line commits and holds a way, once per epoch.
+     - ways and quota lost to empty lines
+     - A write beat is offered to the store buffer only while the core's count
+       is below its limit.
+     - store buffer model, failed without the rule and passed with it. Not
+       yet run: model_marker_alloc

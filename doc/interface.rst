@@ -1,0 +1,811 @@
+=========
+Interface
+=========
+
+Ebony-DCLS sits between up to four lockstep pairs of RV64 cores and the
+system. Core 2p of the block is the main core of pair p and core 2p+1 is its
+checker. Every store of a pair is held in a shared store buffer until the epoch
+that made it has been compared and committed. A detected error discards the
+pair's uncommitted state, restores the last committed checkpoint to both cores
+and replays the epoch. The block has one clock (``clk_i``, 480 MHz) and one
+active-low asynchronous reset (``rst_ni``). All timing in this document is in
+cycles of ``clk_i``.
+
+Signal and type names are those of the package ``eb_pkg`` and the top-level
+module ``eb_top``. Every figure that a test checks is given once, in the
+section where it applies.
+
+Builds
+======
+
+==============================  ==============  ==============
+Parameter                       Large           Small
+==============================  ==============  ==============
+Pairs (``NumPairs``)            4               1
+Store buffer                    256 sets x 4    64 sets x 4
+Lines of 64 bytes               1,024           256
+Reserved lines per pair         128             128
+Shared pool                     512             128
+Address / data width            40 / 128 bits   40 / 128 bits
+Write skew (``SkewDepth``)      32 beats        32 beats
+Read replication per pair       128 beats       128 beats
+Checkpoint (``CkptWords``)      80 words        80 words
+Manager reads / writes          32 / 32         32 / 32
+==============================  ==============  ==============
+
+The formal build (``EB_FORMAL``) has one pair, 4 sets, a skew of 4 beats, a
+replication depth of 8 beats and a checkpoint of 4 words.
+
+Top-level ports
+===============
+
+==============  =====  =============================  ===========================================
+Port            Dir    Type                           Function
+==============  =====  =============================  ===========================================
+``clk_i``       in     logic                          clock
+``rst_ni``      in     logic                          asynchronous reset, active low
+``core_req_i``  in     ``core_req_t [NumCores]``      AXI4 subordinate requests, one per core
+``core_rsp_o``  out    ``core_rsp_t [NumCores]``      AXI4 subordinate responses
+``ctrl_i``      in     ``ctrl_in_t [NumCores]``       control port, core to block
+``ctrl_o``      out    ``ctrl_out_t [NumCores]``      control port, block to core
+``mgr_req_o``   out    ``mgr_req_t``                  AXI4 manager requests
+``mgr_rsp_i``   in     ``mgr_rsp_t``                  AXI4 manager responses
+``apb_req_i``   in     ``apb_req_t``                  APB4 register requests
+``apb_rsp_o``   out    ``apb_rsp_t``                  APB4 register responses
+``irq_i``       in     ``logic [64]``                 wired interrupt inputs, rising edge
+``nmi_o``       out    ``logic [NumPairs]``           non-maskable interrupt per pair
+``fault_no``    out    logic                          fatal fault, active low
+==============  =====  =============================  ===========================================
+
+Every input is sampled on the rising edge of ``clk_i``. All AXI channels
+transfer when valid and ready are both high. A valid never waits for ready,
+and payload stays stable until it is accepted.
+
+Core port
+=========
+
+Each core has an AXI4 subordinate with 128-bit data, 40-bit addresses and
+4-bit IDs. It carries loads, stores, atomics and device accesses.
+
+Channels
+--------
+
+==========  =============  ==========================================================
+Channel     Type           Fields used
+==========  =============  ==========================================================
+AW          ``core_aw_t``  id, addr, len, size, burst, lock, cache, prot, user (AWATOP)
+W           ``axi_w_t``    data, strb, last
+B           ``core_b_t``   id, resp
+AR          ``core_ar_t``  id, addr, len, size, burst, lock, cache, prot
+R           ``core_r_t``   id, data, resp, last
+==========  =============  ==========================================================
+
+``cache`` and ``prot`` are carried and compared but do not change the
+behaviour of the block.
+
+Classification
+--------------
+
+A request is classified by the region table of the firewall registers. The
+lowest-numbered enabled region whose pages hold the address decides.
+
+=========================================  ===================  =====================================
+Condition                                  Class                Path
+=========================================  ===================  =====================================
+no enabled region holds the address        refused              DECERR, nothing enters
+region found, allow bit of domain clear    refused              SLVERR, nothing enters
+AWATOP nonzero or ``lock`` set, shared     ``ClsAtomShared``    I/O unit, once over committed state
+AWATOP nonzero or ``lock`` set, private    ``ClsAtomPriv``      I/O unit, inside the epoch
+region attribute device                    ``ClsDevice``        I/O unit
+otherwise                                  ``ClsCache``         store buffer (writes), fwd (reads)
+=========================================  ===================  =====================================
+
+An atomic in a device region is classified as an atomic. The domain is the
+pair's PAIR_CTRL.domain, stamped by the block and never taken from the core.
+
+Bursts and response codes
+-------------------------
+
+A request is accepted as a whole only if it has the following shape:
+
+* burst INCR or WRAP,
+* at most 4 beats (len 0 to 3),
+* beats of 16 bytes, except that a single beat can be narrower,
+* every byte inside one 64-byte line (a WRAP burst must have 2 or 4 beats of
+  16 bytes, aligned to its size),
+* an exclusive access (``lock`` set) or atomic of one beat.
+
+Any other request gets SLVERR and enters nothing. The block accepts every
+beat of a refused write before it answers B.
+
+==========  ==============================================================================
+Response    Meaning
+==========  ==============================================================================
+OKAY        normal completion, also every answer given while the core is halted
+EXOKAY      store-conditional that succeeded, or a load-reserved whose reservation is set
+SLVERR      burst shape refused, firewall refused, or an error response of the manager port
+            to a device access or to a read that missed the buffer
+DECERR      address in no enabled region
+==========  ==============================================================================
+
+A store-conditional that fails gets OKAY and writes nothing. Every refusal
+and every error response also writes an error record (see Errors).
+
+IDs and order
+-------------
+
+IDs are returned unchanged. The block answers a core's reads in the order it
+accepted them and its writes in the order it accepted them, whatever their
+IDs. There is no order between the R and B channels of one core. The data
+that a read returns is given under Memory view.
+
+Atomics and exclusive accesses
+------------------------------
+
+Atomics are AXI5 atomic transactions with AWATOP in ``aw.user``. An atomic is
+one AW and one W beat. An atomic that returns a value (AtomicLoad, AtomicSwap,
+AtomicCompare) returns the old value on R with the ID of the AW, and every
+atomic also gets a B. A load-reserved is an AR with ``lock`` set, and a
+store-conditional an AW with ``lock`` set. An atomic or exclusive access
+serializes its pair: the main core's later requests wait until its write is in
+the buffer (for a shared atomic, until its committed line is written).
+
+Acceptance
+----------
+
+The main core's write beats, device accesses and atomics are accepted only
+while the core's retired count is below its epoch limit, the pair is active
+and not halted. A write beat is offered to the store buffer only under the
+same condition, so a line is never allocated for a beat that a marker then
+moves into the next epoch. Cacheable reads are not gated by the limit. A write
+beat is accepted in one cycle when it merges into the pair's gather register. A beat
+for another line waits for the buffer lookup, which serves one new line per
+cycle for all pairs in round robin. A read is accepted only while the core's
+outstanding R beats (accepted reads whose last beat has not been returned),
+including its own, stay at or below 64. The checker's requests are accepted
+when they can be compared with the main core's (see Checker).
+
+Checker
+-------
+
+The checker's requests never reach the store buffer or the manager port. Each
+checker write beat is compared with the oldest main-core beat in the skew FIFO
+(address, data, strobes, attributes and epoch), and each checker read request
+with the oldest main-core read record (ID, address and attributes, not the
+epoch). The checker gets exactly the R beats and B responses that the main
+core got, in the same order, R beats of read k only after its read request k
+compared equal and B of write k only after its write k compared equal.
+
+Control port
+============
+
+The control port is the block's own. ``ctrl_in_t`` runs from core to block and
+``ctrl_out_t`` from block to core. Every signal is sampled on the rising edge
+and driven from a register.
+
+Signals
+-------
+
+===================  ====  ======  ===============================================================
+Signal               Dir   Width   Meaning
+===================  ====  ======  ===============================================================
+``retired``          in    64      instructions retired, continued from the restored count
+``marker``           in    1       one-cycle pulse, the core ended its epoch at ``retired``
+``ckpt_valid``       in    1       checkpoint word valid
+``ckpt_data``        in    64      checkpoint word, 80 words per epoch in a fixed order
+``halt_ack``         in    1       level, the core has stopped after ``halt``
+``limit``            out   64      the core may retire while ``retired`` is below it
+``close_req``        out   1       level, a close is requested (WFI ends the epoch)
+``ckpt_ready``       out   1       checkpoint word accepted when valid and ready
+``restore_valid``    out   1       restore word valid, taken every cycle, no ready
+``restore_data``     out   64      restore word
+``halt``             out   1       level, stop retiring and presenting requests
+``restart``          out   1       one-cycle pulse, resume from the restored state
+``irq_valid``        out   1       one-cycle pulse, an interrupt is delivered
+``irq_id``           out   6       interrupt input number
+``irq_count``        out   64      count at which the interrupt is taken
+===================  ====  ======  ===============================================================
+
+``retired`` starts at 0 after reset. After a restart it continues from the
+count of the restored checkpoint, which the checkpoint carries. ``limit`` of the main core and of the checker
+can differ for a few cycles after a close (see Epochs).
+
+Core contract
+-------------
+
+A core attached to the block, and every core model of the testbench, keeps
+these rules. A violation is not detected by the block and can fence a healthy
+pair.
+
+====  ===========================================================================================
+Rule  Requirement
+====  ===========================================================================================
+K1    Requests are presented in program order and only for instructions that will retire, so
+      the request sequence depends on the architectural execution alone and never on response
+      timing. A request is presented only after the previous request of the core was accepted
+      (its AR, or the last W beat of a write). Reads may be outstanding while later requests
+      are presented.
+K2    Stores, device accesses and atomics are presented only when they are the oldest
+      unretired instruction. A store retires in the cycle its last W beat is accepted. A
+      load, AMO, load-reserved or store-conditional retires when its response arrives.
+K3    ``retired`` is reported every cycle and grows by at most 2 per cycle. It never passes
+      ``limit``.
+K4    The core ends its epoch when ``retired`` equals ``limit``, or earlier when it waits in
+      WFI while ``close_req`` is high. It pulses ``marker`` and then sends its 80 checkpoint
+      words (the state after its last retired instruction, taken as a snapshot) under
+      ``ckpt_valid`` and ``ckpt_ready``. It retires nothing until ``limit`` is above
+      ``retired`` again. A request that was already presented stays presented and belongs
+      to the next epoch.
+K5    A checkpoint stream is not interrupted. The next marker is sent only after the
+      previous stream was accepted in full.
+K6    On ``halt`` the core stops retiring and presenting requests, and raises ``halt_ack``
+      within 8 cycles without waiting for the responses it is owed. It keeps ``r_ready``
+      and ``b_ready`` high and sinks those responses as they arrive. Their data is undefined
+      and is never used.
+K7    Before restart both cores invalidate their L1 data caches, drop every line fill that
+      was outstanding at halt, and drop a delivered interrupt that they have not taken. This
+      is done within the restore (at most 80 cycles after ``halt_ack``).
+K8    The core keeps ``r_ready`` and ``b_ready`` high while it runs, so responses are never
+      held back by the core.
+K9    The core takes the 80 words of ``restore_data`` in consecutive cycles, one word each
+      cycle while ``restore_valid`` is high, and resumes at ``restart`` from the restored
+      state with ``retired`` set to the restored count.
+K10   A delivered interrupt (``irq_valid`` with ``irq_id`` and ``irq_count``) is made pending
+      when ``retired`` reaches ``irq_count``, before the instruction at that count is
+      presented or retired. When ``retired`` equals ``limit`` at that count, the core sends
+      its marker first and takes the interrupt as the first event of the next epoch.
+K11   Both cores meet the same WFI at the same count, so an early end at WFI is taken by
+      both.
+K12   The core holds at most one delivered interrupt that it has not taken. The block
+      delivers the next one only after both cores have passed the count of the previous one.
+====  ===========================================================================================
+
+K7 is needed because the L1 data caches are write-through. A discarded store
+has already updated both L1s, and a fill answered during halt carries
+undefined data. Without the invalidation a replay reads the discarded value
+from its own L1, both cores agree, and the wrong result commits. If the main
+core was ahead, the two L1s differ, the replayed read requests differ, and a
+healthy pair is fenced. The testbench core models therefore include a
+write-through L1 data cache that follows K7.
+
+Epoch cycle
+-----------
+
+The normal cycle of one epoch, seen at the control port of one core:
+
+1. The block raises ``limit`` at the core's marker for the previous epoch,
+   while a checkpoint buffer of that core is free.
+2. The core retires up to ``limit``. Writes, device accesses and atomics are
+   accepted only below it.
+3. The core pulses ``marker`` with ``retired`` equal to ``limit`` (or at WFI
+   with ``close_req`` high) and streams 80 words at up to one word per cycle.
+   ``ckpt_ready`` is high while a buffer is free, so the stream normally
+   overlaps the next epoch.
+4. The epoch commits when the conditions under Epochs hold. Nothing is shown
+   to the core at commit.
+
+After reset the limit of both cores is 0, so each core first sends the
+checkpoint of its reset state, which becomes the first committed checkpoint.
+
+Halt, restore and restart
+-------------------------
+
+======================================================  ========================
+Step                                                    Cycles after detection
+======================================================  ========================
+``halt`` asserted, uncommitted state dropped            1
+first answer to an outstanding request (OKAY)           4 at most
+``halt_ack`` of both cores                              12 at most
+first ``restore_valid`` word at both cores              15 at most
+last answer to an outstanding request                   68 at most
+last of 80 restore words                                94 at most
+``restart`` pulse, ``halt`` deasserted                  100 at most
+======================================================  ========================
+
+The block answers every outstanding request of both cores with OKAY and
+undefined data, one R beat per cycle and one B per cycle on each core,
+starting within 4 cycles of halt. It accepts and drops any request still
+presented. The cores acknowledge without waiting for these answers, and the
+restore runs in parallel with them. With at most 64 outstanding R beats per
+core (see Acceptance) the answers end by cycle 68, before the last restore
+word. Restart
+comes when the restore is done and both cores have been answered in full,
+within 100 cycles of detection. The cores restart with the limit of the
+oldest discarded epoch, and epochs are numbered again from the committed
+epoch plus one.
+
+A halt whose ``halt_ack`` does not arrive from both cores within 64 cycles
+fences the pair.
+
+Interrupt delivery
+------------------
+
+The block pulses ``irq_valid`` to both cores of a pair in the same cycle with
+the same ``irq_id`` and ``irq_count``. ``irq_count`` is at or above the
+``retired`` of both cores when it is sent. After a restart the block delivers
+again, in count order, every logged interrupt that the restored checkpoint has
+not taken (see Interrupts).
+
+Epochs
+======
+
+Each core's epoch number (4 bits, wrapping) counts the markers that core has
+sent since reset or since the last restore. A pair has at most two
+uncommitted epochs, one closing and one open.
+
+Closes
+------
+
+An epoch ends at its limit. The block lowers the limit when one of these
+triggers occurs.
+
+=============================================  ===============================================
+Trigger                                        New limit
+=============================================  ===============================================
+instruction budget (PAIR_BUDGET)               start count + budget (the normal end)
+refused allocation of a presented write        main core's count (in front of the write)
+device read or shared atomic presented         main core's count (in front of the access)
+device write accepted                          max(main, checker count) + 16
+first ordinary store after a device write      main core's count (in front of the store)
+watermark                                      max(main, checker count) + 16
+reclaim request from a line owner              max(main, checker count) + 16
+pending interrupt                              max(main, checker count) + 16
+WFI with a close requested                     the count at the WFI
+=============================================  ===============================================
+
+The margin of 16 instructions is ``CloseMargin``. A limit is never raised by a
+close and the end of an epoch is never brought forward while its predecessor
+is still closing. A close in front can also wait for an interrupt (rule Q6).
+
+Commit
+------
+
+Epoch N of pair p commits, as a one-cycle event, when all of these hold:
+
+* both markers for N have arrived with equal counts,
+* the two checkpoint signatures (CRC-64) of N are equal,
+* every main-core record stamped N (write beats and reads) has been matched
+  by the checker,
+* the gather register and every flush of a line of N are written,
+* both checkpoints of N are written,
+* no line lock of another pair's shared atomic defers it,
+* every device write released by an earlier epoch has its B response when N
+  holds an ordinary store that follows that device write.
+
+A commit makes the pair's N lines committed and visible to every pair, swaps
+the checkpoint buffers, releases N's device writes, and drops the I/O and
+interrupt log entries that N's checkpoint contains. A detection in the commit
+cycle or later rolls back to the new checkpoint.
+
+Rollback, retries and fence
+---------------------------
+
+A compare mismatch, a compare timeout, a checkpoint signature mismatch or an
+uncorrectable error in state that rollback discards starts a rollback. Every
+uncommitted epoch of the pair is discarded at once, closing or open: its
+lines, its held device writes, both compare FIFOs, its gather register and
+its flushes in flight. Its fwd reads in flight are marked stale and their data
+is dropped. Accesses already issued by the I/O unit complete and are logged.
+
+Three failed replays of the same epoch in a row fence the pair. So do a halt
+not acknowledged in 64 cycles and an uncorrectable error in committed state
+(a checkpoint, a committed line, the I/O log). A fenced pair keeps its cores
+halted, drops its uncommitted state, still drains its committed lines, and
+raises a fence record. It counts as inactive for the set rule and for quota.
+Writing PAIR_CTRL.fence_clear after the cores are reset starts the pair as
+after reset.
+
+Device accesses, atomics and interrupts
+=======================================
+
+Device reads and shared atomics
+-------------------------------
+
+=====  ========================================================================================
+Rule   Behaviour
+=====  ========================================================================================
+I1     A device read or shared atomic closes the epoch in front of it and issues only after
+       that commit, after the checker's copy has compared equal, and after the pair's earlier
+       device writes have their B responses.
+I2     It also waits until every line that the pair committed before it has been freed, so a
+       doorbell never overtakes the data it announces.
+I3     Once issued it is never dropped. Its result is logged with the count of the access, and
+       a replay that reaches a log entry still waiting for data waits for it.
+I4     A replay that reaches a logged access returns the logged data and response and does not
+       issue it again. The entry is dropped when the epoch that contains the access commits.
+I5     Each device read or shared atomic opens an epoch, so the log needs one entry per
+       uncommitted epoch of the pair.
+=====  ========================================================================================
+
+Device writes
+-------------
+
+=====  ========================================================================================
+Rule   Behaviour
+=====  ========================================================================================
+W1     A device write is accepted into the pair's hold queue and closes the epoch with the
+       margin. It gets its B from the block when accepted.
+W2     Held device writes issue in order after their epoch commits. A released device write
+       issues once every line that the pair committed in the same or an earlier epoch has
+       been freed. Lines committed later do not delay it.
+W3     The first ordinary store after a device write closes the epoch in front of it. The
+       commit of the epoch that holds that store waits until the device write has its B
+       response on the manager port.
+W4     A shared atomic waits until every released device write of its pair has its B
+       response.
+=====  ========================================================================================
+
+W3 keeps a lock release that follows a device write behind the device write.
+Without it both writes commit together, the release is visible to other pairs
+through fwd at once, and the device write can still wait behind hundreds of
+draining lines, so another pair takes the lock and reaches the device first.
+
+Atomics
+-------
+
+In a private region the I/O unit executes an atomic inside the epoch as a
+fwd read, the AMO unit and a normal write, and a replay repeats it. In a
+shared region the atomic closes the epoch in front of it and executes once
+over committed state in this order:
+
+1. allocate the way and quota of its committed line,
+2. take the line lock,
+3. read the line through fwd (committed lines over memory),
+4. write the new value into the allocated line as committed data,
+5. release the lock.
+
+The lock excludes every other pair's shared atomic on the same line and defers
+the commit of every other pair's epoch that holds that line, until step 5.
+Taking the lock after the read would let two pairs read the same old value and
+lose one update. Allocating before the lock avoids the deadlock in which the
+lock defers the commits that would free a way. The committed line is ordered
+after older copies, and the result is logged as in I3 and I4.
+
+A shared load-reserved sets a reservation for the pair and line. Another
+pair's commit of a line with that address, or its shared atomic on it, clears
+the reservation. A shared store-conditional succeeds only while the
+reservation holds.
+
+Interrupts
+----------
+
+=====  ========================================================================================
+Rule   Behaviour
+=====  ========================================================================================
+Q1     A rising edge of an enabled input makes it pending for its routed pair. A pending
+       interrupt closes the open epoch with the margin and is delivered to both cores as the
+       first event of the next epoch, at the boundary count.
+Q2     When the boundary was closed in front of a presented write, device access or atomic,
+       the interrupt is delivered at the boundary count plus one, after that instruction
+       retires.
+Q3     The delivery is logged with its count (not with an epoch number). The entry is dropped
+       when the epoch whose checkpoint contains the taken interrupt commits: the main core
+       took it inside that epoch, below its limit.
+Q4     After every restart the block delivers each logged interrupt again at its logged count,
+       oldest first, whatever the epoch boundaries of the replay.
+Q5     An interrupt that arrives during a halt or a restore stays pending until the next
+       boundary. Arrivals are never lost while the pair is active.
+Q6     A close in front at a count for which an interrupt is delivered and not yet taken by
+       the checker waits until the checker has taken it.
+=====  ========================================================================================
+
+Q3 and Q4 matter when a replay closes its epochs at other counts than the
+first run. An epoch that covered counts 1,000 to 1,500 with an interrupt
+delivered at 1,500 can, on replay, close at 1,200 and 1,400 because a set
+conflict refuses a store. A log keyed by epoch number would drop the entry at
+the commit of the second replayed epoch, before count 1,500, and the interrupt
+would never be taken. Q6 covers the opposite order: the main core takes an
+interrupt at count c and then presents a store at c that is refused. The
+checker, stopped at a limit of c, would end the epoch before taking the
+interrupt and the checkpoints would differ.
+
+Manager port
+============
+
+The manager port is one AXI4 manager with 128-bit data and 40-bit addresses.
+
+IDs and outstanding transactions
+--------------------------------
+
+The manager ID (``mgr_id_t``) is the pair number followed by a 5-bit tracker
+index. At most 32 reads and 32 writes are outstanding. The port accepts any
+order of responses among IDs.
+
+Reads
+-----
+
+Reads are issued for fwd (main-core reads not covered by the buffer) and for
+device reads and shared atomics. They go in round robin among pairs that hold a
+read credit. A pair has PAIR_CREDITS outstanding reads (8 by default, 32 in
+all). A read has the shape of the core read that caused it, INCR or WRAP, at
+most 4 beats, inside one line.
+
+Writes
+------
+
+Writes carry committed lines and released device writes. Pairs are served by
+deficit-weighted round robin, with the deficit in beats and a quantum of
+PAIR_WEIGHT x 4 beats. A committed line drains as one INCR burst of 16-byte
+beats from its first to its last written beat, with its byte mask as strobes,
+so a beat can have all strobes low. The drain picks one line per cycle. A
+device write issues with the shape the core gave it. Every issue is checked
+against the firewall with the owner pair's domain. A line that fails is freed
+without being issued and recorded.
+
+Order
+-----
+
+===================================================  ===================================================
+Order                                                Guarantee
+===================================================  ===================================================
+Two lines of one pair with the same address          older commit first, the younger waits for the B
+                                                     of the older
+Lines of one pair, different addresses               oldest commit first, except that a line whose set
+                                                     refused another pair moves to the front. Free
+Lines of different pairs                             free
+Device access after the pair's committed lines       after the B of every line committed at or before
+                                                     its epoch
+Device writes of one pair                            in program order, each after the B of the previous
+Device read after the pair's device writes           after their B responses
+Reads among themselves, reads against writes         free
+A line in an outstanding read's overlay              the line is not freed until the read returns
+===================================================  ===================================================
+
+Memory view
+-----------
+
+A main-core read of pair p sees, byte by byte, the newest of: its own gather
+register, its own open and closing lines (younger epoch over older), every
+pair's committed and draining lines of that address (younger commit over
+older), and memory. The buffer part is taken when the read is looked up. The
+memory part is read later, and a line in the overlay is pinned until the read
+returns, so a younger copy of that line cannot reach memory first and tear
+the load.
+
+.. include:: registers.rst
+
+RAS registers
+=============
+
+The RAS unit answers the window at 0xC00. It holds one record per error source.
+Source s has its record at 0xC00 + 0x20 * s.
+
+======  ====================================================================
+Source  Errors recorded
+======  ====================================================================
+7p      lockstep mismatch of pair p (every ``ErrMm*`` kind, forced mismatch)
+7p+1    compare timeout of pair p
+7p+2    fence of pair p (including a halt not acknowledged)
+7p+3    firewall and decode errors of pair p
+7p+4    checkpoint ECC of pair p
+7p+5    I/O log ECC of pair p
+7p+6    manager port error responses of pair p
+28      store buffer ECC
+29      compare and replication FIFO ECC
+======  ====================================================================
+
+Sources of pairs beyond the build read as zero and ignore writes.
+
+======  ============  =======  ===========  ====  =====  =================================================
+Offset  Register      Bits     Field        Type  Reset  Description
+======  ============  =======  ===========  ====  =====  =================================================
+0x00    ERR_STATUS    0        valid        W1C   0      a record is held
+0x00    ERR_STATUS    1        overflow     W1C   0      another error came while valid
+0x00    ERR_STATUS    3:2      severity     RO    0      0 corrected, 1 uncorrected, 2 fatal
+0x00    ERR_STATUS    8:4      kind         RO    0      ``err_kind_e`` of the first error
+0x04    ERR_ADDR_LO   31:0     addr         RO    0      address of the access or line
+0x08    ERR_ADDR_HI   7:0      addr         RO    0      address bits 39:32
+0x0C    ERR_SYNDROME  7:0      syndrome     RO    0      SECDED syndrome, 0 when not an ECC error
+0x10    ERR_TIME_LO   31:0     time         RO    0      cycle counter at the error
+0x14    ERR_TIME_HI   31:0     time         RO    0      high word, latched by the LO read
+0x18    ERR_COUNT     15:0     count        RW    0      corrected errors, saturating
+0x18    ERR_COUNT     31:16    threshold    RW    0      interrupt when count reaches it, 0 disables
+0x1C    ERR_BUCKET    15:0     level        RO    0      leaky bucket level
+0x1C    ERR_BUCKET    23:16    limit        RW    0      interrupt when the level reaches it, 0 disables
+0x1C    ERR_BUCKET    31:24    leak         RW    0      the level drops by one every leak x 256 cycles
+======  ============  =======  ===========  ====  =====  =================================================
+
+=======  ===========  =====  ===========  ====  =====  ===============================================
+Offset   Register     Bits   Field        Type  Reset  Description
+=======  ===========  =====  ===========  ====  =====  ===============================================
+0x3C0    RAS_CTRL     1:0    irq_pair     RW    0      pair that takes the RAS interrupt
+0x3C0    RAS_CTRL     8      irq_en       RW    0      RAS interrupt enable
+0x3C4    RAS_ESCAL    15:0   nmi_delay    RW    256    cycles from an unacknowledged uncorrected error
+                                                       interrupt to NMI
+0x3C4    RAS_ESCAL    31:16  fault_delay  RW    256    further cycles from NMI to fault_n
+0x3C8    RAS_ACK      3:0    ack          W1P   0      acknowledges the interrupt and NMI of a pair
+0x3CC    RAS_STATUS   3:0    nmi          RO    0      NMI level per pair
+0x3CC    RAS_STATUS   8      fault        RO    0      fault_n is asserted
+=======  ===========  =====  ===========  ====  =====  ===============================================
+
+A record keeps the first error until software clears valid. The timestamp is
+the block's 64-bit cycle counter, which starts at 0 after reset. The RAS
+registers are not locked.
+
+Interrupts, NMI and fault_n
+===========================
+
+==============  =====================================================================================
+Output          Behaviour
+==============  =====================================================================================
+``irq_i``       Rising edge makes the input pending for the pair in its IRQ_ROUTE, if enabled. An
+                input routed to an inactive pair is held pending until the pair is active.
+RAS interrupt   Raised on an uncorrected error, on a corrected count reaching its threshold and on a
+                bucket reaching its limit. eb_irq delivers it to the pair in RAS_CTRL like an input.
+``nmi_o[p]``    Level. Asserted for a fatal error of pair p within 24 cycles (50 ns) of detection, or
+                when an uncorrected error interrupt is not acknowledged within nmi_delay. Cleared by
+                RAS_ACK or reset.
+``fault_no``    Low for a fatal error within 48 cycles (100 ns) of detection, or fault_delay after an
+                unacknowledged NMI. Stays low until reset.
+==============  =====================================================================================
+
+A fatal error is an uncorrectable error in committed state: a checkpoint, a
+committed line or the I/O log. Its pair is fenced and never restored from bad
+data. An uncorrectable error in an open line or a compare FIFO is handled as a
+mismatch of the pair and is uncorrected, not fatal.
+
+Reset
+=====
+
+``rst_ni`` is asynchronous and active low. Its release is synchronized inside
+the block. While it is low, and until the synchronized release, no port
+accepts a transfer: every ready and every valid output is low, PREADY is low,
+``nmi_o`` is low and ``fault_no`` is high. The first cycle after the release
+accepts a transfer on every port. Reset clears every control register, every
+count, the locks, the error records and the cycle counter. RAM contents are
+not reset and are never read before they are written. The block has one clock
+domain, so there is no partial reset. A pair that is fenced is restarted by
+fence_clear, which acts on that pair alone as a reset of its state.
+
+After reset every pair is disabled. A disabled pair accepts no write, device
+access or atomic, and its cores see a limit of 0.
+
+Requests that meet
+==================
+
+==================================================  ===================================================================
+Case                                                Outcome
+==================================================  ===================================================================
+Two pairs write the same line                       Each gets its own line. Lines never merge across pairs or epochs.
+                                                    The drain writes the older commit first.
+A write to a line with a committed copy             A new way is allocated. The new line drains after the older copy's
+                                                    B.
+A read against a draining line                      The line is in the overlay and pinned, so the read sees its bytes
+                                                    even if the B arrives before memory answers.
+A read against a line that commits after lookup     The read sees the memory image at its memory read. A younger copy
+                                                    of a pinned line cannot drain first.
+A read against its own write still in a flush       The overlay holds the flush data (taken from the flush stage, or the
+                                                    lookup waits until the bank is written).
+A read against its own line allocated, not flushed  The line adds nothing to the overlay until its first flush.
+Commit and mismatch in the same cycle               The commit takes effect. The rollback restores the new checkpoint.
+Commit and flush of a line of that epoch            The commit waits for the flush write.
+Discard and allocation of one pair in one cycle     The new line is discarded too.
+Discard and a flush of that pair in flight          The flush is cancelled and never writes the bank.
+Refused allocation while the predecessor closes     The write waits for the predecessor's commit, then the close.
+Two refused pairs in one set                        Each closes in front of its write. The set rule keeps a way free
+                                                    or committed for every active pair with no open line there.
+Reclaim against an open borrower epoch              The borrower closes with the margin. Its lines stay until they
+                                                    drain. The owner is served when a line is freed.
+Device write against older committed lines          The write issues after the B of every line committed at or before
+                                                    its epoch (W2).
+Lock release store after a device write             Closed in front, commits after the device write's B (W3).
+Two shared atomics on one line                      The line lock orders them. The second reads the first one's
+                                                    result.
+Shared atomic against another pair's commit         The commit is deferred until the lock is released.
+Interrupt against a presented request               Delivered at the boundary count plus one (Q2).
+Interrupt against a close in front at its count     The close waits for the checker's take (Q6).
+Interrupt arriving during a restore                 Pending until the next boundary (Q5).
+Replay reaching a pending I/O log entry             Waits for the data.
+Marker against a write between lookup and merge     Cannot occur. The write is offered only below the limit, and a
+                                                    refused write has no line.
+==================================================  ===================================================================
+
+Errors
+======
+
+=================================  ==========  ======================  ================================================
+Case                               Response    Record (kind)           The pair then
+=================================  ==========  ======================  ================================================
+address in no enabled region       DECERR      firewall (ErrDecode)    continues
+domain not allowed in the region   SLVERR      firewall (ErrFirewall)  continues
+burst shape refused                SLVERR      firewall (ErrBurst)     continues
+compare mismatch of any field      none        mismatch (ErrMm*)       rolls back
+checkpoint signature mismatch      none        mismatch (ErrMmSig)     rolls back
+marker counts differ               none        mismatch (ErrMmMarker)  rolls back
+compare stall over PAIR_TIMEOUT    none        timeout (ErrTimeout)    rolls back
+uncorrectable in open line, FIFO   none        ECC (ErrSbufEcc,        rolls back
+                                               ErrFifoEcc)
+corrected error                    none        ECC, corrected          continues, count and bucket updated
+uncorrectable in committed state   none        ECC, fatal              is fenced, NMI and fault_n
+third failed replay of one epoch   none        fence (ErrFence)        is fenced
+halt not acknowledged in 64        none        fence (ErrHaltTimeout)  is fenced
+manager error on a line write      none        manager (ErrMgrResp)    continues, the line is freed
+manager error on a fwd read        SLVERR      manager (ErrMgrResp)    continues
+manager error on a device read     SLVERR      manager (ErrMgrResp)    continues, the error is logged
+manager error on a device write    none        manager (ErrMgrResp)    continues, B was given at acceptance
+line fails the firewall at drain   none        firewall (ErrFirewall)  continues, the line is freed unissued
+forced mismatch (ERR_INJECT)       none        mismatch (ErrForced)    rolls back
+=================================  ==========  ======================  ================================================
+
+Performance
+===========
+
+=======================================================  ==========================
+Target                                                   Figure
+=======================================================  ==========================
+Restart after detection                                  100 cycles
+Drain port use while committed data waits                90% of write beats
+Healthy pair's drained bytes per 10,000 cycles           within 5% of weight share
+Fatal error to NMI / fault_n                             24 / 48 cycles
+Write acceptance, one pair, within a line                1 beat per cycle
+New-line lookups, all pairs                              1 per cycle
+=======================================================  ==========================
+
+The set rule bounds the number of uncommitted lines a pair can hold in one set.
+With four active pairs every pair holds at most one uncommitted line per set,
+and with three at most two. For stores scattered at random over lines, an
+epoch with four active pairs closes after about 20 new lines, the expected
+number before two lines share a set among 256. Every epoch needs its 80-word
+checkpoint, so a pair commits at most about 20 lines per 80 cycles, or 0.25
+lines per cycle, and less while the lines of its closing epoch still hold
+their sets. A pair with half the drain weight is owed 0.5 beats per cycle, so
+for single-beat scattered stores with four active pairs the weight share is
+not reached. With three active pairs an epoch holds about 65 lines before a
+third line meets a set, which covers the largest share of use case 2 (4/7 of
+the port). Stores that fill lines, or
+that walk through consecutive lines, are not limited by the rule.
+
+Protocol models
+===============
+
+Two Murphi models check the protocols. They are run by ``make model`` outside
+the regular test targets.
+
+=======================  =========================================  ============  ========  =======
+Model                    Scope                                      States        Time      Result
+=======================  =========================================  ============  ========  =======
+commit and replay        two pairs, messages of commit, rollback,   3,875,890     48 s      passed
+                         drain, I/O log and interrupt log
+store buffer pipeline    one set of 4 ways, two pairs, two tags,    2,382,902     86 s      passed
+                         cycle by cycle
+=======================  =========================================  ============  ========  =======
+
+Times are wall-clock times of the multi-threaded verifier, measured while
+other jobs shared the machine, and vary with its load.
+
+The commit and replay model runs two pairs through short programs (four
+instructions with a device read for pair 0, one store for pair 1) with a
+budget of two instructions, a close margin of one, a skew of one, up to two
+upsets, one refused allocation and one interrupt. Each receiver raises an
+error for a message its state does not expect. It checks that no byte of a
+failed epoch drains, that every committed store drains exactly once, that each
+device read issues once and a replay returns the logged value, that an
+interrupt is taken once per committed history and at its logged count, that no
+interrupt is lost, that the checkpoints of a fault-free epoch agree, and that
+the model never stops short of its end state. It
+leaves out data values, coalescing, quotas, shared atomics, device writes, the
+fence after three retries and cycle timing.
+
+The store buffer model has the line state, owner, epoch, tag, same-tag and
+older-copy masks, pins and a written flag for each way, a gather register per
+pair, the two-stage flush, the drain and one fwd read. Each step is one clock:
+the pipeline stages advance in hardware order and at most one outside event
+(a write, a marker, a commit, a mismatch, a drain pick or response, a fwd
+lookup or return) occurs. It checks the owner and epoch of every open line,
+the same-tag masks, that memory equals the committed image once the buffer is
+empty, that every fwd read returns its own bytes and one committed image, and
+that the model never stops short of an empty buffer. Pair 0 writes three
+times and pair 1 once, and the byte written alternates with each write of a
+pair while the line is chosen freely. It leaves out quotas, more than one
+read in flight, bank port conflicts other than flush against flush, and two
+outside events in one cycle.
+
+These rules were settled with the models and are stated above: K10 and Q6
+(an interrupt at a close in front), Q3 and Q4 (the interrupt log keyed by count), the fwd overlay covering
+the pair's flushes in flight, the written flag of a new line, and a write
+offered to the buffer only below the limit. Two rules are kept although the
+model found no failure without them, because it allows one outside event per
+cycle: commit waits for every flush of a line of its epoch, not only the
+flush of the gather register, and discard cancels the pair's flushes in
+flight. K1 (a request waits for the previous acceptance) came from an early
+version of the store buffer model, which now assumes it.
