@@ -2,59 +2,451 @@
 
 module eb_sbuf
   import eb_pkg::*;
+  import eb_sbuf_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+    input logic clk_i,
+    // reset also gates the ready outputs, so nothing is accepted while it is asserted
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
 
-  // main-core write beats
-  input  logic        [NumPairs-1:0]   wr_valid_i,
-  input  sb_wr_t      [NumPairs-1:0]   wr_i,
-  output logic        [NumPairs-1:0]   wr_ready_o,
-  output logic        [NumPairs-1:0]   refuse_o,
-  output refuse_e     [NumPairs-1:0]   refuse_reason_o,
+    // main-core write beats
+    input  logic    [NumPairs-1:0] wr_valid_i,
+    input  sb_wr_t  [NumPairs-1:0] wr_i,
+    output logic    [NumPairs-1:0] wr_ready_o,
+    output logic    [NumPairs-1:0] refuse_o,
+    output refuse_e [NumPairs-1:0] refuse_reason_o,
 
-  // gather registers
-  input  logic        [NumPairs-1:0]   flush_i,
-  output logic        [NumPairs-1:0]   gather_valid_o,
-  output epoch_t      [NumPairs-1:0]   gather_epoch_o,
+    // gather registers
+    input  logic   [NumPairs-1:0] flush_i,
+    output logic   [NumPairs-1:0] gather_valid_o,
+    output epoch_t [NumPairs-1:0] gather_epoch_o,
 
-  // epoch outcome
-  input  logic        [NumPairs-1:0]   commit_i,
-  input  epoch_t      [NumPairs-1:0]   commit_epoch_i,
-  input  logic        [NumPairs-1:0]   discard_i,
-  input  logic        [NumPairs-1:0]   active_i,
+    // epoch outcome
+    input logic   [NumPairs-1:0] commit_i,
+    input epoch_t [NumPairs-1:0] commit_epoch_i,
+    input logic   [NumPairs-1:0] discard_i,
+    input logic   [NumPairs-1:0] active_i,
 
-  // quota
-  input  logic        [NumPairs-1:0]   may_alloc_i,
-  output alloc_evt_t                   alloc_o,
-  output free_evt_t                    free_o,
+    // quota
+    input  logic       [NumPairs-1:0] may_alloc_i,
+    output alloc_evt_t                alloc_o,
+    output free_evt_t                 free_o,
 
-  // fwd lookups
-  input  logic                         fwd_lk_valid_i,
-  input  fwd_lookup_t                  fwd_lk_i,
-  output logic                         fwd_lk_ready_o,
-  output logic                         fwd_ov_valid_o,
-  output fwd_overlay_t                 fwd_ov_o,
-  input  logic                         fwd_unpin_valid_i,
-  input  trk_t                         fwd_unpin_i,
+    // fwd lookups
+    input  logic         fwd_lk_valid_i,
+    input  fwd_lookup_t  fwd_lk_i,
+    output logic         fwd_lk_ready_o,
+    output logic         fwd_ov_valid_o,
+    output fwd_overlay_t fwd_ov_o,
+    input  logic         fwd_unpin_valid_i,
+    input  trk_t         fwd_unpin_i,
 
-  // drain
-  output logic        [NumPairs-1:0]   drain_avail_o,
-  output drain_cand_t [NumPairs-1:0]   drain_cand_o,
-  input  logic                         drain_pick_valid_i,
-  input  pair_t                        drain_pick_i,
-  output logic                         drain_pick_ready_o,
-  output logic                         drain_line_valid_o,
-  output drain_line_t                  drain_line_o,
-  input  logic                         drain_line_ready_i,
-  input  logic                         drain_free_valid_i,
-  input  line_idx_t                    drain_free_i,
-  output line_cnt_t   [NumPairs-1:0]   undrained_o,
+    // drain
+    output logic        [NumPairs-1:0] drain_avail_o,
+    output drain_cand_t [NumPairs-1:0] drain_cand_o,
+    input  logic                       drain_pick_valid_i,
+    input  pair_t                      drain_pick_i,
+    output logic                       drain_pick_ready_o,
+    output logic                       drain_line_valid_o,
+    output drain_line_t                drain_line_o,
+    input  logic                       drain_line_ready_i,
+    input  logic                       drain_free_valid_i,
+    input  line_idx_t                  drain_free_i,
+    output line_cnt_t   [NumPairs-1:0] undrained_o,
 
-  // ecc
-  input  inj_cfg_t                     inj_i,
-  output logic                         inj_done_o,
-  output err_evt_t                     ecc_o
+    // ecc
+    input  inj_cfg_t inj_i,
+    output logic     inj_done_o,
+    output err_evt_t ecc_o
 );
+
+  localparam int unsigned PickDepth = 2;
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCntW = $clog2(OutDepth + 2);
+
+  line_t [NumLines-1:0] lines;
+  alloc_req_t alloc_req;
+  batch_t [NumPairs-1:0] commit_batch;
+  logic pick_valid;
+  line_idx_t pick_line;
+  logic free_pend;
+  set_t free_pend_set;
+  logic drain_free_pinned;
+  set_ways_t pin;
+  set_ways_t release_ways;
+  set_ways_t front;
+  logic free_valid;
+  line_idx_t free_line;
+  span_upd_t [NumPairs-1:0] span;
+
+  // line state
+  eb_sbuf_lines u_lines (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_i            (alloc_req),
+      .commit_i           (commit_i),
+      .commit_epoch_i     (commit_epoch_i),
+      .commit_batch_i     (commit_batch),
+      .discard_i          (discard_i),
+      .pick_valid_i       (pick_valid),
+      .pick_line_i        (pick_line),
+      .drain_free_valid_i (drain_free_valid_i),
+      .drain_free_line_i  (drain_free_i),
+      .drain_free_pinned_i(drain_free_pinned),
+      .pin_i              (pin),
+      .release_i          (release_ways),
+      .front_i            (front),
+      .free_valid_i       (free_valid),
+      .free_line_i        (free_line),
+      .span_i             (span),
+      .lines_o            (lines)
+  );
+
+  // gather registers and flush queues
+  logic [NumPairs-1:0] need;
+  logic [NumPairs-1:0] inflight;
+  gather_t [NumPairs-1:0] swap;
+  gather_t [NumPairs-1:0] gather;
+  gather_t [NumPairs-1:0][FlushDepth-1:0] queue;
+  logic [NumPairs-1:0] flush_pop;
+  logic [NumPairs-1:0] flush_busy;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_gather
+    eb_sbuf_gather u_gather (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .wr_valid_i    (wr_valid_i[p]),
+        .wr_i          (wr_i[p]),
+        .wr_ready_o    (wr_ready_o[p]),
+        .need_o        (need[p]),
+        .flush_i       (flush_i[p]),
+        .discard_i     (discard_i[p]),
+        .inflight_i    (inflight[p]),
+        .swap_i        (swap[p]),
+        .gather_o      (gather[p]),
+        .queue_o       (queue[p]),
+        .pop_i         (flush_pop[p]),
+        .span_o        (span[p]),
+        .gather_valid_o(gather_valid_o[p]),
+        .gather_epoch_o(gather_epoch_o[p])
+    );
+  end
+
+  // lookup and allocate
+  eb_sbuf_lookup u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_valid_i     (wr_valid_i),
+      .wr_i           (wr_i),
+      .need_i         (need),
+      .inflight_o     (inflight),
+      .swap_o         (swap),
+      .lines_i        (lines),
+      .commit_i       (commit_i),
+      .discard_i      (discard_i),
+      .active_i       (active_i),
+      .may_alloc_i    (may_alloc_i),
+      .free_pend_i    (free_pend),
+      .free_pend_set_i(free_pend_set),
+      .alloc_req_o    (alloc_req),
+      .alloc_o        (alloc_o),
+      .front_o        (front),
+      .refuse_o       (refuse_o),
+      .refuse_reason_o(refuse_reason_o)
+  );
+
+  // drain order and frees
+  logic drain_pop;
+
+  eb_sbuf_order u_order (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lines_i         (lines),
+      .alloc_i         (alloc_o),
+      .commit_i        (commit_i),
+      .commit_epoch_i  (commit_epoch_i),
+      .discard_i       (discard_i),
+      .commit_batch_o  (commit_batch),
+      .pick_valid_o    (pick_valid),
+      .pick_line_o     (pick_line),
+      .drain_avail_o   (drain_avail_o),
+      .drain_cand_o    (drain_cand_o),
+      .drain_pop_i     (drain_pop),
+      .drain_pop_pair_i(drain_pick_i),
+      .pin_valid_i     (pin.valid),
+      .pin_set_i       (pin.set),
+      .free_valid_o    (free_valid),
+      .free_line_o     (free_line),
+      .free_o          (free_o),
+      .free_pend_o     (free_pend),
+      .free_pend_set_o (free_pend_set),
+      .undrained_o     (undrained_o)
+  );
+
+  // fwd overlay
+  logic [NumWays-1:0] fwd_req;
+  set_t fwd_set;
+  logic [NumWays-1:0] fwd_gnt;
+  bank_rd_t [NumWays-1:0] bank_rd;
+  pair_t [NumWays-1:0] fwd_owner;
+  way_mask_t fwd_settled;
+
+  eb_sbuf_fwd u_fwd (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fwd_lk_valid_i     (fwd_lk_valid_i),
+      .fwd_lk_i           (fwd_lk_i),
+      .fwd_lk_ready_o     (fwd_lk_ready_o),
+      .fwd_ov_valid_o     (fwd_ov_valid_o),
+      .fwd_ov_o           (fwd_ov_o),
+      .fwd_unpin_valid_i  (fwd_unpin_valid_i),
+      .fwd_unpin_i        (fwd_unpin_i),
+      .lines_i            (lines),
+      .gather_i           (gather),
+      .queue_i            (queue),
+      .bank_req_o         (fwd_req),
+      .bank_set_o         (fwd_set),
+      .bank_gnt_i         (fwd_gnt),
+      .bank_rd_i          (bank_rd),
+      .way_owner_o        (fwd_owner),
+      .way_settled_o      (fwd_settled),
+      .pin_o              (pin),
+      .release_o          (release_ways),
+      .drain_free_valid_i (drain_free_valid_i),
+      .drain_free_line_i  (drain_free_i),
+      .drain_free_pinned_o(drain_free_pinned)
+  );
+
+  // drain line reads, in pick order
+  typedef struct packed {
+    pair_t       pair;
+    drain_cand_t cand;
+  } pick_ent_t;
+
+  pick_ent_t [PickDepth-1:0] pick_q;
+  logic [$clog2(PickDepth+1)-1:0] pick_cnt_q;
+  drain_line_t [OutDepth-1:0] out_q;
+  logic [OutCntW-1:0] out_cnt_q;
+  logic drain_rd_q;
+  pick_ent_t drain_rd_ent_q;
+  logic [NumWays-1:0] drain_req;
+  logic [NumWays-1:0] drain_gnt;
+  set_t drain_set;
+  logic drain_issue;
+  logic out_pop;
+  logic out_push;
+
+  assign drain_pick_ready_o = rst_ni && pick_cnt_q < ($clog2(PickDepth + 1))'(PickDepth);
+  assign drain_pop = drain_pick_valid_i && drain_pick_ready_o;
+  assign drain_set = pick_q[0].cand.line[LineIdxW-1:WayW];
+  assign drain_issue = |drain_gnt;
+  assign out_pop = drain_line_valid_o && drain_line_ready_i;
+  assign out_push = drain_rd_q;
+
+  always_comb begin
+    drain_req = '0;
+    if ((pick_cnt_q != '0) && (out_cnt_q + OutCntW'(drain_rd_q) < OutCntW'(OutDepth))) begin
+      drain_req[pick_q[0].cand.line[WayW-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= '0;
+      pick_cnt_q <= '0;
+      out_q <= '0;
+      out_cnt_q <= '0;
+      drain_rd_q <= 1'b0;
+      drain_rd_ent_q <= '0;
+    end else begin
+      pick_ent_t [PickDepth-1:0] pick_n;
+      logic [$clog2(PickDepth+1)-1:0] pick_cnt_n;
+      drain_line_t [OutDepth-1:0] out_n;
+      logic [OutCntW-1:0] out_cnt_n;
+      pick_n = pick_q;
+      pick_cnt_n = pick_cnt_q;
+      if (drain_issue) begin
+        for (int i = 0; i < PickDepth - 1; i++) pick_n[i] = pick_q[i+1];
+        pick_cnt_n = pick_cnt_n - 1'b1;
+      end
+      if (drain_pop) begin
+        pick_n[pick_cnt_n] = '{pair: drain_pick_i, cand: drain_cand_o[drain_pick_i]};
+        pick_cnt_n = pick_cnt_n + 1'b1;
+      end
+      pick_q <= pick_n;
+      pick_cnt_q <= pick_cnt_n;
+      drain_rd_q <= drain_issue;
+      drain_rd_ent_q <= pick_q[0];
+
+      out_n = out_q;
+      out_cnt_n = out_cnt_q;
+      if (out_pop) begin
+        for (int i = 0; i < OutDepth - 1; i++) out_n[i] = out_q[i+1];
+        out_cnt_n = out_cnt_n - 1'b1;
+      end
+      if (out_push) begin
+        out_n[out_cnt_n] = '{
+            line: drain_rd_ent_q.cand.line,
+            pair: drain_rd_ent_q.pair,
+            addr: drain_rd_ent_q.cand.addr,
+            first: drain_rd_ent_q.cand.first,
+            last: drain_rd_ent_q.cand.last,
+            data: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.data,
+            mask: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.mask
+        };
+        out_cnt_n = out_cnt_n + 1'b1;
+      end
+      out_q <= out_n;
+      out_cnt_q <= out_cnt_n;
+    end
+  end
+
+  assign drain_line_valid_o = out_cnt_q != '0;
+  assign drain_line_o = out_q[0];
+
+  // way banks
+  logic [NumWays-1:0] bank_write;
+  logic [NumWays-1:0][BankW-1:0] inj_flip;
+  logic [NumWays-1:0][NumPairs-1:0] bank_pop;
+  logic [NumWays-1:0][NumPairs-1:0] bank_busy;
+
+  for (genvar b = 0; b < NumWays; b++) begin : g_bank
+    logic [NumPairs-1:0] flush_req;
+    gather_t [NumPairs-1:0] flush_head;
+    for (genvar p = 0; p < NumPairs; p++) begin : g_head
+      assign flush_head[p] = queue[p][0];
+      assign flush_req[p]  = queue[p][0].valid && (queue[p][0].way == way_t'(b));
+    end
+
+    eb_sbuf_bank u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_req_i (flush_req),
+        .flush_ent_i (flush_head),
+        .flush_pop_o (bank_pop[b]),
+        .flush_busy_o(bank_busy[b]),
+        .discard_i   (discard_i),
+        .drain_req_i (drain_req[b]),
+        .drain_set_i (drain_set),
+        .drain_gnt_o (drain_gnt[b]),
+        .fwd_req_i   (fwd_req[b]),
+        .fwd_set_i   (fwd_set),
+        .fwd_gnt_o   (fwd_gnt[b]),
+        .write_o     (bank_write[b]),
+        .inj_flip_i  (inj_flip[b]),
+        .rd_o        (bank_rd[b])
+    );
+  end
+
+  always_comb begin
+    flush_pop  = '0;
+    flush_busy = '0;
+    for (int b = 0; b < NumWays; b++) begin
+      flush_pop  = flush_pop | bank_pop[b];
+      flush_busy = flush_busy | bank_busy[b];
+    end
+  end
+
+  // error injection into the next bank write
+  logic inj_taken_q;
+  logic inj_armed;
+  logic [BankW-1:0] inj_pattern;
+
+  assign inj_armed = inj_i.arm && (inj_i.target == InjSbuf) && !inj_taken_q;
+
+  // one buffer serves every pair and core, so those fields of the injection are not used
+  // verilator lint_off UNUSEDSIGNAL
+  logic inj_unused;
+  assign inj_unused = ^{inj_i.pair, inj_i.core};
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    logic placed;
+    inj_pattern = '0;
+    inj_pattern[$clog2(BankW)'(inj_i.bit_pos)] = 1'b1;
+    if (inj_i.double_bit) inj_pattern[$clog2(BankW)'(inj_i.bit_pos)+1'b1] = 1'b1;
+    inj_flip = '0;
+    placed   = 1'b0;
+    for (int b = 0; b < NumWays; b++) begin
+      if (inj_armed && bank_write[b] && !placed) begin
+        inj_flip[b] = inj_pattern;
+        placed = 1'b1;
+      end
+    end
+    inj_done_o = placed;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inj_taken_q <= 1'b0;
+    else if (inj_done_o) inj_taken_q <= 1'b1;
+    else if (!inj_i.arm) inj_taken_q <= 1'b0;
+  end
+
+  // ecc reports, uncorrectable first
+  err_evt_t ecc_d;
+  always_comb begin
+    logic found;
+    ecc_d = '0;
+    found = 1'b0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int b = 0; b < NumWays; b++) begin
+        logic  hit;
+        logic  settled;
+        pair_t owner;
+        hit = bank_rd[b].valid && ((pass == 0) ? bank_rd[b].ecc.uncorr : bank_rd[b].ecc.corr);
+        unique case (bank_rd[b].src)
+          SrcDrain: begin
+            settled = 1'b1;
+            owner   = drain_rd_ent_q.pair;
+          end
+          SrcFwd: begin
+            settled = fwd_settled[b];
+            owner   = fwd_owner[b];
+          end
+          default: begin
+            settled = 1'b0;
+            owner   = bank_rd[b].pair;
+          end
+        endcase
+        if (hit && !found) begin
+          found = 1'b1;
+          ecc_d.valid = 1'b1;
+          ecc_d.corrected = pass == 1;
+          ecc_d.kind = ((pass == 0) && !settled) ? ErrMmData : ErrSbufEcc;
+          ecc_d.pair = owner;
+          ecc_d.addr = {lines[line_index(bank_rd[b].set, way_t'(b))].tag, bank_rd[b].set,
+                        LineOffW'(0)} + AddrW'({bank_rd[b].ecc.word, 3'b000});
+          ecc_d.syndrome = bank_rd[b].ecc.syndrome;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ecc_o <= '0;
+    else ecc_o <= ecc_d;
+  end
+
+  // a drain read waits for at most a write-back and one turn of each other source
+  localparam int unsigned DrainWaitMax = 6;
+  logic [2:0] drain_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_wait_q <= '0;
+    else if ((drain_req == '0) || drain_issue) drain_wait_q <= '0;
+    else drain_wait_q <= drain_wait_q + 1'b1;
+  end
+
+  `EB_ASSERT(DrainNotStarved, drain_wait_q < 3'(DrainWaitMax))
+  `EB_ASSERT(PickQueueBound, pick_cnt_q <= ($clog2(PickDepth + 1))'(PickDepth))
+  `EB_ASSERT(OutQueueBound, out_cnt_q <= OutCntW'(OutDepth))
+  `EB_ASSERT(
+      DrainDataInOrder,
+      drain_rd_q |-> bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].valid && (bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].src == SrcDrain))
+  `EB_ASSERT(LineHeld, drain_line_valid_o && !drain_line_ready_i |=> drain_line_valid_o && $stable
+                       (drain_line_o))
+  `EB_ASSERT_KNOWN(WrReadyKnown, wr_ready_o)
+  `EB_ASSERT_KNOWN(AllocKnown, alloc_o.valid)
+  `EB_ASSERT_KNOWN(FreeKnown, free_o.valid)
 
 endmodule

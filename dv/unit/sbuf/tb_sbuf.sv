@@ -1,0 +1,1210 @@
+module tb_sbuf;
+
+  import eb_pkg::*;
+
+  localparam int unsigned Ways = NumWays;
+  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned NumPins = 2 ** MgrTrkW;
+
+  // model line states
+  localparam int StOpen = 0;
+  localparam int StCommitted = 1;
+  localparam int StDrained = 2;
+  localparam int StGone = 3;
+
+  typedef struct {
+    int                   pair;
+    int                   epoch;
+    longint               laddr;
+    logic [LineW-1:0]     data;
+    logic [LineBytes-1:0] mask;
+    int                   st;
+    longint               seq;
+    int                   pins;
+    bit                   released;
+    bit                   freeable;
+    bit                   bad;
+    int                   gone_at;
+  } mline_t;
+
+  typedef struct {
+    addr_t addr;
+    data_t data;
+    strb_t strb;
+  } beat_t;
+
+  logic                        clk_i = 1'b0;
+  logic                        rst_ni = 1'b0;
+
+  // dut ports
+  logic         [NumPairs-1:0] wr_valid;
+  sb_wr_t       [NumPairs-1:0] wr;
+  logic         [NumPairs-1:0] wr_ready;
+  logic         [NumPairs-1:0] refuse;
+  refuse_e      [NumPairs-1:0] refuse_reason;
+  logic         [NumPairs-1:0] flush;
+  logic         [NumPairs-1:0] gather_valid;
+  epoch_t       [NumPairs-1:0] gather_epoch;
+  logic         [NumPairs-1:0] commit;
+  epoch_t       [NumPairs-1:0] commit_epoch;
+  logic         [NumPairs-1:0] discard;
+  logic         [NumPairs-1:0] active;
+  logic         [NumPairs-1:0] may_alloc;
+  alloc_evt_t                  alloc;
+  free_evt_t                   free;
+  logic                        fwd_lk_valid;
+  fwd_lookup_t                 fwd_lk;
+  logic                        fwd_lk_ready;
+  logic                        fwd_ov_valid;
+  fwd_overlay_t                fwd_ov;
+  logic                        fwd_unpin_valid;
+  trk_t                        fwd_unpin;
+  logic         [NumPairs-1:0] drain_avail;
+  drain_cand_t  [NumPairs-1:0] drain_cand;
+  logic                        drain_pick_valid;
+  logic                        drain_pick_fire;
+  pair_t                       drain_pick;
+  logic                        drain_pick_ready;
+  logic                        drain_line_valid;
+  drain_line_t                 drain_line;
+  logic                        drain_line_ready;
+  logic                        drain_free_valid;
+  line_idx_t                   drain_free;
+  line_cnt_t    [NumPairs-1:0] undrained;
+  inj_cfg_t                    inj;
+  logic                        inj_done;
+  err_evt_t                    ecc;
+
+  eb_sbuf u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wr_valid_i        (wr_valid),
+      .wr_i              (wr),
+      .wr_ready_o        (wr_ready),
+      .refuse_o          (refuse),
+      .refuse_reason_o   (refuse_reason),
+      .flush_i           (flush),
+      .gather_valid_o    (gather_valid),
+      .gather_epoch_o    (gather_epoch),
+      .commit_i          (commit),
+      .commit_epoch_i    (commit_epoch),
+      .discard_i         (discard),
+      .active_i          (active),
+      .may_alloc_i       (may_alloc),
+      .alloc_o           (alloc),
+      .free_o            (free),
+      .fwd_lk_valid_i    (fwd_lk_valid),
+      .fwd_lk_i          (fwd_lk),
+      .fwd_lk_ready_o    (fwd_lk_ready),
+      .fwd_ov_valid_o    (fwd_ov_valid),
+      .fwd_ov_o          (fwd_ov),
+      .fwd_unpin_valid_i (fwd_unpin_valid),
+      .fwd_unpin_i       (fwd_unpin),
+      .drain_avail_o     (drain_avail),
+      .drain_cand_o      (drain_cand),
+      .drain_pick_valid_i(drain_pick_fire),
+      .drain_pick_i      (drain_pick),
+      .drain_pick_ready_o(drain_pick_ready),
+      .drain_line_valid_o(drain_line_valid),
+      .drain_line_o      (drain_line),
+      .drain_line_ready_i(drain_line_ready),
+      .drain_free_valid_i(drain_free_valid),
+      .drain_free_i      (drain_free),
+      .undrained_o       (undrained),
+      .inj_i             (inj),
+      .inj_done_o        (inj_done),
+      .ecc_o             (ecc)
+  );
+
+  always #1 clk_i = ~clk_i;
+
+  // the pick follows the head it was chosen for
+  assign drain_pick_fire = drain_pick_valid && drain_avail[drain_pick];
+
+  // reference model state
+  mline_t ml[$];
+  int open_map[longint];
+  int open_list[$];
+  int comm_list[$];
+  int freeable[NumPairs][$];
+  int pin_lines[NumPins][$];
+  longint commit_seq;
+  int committed_cnt[NumPairs];
+  int line_cnt[NumPairs];
+  int open_cnt[NumPairs];
+
+  // pair control, played by the testbench
+  int cur_epoch[NumPairs];
+  int last_commit[NumPairs];
+  bit closing[NumPairs];
+  int closing_epoch[NumPairs];
+  int commit_wait[NumPairs];
+  beat_t beat_q[NumPairs][$];
+  bit req_marker[NumPairs];
+  bit req_discard[NumPairs];
+  int quota_limit;
+  bit quota_block[NumPairs];
+
+  // traffic knobs
+  bit gen_random;
+  int gen_rate;
+  int marker_rate;
+  int discard_rate;
+  bit fwd_enable;
+  bit drain_enable;
+  int drain_pick_rate;
+  int drain_ready_rate;
+  int free_delay;
+  bit hot_sets;
+
+  // drain engine
+  typedef struct {
+    int          pair;
+    drain_cand_t cand;
+  } pick_t;
+  pick_t picks[$];
+  int b_line[$];
+  int b_id[$];
+  int b_due[$];
+  int line_owner_id[NumLines];
+
+  // fwd engine
+  bit fwd_busy;
+  int fwd_pair;
+  longint fwd_laddr;
+  int fwd_tag;
+  logic [LineW-1:0] fwd_exp_data;
+  logic [LineBytes-1:0] fwd_exp_mask;
+  bit fwd_exp_bad;
+  int unpin_tag[$];
+  int unpin_due[$];
+  bit tag_busy[NumPins];
+
+  // injection
+  bit inj_req;
+  bit inj_double;
+  int inj_bitpos;
+
+  // results
+  int errors;
+  int cycle;
+  int n_beats;
+  int n_allocs;
+  int n_drained;
+  int n_freed;
+  int n_fwd;
+  int n_fwd_bytes;
+  int n_refuse[4];
+  int n_corrected;
+  int n_uncorr_open;
+  int n_uncorr_fatal;
+  int n_inj;
+  int n_pinned_frees;
+  int n_front_refusals;
+  int n_sametag_waits;
+  int last_ecc_pair;
+  addr_t last_ecc_addr;
+  int last_ecc_kind;
+  bit last_ecc_corr;
+  int ecc_events;
+  logic [NumPairs-1:0] refuse_prev;
+  int active_changed;
+  logic [NumPairs-1:0] active_prev;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic longint open_key(int pair, int epoch, longint laddr);
+    return (laddr << 8) | longint'(pair << 4) | longint'(epoch);
+  endfunction
+
+  function automatic int set_of(longint laddr);
+    return int'(laddr % NumSets);
+  endfunction
+
+  // ordering of a pair's open epochs, oldest first
+  function automatic int epoch_age(int pair, int epoch);
+    return (epoch - last_commit[pair] - 1 + 16) % 16;
+  endfunction
+
+  function automatic void model_reset();
+    ml.delete();
+    open_map.delete();
+    open_list.delete();
+    comm_list.delete();
+    for (int p = 0; p < NumPairs; p++) begin
+      freeable[p].delete();
+      committed_cnt[p] = 0;
+      line_cnt[p] = 0;
+      open_cnt[p] = 0;
+      cur_epoch[p] = 0;
+      last_commit[p] = 15;
+      closing[p] = 0;
+      beat_q[p].delete();
+      req_marker[p]  = 0;
+      req_discard[p] = 0;
+      quota_block[p] = 0;
+    end
+    refuse_prev = '0;
+    for (int t = 0; t < NumPins; t++) begin
+      pin_lines[t].delete();
+      tag_busy[t] = 0;
+    end
+    for (int l = 0; l < NumLines; l++) line_owner_id[l] = -1;
+    picks.delete();
+    b_line.delete();
+    b_id.delete();
+    b_due.delete();
+    unpin_tag.delete();
+    unpin_due.delete();
+    fwd_busy   = 0;
+    commit_seq = 0;
+  endfunction
+
+  function automatic int open_lines_in_set(int set, output bit [NumPairs-1:0] holders);
+    int n;
+    n = 0;
+    holders = '0;
+    foreach (open_list[i]) begin
+      if (set_of(ml[open_list[i]].laddr) == set) begin
+        n++;
+        holders[ml[open_list[i]].pair] = 1'b1;
+      end
+    end
+    return n;
+  endfunction
+
+  // every line of the set that may still occupy a way; a free report names only the pair, so a
+  // line counted as freed in the last cycles may still hold its way
+  function automatic int present_lines_in_set(int set);
+    int n;
+    n = 0;
+    foreach (open_list[i]) if (set_of(ml[open_list[i]].laddr) == set) n++;
+    foreach (comm_list[i]) if (set_of(ml[comm_list[i]].laddr) == set) n++;
+    foreach (ml[i]) begin
+      if ((ml[i].st == StGone) && ml[i].freeable && (cycle - ml[i].gone_at < 16) && (set_of(
+              ml[i].laddr
+          ) == set)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int others_needing(int pair, bit [NumPairs-1:0] holders);
+    int n;
+    n = 0;
+    for (int q = 0; q < NumPairs; q++) begin
+      if ((q != pair) && active[q] && !holders[q]) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void unpin_line(int id);
+    ml[id].pins--;
+    if ((ml[id].pins == 0) && ml[id].released && !ml[id].freeable) begin
+      ml[id].freeable = 1;
+      freeable[ml[id].pair].push_back(id);
+    end
+  endfunction
+
+  function automatic void remove_comm(int id);
+    foreach (comm_list[i]) begin
+      if (comm_list[i] == id) begin
+        comm_list.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void remove_open(int id);
+    foreach (open_list[i]) begin
+      if (open_list[i] == id) begin
+        open_list.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // expected overlay: committed copies by commit order, then own open lines by epoch
+  function automatic void expect_overlay(int pair, longint laddr, int tag);
+    int order[$];
+    fwd_exp_data = '0;
+    fwd_exp_mask = '0;
+    fwd_exp_bad  = 0;
+    pin_lines[tag].delete();
+    foreach (comm_list[i]) begin
+      if (ml[comm_list[i]].laddr == laddr) order.push_back(comm_list[i]);
+    end
+    for (int age = 0; age < 16; age++) begin
+      foreach (open_list[i]) begin
+        int id;
+        id = open_list[i];
+        if ((ml[id].laddr == laddr) && (ml[id].pair == pair) && (epoch_age(
+                pair, ml[id].epoch
+            ) == age)) begin
+          order.push_back(id);
+        end
+      end
+    end
+    foreach (order[k]) begin
+      int id;
+      id = order[k];
+      for (int b = 0; b < LineBytes; b++) begin
+        if (ml[id].mask[b]) begin
+          fwd_exp_data[b*8+:8] = ml[id].data[b*8+:8];
+          fwd_exp_mask[b] = 1'b1;
+        end
+      end
+      if (ml[id].bad) fwd_exp_bad = 1;
+      ml[id].pins++;
+      pin_lines[tag].push_back(id);
+    end
+  endfunction
+
+  // data for a new random beat
+  function automatic beat_t random_beat(int pair, longint laddr, int beat);
+    beat_t b;
+    b.addr = {laddr[LineAddrW-1:0], beat[BeatIdxW-1:0], BeatOffW'(0)};
+    for (int i = 0; i < DataW / 32; i++) b.data[i*32+:32] = $urandom;
+    b.strb = $urandom;
+    if ($urandom_range(0, 3) == 0) b.strb = '1;
+    if (b.strb == '0) b.strb[0] = 1'b1;
+    return b;
+  endfunction
+
+  function automatic longint random_laddr();
+    longint tag;
+    longint set;
+    if (hot_sets && ($urandom_range(0, 3) != 0)) begin
+      set = $urandom_range(0, 5);
+      tag = $urandom_range(0, 3);
+    end else begin
+      set = $urandom_range(0, NumSets - 1);
+      tag = $urandom_range(0, 63);
+    end
+    return (tag << SetW) | set;
+  endfunction
+
+  function automatic bit fwd_blocked_laddr(int pair, longint laddr);
+    return fwd_busy && (fwd_pair == pair) && (fwd_laddr == laddr);
+  endfunction
+
+  // one clock of the testbench
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_valid <= '0;
+      flush <= '0;
+      commit <= '0;
+      discard <= '0;
+      fwd_lk_valid <= 1'b0;
+      fwd_unpin_valid <= 1'b0;
+      drain_pick_valid <= 1'b0;
+      drain_free_valid <= 1'b0;
+      drain_line_ready <= 1'b0;
+      may_alloc <= '0;
+      if (wr_ready != '0) fail("write accepted in reset");
+      if (fwd_lk_ready) fail("fwd lookup accepted in reset");
+      if (drain_pick_ready) fail("drain pick accepted in reset");
+      if (alloc.valid || free.valid) fail("quota event in reset");
+    end else begin
+      cycle_step();
+    end
+  end
+
+  task automatic cycle_step();
+    logic [NumPairs-1:0] wr_valid_n;
+    sb_wr_t [NumPairs-1:0] wr_n;
+    logic [NumPairs-1:0] flush_n;
+    logic [NumPairs-1:0] commit_n;
+    epoch_t [NumPairs-1:0] commit_epoch_n;
+    logic [NumPairs-1:0] discard_n;
+    bit accepted_new[NumPairs];
+    bit epoch_event;
+    epoch_event = 0;
+    wr_valid_n = wr_valid;
+    wr_n = wr;
+    flush_n = '0;
+    commit_n = '0;
+    commit_epoch_n = commit_epoch;
+    discard_n = '0;
+
+    if (active != active_prev) active_changed = cycle;
+    active_prev = active;
+
+    // undrained count follows the model exactly
+    for (int p = 0; p < NumPairs; p++) begin
+      if (int'(undrained[p]) != committed_cnt[p]) begin
+        fail($sformatf("pair %0d undrained %0d expected %0d", p, undrained[p], committed_cnt[p]));
+      end
+    end
+
+    // accepted beats
+    for (int p = 0; p < NumPairs; p++) begin
+      accepted_new[p] = 0;
+      if (wr_valid[p] && wr_ready[p]) begin
+        longint laddr;
+        longint key;
+        int id;
+        int beat;
+        laddr = longint'(wr[p].addr[AddrW-1:LineOffW]);
+        beat  = int'(wr[p].addr[LineOffW-1:BeatOffW]);
+        key   = open_key(p, int'(wr[p].epoch), laddr);
+        n_beats++;
+        if (!open_map.exists(key)) begin
+          mline_t nl;
+          bit [NumPairs-1:0] holders;
+          int nopen;
+          nopen = open_lines_in_set(set_of(laddr), holders);
+          if (((Ways - nopen) <= others_needing(p, holders)) && (cycle - active_changed > 4)) begin
+            fail($sformatf("pair %0d allocated against the set rule in set %0d", p, set_of(laddr)));
+          end
+          nl.pair = p;
+          nl.epoch = int'(wr[p].epoch);
+          nl.laddr = laddr;
+          nl.data = '0;
+          nl.mask = '0;
+          nl.st = StOpen;
+          nl.seq = 0;
+          nl.pins = 0;
+          nl.released = 0;
+          nl.freeable = 0;
+          nl.bad = 0;
+          nl.gone_at = 0;
+          ml.push_back(nl);
+          id = ml.size() - 1;
+          open_map[key] = id;
+          open_list.push_back(id);
+          open_cnt[p]++;
+          line_cnt[p]++;
+          accepted_new[p] = 1;
+          if (!(alloc.valid && (int'(alloc.pair) == p) && (alloc.epoch == wr[p].epoch))) begin
+            fail($sformatf("pair %0d new line %0h without an alloc event", p, laddr));
+          end
+        end
+        id = open_map[key];
+        for (int b = 0; b < StrbW; b++) begin
+          if (wr[p].strb[b]) begin
+            ml[id].data[(beat*StrbW+b)*8+:8] = wr[p].data[b*8+:8];
+            ml[id].mask[beat*StrbW+b] = 1'b1;
+          end
+        end
+        wr_valid_n[p] = 1'b0;
+      end
+    end
+    if (alloc.valid) begin
+      n_allocs++;
+      if (!accepted_new[alloc.pair]) fail("alloc event without a new line in the model");
+    end
+
+    // refusals are checked against the model
+    for (int p = 0; p < NumPairs; p++) begin
+      if (refuse[p] && !refuse_prev[p] && (cycle - active_changed > 4)) begin
+        longint laddr;
+        bit [NumPairs-1:0] holders;
+        int nopen;
+        laddr = longint'(wr[p].addr[AddrW-1:LineOffW]);
+        if (open_map.exists(open_key(p, int'(wr[p].epoch), laddr))) begin
+          fail($sformatf("pair %0d refused although its own open line exists", p));
+        end
+        nopen = open_lines_in_set(set_of(laddr), holders);
+        unique case (refuse_reason[p])
+          RefuseSetRule: begin
+            n_refuse[1]++;
+            if ((Ways - nopen) > others_needing(p, holders)) begin
+              fail($sformatf("pair %0d refused by the set rule without cause", p));
+            end
+          end
+          RefuseSetFull: begin
+            n_refuse[2]++;
+            if (present_lines_in_set(set_of(laddr)) < Ways) fail("set full refusal without cause");
+          end
+          RefuseQuota: begin
+            n_refuse[3]++;
+          end
+          default: fail("refusal without a reason");
+        endcase
+      end
+      if (refuse[p] && !closing[p]) req_marker[p] = 1;
+    end
+    refuse_prev = refuse;
+
+    // fwd overlay
+    if (fwd_ov_valid) begin
+      if (!fwd_busy) fail("overlay without a lookup");
+      else begin
+        n_fwd++;
+        if (int'(fwd_ov.tag) != fwd_tag) fail("overlay tag mismatch");
+        if (fwd_ov.mask != fwd_exp_mask) begin
+          fail($sformatf("overlay mask %h expected %h", fwd_ov.mask, fwd_exp_mask));
+        end else if (!fwd_exp_bad) begin
+          for (int b = 0; b < LineBytes; b++) begin
+            if (fwd_exp_mask[b]) begin
+              n_fwd_bytes++;
+              if (fwd_ov.data[b*8+:8] !== fwd_exp_data[b*8+:8]) begin
+                fail($sformatf(
+                     "overlay byte %0d of line %0h is %h expected %h",
+                     b,
+                     fwd_laddr,
+                     fwd_ov.data[b*8+:8],
+                     fwd_exp_data[b*8+:8]
+                     ));
+                break;
+              end
+            end
+          end
+        end
+        unpin_tag.push_back(fwd_tag);
+        unpin_due.push_back(cycle + $urandom_range(0, 40));
+        fwd_busy = 0;
+      end
+    end
+
+    // commit and discard pulses sampled by the dut this edge
+    for (int p = 0; p < NumPairs; p++) begin
+      if (commit[p]) begin
+        int keep[$];
+        epoch_event = 1;
+        foreach (open_list[i]) begin
+          int id;
+          id = open_list[i];
+          if ((ml[id].pair == p) && (ml[id].epoch == int'(commit_epoch[p]))) begin
+            ml[id].st  = StCommitted;
+            ml[id].seq = commit_seq;
+            comm_list.push_back(id);
+            open_map.delete(open_key(p, ml[id].epoch, ml[id].laddr));
+            committed_cnt[p]++;
+            open_cnt[p]--;
+          end else begin
+            keep.push_back(id);
+          end
+        end
+        open_list = keep;
+        commit_seq++;
+      end
+    end
+    for (int p = 0; p < NumPairs; p++) begin
+      if (discard[p]) begin
+        int keep[$];
+        epoch_event = 1;
+        foreach (open_list[i]) begin
+          int id;
+          id = open_list[i];
+          if (ml[id].pair == p) begin
+            ml[id].st = StGone;
+            open_map.delete(open_key(p, ml[id].epoch, ml[id].laddr));
+            open_cnt[p]--;
+            line_cnt[p]--;
+          end else begin
+            keep.push_back(id);
+          end
+        end
+        open_list = keep;
+      end
+    end
+
+    // frees reported to quota
+    if (free.valid) begin
+      int p;
+      p = int'(free.pair);
+      if (freeable[p].size() == 0) begin
+        fail($sformatf("pair %0d line freed while pinned or twice", p));
+      end else begin
+        int id;
+        id = freeable[p].pop_front();
+        ml[id].st = StGone;
+        ml[id].gone_at = cycle;
+        remove_comm(id);
+        committed_cnt[p]--;
+        line_cnt[p]--;
+        n_freed++;
+      end
+    end
+
+    // ecc reports
+    if (ecc.valid) begin
+      ecc_events++;
+      last_ecc_pair = int'(ecc.pair);
+      last_ecc_addr = ecc.addr;
+      last_ecc_kind = int'(ecc.kind);
+      last_ecc_corr = ecc.corrected;
+      if (ecc.corrected) begin
+        n_corrected++;
+        if (ecc.kind != ErrSbufEcc) fail("corrected error with a wrong kind");
+      end else if (ecc.kind == ErrMmData) begin
+        n_uncorr_open++;
+        req_discard[ecc.pair] = 1;
+        mark_bad(longint'(ecc.addr[AddrW-1:LineOffW]));
+      end else if (ecc.kind == ErrSbufEcc) begin
+        n_uncorr_fatal++;
+        mark_bad(longint'(ecc.addr[AddrW-1:LineOffW]));
+      end else begin
+        fail("ecc event with a wrong kind");
+      end
+    end
+    // drained lines
+    if (drain_line_valid && drain_line_ready) begin
+      drain_check();
+    end
+
+    // drain pick handshake
+    if (drain_pick_fire && drain_pick_ready) begin
+      pick_t pk;
+      pk.pair = int'(drain_pick);
+      pk.cand = drain_cand[drain_pick];
+      picks.push_back(pk);
+    end
+
+    if (inj_done) begin
+      n_inj++;
+      if (!inj.arm) fail("injection without arm");
+    end
+
+
+    // next inputs
+    // epochs: close, commit and discard
+    for (int p = 0; p < NumPairs; p++) begin
+      if (req_discard[p] && !fwd_busy) begin
+        discard_n[p] = 1'b1;
+        req_discard[p] = 0;
+        closing[p] = 0;
+        cur_epoch[p] = (last_commit[p] + 1) % 16;
+        req_marker[p] = 0;
+        wr_valid_n[p] = 1'b0;
+        beat_q[p].delete();
+      end else if (req_marker[p] && !closing[p]) begin
+        req_marker[p] = 0;
+        closing[p] = 1;
+        closing_epoch[p] = cur_epoch[p];
+        cur_epoch[p] = (cur_epoch[p] + 1) % 16;
+        flush_n[p] = 1'b1;
+        commit_wait[p] = $urandom_range(2, 12);
+      end else if (closing[p] && !flush[p] && !fwd_busy) begin
+        if (commit_wait[p] > 0) commit_wait[p]--;
+        else if (!(gather_valid[p] && (int'(gather_epoch[p]) == closing_epoch[p]))) begin
+          commit_n[p] = 1'b1;
+          commit_epoch_n[p] = epoch_t'(closing_epoch[p]);
+          last_commit[p] = closing_epoch[p];
+          closing[p] = 0;
+        end
+      end
+      if (gen_random && (discard_rate > 0) && ($urandom_range(0, discard_rate) == 0)) begin
+        req_discard[p] = 1;
+      end
+      if (gen_random && ($urandom_range(0, marker_rate) == 0)) req_marker[p] = 1;
+    end
+
+    // writes
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!discard_n[p] && !wr_valid_n[p]) begin
+        if ((beat_q[p].size() == 0) && gen_random && ($urandom_range(0, 99) < gen_rate)) begin
+          longint laddr;
+          int nbeats;
+          int first;
+          if ((ml.size() > 0) && ($urandom_range(0, 2) == 0))
+            laddr = ml[$urandom_range(0, ml.size()-1)].laddr;
+          else laddr = random_laddr();
+          nbeats = $urandom_range(1, 4);
+          first  = $urandom_range(0, 4 - nbeats);
+          for (int k = 0; k < nbeats; k++) beat_q[p].push_back(random_beat(p, laddr, first + k));
+        end
+        if (beat_q[p].size() > 0) begin
+          beat_t b;
+          b = beat_q[p][0];
+          if (!fwd_blocked_laddr(p, longint'(b.addr[AddrW-1:LineOffW]))) begin
+            void'(beat_q[p].pop_front());
+            wr_valid_n[p] = 1'b1;
+            wr_n[p].addr  = b.addr;
+            wr_n[p].data  = b.data;
+            wr_n[p].strb  = b.strb;
+          end
+        end
+      end
+      wr_n[p].epoch = epoch_t'(discard_n[p] ? (last_commit[p] + 1) % 16 : cur_epoch[p]);
+    end
+
+    // quota
+    for (int p = 0; p < NumPairs; p++) begin
+      may_alloc[p] <= (line_cnt[p] + (accepted_new[p] ? 1 : 0) < quota_limit) && !quota_block[p];
+      if (gen_random && ($urandom_range(0, 3000) == 0)) quota_block[p] = !quota_block[p];
+    end
+
+    // drain picks, line backpressure and write responses
+    drain_pick_valid <= 1'b0;
+    if (drain_pick_fire && !drain_pick_ready) begin
+      drain_pick_valid <= 1'b1;
+    end else if (drain_enable && (drain_avail != '0) && ($urandom_range(
+            0, 99
+        ) < drain_pick_rate)) begin
+      int choice[$];
+      for (int p = 0; p < NumPairs; p++) if (drain_avail[p]) choice.push_back(p);
+      drain_pick_valid <= 1'b1;
+      drain_pick <= pair_t'(choice[$urandom_range(0, choice.size()-1)]);
+    end
+    drain_line_ready <= drain_enable && ($urandom_range(0, 99) < drain_ready_rate);
+    drain_free_valid <= 1'b0;
+    for (int i = 0; i < b_due.size(); i++) begin
+      if ((b_due[i] <= cycle) && !(fwd_busy && (ml[b_id[i]].laddr == fwd_laddr))) begin
+        int id;
+        id = b_id[i];
+        drain_free_valid <= 1'b1;
+        drain_free <= line_idx_t'(b_line[i]);
+        ml[id].released = 1;
+        if (ml[id].pins == 0) begin
+          ml[id].freeable = 1;
+          freeable[ml[id].pair].push_back(id);
+        end else begin
+          n_pinned_frees++;
+        end
+        b_line.delete(i);
+        b_id.delete(i);
+        b_due.delete(i);
+        break;
+      end
+    end
+
+    // fwd lookups and unpins
+    fwd_lk_valid <= fwd_lk_valid && !fwd_lk_ready;
+    if (fwd_enable && !fwd_busy && !fwd_lk_valid && ($urandom_range(
+            0, 3
+        ) == 0) && (freeable_total() == 0) && (commit_n == '0) && (discard_n == '0) &&
+            (flush_n == '0) && (commit == '0) && (discard == '0)) begin
+      int p;
+      longint laddr;
+      int tag;
+      bit ok;
+      p = $urandom_range(0, NumPairs - 1);
+      laddr = random_laddr();
+
+      // mostly lines that hold several copies
+      unique case ($urandom_range(
+          0, 3
+      ))
+        0:
+        if (open_list.size() > 0)
+          laddr = ml[open_list[$urandom_range(0, open_list.size()-1)]].laddr;
+        1:
+        if (comm_list.size() > 0)
+          laddr = ml[comm_list[$urandom_range(0, comm_list.size()-1)]].laddr;
+        2: if (ml.size() > 0) laddr = ml[$urandom_range(0, ml.size()-1)].laddr;
+        default: ;
+      endcase
+      foreach (open_list[i]) begin
+        if ((ml[open_list[i]].laddr == laddr) && ($urandom_range(0, 1) == 0))
+          p = ml[open_list[i]].pair;
+      end
+      tag = $urandom_range(0, NumPins - 1);
+      ok  = !tag_busy[tag];
+      if (wr_valid_n[p] && (longint'(wr_n[p].addr[AddrW-1:LineOffW]) == laddr)) ok = 0;
+      foreach (comm_list[i]) begin
+        if ((ml[comm_list[i]].laddr == laddr) && ml[comm_list[i]].freeable) ok = 0;
+      end
+      foreach (b_due[i]) if ((b_due[i] <= cycle + 1) && (ml[b_id[i]].laddr == laddr)) ok = 0;
+      if (ok) begin
+        fwd_lk_valid <= 1'b1;
+        fwd_lk.pair  <= pair_t'(p);
+        fwd_lk.line  <= line_addr_t'(laddr);
+        fwd_lk.tag   <= trk_t'(tag);
+        fwd_busy = 1;
+        fwd_pair = p;
+        fwd_laddr = laddr;
+        fwd_tag = tag;
+        tag_busy[tag] = 1;
+        expect_overlay(p, laddr, tag);
+      end
+    end
+    fwd_unpin_valid <= 1'b0;
+    for (int i = 0; i < unpin_due.size(); i++) begin
+      if (unpin_due[i] <= cycle) begin
+        int t;
+        t = unpin_tag[i];
+        fwd_unpin_valid <= 1'b1;
+        fwd_unpin <= trk_t'(t);
+        for (int k = 0; k < pin_lines[t].size(); k++) unpin_line(pin_lines[t][k]);
+        pin_lines[t].delete();
+        tag_busy[t] = 0;
+        unpin_tag.delete(i);
+        unpin_due.delete(i);
+        break;
+      end
+    end
+
+    // injection
+    if (inj_done) inj.arm <= 1'b0;
+    else if (inj_req && !inj.arm) begin
+      inj_req = 0;
+      inj.arm <= 1'b1;
+      inj.target <= InjSbuf;
+      inj.double_bit <= inj_double;
+      inj.bit_pos <= 7'(inj_bitpos);
+      inj.pair <= '0;
+      inj.core <= 1'b0;
+    end
+
+    wr_valid <= wr_valid_n;
+    wr <= wr_n;
+    flush <= flush_n;
+    commit <= commit_n;
+    commit_epoch <= commit_epoch_n;
+    discard <= discard_n;
+  endtask
+
+  function automatic int freeable_total();
+    int n;
+    n = 0;
+    for (int p = 0; p < NumPairs; p++) n += freeable[p].size();
+    return n;
+  endfunction
+
+  function automatic void mark_bad(longint laddr);
+    foreach (open_list[i]) if (ml[open_list[i]].laddr == laddr) ml[open_list[i]].bad = 1;
+    foreach (comm_list[i]) if (ml[comm_list[i]].laddr == laddr) ml[comm_list[i]].bad = 1;
+  endfunction
+
+  // a drained line must be the oldest copy of its address still held, and owned by the pair
+  task automatic drain_check();
+    pick_t pk;
+    int head;
+    longint laddr;
+    int lo;
+    int hi;
+    if (picks.size() == 0) begin
+      fail("drained line without a pick");
+      return;
+    end
+    pk = picks.pop_front();
+    n_drained++;
+    if ((drain_line.line != pk.cand.line) || (int'(drain_line.pair) != pk.pair)) begin
+      fail("drained line differs from the pick");
+    end
+    laddr = longint'(drain_line.addr);
+    head  = -1;
+    foreach (comm_list[i]) begin
+      int id;
+      id = comm_list[i];
+      if ((ml[id].laddr == laddr) && !ml[id].freeable && (head < 0)) begin
+        if (ml[id].st == StCommitted) head = id;
+        else if (ml[id].st == StDrained) begin
+          head = -2;
+          n_sametag_waits++;
+        end
+      end
+    end
+    if (head == -2) begin
+      fail($sformatf("line %0h drained events_before its older copy was freed", laddr));
+      return;
+    end
+    if (head < 0) begin
+      fail($sformatf("drained line %0h of pair %0d is not committed in the model", laddr, pk.pair));
+      return;
+    end
+    if (ml[head].pair != pk.pair) begin
+      fail($sformatf(
+           "line %0h of pair %0d drained ahead of the older copy of pair %0d",
+           laddr,
+           pk.pair,
+           ml[head].pair
+           ));
+      return;
+    end
+    ml[head].st = StDrained;
+    if (drain_line.mask != ml[head].mask) begin
+      fail($sformatf("drained mask of %0h is %h expected %h", laddr, drain_line.mask, ml[head].mask
+           ));
+    end else if (!ml[head].bad) begin
+      for (int b = 0; b < LineBytes; b++) begin
+        if (ml[head].mask[b] && (drain_line.data[b*8+:8] !== ml[head].data[b*8+:8])) begin
+          fail($sformatf(
+               "drained byte %0d of %0h is %h expected %h",
+               b,
+               laddr,
+               drain_line.data[b*8+:8],
+               ml[head].data[b*8+:8]
+               ));
+          break;
+        end
+      end
+    end
+    lo = BeatsPerLine;
+    hi = -1;
+    for (int k = 0; k < BeatsPerLine; k++) begin
+      if (ml[head].mask[k*StrbW+:StrbW] != '0) begin
+        if (k < lo) lo = k;
+        hi = k;
+      end
+    end
+    if ((int'(pk.cand.first) != lo) || (int'(pk.cand.last) != hi)) begin
+      fail($sformatf("drain span %0d..%0d expected %0d..%0d", pk.cand.first, pk.cand.last, lo, hi));
+    end
+    b_line.push_back(int'(drain_line.line));
+    b_id.push_back(head);
+    b_due.push_back(cycle + $urandom_range(1, free_delay));
+  endtask
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // sequences
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk_i);
+  endtask
+
+  task automatic do_reset(int n);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    model_reset();
+    inj = '0;
+    inj_req = 0;
+    repeat (n) @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic quiesce(int limit);
+    int t;
+    gen_random = 0;
+    fwd_enable = 0;
+    for (int p = 0; p < NumPairs; p++) quota_block[p] = 0;
+    t = 0;
+    while (t < limit) begin
+      bit busy;
+      @(negedge clk_i);
+      t++;
+      busy = 0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (wr_valid[p] || (beat_q[p].size() != 0)) begin
+          busy = 1;
+          if (refuse[p] && !closing[p]) req_marker[p] = 1;
+        end
+        if (!wr_valid[p] && (beat_q[p].size() == 0) && (open_cnt[p] > 0) && !closing[p]) begin
+          req_marker[p] = 1;
+        end
+        if (closing[p] || (open_cnt[p] > 0) || (committed_cnt[p] > 0)) busy = 1;
+      end
+      if (fwd_busy || (unpin_due.size() != 0) || (b_due.size() != 0) || (picks.size() != 0)) begin
+        busy = 1;
+      end
+      if (!busy) break;
+    end
+    if (t >= limit) fail("traffic did not drain");
+  endtask
+
+  // targets: beats in_line a line and new-line lookups
+  task automatic measure_targets();
+    int start;
+    int stalls;
+    int in_line;
+    int allocs0;
+    int first_alloc;
+    int last_alloc;
+    int count;
+    longint last_line;
+    gen_random = 0;
+    drain_enable = 1;
+    fwd_enable = 0;
+    quota_limit = 2000;
+
+    // one pair, full lines
+    stalls = 0;
+    in_line = 0;
+    for (int l = 0; l < 32; l++) begin
+      longint laddr;
+      laddr = (longint'(l + 1) << SetW) | longint'(l * 5 % NumSets);
+      for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, laddr, k));
+    end
+    last_line = -1;
+    @(negedge clk_i);
+    while ((beat_q[0].size() != 0) || wr_valid[0]) begin
+      @(posedge clk_i);
+      if (wr_valid[0] && (longint'(wr[0].addr[AddrW-1:LineOffW]) == last_line)) begin
+        in_line++;
+        if (!wr_ready[0]) stalls++;
+      end
+      if (wr_valid[0] && wr_ready[0]) last_line = longint'(wr[0].addr[AddrW-1:LineOffW]);
+      @(negedge clk_i);
+    end
+    $display("target: %0d beats behind another of the same line, %0d stalled cycles", in_line,
+             stalls);
+    if ((in_line < 90) || (stalls != 0))
+      fail("write acceptance in_line a line below one beat per cycle");
+    req_marker[0] = 1;
+    quiesce(20000);
+
+    // every pair, one beat per new line
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int l = 0; l < 48; l++) begin
+        longint laddr;
+        laddr = (longint'(p * 64 + l + 1) << SetW) | longint'((p * 48 + l) % NumSets);
+        beat_q[p].push_back(random_beat(p, laddr, l % 4));
+      end
+    end
+    allocs0 = n_allocs;
+    first_alloc = -1;
+    last_alloc = 0;
+    count = 0;
+    while (n_allocs - allocs0 < NumPairs * 48) begin
+      @(posedge clk_i);
+      if (alloc.valid) begin
+        if (first_alloc < 0) first_alloc = cycle;
+        last_alloc = cycle;
+        count++;
+      end
+      @(negedge clk_i);
+      if (cycle - first_alloc > 5000 && first_alloc >= 0) break;
+    end
+    $display("target: %0d new-line lookups in %0d cycles", count, last_alloc - first_alloc + 1);
+    if (count * 100 < (last_alloc - first_alloc + 1) * 95) begin
+      fail("new-line lookups below one per cycle");
+    end
+    for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
+    quiesce(20000);
+  endtask
+
+  // ecc: corrected and uncorrectable, committed and open
+  task automatic ecc_directed();
+    longint la;
+    longint lb;
+    int events_before;
+    gen_random = 0;
+    drain_enable = 0;
+    fwd_enable = 0;
+    quota_limit = 2000;
+    la = (longint'(7) << SetW) | 11;
+    lb = (longint'(9) << SetW) | 12;
+
+    for (int kind = 0; kind < 3; kind++) begin
+      events_before = ecc_events;
+      inj_double = kind != 0;
+      inj_bitpos = $urandom_range(0, 60);
+      inj_req = 1;
+      for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, la, k));
+      beat_q[0].push_back(random_beat(0, lb, 0));
+      if (kind == 2) begin
+        beat_q[0].push_back(random_beat(0, la, 1));
+        beat_q[0].push_back(random_beat(0, lb, 1));
+      end
+      wait_cycles(60);
+      if (n_inj == 0) fail("injection not taken");
+      if (kind == 2) begin
+        if ((ecc_events == events_before) || last_ecc_corr || (last_ecc_kind != int'(ErrMmData)) ||
+            (last_ecc_pair != 0) || (last_ecc_addr[AddrW-1:LineOffW] != la[LineAddrW-1:0])) begin
+          fail("uncorrectable error in an open line not reported as a mismatch of its pair");
+        end
+        wait_cycles(10);
+        if (open_cnt[0] != 0) fail("open lines left after the mismatch discard");
+      end else begin
+        req_marker[0] = 1;
+        wait_cycles(40);
+        drain_enable = 1;
+        wait_cycles(80);
+        if (ecc_events == events_before) fail("injected error not reported");
+        else if (last_ecc_addr[AddrW-1:LineOffW] != la[LineAddrW-1:0]) fail("ecc address wrong");
+        else if ((kind == 0) && !last_ecc_corr) fail("single-bit error not corrected");
+        else if ((kind == 1) && (last_ecc_corr || (last_ecc_kind != int'(ErrSbufEcc)) ||
+                                  (last_ecc_pair != 0))) begin
+          fail("uncorrectable error in a committed line not fatal for its owner");
+        end
+      end
+      quiesce(5000);
+      drain_enable = 0;
+      n_inj = 0;
+    end
+    drain_enable = 1;
+  endtask
+
+  task automatic random_phase(int cycles, bit hot, int rate);
+    gen_random = 1;
+    hot_sets = hot;
+    gen_rate = rate;
+    marker_rate = 150;
+    discard_rate = 2500;
+    fwd_enable = 1;
+    drain_enable = 1;
+    drain_pick_rate = 40 + $urandom_range(0, 60);
+    drain_ready_rate = 30 + $urandom_range(0, 70);
+    free_delay = 1 + $urandom_range(0, 30);
+    quota_limit = hot ? 120 : 200;
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk_i);
+      if ($urandom_range(0, 1500) == 0) begin
+        inj_double = 0;
+        inj_bitpos = $urandom_range(0, 127);
+        inj_req = 1;
+      end
+      if ($urandom_range(0, 999) == 0) begin
+        drain_pick_rate  = $urandom_range(5, 100);
+        drain_ready_rate = $urandom_range(5, 100);
+      end
+      if ((c % 2000) == 1000) active[NumPairs-1] = !active[NumPairs-1];
+    end
+    active = '1;
+  endtask
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_sbuf seed %0d, %0d pairs, %0d sets", seed, NumPairs, NumSets);
+    errors = 0;
+    wr_valid = '0;
+    wr = '0;
+    flush = '0;
+    commit = '0;
+    commit_epoch = '0;
+    discard = '0;
+    active = '1;
+    may_alloc = '0;
+    fwd_lk_valid = 1'b0;
+    fwd_lk = '0;
+    fwd_unpin_valid = 1'b0;
+    fwd_unpin = '0;
+    drain_pick_valid = 1'b0;
+    drain_pick = '0;
+    drain_line_ready = 1'b0;
+    drain_free_valid = 1'b0;
+    drain_free = '0;
+    inj = '0;
+    gen_random = 0;
+    fwd_enable = 0;
+    drain_enable = 0;
+    drain_pick_rate = 100;
+    drain_ready_rate = 100;
+    free_delay = 4;
+    quota_limit = 200;
+    hot_sets = 0;
+    do_reset(4);
+
+    measure_targets();
+    ecc_directed();
+
+    random_phase(6000, 1, 60);
+    quiesce(40000);
+    random_phase(3000, 0, 80);
+
+    // reset in mid-traffic, then traffic again
+    do_reset(3);
+    random_phase(4000, 1, 70);
+    quiesce(40000);
+
+    $display(
+        "beats %0d allocs %0d drained %0d freed %0d fwd %0d (%0d bytes) refusals rule %0d full %0d quota %0d",
+        n_beats, n_allocs, n_drained, n_freed, n_fwd, n_fwd_bytes, n_refuse[1], n_refuse[2],
+        n_refuse[3]);
+    $display("ecc corrected %0d open %0d fatal %0d, frees held by pins %0d", n_corrected,
+             n_uncorr_open, n_uncorr_fatal, n_pinned_frees);
+    if (n_drained == 0 || n_fwd == 0 || n_freed == 0) fail("traffic did not reach every port");
+    for (int p = 0; p < NumPairs; p++) begin
+      if (undrained[p] != '0) fail($sformatf("pair %0d still holds committed lines", p));
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * MaxCycles);
+    $fatal(1, "watchdog: test hung");
+  end
+
+endmodule

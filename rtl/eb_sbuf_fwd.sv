@@ -1,0 +1,245 @@
+`include "eb_assert.svh"
+
+module eb_sbuf_fwd
+  import eb_pkg::*;
+  import eb_sbuf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic         fwd_lk_valid_i,
+    input  fwd_lookup_t  fwd_lk_i,
+    output logic         fwd_lk_ready_o,
+    output logic         fwd_ov_valid_o,
+    output fwd_overlay_t fwd_ov_o,
+    input  logic         fwd_unpin_valid_i,
+    input  trk_t         fwd_unpin_i,
+
+    input line_t   [NumLines-1:0]                 lines_i,
+    input gather_t [NumPairs-1:0]                 gather_i,
+    input gather_t [NumPairs-1:0][FlushDepth-1:0] queue_i,
+
+    // way bank reads
+    output logic      [NumWays-1:0] bank_req_o,
+    output set_t                    bank_set_o,
+    input  logic      [NumWays-1:0] bank_gnt_i,
+    input  bank_rd_t  [NumWays-1:0] bank_rd_i,
+    output pair_t     [NumWays-1:0] way_owner_o,
+    output way_mask_t               way_settled_o,
+
+    // pins
+    output set_ways_t pin_o,
+    output set_ways_t release_o,
+    input  logic      drain_free_valid_i,
+    input  line_idx_t drain_free_line_i,
+    output logic      drain_free_pinned_o
+);
+
+  localparam int unsigned NumSrc = NumWays + 1;
+  localparam int unsigned GatherSrc = NumWays;
+
+  typedef struct packed {
+    logic  valid;
+    pair_t pair;
+    set_t  set;
+    tag_t  tag;
+    trk_t  trk;
+  } f1_t;
+
+  typedef struct packed {
+    logic                          valid;
+    set_t                          set;
+    trk_t                          trk;
+    way_mask_t                     rd;
+    logic                          gather_hit;
+    logic [NumSrc-1:0][NumSrc-1:0] newer;
+    pair_t [NumWays-1:0]           owner;
+    way_mask_t                     settled;
+  } f2_t;
+
+  f1_t f1_q;
+  f2_t f2_q;
+  f2_t f2_d;
+  way_mask_t pend_q;
+  way_mask_t wait_q;
+  line_img_t [NumSrc-1:0] img_q;
+  set_ways_t [NumPins-1:0] pins_q;
+
+  logic f1_stall;
+  logic f1_adv;
+  way_mask_t contrib;
+  logic f2_done;
+
+  assign f2_done = f2_q.valid && (pend_q == '0) && (wait_q == '0);
+  assign fwd_lk_ready_o = rst_ni && (!f1_q.valid || f1_adv);
+
+  function automatic logic epoch_newer(epoch_t a, epoch_t b);
+    epoch_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[EpochW-1];
+  endfunction
+
+  // set view and layer order
+  always_comb begin
+    f2_d = '0;
+    f2_d.valid = 1'b1;
+    f2_d.set = f1_q.set;
+    f2_d.trk = f1_q.trk;
+    f1_stall = 1'b0;
+    for (int i = 0; i < FlushDepth; i++) begin
+      if (queue_i[f1_q.pair][i].valid && (queue_i[f1_q.pair][i].set == f1_q.set) &&
+          (queue_i[f1_q.pair][i].tag == f1_q.tag)) begin
+        f1_stall = 1'b1;
+      end
+    end
+    f2_d.gather_hit = gather_i[f1_q.pair].valid && (gather_i[f1_q.pair].set == f1_q.set) &&
+                      (gather_i[f1_q.pair].tag == f1_q.tag);
+    for (int w = 0; w < NumWays; w++) begin
+      line_state_e state;
+      pair_t owner;
+      state = lines_i[line_index(f1_q.set, way_t'(w))].state;
+      owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
+      f2_d.owner[w] = owner;
+      f2_d.settled[w] = state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
+      contrib[w] = (lines_i[line_index(f1_q.set, way_t'(w))].tag == f1_q.tag) &&
+          (f2_d.settled[w] || ((state == LnOpen) && (owner == f1_q.pair)));
+    end
+    // a new line has no bank image before its first flush
+    f2_d.rd = contrib;
+    if (f2_d.gather_hit && !gather_i[f1_q.pair].rmw) f2_d.rd[gather_i[f1_q.pair].way] = 1'b0;
+    for (int i = 0; i < NumWays; i++) begin
+      for (int j = 0; j < NumWays; j++) begin
+        if (f2_d.settled[i] && f2_d.settled[j]) begin
+          f2_d.newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
+        end else if (!f2_d.settled[i] && !f2_d.settled[j]) begin
+          f2_d.newer[i][j] = epoch_newer(
+            lines_i[line_index(
+              f1_q.set, way_t'(i)
+            )].epoch,
+            lines_i[line_index(
+              f1_q.set, way_t'(j))].epoch
+          );
+        end else begin
+          f2_d.newer[i][j] = !f2_d.settled[i];
+        end
+      end
+      f2_d.newer[GatherSrc][i] = 1'b1;
+    end
+  end
+
+  assign f1_adv = f1_q.valid && !f1_stall && (!f2_q.valid || f2_done);
+  assign pin_o = '{valid: f1_adv, set: f1_q.set, ways: contrib};
+
+  // bank reads of the contributing ways
+  assign bank_req_o = f2_q.valid ? pend_q : '0;
+  assign bank_set_o = f2_q.set;
+  assign way_owner_o = f2_q.owner;
+  assign way_settled_o = f2_q.settled;
+
+  // overlay, newest byte wins
+  fwd_overlay_t overlay;
+  always_comb begin
+    logic [NumSrc-1:0] present;
+    present = {f2_q.gather_hit, f2_q.rd};
+    overlay = '0;
+    overlay.tag = f2_q.trk;
+    for (int b = 0; b < LineBytes; b++) begin
+      logic [NumSrc-1:0] has;
+      for (int c = 0; c < NumSrc; c++) has[c] = present[c] && img_q[c].mask[b];
+      for (int c = 0; c < NumSrc; c++) begin
+        logic beaten;
+        beaten = 1'b0;
+        for (int d = 0; d < NumSrc; d++) begin
+          if (has[d] && f2_q.newer[d][c]) beaten = 1'b1;
+        end
+        if (has[c] && !beaten) overlay.data[b*8+:8] = overlay.data[b*8+:8] | img_q[c].data[b*8+:8];
+      end
+      overlay.mask[b] = |has;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_q <= '0;
+      f2_q <= '0;
+      pend_q <= '0;
+      wait_q <= '0;
+      img_q <= '0;
+      fwd_ov_valid_o <= 1'b0;
+      fwd_ov_o <= '0;
+    end else begin
+      if (fwd_lk_ready_o) begin
+        f1_q <= '{
+            valid: fwd_lk_valid_i,
+            pair: fwd_lk_i.pair,
+            set: fwd_lk_i.line[SetW-1:0],
+            tag: fwd_lk_i.line[LineAddrW-1:SetW],
+            trk: fwd_lk_i.tag
+        };
+      end
+      fwd_ov_valid_o <= f2_done;
+      if (f2_done) fwd_ov_o <= overlay;
+      if (f1_adv) begin
+        f2_q <= f2_d;
+        pend_q <= f2_d.rd;
+        wait_q <= '0;
+        img_q[GatherSrc] <= gather_i[f1_q.pair].img;
+      end else begin
+        if (f2_done) f2_q.valid <= 1'b0;
+        pend_q <= pend_q & ~bank_gnt_i;
+        wait_q <= pend_q & bank_gnt_i;
+        for (int w = 0; w < NumWays; w++) begin
+          if (wait_q[w] && bank_rd_i[w].valid && (bank_rd_i[w].src == SrcFwd)) begin
+            img_q[w] <= bank_rd_i[w].img;
+          end
+        end
+      end
+    end
+  end
+
+  // pins, one set of ways per tracker
+  logic [NumPins-1:0] others;
+  set_ways_t unpin_ent;
+  always_comb begin
+    way_mask_t keep;
+    logic pinned;
+    set_t free_set;
+    way_t free_way;
+    unpin_ent = pins_q[fwd_unpin_i];
+    keep = '0;
+    for (int e = 0; e < NumPins; e++) begin
+      others[e] = pins_q[e].valid && !(fwd_unpin_valid_i && (trk_t'(e) == fwd_unpin_i));
+      if (others[e] && (pins_q[e].set == unpin_ent.set)) keep = keep | pins_q[e].ways;
+    end
+    if (pin_o.valid && (pin_o.set == unpin_ent.set)) keep = keep | pin_o.ways;
+    release_o = '{
+        valid: fwd_unpin_valid_i && unpin_ent.valid,
+        set: unpin_ent.set,
+        ways: unpin_ent.ways & ~keep
+    };
+
+    free_set = drain_free_line_i[LineIdxW-1:WayW];
+    free_way = drain_free_line_i[WayW-1:0];
+    pinned = pin_o.valid && (pin_o.set == free_set) && pin_o.ways[free_way];
+    for (int e = 0; e < NumPins; e++) begin
+      if (others[e] && (pins_q[e].set == free_set) && pins_q[e].ways[free_way]) pinned = 1'b1;
+    end
+    drain_free_pinned_o = drain_free_valid_i && pinned;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pins_q <= '0;
+    end else begin
+      if (fwd_unpin_valid_i) pins_q[fwd_unpin_i] <= '0;
+      if (f1_adv) pins_q[f1_q.trk] <= '{valid: 1'b1, set: f1_q.set, ways: contrib};
+    end
+  end
+
+  `EB_ASSERT(OverlayOnePerLookup, f2_done |-> f2_q.valid)
+  `EB_ASSERT(
+      UnpinKnownTag,
+      fwd_unpin_valid_i |-> pins_q[fwd_unpin_i].valid || (f1_adv && (f1_q.trk == fwd_unpin_i)))
+  `EB_ASSERT(GrantOnlyRequested, (bank_gnt_i & ~bank_req_o) == '0)
+
+endmodule

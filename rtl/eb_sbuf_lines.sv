@@ -1,0 +1,189 @@
+`include "eb_assert.svh"
+
+module eb_sbuf_lines
+  import eb_pkg::*;
+  import eb_sbuf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input alloc_req_t                alloc_i,
+    input logic       [NumPairs-1:0] commit_i,
+    input epoch_t     [NumPairs-1:0] commit_epoch_i,
+    input batch_t     [NumPairs-1:0] commit_batch_i,
+    input logic       [NumPairs-1:0] discard_i,
+    input logic                      pick_valid_i,
+    input line_idx_t                 pick_line_i,
+    input logic                      drain_free_valid_i,
+    input line_idx_t                 drain_free_line_i,
+    input logic                      drain_free_pinned_i,
+    input set_ways_t                 pin_i,
+    input set_ways_t                 release_i,
+    input set_ways_t                 front_i,
+    input logic                      free_valid_i,
+    input line_idx_t                 free_line_i,
+    input span_upd_t  [NumPairs-1:0] span_i,
+
+    output line_t [NumLines-1:0] lines_o
+);
+
+  line_t [NumLines-1:0] lines_d;
+  line_t [NumLines-1:0] lines_q;
+
+  function automatic logic pair_sel(logic [NumPairs-1:0] vec, pair_t pair);
+    logic hit;
+    hit = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == pair) hit = vec[p];
+    end
+    return hit;
+  endfunction
+
+  function automatic epoch_t epoch_sel(epoch_t [NumPairs-1:0] vec, pair_t pair);
+    epoch_t val;
+    val = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == pair) val = vec[p];
+    end
+    return val;
+  endfunction
+
+  function automatic batch_t batch_sel(batch_t [NumPairs-1:0] vec, pair_t pair);
+    batch_t val;
+    val = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == pair) val = vec[p];
+    end
+    return val;
+  endfunction
+
+  function automatic logic is_committed(line_state_e state);
+    return state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
+  endfunction
+
+  always_comb begin
+    lines_d = lines_q;
+    for (int s = 0; s < NumSets; s++) begin
+      way_mask_t committing;
+      way_mask_t settled;
+      way_mask_t cleared;
+      committing = '0;
+      settled = '0;
+      cleared = '0;
+
+      // per-set views
+      for (int w = 0; w < NumWays; w++) begin
+        line_state_e state;
+        pair_t owner;
+        state = lines_q[s*NumWays+w].state;
+        owner = lines_q[s*NumWays+w].owner;
+        settled[w] = is_committed(state);
+        committing[w] = (state == LnOpen) && pair_sel(commit_i, owner) &&
+            (epoch_sel(commit_epoch_i, owner) == lines_q[s*NumWays+w].epoch);
+        if ((state == LnOpen) && pair_sel(discard_i, owner)) cleared[w] = 1'b1;
+        if (free_valid_i && (free_line_i == line_index(set_t'(s), way_t'(w)))) cleared[w] = 1'b1;
+      end
+
+      for (int w = 0; w < NumWays; w++) begin
+        line_t cur;
+        line_t nxt;
+        line_idx_t idx;
+        way_mask_t older_src;
+        idx = line_index(set_t'(s), way_t'(w));
+        cur = lines_q[idx];
+        nxt = cur;
+
+        // new line and same-tag links
+        if (alloc_i.valid && (alloc_i.set == set_t'(s))) begin
+          if (alloc_i.way == way_t'(w)) begin
+            nxt.state = LnOpen;
+            nxt.owner = alloc_i.pair;
+            nxt.epoch = alloc_i.epoch;
+            nxt.tag   = alloc_i.tag;
+            nxt.same  = alloc_i.same;
+            nxt.older = '0;
+            nxt.first = alloc_i.beat;
+            nxt.last  = alloc_i.beat;
+            nxt.batch = '0;
+            nxt.front = 1'b0;
+          end else if (alloc_i.same[w]) begin
+            nxt.same[alloc_i.way] = 1'b1;
+          end
+        end
+
+        // drain pick
+        if (pick_valid_i && (pick_line_i == idx)) nxt.state = LnDrain;
+
+        // write response and pins
+        if (drain_free_valid_i && (drain_free_line_i == idx) && (cur.state == LnDrain)) begin
+          nxt.state = drain_free_pinned_i ? LnReleased : LnFreeing;
+        end
+        if (pin_i.valid && (pin_i.set == set_t'(s)) && pin_i.ways[w]) begin
+          if (cur.state == LnFreeing) nxt.state = LnReleased;
+        end else if (release_i.valid && (release_i.set == set_t'(s)) && release_i.ways[w]) begin
+          if (cur.state == LnReleased) nxt.state = LnFreeing;
+        end
+        if (free_valid_i && (free_line_i == idx)) nxt.state = LnFree;
+
+        // written span
+        for (int p = 0; p < NumPairs; p++) begin
+          if (span_i[p].valid && (span_i[p].line == idx)) begin
+            if (span_i[p].first < cur.first) nxt.first = span_i[p].first;
+            if (span_i[p].last > cur.last) nxt.last = span_i[p].last;
+          end
+        end
+
+        // refused set moves to the front
+        if (front_i.valid && (front_i.set == set_t'(s)) && front_i.ways[w] &&
+            (cur.state == LnCommitted)) begin
+          nxt.front = 1'b1;
+        end
+
+        // flash commit and discard come last because they arrive late in the cycle
+        // copies committed in one cycle are ordered by pair, lower first
+        older_src = '0;
+        for (int v = 0; v < NumWays; v++) begin
+          if (v != w) begin
+            older_src[v] = settled[v] ||
+                           (committing[v] && (lines_q[s*NumWays+v].owner < cur.owner));
+          end
+        end
+        if (committing[w]) begin
+          nxt.state = LnCommitted;
+          nxt.batch = batch_sel(commit_batch_i, cur.owner);
+          nxt.front = 1'b0;
+          nxt.older = cur.same & older_src;
+        end
+
+        if ((cur.state == LnOpen) && pair_sel(discard_i, cur.owner)) nxt.state = LnFree;
+
+        nxt.same = nxt.same & ~cleared;
+        nxt.older = nxt.older & ~cleared;
+        lines_d[idx] = nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < NumLines; l++) begin
+        lines_q[l] <= '0;
+      end
+    end else begin
+      lines_q <= lines_d;
+    end
+  end
+
+  assign lines_o = lines_q;
+
+  `EB_ASSERT(AllocIntoFree, alloc_i.valid |-> lines_q[line_index(alloc_i.set, alloc_i.way
+                            )].state == LnFree)
+  `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)
+  `EB_ASSERT(DrainFreeOfDraining,
+             drain_free_valid_i |-> lines_q[drain_free_line_i].state == LnDrain)
+
+  `EB_ASSERT(
+      PickOfCommitted,
+      pick_valid_i |-> (lines_q[pick_line_i].state == LnCommitted) && (lines_q[pick_line_i].older == '0))
+
+endmodule

@@ -1,0 +1,360 @@
+`include "eb_assert.svh"
+
+module eb_sbuf_order
+  import eb_pkg::*;
+  import eb_sbuf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  line_t      [NumLines-1:0] lines_i,
+    input  alloc_evt_t                alloc_i,
+    input  logic       [NumPairs-1:0] commit_i,
+    input  epoch_t     [NumPairs-1:0] commit_epoch_i,
+    input  logic       [NumPairs-1:0] discard_i,
+    output batch_t     [NumPairs-1:0] commit_batch_o,
+
+    // lines moved to the candidate queues
+    output logic      pick_valid_o,
+    output line_idx_t pick_line_o,
+
+    // drain heads
+    output logic        [NumPairs-1:0] drain_avail_o,
+    output drain_cand_t [NumPairs-1:0] drain_cand_o,
+    input  logic                       drain_pop_i,
+    input  pair_t                      drain_pop_pair_i,
+
+    // frees
+    input  logic                     pin_valid_i,
+    input  set_t                     pin_set_i,
+    output logic                     free_valid_o,
+    output line_idx_t                free_line_o,
+    output free_evt_t                free_o,
+    output logic                     free_pend_o,
+    output set_t                     free_pend_set_o,
+    output line_cnt_t [NumPairs-1:0] undrained_o
+);
+
+  localparam int unsigned NumEpochs = 2 ** EpochW;
+  localparam int unsigned CandCntW = $clog2(CandDepth + 1);
+  localparam int unsigned BatchNumW = $clog2(NumBatches + 1);
+
+  // open lines per pair and epoch
+  line_cnt_t [NumPairs-1:0][NumEpochs-1:0] open_cnt_q;
+  line_cnt_t [NumPairs-1:0][NumEpochs-1:0] open_cnt_d;
+  line_cnt_t [NumPairs-1:0] commit_lines;
+
+  always_comb begin
+    open_cnt_d = open_cnt_q;
+    for (int p = 0; p < NumPairs; p++) begin
+      commit_lines[p] = open_cnt_q[p][commit_epoch_i[p]];
+      if (commit_i[p]) open_cnt_d[p][commit_epoch_i[p]] = '0;
+      if (alloc_i.valid && (alloc_i.pair == pair_t'(p))) begin
+        open_cnt_d[p][alloc_i.epoch] = open_cnt_d[p][alloc_i.epoch] + 1'b1;
+      end
+      if (discard_i[p]) open_cnt_d[p] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_cnt_q <= '0;
+    else open_cnt_q <= open_cnt_d;
+  end
+
+  // commit batches, oldest first
+  line_cnt_t [NumPairs-1:0][NumBatches-1:0] batch_cnt_q;
+  line_cnt_t [NumPairs-1:0][NumBatches-1:0] batch_cnt_d;
+  batch_t [NumPairs-1:0] head_q;
+  batch_t [NumPairs-1:0] head_d;
+  batch_t [NumPairs-1:0] tail_q;
+  batch_t [NumPairs-1:0] tail_d;
+  logic [NumPairs-1:0][BatchNumW-1:0] nbatch_q;
+  logic [NumPairs-1:0][BatchNumW-1:0] nbatch_d;
+
+  // candidate search, one new candidate per cycle over all pairs
+  typedef struct packed {
+    logic  valid;
+    pair_t pair;
+    set_t  set;
+    logic  front;
+  } search_t;
+
+  typedef struct packed {
+    logic      valid;
+    pair_t     pair;
+    line_idx_t line;
+  } pick_t;
+
+  localparam int unsigned InflightW = CandCntW + 1;
+
+  search_t s2_q;
+  pick_t s3_q;
+  logic [NumPairs-1:0] s1_req;
+  set_t [NumPairs-1:0] s1_set;
+  logic [NumPairs-1:0] s1_front;
+  logic [NumPairs-1:0][NumSets-1:0] front_vec;
+  logic [NumPairs-1:0][NumSets-1:0] batch_vec;
+  logic [NumPairs-1:0] front_any;
+  logic [NumPairs-1:0] batch_any;
+  set_t [NumPairs-1:0] front_set;
+  set_t [NumPairs-1:0] batch_set;
+  pair_t search_ptr_q;
+  pair_t s1_pair;
+
+  drain_cand_t [NumPairs-1:0][CandDepth-1:0] cq_q;
+  drain_cand_t [NumPairs-1:0][CandDepth-1:0] cq_d;
+  logic [NumPairs-1:0][CandCntW-1:0] cq_cnt_q;
+  logic [NumPairs-1:0][CandCntW-1:0] cq_cnt_d;
+
+  function automatic logic drain_ready(line_state_e state, way_mask_t older, pair_t owner,
+                                       pair_t pair);
+    return (state == LnCommitted) && (older == '0) && (owner == pair);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int s = 0; s < NumSets; s++) begin
+        front_vec[p][s] = 1'b0;
+        batch_vec[p][s] = 1'b0;
+        for (int w = 0; w < NumWays; w++) begin
+          if (drain_ready(
+                  lines_i[s*NumWays+w].state,
+                  lines_i[s*NumWays+w].older,
+                  lines_i[s*NumWays+w].owner,
+                  pair_t'(p)
+              )) begin
+            if (lines_i[s*NumWays+w].front) front_vec[p][s] = 1'b1;
+            if ((lines_i[s*NumWays+w].batch == head_q[p]) && (nbatch_q[p] != '0)) begin
+              batch_vec[p][s] = 1'b1;
+            end
+          end
+        end
+        // the set in the second stage has not been marked yet
+        if (s2_q.valid && (s2_q.pair == pair_t'(p)) && (s2_q.set == set_t'(s))) begin
+          front_vec[p][s] = 1'b0;
+          batch_vec[p][s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_search
+    logic [InflightW-1:0] held;
+
+    eb_find_first #(
+        .Width(NumSets)
+    ) u_front_first (
+        .vec_i  (front_vec[p]),
+        .valid_o(front_any[p]),
+        .idx_o  (front_set[p])
+    );
+
+    eb_find_first #(
+        .Width(NumSets)
+    ) u_batch_first (
+        .vec_i  (batch_vec[p]),
+        .valid_o(batch_any[p]),
+        .idx_o  (batch_set[p])
+    );
+
+    assign held = InflightW'(cq_cnt_q[p]) +
+                  InflightW'(s2_q.valid && (s2_q.pair == pair_t'(p))) +
+                  InflightW'(s3_q.valid && (s3_q.pair == pair_t'(p)));
+    assign s1_front[p] = front_any[p];
+    assign s1_set[p] = front_any[p] ? front_set[p] : batch_set[p];
+    assign s1_req[p] = (front_any[p] || batch_any[p]) && (held < InflightW'(CandDepth));
+  end
+
+  assign s1_pair = rr_pair(s1_req, search_ptr_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+      search_ptr_q <= '0;
+    end else begin
+      s2_q <= '{valid: |s1_req, pair: s1_pair, set: s1_set[s1_pair], front: s1_front[s1_pair]};
+      if (|s1_req) search_ptr_q <= next_pair(s1_pair);
+    end
+  end
+
+  // second stage picks the way from the live state
+  logic pick_valid;
+  line_idx_t pick_line;
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_line  = '0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      line_idx_t idx;
+      idx = line_index(s2_q.set, way_t'(w));
+      if (s2_q.valid && drain_ready(
+              lines_i[idx].state, lines_i[idx].older, lines_i[idx].owner, s2_q.pair
+          ) && (s2_q.front ? lines_i[idx].front :
+                ((lines_i[idx].batch == head_q[s2_q.pair]) && (nbatch_q[s2_q.pair] != '0)))) begin
+        pick_valid = 1'b1;
+        pick_line  = idx;
+      end
+    end
+  end
+  assign pick_valid_o = pick_valid;
+  assign pick_line_o  = pick_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s3_q <= '0;
+    else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line};
+  end
+
+  // third stage reads the picked line, which no longer changes
+  drain_cand_t s3_cand;
+  batch_t s3_batch;
+  assign s3_cand = '{
+          line: s3_q.line,
+          addr: {lines_i[s3_q.line].tag, s3_q.line[LineIdxW-1:WayW]},
+          first: lines_i[s3_q.line].first,
+          last: lines_i[s3_q.line].last
+      };
+  assign s3_batch = lines_i[s3_q.line].batch;
+
+  // candidate queues and batch counts
+  always_comb begin
+    cq_d = cq_q;
+    cq_cnt_d = cq_cnt_q;
+    batch_cnt_d = batch_cnt_q;
+    head_d = head_q;
+    tail_d = tail_q;
+    nbatch_d = nbatch_q;
+    for (int p = 0; p < NumPairs; p++) begin
+      commit_batch_o[p] = (nbatch_q[p] < BatchNumW'(NumBatches)) ? tail_q[p] : tail_q[p] - 1'b1;
+
+      // pop then push
+      if (drain_pop_i && (drain_pop_pair_i == pair_t'(p))) begin
+        for (int i = 0; i < CandDepth - 1; i++) cq_d[p][i] = cq_q[p][i+1];
+        cq_cnt_d[p] = cq_cnt_q[p] - 1'b1;
+      end
+      if (s3_q.valid && (s3_q.pair == pair_t'(p))) begin
+        cq_d[p][cq_cnt_d[p]] = s3_cand;
+        cq_cnt_d[p] = cq_cnt_d[p] + 1'b1;
+        batch_cnt_d[p][s3_batch] = batch_cnt_d[p][s3_batch] - 1'b1;
+      end
+
+      // retire an empty head batch
+      if ((nbatch_q[p] != '0) && (batch_cnt_q[p][head_q[p]] == '0)) begin
+        head_d[p]   = head_q[p] + 1'b1;
+        nbatch_d[p] = nbatch_q[p] - 1'b1;
+      end
+
+      // open a batch at commit, or join the youngest when all are in use
+      if (commit_i[p] && (commit_lines[p] != '0)) begin
+        if (nbatch_q[p] < BatchNumW'(NumBatches)) begin
+          tail_d[p]   = tail_q[p] + 1'b1;
+          nbatch_d[p] = nbatch_d[p] + 1'b1;
+        end
+        batch_cnt_d[p][commit_batch_o[p]] = batch_cnt_d[p][commit_batch_o[p]] + commit_lines[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_q <= '0;
+      cq_cnt_q <= '0;
+      batch_cnt_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      nbatch_q <= '0;
+    end else begin
+      cq_q <= cq_d;
+      cq_cnt_q <= cq_cnt_d;
+      batch_cnt_q <= batch_cnt_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+      nbatch_q <= nbatch_d;
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_heads
+    assign drain_avail_o[p] = cq_cnt_q[p] != '0;
+    assign drain_cand_o[p]  = cq_q[p][0];
+  end
+
+  // free picker
+  logic [NumSets-1:0] freeing_vec;
+  logic freeing_any;
+  set_t freeing_set;
+  logic fs2_valid_q;
+  set_t fs2_set_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSets; s++) begin
+      freeing_vec[s] = 1'b0;
+      for (int w = 0; w < NumWays; w++) begin
+        if (lines_i[s*NumWays+w].state == LnFreeing) freeing_vec[s] = 1'b1;
+      end
+      if (fs2_valid_q && (fs2_set_q == set_t'(s))) freeing_vec[s] = 1'b0;
+    end
+  end
+
+  eb_find_first #(
+      .Width(NumSets)
+  ) u_free_first (
+      .vec_i  (freeing_vec),
+      .valid_o(freeing_any),
+      .idx_o  (freeing_set)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fs2_valid_q <= 1'b0;
+      fs2_set_q   <= '0;
+    end else begin
+      fs2_valid_q <= freeing_any;
+      fs2_set_q   <= freeing_set;
+    end
+  end
+
+  // a lookup pinning this set in the same cycle keeps its lines
+  // the quota event leaves one cycle after the line state, to keep the pin check off the port
+  free_evt_t free_d;
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_line_o = '0;
+    free_d = '0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      if (fs2_valid_q && (lines_i[line_index(
+              fs2_set_q, way_t'(w)
+          )].state == LnFreeing) && !(pin_valid_i && (pin_set_i == fs2_set_q))) begin
+        free_valid_o = 1'b1;
+        free_line_o  = line_index(fs2_set_q, way_t'(w));
+        free_d.pair  = lines_i[line_index(fs2_set_q, way_t'(w))].owner;
+      end
+    end
+    free_d.valid = free_valid_o;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) free_o <= '0;
+    else free_o <= free_d;
+  end
+  assign free_pend_o = fs2_valid_q;
+  assign free_pend_set_o = fs2_set_q;
+
+  // committed lines not yet freed
+  line_cnt_t [NumPairs-1:0] undrained_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      undrained_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        undrained_q[p] <= undrained_q[p] + (commit_i[p] ? commit_lines[p] : '0) -
+                          LineCntW'(free_o.valid && (free_o.pair == pair_t'(p)));
+      end
+    end
+  end
+  assign undrained_o = undrained_q;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_checks
+    `EB_ASSERT(CandQueueBound, cq_cnt_q[p] <= CandCntW'(CandDepth))
+    `EB_ASSERT(PopOnlyAvail, (drain_pop_i && (drain_pop_pair_i == pair_t'(p))) |-> drain_avail_o[p])
+    `EB_ASSERT(BatchBound, nbatch_q[p] <= BatchNumW'(NumBatches))
+  end
+
+endmodule
