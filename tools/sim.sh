@@ -1,8 +1,13 @@
 #!/usr/bin/env bash
-# run one testbench in the simulator: sim.sh FILELIST TOP SEED [plusargs and options]
+# run one testbench in the simulator: sim.sh FILELIST TOP SEED [--random-start MODULE] [plusargs]
 set -eu
 files=$1
 top=$2
 seed=$3
 shift 3
-exec poppy sim -f "$files" --top "$top" --seed "$seed" +seed="$seed" "$@"
+start=()
+if [ "${1:-}" = "--random-start" ]; then
+  start=(--two-state="random:$seed" --two-state-module "$2")
+  shift 2
+fi
+exec poppy sim -f "$files" --top "$top" --seed "$seed" +seed="$seed" "${start[@]}" "$@"
