@@ -8,7 +8,10 @@ BUILDS := large small
 
 include tools/flow.mk
 
-.PHONY: all ci lint test elab model synth synth-unit mutants clean sw
+CASES_OUT := $(BUILD_DIR)/cases
+include dv/tests/cases/cases.mk
+
+.PHONY: all ci lint test elab model synth synth-unit mutants clean
 
 all: lint test elab
 
@@ -22,7 +25,7 @@ lint-%:
 	$(SLANG) -q -f rtl/eb_$*.f -f rtl/eb_macros.f --top eb_top
 
 # test: unit and top-level tests on fixed seeds
-test: sw
+test: cases
 	$(PYTHON) dv/run_tests.py
 
 # elab: synthesis reads the whole design, refusing latches, loops, undriven and multiply driven nets
@@ -55,9 +58,6 @@ synth-unit:
 # one-line rtl faults against each unit's own test
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
-
-sw:
-	@true
 
 clean:
 	rm -rf $(BUILD_DIR)

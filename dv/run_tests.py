@@ -10,6 +10,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SIM = os.path.join(ROOT, "tools", "sim.sh")
 PASS_WORD = "TEST PASSED"
+CASES = os.path.join(ROOT, "build", "cases")
 
 
 def read_table(path):
@@ -37,10 +38,12 @@ def collect():
             seeds = open(seeds_file).read().split()
         for seed in seeds:
             tests.append((f"unit/{unit}/s{seed}", files, f"tb_{unit}", seed, []))
-    for row in read_table(os.path.join(ROOT, "dv", "tests", "top_tests.txt")):
-        name, build, seed, *args = row
+    for row in read_table(os.path.join(ROOT, "dv", "tests", "tests.list")):
+        name, build, seed, start, *args = row
         files = os.path.join("dv", "tb", f"files_{build}.f")
-        tests.append((f"top/{build}/{name}/s{seed}", files, "tb_top", seed, [f"+test={name}"] + args))
+        extra = ["--random-start", "eb_top"] if start == "random" else []
+        tests.append((f"top/{build}/{name}/s{seed}{'r' if extra else ''}", files, "tb_top", seed,
+                      extra + [f"+test={name}", f"+cases={CASES}"] + args))
     return tests
 
 
