@@ -1,61 +1,726 @@
 `include "eb_assert.svh"
 
+// verilator lint_off SYNCASYNCNET
+// readies are gated with rst_ni so that no port accepts while reset is asserted
 module eb_compare
   import eb_pkg::*;
 #(
-  parameter pair_t Pair = '0
+    parameter pair_t Pair = '0
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // main requests, a read record reserves len+1 replication beats
-  input  logic                main_wr_valid_i,
-  input  cmp_wr_t             main_wr_i,
-  output logic                main_wr_ready_o,
-  input  logic                main_rd_valid_i,
-  input  cmp_rd_t             main_rd_i,
-  output logic                main_rd_ready_o,
+    // main requests, a read record reserves len+1 replication beats
+    input  logic    main_wr_valid_i,
+    input  cmp_wr_t main_wr_i,
+    output logic    main_wr_ready_o,
+    input  logic    main_rd_valid_i,
+    input  cmp_rd_t main_rd_i,
+    output logic    main_rd_ready_o,
 
-  // main responses to replicate
-  input  logic                repl_r_valid_i,
-  input  repl_r_t             repl_r_i,
-  input  logic                repl_b_valid_i,
-  input  repl_b_t             repl_b_i,
+    // main responses to replicate
+    input logic    repl_r_valid_i,
+    input repl_r_t repl_r_i,
+    input logic    repl_b_valid_i,
+    input repl_b_t repl_b_i,
 
-  // checker requests
-  input  logic                chk_wr_valid_i,
-  input  cmp_wr_t             chk_wr_i,
-  output logic                chk_wr_ready_o,
-  input  logic                chk_rd_valid_i,
-  input  cmp_rd_t             chk_rd_i,
-  output logic                chk_rd_ready_o,
+    // checker requests
+    input  logic    chk_wr_valid_i,
+    input  cmp_wr_t chk_wr_i,
+    output logic    chk_wr_ready_o,
+    input  logic    chk_rd_valid_i,
+    input  cmp_rd_t chk_rd_i,
+    output logic    chk_rd_ready_o,
 
-  // checker responses
-  output logic                chk_r_valid_o,
-  output core_r_t             chk_r_o,
-  input  logic                chk_r_ready_i,
-  output logic                chk_b_valid_o,
-  output core_b_t             chk_b_o,
-  input  logic                chk_b_ready_i,
+    // checker responses
+    output logic    chk_r_valid_o,
+    output core_r_t chk_r_o,
+    input  logic    chk_r_ready_i,
+    output logic    chk_b_valid_o,
+    output core_b_t chk_b_o,
+    input  logic    chk_b_ready_i,
 
-  // control port taps
-  input  ctrl_in_t            ctrl_main_i,
-  input  ctrl_in_t            ctrl_chk_i,
-  input  logic                ckpt_ready_main_i,
-  input  logic                ckpt_ready_chk_i,
+    // control port taps
+    input ctrl_in_t ctrl_main_i,
+    input ctrl_in_t ctrl_chk_i,
+    input logic     ckpt_ready_main_i,
+    input logic     ckpt_ready_chk_i,
+    input epoch_t   epoch_main_i,
+    input epoch_t   epoch_chk_i,
 
-  // configuration and control
-  input  logic [TimeoutW-1:0] stall_timeout_i,
-  input  logic                halt_i,
-  input  logic                discard_i,
-  input  logic                force_mismatch_i,
-  input  inj_cfg_t            inj_i,
-  output logic                inj_done_o,
+    // configuration and control
+    input  logic     [TimeoutW-1:0] stall_timeout_i,
+    input  logic                    halt_i,
+    input  logic                    discard_i,
+    input  logic                    force_mismatch_i,
+    input  inj_cfg_t                inj_i,
+    output logic                    inj_done_o,
 
-  // results
-  output cmp_status_t         status_o,
-  output err_evt_t            mismatch_o,
-  output err_evt_t            ecc_o
+    // results
+    output cmp_status_t status_o,
+    output err_evt_t    mismatch_o,
+    output err_evt_t    ecc_o
 );
+
+  localparam int unsigned RecDepth = SkewDepth;
+  localparam int unsigned BDepth = SkewDepth;
+  localparam int unsigned WrW = $bits(cmp_wr_t);
+  localparam int unsigned RdW = $bits(cmp_rd_t);
+  localparam int unsigned ReplRW = $bits(repl_r_t);
+  localparam int unsigned ReplBW = $bits(repl_b_t);
+  localparam int unsigned RecCntW = $clog2(RecDepth + 1);
+  localparam int unsigned BCntW = $clog2(BDepth + 1);
+  localparam int unsigned ResvW = ReplCntW + 1;
+
+  logic     failed_q;
+  logic     stop;
+  logic     flush;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // halt_ack, the injection core bit, the record epoch and the ecc payload beyond the address
+  // are not needed here
+  ctrl_in_t ctrl_main_unused;
+  ctrl_in_t ctrl_chk_unused;
+  inj_cfg_t inj_unused;
+  logic     rec_inj_done;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl_main_unused = ctrl_main_i;
+  assign ctrl_chk_unused = ctrl_chk_i;
+  assign inj_unused = inj_i;
+
+  assign flush = discard_i;
+
+  // injection arming
+  logic inj_used_q;
+  logic inj_skew;
+  logic inj_repl;
+  logic inj_done_skew;
+  logic inj_done_repl;
+
+  assign inj_skew = inj_i.arm && (inj_i.target == InjSkew) && (inj_i.pair == Pair) && !inj_used_q;
+  assign inj_repl = inj_i.arm && (inj_i.target == InjRepl) && (inj_i.pair == Pair) && !inj_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+    end else if (!inj_i.arm) begin
+      inj_used_q <= 1'b0;
+    end else if (inj_done_skew || inj_done_repl) begin
+      inj_used_q <= 1'b1;
+    end
+  end
+
+  // an armed injection waits one cycle after it lands for the arm to drop
+  logic inj_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_wait_q <= 1'b0;
+    end else begin
+      inj_wait_q <= (main_wr_valid_i && main_wr_ready_o && inj_skew) ||
+                    (repl_r_valid_i && !halt_i && inj_repl);
+    end
+  end
+
+  assign inj_done_o = inj_done_skew || inj_done_repl;
+
+  // skew fifo of main write beats
+  logic                   main_wr_push;
+  logic    [SkewCntW-1:0] skew_unmatched;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic    [SkewCntW-1:0] skew_cnt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   skew_head_valid;
+  cmp_wr_t                skew_head;
+  logic                   skew_ecc_valid;
+  logic                   skew_ecc_double;
+  logic    [ EccSynW-1:0] skew_ecc_syn;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the address of a failing entry is reported
+  cmp_wr_t                skew_ecc_data;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   wr_accept;
+  logic                   wr_match;
+  logic                   skew_pend_valid;
+  epoch_t                 skew_pend_epoch;
+
+  logic    [   BCntW-1:0] b_owed_q;
+
+  assign main_wr_ready_o = rst_ni && (skew_unmatched < SkewCntW'(SkewDepth)) &&
+                           (b_owed_q < BCntW'(BDepth));
+  assign main_wr_push = main_wr_valid_i && main_wr_ready_o;
+
+  eb_compare_fifo #(
+      .Width(WrW),
+      .Depth(SkewDepth)
+  ) u_skew (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .push_valid_i  (main_wr_push),
+      .push_data_i   (main_wr_i),
+      .count_o       (skew_cnt),
+      .inj_valid_i   (inj_skew && !inj_wait_q),
+      .inj_double_i  (inj_i.double_bit),
+      .inj_bit_i     (inj_i.bit_pos),
+      .inj_done_o    (inj_done_skew),
+      .pop_valid_o   (skew_head_valid),
+      .pop_data_o    (skew_head),
+      .pop_ready_i   (wr_accept),
+      .ecc_valid_o   (skew_ecc_valid),
+      .ecc_double_o  (skew_ecc_double),
+      .ecc_syndrome_o(skew_ecc_syn),
+      .ecc_data_o    (skew_ecc_data)
+  );
+
+  eb_compare_pend #(
+      .Depth(SkewDepth)
+  ) u_skew_pend (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .push_i      (main_wr_push),
+      .push_epoch_i(main_wr_i.epoch),
+      .match_i     (wr_match),
+      .count_o     (skew_unmatched),
+      .pend_valid_o(skew_pend_valid),
+      .pend_epoch_o(skew_pend_epoch)
+  );
+
+  // write compare, stage 1 holds both beats
+  logic    wr1_valid_q;
+  cmp_wr_t wr1_main_q;
+  cmp_wr_t wr1_chk_q;
+
+  assign chk_wr_ready_o = rst_ni && skew_head_valid && !stop;
+  assign wr_accept = chk_wr_valid_i && chk_wr_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr1_valid_q <= 1'b0;
+    end else begin
+      wr1_valid_q <= wr_accept && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_accept) begin
+      wr1_main_q <= skew_head;
+      wr1_chk_q  <= chk_wr_i;
+    end
+  end
+
+  // write compare, stage 2 holds the field results
+  logic  wr2_valid_q;
+  logic  wr2_addr_eq_q;
+  logic  wr2_data_eq_q;
+  logic  wr2_strb_eq_q;
+  logic  wr2_attr_eq_q;
+  logic  wr2_epoch_eq_q;
+  logic  wr2_last_q;
+  addr_t wr2_addr_q;
+  logic  wr2_equal;
+  logic  wr_burst_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr2_valid_q <= 1'b0;
+    end else begin
+      wr2_valid_q <= wr1_valid_q && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr1_valid_q) begin
+      wr2_addr_eq_q  <= (wr1_main_q.addr == wr1_chk_q.addr);
+      wr2_data_eq_q  <= (wr1_main_q.data == wr1_chk_q.data);
+      wr2_strb_eq_q  <= (wr1_main_q.strb == wr1_chk_q.strb);
+      wr2_attr_eq_q  <= (wr1_main_q.attr == wr1_chk_q.attr) && (wr1_main_q.last == wr1_chk_q.last);
+      wr2_epoch_eq_q <= (wr1_main_q.epoch == wr1_chk_q.epoch);
+      wr2_last_q     <= wr1_main_q.last;
+      wr2_addr_q     <= wr1_main_q.addr;
+    end
+  end
+
+  assign wr2_equal = wr2_addr_eq_q && wr2_data_eq_q && wr2_strb_eq_q && wr2_attr_eq_q &&
+                     wr2_epoch_eq_q;
+  assign wr_match = wr2_valid_q && wr2_equal && !stop && !flush;
+  assign wr_burst_done = wr_match && wr2_last_q;
+
+  // read records
+  logic                  main_rd_push;
+  logic    [RecCntW-1:0] rec_unmatched;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic    [RecCntW-1:0] rec_cnt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  rec_head_valid;
+  cmp_rd_t               rec_head;
+  logic                  rec_ecc_valid;
+  logic                  rec_ecc_double;
+  logic    [EccSynW-1:0] rec_ecc_syn;
+  // verilator lint_off UNUSEDSIGNAL
+  cmp_rd_t               rec_ecc_data;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  rd_accept;
+  logic                  rd_match;
+  logic                  rec_pend_valid;
+  epoch_t                rec_pend_epoch;
+  logic    [  ResvW-1:0] resv_q;
+  logic    [  ResvW-1:0] resv_need;
+  logic                  r_pop;
+
+  assign resv_need = ResvW'(main_rd_i.attr.len) + ResvW'(1);
+  assign main_rd_ready_o = rst_ni && (rec_unmatched < RecCntW'(RecDepth)) &&
+                           (resv_q + resv_need <= ResvW'(ReplDepth));
+  assign main_rd_push = main_rd_valid_i && main_rd_ready_o;
+
+  eb_compare_fifo #(
+      .Width(RdW),
+      .Depth(RecDepth)
+  ) u_rec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .push_valid_i  (main_rd_push),
+      .push_data_i   (main_rd_i),
+      .count_o       (rec_cnt),
+      .inj_valid_i   (1'b0),
+      .inj_double_i  (1'b0),
+      .inj_bit_i     ('0),
+      .inj_done_o    (rec_inj_done),
+      .pop_valid_o   (rec_head_valid),
+      .pop_data_o    (rec_head),
+      .pop_ready_i   (rd_accept),
+      .ecc_valid_o   (rec_ecc_valid),
+      .ecc_double_o  (rec_ecc_double),
+      .ecc_syndrome_o(rec_ecc_syn),
+      .ecc_data_o    (rec_ecc_data)
+  );
+
+  eb_compare_pend #(
+      .Depth(RecDepth)
+  ) u_rec_pend (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .push_i      (main_rd_push),
+      .push_epoch_i(main_rd_i.epoch),
+      .match_i     (rd_match),
+      .count_o     (rec_unmatched),
+      .pend_valid_o(rec_pend_valid),
+      .pend_epoch_o(rec_pend_epoch)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_q <= '0;
+    end else if (flush) begin
+      resv_q <= '0;
+    end else begin
+      resv_q <= resv_q + (main_rd_push ? resv_need : '0) - ResvW'(r_pop);
+    end
+  end
+
+  // read compare, epoch is not compared
+  logic    rd1_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the epoch of a read is not compared
+  cmp_rd_t rd1_main_q;
+  cmp_rd_t rd1_chk_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    rd2_valid_q;
+  logic    rd2_equal_q;
+  addr_t   rd2_addr_q;
+
+  assign chk_rd_ready_o = rst_ni && rec_head_valid && !stop;
+  assign rd_accept = chk_rd_valid_i && chk_rd_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd1_valid_q <= 1'b0;
+      rd2_valid_q <= 1'b0;
+    end else begin
+      rd1_valid_q <= rd_accept && !flush;
+      rd2_valid_q <= rd1_valid_q && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_accept) begin
+      rd1_main_q <= rec_head;
+      rd1_chk_q  <= chk_rd_i;
+    end
+    if (rd1_valid_q) begin
+      rd2_equal_q <= (rd1_main_q.id == rd1_chk_q.id) && (rd1_main_q.addr == rd1_chk_q.addr) &&
+                     (rd1_main_q.attr == rd1_chk_q.attr);
+      rd2_addr_q <= rd1_main_q.addr;
+    end
+  end
+
+  assign rd_match = rd2_valid_q && rd2_equal_q && !stop && !flush;
+
+  // ordinals of compared requests, in step with the captures
+  seq_t wr_done_q;
+  seq_t rd_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_done_q <= '0;
+      rd_done_q <= '0;
+    end else if (flush) begin
+      wr_done_q <= '0;
+      rd_done_q <= '0;
+    end else begin
+      if (wr_burst_done) begin
+        wr_done_q <= wr_done_q + 1'b1;
+      end
+      if (rd_match) begin
+        rd_done_q <= rd_done_q + 1'b1;
+      end
+    end
+  end
+
+  // replicated r beats
+  logic                   r_head_valid;
+  repl_r_t                r_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic    [ReplCntW-1:0] r_cnt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   r_ecc_valid;
+  logic                   r_ecc_double;
+  logic    [ EccSynW-1:0] r_ecc_syn;
+  // verilator lint_off UNUSEDSIGNAL
+  repl_r_t                r_ecc_data;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   r_released;
+  seq_t                   r_dist;
+
+  eb_compare_fifo #(
+      .Width(ReplRW),
+      .Depth(ReplDepth)
+  ) u_repl_r (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .push_valid_i  (repl_r_valid_i && !halt_i),
+      .push_data_i   (repl_r_i),
+      .count_o       (r_cnt),
+      .inj_valid_i   (inj_repl && !inj_wait_q),
+      .inj_double_i  (inj_i.double_bit),
+      .inj_bit_i     (inj_i.bit_pos),
+      .inj_done_o    (inj_done_repl),
+      .pop_valid_o   (r_head_valid),
+      .pop_data_o    (r_head),
+      .pop_ready_i   (r_pop),
+      .ecc_valid_o   (r_ecc_valid),
+      .ecc_double_o  (r_ecc_double),
+      .ecc_syndrome_o(r_ecc_syn),
+      .ecc_data_o    (r_ecc_data)
+  );
+
+  // released once the checker's read of that ordinal compared equal
+  assign r_dist = rd_done_q - r_head.seq - 1'b1;
+  assign r_released = !r_dist[SeqW-1];
+  assign chk_r_valid_o = r_head_valid && r_released && !stop;
+  assign chk_r_o = r_head.r;
+  assign r_pop = chk_r_valid_o && chk_r_ready_i;
+
+  // replicated b responses
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic                b_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                b_head_valid;
+  repl_b_t             b_head;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic    [BCntW-1:0] b_cnt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                b_released;
+  seq_t                b_dist;
+  logic                b_pop;
+
+  eb_fifo #(
+      .Width(ReplBW),
+      .Depth(BDepth)
+  ) u_repl_b (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .push_valid_i(repl_b_valid_i && !halt_i && !flush),
+      .push_data_i (repl_b_i),
+      .push_ready_o(b_push_ready),
+      .pop_valid_o (b_head_valid),
+      .pop_data_o  (b_head),
+      .pop_ready_i (b_pop),
+      .count_o     (b_cnt)
+  );
+
+  assign b_dist = wr_done_q - b_head.seq - 1'b1;
+  assign b_released = !b_dist[SeqW-1];
+  assign chk_b_valid_o = b_head_valid && b_released && !stop;
+  assign chk_b_o = b_head.b;
+  assign b_pop = chk_b_valid_o && chk_b_ready_i && !flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_owed_q <= '0;
+    end else if (flush) begin
+      b_owed_q <= '0;
+    end else begin
+      b_owed_q <= b_owed_q + BCntW'(main_wr_push && main_wr_i.last) - BCntW'(b_pop);
+    end
+  end
+
+  // checkpoint signatures and marker counts
+  logic       sig_main_valid;
+  epoch_t     sig_main_epoch;
+  count_t     sig_main_count;
+  ckpt_word_t sig_main_crc;
+  logic       sig_main_busy;
+  logic       sig_chk_valid;
+  epoch_t     sig_chk_epoch;
+  count_t     sig_chk_count;
+  ckpt_word_t sig_chk_crc;
+  logic       sig_chk_busy;
+  logic       sig_pair;
+
+  eb_compare_sig u_sig_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .marker_i    (ctrl_main_i.marker),
+      .count_i     (ctrl_main_i.retired),
+      .epoch_i     (epoch_main_i),
+      .word_valid_i(ctrl_main_i.ckpt_valid && ckpt_ready_main_i),
+      .word_i      (ctrl_main_i.ckpt_data),
+      .res_valid_o (sig_main_valid),
+      .res_epoch_o (sig_main_epoch),
+      .res_count_o (sig_main_count),
+      .res_crc_o   (sig_main_crc),
+      .res_ready_i (sig_pair),
+      .busy_o      (sig_main_busy)
+  );
+
+  eb_compare_sig u_sig_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush),
+      .marker_i    (ctrl_chk_i.marker),
+      .count_i     (ctrl_chk_i.retired),
+      .epoch_i     (epoch_chk_i),
+      .word_valid_i(ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i),
+      .word_i      (ctrl_chk_i.ckpt_data),
+      .res_valid_o (sig_chk_valid),
+      .res_epoch_o (sig_chk_epoch),
+      .res_count_o (sig_chk_count),
+      .res_crc_o   (sig_chk_crc),
+      .res_ready_i (sig_pair),
+      .busy_o      (sig_chk_busy)
+  );
+
+  assign sig_pair = sig_main_valid && sig_chk_valid;
+
+  logic   sig_done_q;
+  logic   sig_valid_q;
+  epoch_t sig_epoch_q;
+  logic   sig_count_eq_q;
+  logic   sig_crc_eq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sig_done_q     <= 1'b0;
+      sig_valid_q    <= 1'b0;
+      sig_epoch_q    <= '0;
+      sig_count_eq_q <= 1'b0;
+      sig_crc_eq_q   <= 1'b0;
+    end else if (flush) begin
+      sig_done_q     <= 1'b0;
+      sig_valid_q    <= 1'b0;
+      sig_epoch_q    <= '0;
+      sig_count_eq_q <= 1'b0;
+      sig_crc_eq_q   <= 1'b0;
+    end else begin
+      sig_done_q <= sig_pair;
+      if (sig_pair) begin
+        sig_valid_q    <= 1'b1;
+        sig_epoch_q    <= sig_main_epoch;
+        sig_count_eq_q <= (sig_main_count == sig_chk_count) && (sig_main_epoch == sig_chk_epoch);
+        sig_crc_eq_q   <= (sig_main_crc == sig_chk_crc);
+      end
+    end
+  end
+
+  // oldest unmatched main record
+  logic skew_older;
+
+  always_comb begin
+    epoch_t age_gap;
+    age_gap = rec_pend_epoch - skew_pend_epoch;
+    skew_older = (age_gap != '0) && !age_gap[EpochW-1];
+  end
+
+  always_comb begin
+    status_o = '0;
+    status_o.sig_valid = sig_valid_q;
+    status_o.sig_epoch = sig_epoch_q;
+    status_o.sig_equal = sig_count_eq_q && sig_crc_eq_q;
+    status_o.pend_valid = skew_pend_valid || rec_pend_valid;
+    if (skew_pend_valid && (!rec_pend_valid || skew_older)) begin
+      status_o.pend_epoch = skew_pend_epoch;
+    end else begin
+      status_o.pend_epoch = rec_pend_epoch;
+    end
+  end
+
+  // stall timeout
+  logic [TimeoutW-1:0] stall_cnt_q;
+  logic [TimeoutW-1:0] stall_cnt_d;
+  logic                waiting;
+  logic                progress;
+  logic                timeout_q;
+
+  assign waiting = (skew_unmatched != '0) || (rec_unmatched != '0) ||
+                   (chk_wr_valid_i && !skew_head_valid) || (chk_rd_valid_i && !rec_head_valid) ||
+                   r_head_valid || b_head_valid || (sig_main_busy != sig_chk_busy);
+  assign progress = wr_accept || rd_accept || r_pop || b_pop || sig_pair;
+
+  always_comb begin
+    stall_cnt_d = '0;
+    if (waiting && !progress && !halt_i && !failed_q) begin
+      stall_cnt_d = stall_cnt_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_cnt_q <= '0;
+      timeout_q   <= 1'b0;
+    end else if (flush) begin
+      stall_cnt_q <= '0;
+      timeout_q   <= 1'b0;
+    end else begin
+      stall_cnt_q <= (stall_cnt_q == stall_timeout_i) ? stall_cnt_q : stall_cnt_d;
+      timeout_q   <= (stall_timeout_i != '0) && (stall_cnt_d == stall_timeout_i) &&
+                     (stall_cnt_q != stall_timeout_i);
+    end
+  end
+
+  // forced mismatch
+  logic force_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_q <= 1'b0;
+    end else begin
+      force_q <= force_mismatch_i && !flush;
+    end
+  end
+
+  // mismatch report, the first one freezes the pair until discard
+  err_evt_t mismatch;
+
+  always_comb begin
+    mismatch = '0;
+    mismatch.pair = Pair;
+    mismatch.valid = 1'b1;
+    if (force_q) begin
+      mismatch.kind = ErrForced;
+    end else if (sig_done_q && !sig_count_eq_q) begin
+      mismatch.kind = ErrMmMarker;
+    end else if (sig_done_q && !sig_crc_eq_q) begin
+      mismatch.kind = ErrMmSig;
+    end else if (skew_ecc_valid && skew_ecc_double) begin
+      mismatch.kind     = ErrFifoEcc;
+      mismatch.addr     = skew_ecc_data.addr;
+      mismatch.syndrome = skew_ecc_syn;
+    end else if (rec_ecc_valid && rec_ecc_double) begin
+      mismatch.kind     = ErrFifoEcc;
+      mismatch.addr     = rec_ecc_data.addr;
+      mismatch.syndrome = rec_ecc_syn;
+    end else if (r_ecc_valid && r_ecc_double) begin
+      mismatch.kind     = ErrFifoEcc;
+      mismatch.syndrome = r_ecc_syn;
+    end else if (wr2_valid_q && !wr2_equal) begin
+      mismatch.addr = wr2_addr_q;
+      if (!wr2_addr_eq_q) begin
+        mismatch.kind = ErrMmAddr;
+      end else if (!wr2_data_eq_q) begin
+        mismatch.kind = ErrMmData;
+      end else if (!wr2_strb_eq_q) begin
+        mismatch.kind = ErrMmStrb;
+      end else if (!wr2_attr_eq_q) begin
+        mismatch.kind = ErrMmAttr;
+      end else begin
+        mismatch.kind = ErrMmEpoch;
+      end
+    end else if (rd2_valid_q && !rd2_equal_q) begin
+      mismatch.kind = ErrMmRead;
+      mismatch.addr = rd2_addr_q;
+    end else if (timeout_q) begin
+      mismatch.kind = ErrTimeout;
+      mismatch.addr = skew_head_valid ? skew_head.addr : '0;
+    end else begin
+      mismatch.valid = 1'b0;
+    end
+    if (failed_q || flush) begin
+      mismatch.valid = 1'b0;
+    end
+  end
+
+  assign mismatch_o = mismatch;
+
+  // nothing more is matched or answered once a mismatch is seen
+  assign stop = failed_q || mismatch.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= 1'b0;
+    end else if (flush) begin
+      failed_q <= 1'b0;
+    end else if (mismatch.valid) begin
+      failed_q <= 1'b1;
+    end
+  end
+
+  // corrected errors
+  always_comb begin
+    ecc_o = '0;
+    ecc_o.pair = Pair;
+    ecc_o.kind = ErrFifoEcc;
+    ecc_o.corrected = 1'b1;
+    if (skew_ecc_valid && !skew_ecc_double) begin
+      ecc_o.valid    = 1'b1;
+      ecc_o.addr     = skew_ecc_data.addr;
+      ecc_o.syndrome = skew_ecc_syn;
+    end else if (rec_ecc_valid && !rec_ecc_double) begin
+      ecc_o.valid    = 1'b1;
+      ecc_o.addr     = rec_ecc_data.addr;
+      ecc_o.syndrome = rec_ecc_syn;
+    end else if (r_ecc_valid && !r_ecc_double) begin
+      ecc_o.valid    = 1'b1;
+      ecc_o.syndrome = r_ecc_syn;
+    end
+  end
+
+  // handshakes and invariants
+  `EB_ASSERT(a_chk_r_hold,
+             chk_r_valid_o && !chk_r_ready_i && !flush |=> stop || (chk_r_valid_o && $stable
+             (chk_r_o)))
+  `EB_ASSERT(a_chk_b_hold,
+             chk_b_valid_o && !chk_b_ready_i && !flush |=> stop || (chk_b_valid_o && $stable
+             (chk_b_o)))
+  `EB_ASSERT(a_b_room, repl_b_valid_i && !halt_i && !flush |-> b_push_ready)
+  `EB_ASSERT(a_b_owed, b_cnt <= b_owed_q)
+  `EB_ASSERT(a_r_resv, ResvW'(r_cnt) <= resv_q)
+  `EB_ASSERT(a_resv_bound, resv_q <= ResvW'(ReplDepth))
+  `EB_ASSERT(a_skew_bound, skew_cnt <= skew_unmatched)
+  `EB_ASSERT(a_rec_bound, rec_cnt <= rec_unmatched)
+  `EB_ASSERT(a_repl_r_owed, repl_r_valid_i && !halt_i && !flush |-> r_cnt < ReplCntW'(ReplDepth))
+  `EB_ASSERT_KNOWN(a_mismatch_known, mismatch_o.valid)
 
 endmodule

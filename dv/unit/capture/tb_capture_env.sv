@@ -1,0 +1,1045 @@
+module tb_capture_env
+  import eb_pkg::*;
+#(
+    parameter bit Checker = 1'b0
+) (
+    input  logic clk,
+    output bit   done,
+    output int   errors
+);
+
+  localparam pair_t Pair = '0;
+
+  logic      rst_n;
+  core_req_t req;
+  core_rsp_t rsp;
+  fw_table_t fw;
+  domain_t   domain;
+  epoch_t    epoch;
+  logic      retire_ok;
+  logic      halt;
+  logic      idle;
+  logic      close_front;
+  logic      close_margin;
+  logic      sb_wr_valid;
+  sb_wr_t    sb_wr;
+  logic      sb_wr_ready;
+  logic      cmp_wr_valid;
+  cmp_wr_t   cmp_wr;
+  logic      cmp_wr_ready;
+  logic      cmp_rd_valid;
+  cmp_rd_t   cmp_rd;
+  logic      cmp_rd_ready;
+  logic      repl_r_valid;
+  repl_r_t   repl_r;
+  logic      repl_b_valid;
+  repl_b_t   repl_b;
+  logic      chk_r_valid;
+  core_r_t   chk_r;
+  logic      chk_r_ready;
+  logic      chk_b_valid;
+  core_b_t   chk_b;
+  logic      chk_b_ready;
+  logic      fwd_req_valid;
+  rd_req_t   fwd_req;
+  logic      fwd_req_ready;
+  logic      fwd_rsp_valid;
+  rd_rsp_t   fwd_rsp;
+  logic      fwd_rsp_ready;
+  logic      io_req_valid;
+  io_req_t   io_req;
+  logic      io_req_ready;
+  logic      io_rsp_valid;
+  io_rsp_t   io_rsp;
+  logic      io_rsp_ready;
+  err_evt_t  err;
+
+  eb_capture #(
+      .Pair   (Pair),
+      .Checker(Checker)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_req_i      (req),
+      .axi_rsp_o      (rsp),
+      .fw_i           (fw),
+      .domain_i       (domain),
+      .epoch_i        (epoch),
+      .retire_ok_i    (retire_ok),
+      .halt_i         (halt),
+      .idle_o         (idle),
+      .close_front_o  (close_front),
+      .close_margin_o (close_margin),
+      .sb_wr_valid_o  (sb_wr_valid),
+      .sb_wr_o        (sb_wr),
+      .sb_wr_ready_i  (sb_wr_ready),
+      .cmp_wr_valid_o (cmp_wr_valid),
+      .cmp_wr_o       (cmp_wr),
+      .cmp_wr_ready_i (cmp_wr_ready),
+      .cmp_rd_valid_o (cmp_rd_valid),
+      .cmp_rd_o       (cmp_rd),
+      .cmp_rd_ready_i (cmp_rd_ready),
+      .repl_r_valid_o (repl_r_valid),
+      .repl_r_o       (repl_r),
+      .repl_b_valid_o (repl_b_valid),
+      .repl_b_o       (repl_b),
+      .chk_r_valid_i  (chk_r_valid),
+      .chk_r_i        (chk_r),
+      .chk_r_ready_o  (chk_r_ready),
+      .chk_b_valid_i  (chk_b_valid),
+      .chk_b_i        (chk_b),
+      .chk_b_ready_o  (chk_b_ready),
+      .fwd_req_valid_o(fwd_req_valid),
+      .fwd_req_o      (fwd_req),
+      .fwd_req_ready_i(fwd_req_ready),
+      .fwd_rsp_valid_i(fwd_rsp_valid),
+      .fwd_rsp_i      (fwd_rsp),
+      .fwd_rsp_ready_o(fwd_rsp_ready),
+      .io_req_valid_o (io_req_valid),
+      .io_req_o       (io_req),
+      .io_req_ready_i (io_req_ready),
+      .io_rsp_valid_i (io_rsp_valid),
+      .io_rsp_i       (io_rsp),
+      .io_rsp_ready_o (io_rsp_ready),
+      .err_o          (err)
+  );
+
+  function automatic int rnd(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  task automatic fail(string msg);
+    $error("%s: %s", Checker ? "checker" : "main", msg);
+    errors++;
+  endtask
+
+  // reference model
+  typedef struct {
+    req_class_e cls;
+    axi_resp_e  resp;
+    err_kind_e  err;
+  } verdict_t;
+
+  function automatic verdict_t classify(addr_t addr, logic [7:0] len, logic [2:0] size,
+                                        axi_burst_e burst, bit atomic);
+    verdict_t v;
+    int hit;
+    bit legal;
+    hit = -1;
+    for (int r = NumRegions - 1; r >= 0; r--) begin
+      if (fw[r].en && addr[AddrW-1:12] >= fw[r].base && addr[AddrW-1:12] <= fw[r].limit) hit = r;
+    end
+    legal = (burst == BurstIncr || burst == BurstWrap) && len <= 3 && size <= 4 &&
+            (len == 0 || size == 4);
+    if (burst == BurstIncr) legal &= (int'(addr[5:4]) + int'(len)) <= 3;
+    if (burst == BurstWrap) legal &= (len == 1 || len == 3) && addr[3:0] == 0;
+    v.cls  = ClsCache;
+    v.resp = RespOkay;
+    v.err  = ErrNone;
+    if (hit < 0) begin
+      v.resp = RespDecErr;
+      v.err  = ErrDecode;
+    end else if (!fw[hit].allow[domain]) begin
+      v.resp = RespSlvErr;
+      v.err  = ErrFirewall;
+    end else if (!legal) begin
+      v.resp = RespSlvErr;
+      v.err  = ErrBurst;
+    end
+    if (hit >= 0) begin
+      if (fw[hit].device) v.cls = ClsDevice;
+      else if (atomic) v.cls = fw[hit].shared ? ClsAtomShared : ClsAtomPriv;
+    end
+    return v;
+  endfunction
+
+  function automatic addr_t beat_address(addr_t a, int len, axi_burst_e burst, int i);
+    addr_t line;
+    int bytes;
+    addr_t base;
+    if (i == 0) return a;
+    if (burst == BurstWrap) begin
+      bytes = (len + 1) * 16;
+      base  = a & ~addr_t'(bytes - 1);
+      return base + addr_t'((int'(a - base) + 16 * i) % bytes);
+    end
+    line = a & ~addr_t'(63);
+    return line + addr_t'(16 * (int'(a[5:4]) + i));
+  endfunction
+
+  // stimulus
+  typedef struct {
+    core_aw_t aw;
+    axi_w_t   w[$];
+    verdict_t v;
+    int       ordinal;
+  } wreq_t;
+
+  typedef struct {
+    core_ar_t ar;
+    verdict_t v;
+    int       ordinal;
+  } rreq_t;
+
+  wreq_t aw_list[$];
+  rreq_t ar_list[$];
+  int    aw_idx;
+  int    w_burst;
+  int    w_beat;
+  int    ar_idx;
+  int    legal_writes;
+  int    legal_reads;
+
+  function automatic addr_t pick_addr(bit device_ok);
+    int tries;
+    if (chance(75)) begin
+      for (tries = 0; tries < 20; tries++) begin
+        int r;
+        r = rnd(0, NumRegions - 1);
+        if (fw[r].en && (device_ok || !fw[r].device)) begin
+          logic [27:0] page;
+          page = fw[r].base + 28'($urandom % (int'(fw[r].limit - fw[r].base) + 1));
+          return {page, 12'($urandom)};
+        end
+      end
+    end
+    return {$urandom, $urandom};
+  endfunction
+
+  task automatic shape(ref addr_t a, ref logic [7:0] len, ref logic [2:0] size,
+                       ref axi_burst_e burst, input bit legal_only);
+    if (legal_only || chance(85)) begin
+      size = 3'd4;
+      if (chance(50)) begin
+        burst = BurstIncr;
+        len = 8'(rnd(0, 3));
+        a[5:4] = 2'(rnd(0, 3 - int'(len)));
+        if (len != 0) a[3:0] = chance(70) ? 4'h0 : a[3:0];
+        if (len == 0 && chance(40)) size = 3'(rnd(0, 3));
+      end else begin
+        burst = BurstWrap;
+        len = chance(50) ? 8'd1 : 8'd3;
+        a[3:0] = 4'h0;
+      end
+    end else begin
+      case (rnd(
+          0, 3
+      ))
+        0: begin
+          burst = BurstFixed;
+          len   = 8'(rnd(0, 3));
+          size  = 3'd4;
+        end
+        1: begin
+          burst = BurstIncr;
+          len = 8'(rnd(4, 9));
+          size = 3'd4;
+          a[5:0] = 6'h0;
+        end
+        2: begin
+          burst = BurstIncr;
+          len = 8'(rnd(1, 3));
+          size = 3'd4;
+          a[5:4] = 2'd3;
+        end
+        default: begin
+          burst = BurstIncr;
+          len = 8'(rnd(1, 3));
+          size = 3'(rnd(0, 3));
+          a[5:4] = 2'd0;
+        end
+      endcase
+    end
+  endtask
+
+  task automatic add_write(bit legal_only, bit device_ok, bit atomic);
+    wreq_t q;
+    addr_t a;
+    logic [7:0] len;
+    logic [2:0] size;
+    axi_burst_e burst;
+    a = pick_addr(device_ok);
+    shape(a, len, size, burst, legal_only);
+    q.aw = '0;
+    q.aw.id = core_id_t'(rnd(0, 3));
+    q.aw.addr = a;
+    q.aw.len = len;
+    q.aw.size = size;
+    q.aw.burst = burst;
+    q.aw.cache = 4'hf;
+    q.aw.user = atomic ? AtopW'(6'h20) : '0;
+    for (int i = 0; i <= int'(len); i++) begin
+      axi_w_t w;
+      w.data = {$urandom, $urandom, $urandom, $urandom};
+      w.strb = strb_t'($urandom);
+      w.last = (i == int'(len));
+      q.w.push_back(w);
+    end
+    q.v = classify(a, len, size, burst, atomic);
+    q.ordinal = -1;
+    aw_list.push_back(q);
+  endtask
+
+  task automatic add_read(bit legal_only, bit device_ok);
+    rreq_t q;
+    addr_t a;
+    logic [7:0] len;
+    logic [2:0] size;
+    axi_burst_e burst;
+    a = pick_addr(device_ok);
+    shape(a, len, size, burst, legal_only);
+    q.ar = '0;
+    q.ar.id = core_id_t'(rnd(0, 3));
+    q.ar.addr = a;
+    q.ar.len = len;
+    q.ar.size = size;
+    q.ar.burst = burst;
+    q.v = classify(a, len, size, burst, 0);
+    q.ordinal = -1;
+    ar_list.push_back(q);
+  endtask
+
+  // expected responses
+  typedef struct {
+    int        burst;
+    axi_resp_e resp;
+    bit        halted;
+  } bexp_t;
+
+  typedef struct {
+    int        beats;
+    int        got;
+    axi_resp_e resp;
+    bit        local_rsp;
+    bit        halted;
+    int        ordinal;
+    core_r_t   data[$];
+  } rexp_t;
+
+  bexp_t b_exp[16][$];
+  rexp_t r_exp[16][$];
+  bit    w_done[$];
+
+  // sbuf and compare beats in acceptance order
+  typedef struct {
+    addr_t     addr;
+    axi_w_t    w;
+    req_attr_t attr;
+  } beat_exp_t;
+
+  beat_exp_t beat_exp[$];
+
+  // reads waiting in the fwd model, and checker responses owed by the compare model
+  typedef struct {
+    core_id_t id;
+    int       beats;
+    logic     gen;
+  } fwd_job_t;
+
+  fwd_job_t fwd_jobs   [$];
+  int       fwd_beat;
+  fwd_job_t chk_r_jobs [$];
+  int       chk_r_beat;
+  core_id_t chk_b_jobs [$];
+  typedef struct {io_req_t req;} io_job_t;
+  io_req_t  io_jobs     [$];
+  int       io_beat;
+
+  err_evt_t err_exp     [$];
+  logic     gen;
+  int       rd_seq;
+  int       wr_seq;
+
+  // policy
+  int       retire_pct;
+  int       sb_pct;
+  int       cmp_pct;
+  int       fwd_req_pct;
+  int       rsp_pct;
+  int       rready_pct;
+  int       bready_pct;
+  int       io_pct;
+  int       aw_pct;
+  int       ar_pct;
+  int       w_pct;
+  bit       fwd_pause;
+
+  task automatic clear_model();
+    aw_list.delete();
+    ar_list.delete();
+    aw_idx  = 0;
+    w_burst = 0;
+    w_beat  = 0;
+    ar_idx  = 0;
+    foreach (b_exp[i]) b_exp[i].delete();
+    foreach (r_exp[i]) r_exp[i].delete();
+    beat_exp.delete();
+    fwd_jobs.delete();
+    fwd_beat = 0;
+    chk_r_jobs.delete();
+    chk_r_beat = 0;
+    chk_b_jobs.delete();
+    io_jobs.delete();
+    io_beat = 0;
+    err_exp.delete();
+    rd_seq = 0;
+    wr_seq = 0;
+  endtask
+
+  bit aw_fired;
+  bit w_fired;
+  bit ar_fired;
+  bit fwd_rsp_fired;
+  bit chk_r_fired;
+  bit chk_b_fired;
+  bit io_rsp_fired;
+
+  function automatic bit w_available();
+    return w_burst < aw_idx;
+  endfunction
+
+  task automatic drive();
+    if (!req.aw_valid || aw_fired) begin
+      req.aw_valid = (aw_idx < aw_list.size()) && chance(aw_pct) && !halt;
+      if (req.aw_valid) req.aw = aw_list[aw_idx].aw;
+    end
+    if (!req.w_valid || w_fired) begin
+      req.w_valid = w_available() && chance(w_pct);
+      if (req.w_valid) req.w = aw_list[w_burst].w[w_beat];
+    end
+    if (!req.ar_valid || ar_fired) begin
+      req.ar_valid = (ar_idx < ar_list.size()) && chance(ar_pct) && !halt;
+      if (req.ar_valid) req.ar = ar_list[ar_idx].ar;
+    end
+    req.r_ready = chance(rready_pct);
+    req.b_ready = chance(bready_pct);
+    retire_ok = chance(retire_pct) && !halt;
+    sb_wr_ready = chance(sb_pct);
+    cmp_wr_ready = chance(cmp_pct);
+    cmp_rd_ready = chance(cmp_pct);
+    fwd_req_ready = chance(fwd_req_pct);
+    io_req_ready = chance(io_pct);
+
+    // fwd answers in request order
+    if (!fwd_rsp_valid || fwd_rsp_fired) begin
+      fwd_rsp_valid = (fwd_jobs.size() != 0) && chance(rsp_pct) && !fwd_pause;
+      if (fwd_rsp_valid) begin
+        fwd_rsp.id   = fwd_jobs[0].id;
+        fwd_rsp.data = {$urandom, $urandom, $urandom, $urandom};
+        fwd_rsp.resp = chance(5) ? RespSlvErr : RespOkay;
+        fwd_rsp.last = (fwd_beat == fwd_jobs[0].beats - 1);
+        fwd_rsp.gen  = fwd_jobs[0].gen;
+      end
+    end
+    if (!chk_r_valid || chk_r_fired) begin
+      chk_r_valid = (chk_r_jobs.size() != 0) && chance(rsp_pct);
+      if (chk_r_valid) begin
+        chk_r.id   = chk_r_jobs[0].id;
+        chk_r.data = {$urandom, $urandom, $urandom, $urandom};
+        chk_r.resp = RespOkay;
+        chk_r.last = (chk_r_beat == chk_r_jobs[0].beats - 1);
+      end
+    end
+    if (!chk_b_valid || chk_b_fired) begin
+      chk_b_valid = (chk_b_jobs.size() != 0) && chance(rsp_pct);
+      if (chk_b_valid) chk_b = '{id: chk_b_jobs[0], resp: RespOkay};
+    end
+    if (!io_rsp_valid || io_rsp_fired) begin
+      io_rsp_valid = (io_jobs.size() != 0) && chance(rsp_pct);
+      if (io_rsp_valid) begin
+        io_rsp = '0;
+        io_rsp.is_b = (io_jobs[0].kind == IoDevWrite);
+        io_rsp.id = io_jobs[0].id;
+        io_rsp.data = {$urandom, $urandom, $urandom, $urandom};
+        io_rsp.resp = RespOkay;
+        io_rsp.last = io_rsp.is_b || (io_beat == int'(io_jobs[0].len));
+        io_rsp.gen = io_jobs[0].gen;
+      end
+    end
+  endtask
+
+  // checks, once a cycle
+  task automatic observe();
+    bit aw_f;
+    bit w_f;
+    bit ar_f;
+    bit sb_f;
+    bit cw_f;
+    bit cr_f;
+    bit fq_f;
+    bit io_f;
+    aw_f = req.aw_valid && rsp.aw_ready;
+    w_f = req.w_valid && rsp.w_ready;
+    ar_f = req.ar_valid && rsp.ar_ready;
+    sb_f = sb_wr_valid && sb_wr_ready;
+    cw_f = cmp_wr_valid && cmp_wr_ready;
+    cr_f = cmp_rd_valid && cmp_rd_ready;
+    fq_f = fwd_req_valid && fwd_req_ready;
+    io_f = io_req_valid && io_req_ready;
+    aw_fired = aw_f;
+    w_fired = w_f;
+    ar_fired = ar_f;
+    fwd_rsp_fired = fwd_rsp_valid && fwd_rsp_ready;
+    chk_r_fired = chk_r_valid && chk_r_ready;
+    chk_b_fired = chk_b_valid && chk_b_ready;
+    io_rsp_fired = io_rsp_valid && io_rsp_ready;
+    if (!rst_n) begin
+      if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
+      return;
+    end
+
+    // gating by retire_ok
+    if (!retire_ok && !halt && (rsp.aw_ready || rsp.w_ready))
+      fail("write accepted without retire_ok");
+    if (!retire_ok && !halt && (cw_f || sb_f)) fail("write beat sent without retire_ok");
+    if (halt && (sb_f || cw_f || cr_f || fq_f || io_f)) fail("request sent on during halt");
+
+    // write address
+    if (aw_f) begin
+      wreq_t q;
+      q = aw_list[aw_idx];
+      if (halt) begin
+        b_exp[q.aw.id].push_back('{burst: aw_idx, resp: RespOkay, halted: 1});
+      end else begin
+        b_exp[q.aw.id].push_back('{burst: aw_idx, resp: q.v.resp, halted: 0});
+        if (q.v.err != ErrNone) begin
+          err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.aw.addr, default: '0
+                            });
+        end else begin
+          for (int i = 0; i <= int'(q.aw.len); i++) begin
+            beat_exp.push_back('{addr: beat_address(q.aw.addr, int'(q.aw.len), q.aw.burst, i),
+                               w: q.w[i],
+                               attr: '{
+                                   cls: q.v.cls,
+                                   atop: q.aw.user,
+                                   lock: q.aw.lock,
+                                   size: q.aw.size,
+                                   burst: q.aw.burst,
+                                   len: q.aw.len
+                               }
+                               });
+          end
+        end
+      end
+      w_done.push_back(0);
+      aw_idx++;
+    end
+
+    // write beats, sbuf and compare in one acceptance
+    if (w_f) begin
+      wreq_t q;
+      q = aw_list[w_burst];
+      if (!halt && q.v.err == ErrNone && !b_exp_halted(w_burst)) begin
+        bit to_sb;
+        to_sb = !Checker && q.v.cls == ClsCache;
+        if (!cw_f || (to_sb && !sb_f) || (!to_sb && sb_f)) begin
+          fail($sformatf("w beat accepted with sbuf %0b compare %0b", sb_f, cw_f));
+        end
+        if (!Checker && !to_sb && !io_f) fail("device write beat accepted without io");
+        if (close_margin != (!Checker && q.v.cls == ClsDevice && w_beat == int'(q.aw.len))) begin
+          fail("close_margin does not mark the last beat of a device write");
+        end
+        if (beat_exp.size() == 0) begin
+          fail("unexpected write beat");
+        end else begin
+          beat_exp_t e;
+          e = beat_exp.pop_front();
+          if (cw_f && (cmp_wr.addr != e.addr || cmp_wr.data != e.w.data || cmp_wr.strb != e.w.strb ||
+                       cmp_wr.last != e.w.last || cmp_wr.attr != e.attr || cmp_wr.epoch != epoch)) begin
+            fail(
+                $sformatf(
+                "compare beat %p, expected addr %h attr %p epoch %0d", cmp_wr, e.addr, e.attr, epoch
+                ));
+          end
+          if (sb_f && (sb_wr.addr != e.addr || sb_wr.data != e.w.data || sb_wr.strb != e.w.strb ||
+                       sb_wr.epoch != epoch)) begin
+            fail($sformatf("sbuf beat addr %h, expected %h", sb_wr.addr, e.addr));
+          end
+          if (io_f && (io_req.addr != e.addr || io_req.data != e.w.data || io_req.kind != IoDevWrite)) begin
+            fail("io write beat differs");
+          end
+          if (io_f && e.w.last) io_jobs.push_back(io_req);
+        end
+        if (Checker && cw_f && e_last(w_burst, w_beat)) chk_b_jobs.push_back(q.aw.id);
+      end else if (sb_f || cw_f) begin
+        fail("a dropped or failing write beat reached sbuf or compare");
+      end
+      w_beat++;
+      if (w_beat > int'(q.aw.len)) begin
+        w_done[w_burst] = 1;
+        w_burst++;
+        w_beat = 0;
+      end
+    end else if (sb_f || cw_f) begin
+      fail("sbuf or compare beat without a w acceptance");
+    end
+
+    // read address and dispatch
+    if (ar_f) begin
+      rreq_t q;
+      rexp_t e;
+      q = ar_list[ar_idx];
+      e.beats = int'(q.ar.len) + 1;
+      e.got = 0;
+      e.resp = halt ? RespOkay : q.v.resp;
+      e.local_rsp = halt || q.v.err != ErrNone;
+      e.halted = halt;
+      e.ordinal = -1;
+      r_exp[q.ar.id].push_back(e);
+      if (!halt && q.v.err != ErrNone) begin
+        err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.ar.addr, default: '0});
+      end
+      ar_idx++;
+    end
+    if (cr_f) begin
+      if (!Checker && q_cache_read(cmp_rd) && !fq_f) fail("compare read record without fwd");
+      if (!Checker && !q_cache_read(cmp_rd) && !io_f) fail("device read record without io");
+      if (cmp_rd.epoch != epoch) fail("read record epoch");
+      mark_dispatched(cmp_rd.id, rd_seq);
+      if (Checker)
+        chk_r_jobs.push_back('{id: cmp_rd.id, beats: int'(cmp_rd.attr.len) + 1, gen: 0});
+      if (!Checker && !q_cache_read(cmp_rd)) io_jobs.push_back(io_req);
+      rd_seq++;
+    end
+    if (fq_f) begin
+      if (!cr_f) fail("fwd request without compare record");
+      if (fwd_req.gen != gen) fail("fwd request gen");
+      if (fwd_req.epoch != epoch) fail("fwd request epoch");
+      fwd_jobs.push_back('{id: fwd_req.id, beats: int'(fwd_req.len) + 1, gen: fwd_req.gen});
+    end
+    if (Checker && (sb_f || fq_f || io_f)) fail("checker sent to sbuf, fwd or io");
+
+    // responses from the environment
+    if (fwd_rsp_fired) begin
+      if (fwd_rsp.gen == gen && !halt) push_data(fwd_rsp.id, fwd_rsp.data, fwd_rsp.resp);
+      fwd_beat++;
+      if (fwd_beat == fwd_jobs[0].beats) begin
+        void'(fwd_jobs.pop_front());
+        fwd_beat = 0;
+      end
+    end
+    if (chk_r_fired) begin
+      if (!halt) push_data(chk_r.id, chk_r.data, chk_r.resp);
+      chk_r_beat++;
+      if (chk_r_beat == chk_r_jobs[0].beats) begin
+        void'(chk_r_jobs.pop_front());
+        chk_r_beat = 0;
+      end
+    end
+    if (chk_b_fired) void'(chk_b_jobs.pop_front());
+    if (io_rsp_fired) begin
+      if (!io_rsp.is_b && !halt) push_data(io_rsp.id, io_rsp.data, io_rsp.resp);
+      io_beat++;
+      if (io_rsp.last) begin
+        void'(io_jobs.pop_front());
+        io_beat = 0;
+      end
+    end
+
+    // core responses
+    if (rsp.r_valid && req.r_ready) check_r();
+    else if (repl_r_valid) fail("repl r without a core r handshake");
+    if (rsp.b_valid && req.b_ready) check_b();
+    else if (repl_b_valid) fail("repl b without a core b handshake");
+
+    // error events
+    if (err.valid) begin
+      int found;
+      found = -1;
+      foreach (err_exp[i]) begin
+        if (found < 0 && err_exp[i].kind == err.kind && err_exp[i].addr == err.addr) found = i;
+      end
+      if (found < 0) fail($sformatf("unexpected error event kind %0d addr %h", err.kind, err.addr));
+      else err_exp.delete(found);
+    end
+  endtask
+
+  function automatic bit b_exp_halted(int burst);
+    foreach (b_exp[i]) begin
+      for (int j = 0; j < b_exp[i].size(); j++) begin
+        if (b_exp[i][j].burst == burst) return b_exp[i][j].halted;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit e_last(int burst, int beat);
+    return beat == int'(aw_list[burst].aw.len);
+  endfunction
+
+  function automatic bit q_cache_read(cmp_rd_t r);
+    return r.attr.cls == ClsCache;
+  endfunction
+
+  // the oldest undispatched read of that id gets its ordinal
+  task automatic mark_dispatched(core_id_t id, int ordinal);
+    for (int i = 0; i < r_exp[id].size(); i++) begin
+      if (r_exp[id][i].ordinal < 0 && !r_exp[id][i].local_rsp) begin
+        r_exp[id][i].ordinal = ordinal;
+        return;
+      end
+    end
+    fail("read dispatched that the core never presented");
+  endtask
+
+  // data returned for the oldest dispatched read of that id still missing beats
+  task automatic push_data(core_id_t id, data_t data, axi_resp_e resp);
+    for (int i = 0; i < r_exp[id].size(); i++) begin
+      if (!r_exp[id][i].local_rsp && r_exp[id][i].data.size() + r_exp[id][i].got <
+          r_exp[id][i].beats) begin
+        r_exp[id][i].data.push_back('{id: id, data: data, resp: resp, last: 0});
+        return;
+      end
+    end
+    fail($sformatf("response for id %0d with no read outstanding", id));
+  endtask
+
+  task automatic check_r();
+    core_id_t id;
+    id = rsp.r.id;
+    if (r_exp[id].size() == 0) begin
+      fail($sformatf("r beat for id %0d with nothing owed", id));
+      return;
+    end
+    begin
+      bit last;
+      last = (r_exp[id][0].got == r_exp[id][0].beats - 1);
+      if (rsp.r.last != last) fail($sformatf("r last %0b, expected %0b", rsp.r.last, last));
+      if (r_exp[id][0].data.size() != 0) begin
+        core_r_t e;
+        e = r_exp[id][0].data.pop_front();
+        if (rsp.r.data != e.data || rsp.r.resp != e.resp) fail("r data differs from fwd data");
+        if (!Checker && !halt) begin
+          if (!repl_r_valid || repl_r.r != rsp.r || int'(repl_r.seq) != r_exp[id][0].ordinal % 256) begin
+            fail($sformatf(
+                 "repl r missing or wrong (seq %0d, expected %0d)", repl_r.seq, r_exp[id][0].ordinal
+                 ));
+          end
+        end
+      end else if (halt || r_exp[id][0].halted) begin
+        if (rsp.r.resp != RespOkay && !(r_exp[id][0].local_rsp && rsp.r.resp == r_exp[id][0].resp)) begin
+          fail("halt answer is not okay");
+        end
+      end else if (r_exp[id][0].local_rsp) begin
+        if (rsp.r.resp != r_exp[id][0].resp) begin
+          fail($sformatf("r resp %0d, expected %0d", rsp.r.resp, r_exp[id][0].resp));
+        end
+        if (repl_r_valid) fail("error response replicated");
+      end else begin
+        fail($sformatf("r beat for id %0d before its data arrived", id));
+      end
+      r_exp[id][0].got++;
+      if (last) void'(r_exp[id].pop_front());
+    end
+  endtask
+
+  task automatic check_b();
+    core_id_t id;
+    bexp_t e;
+    id = rsp.b.id;
+    if (b_exp[id].size() == 0) begin
+      fail($sformatf("b for id %0d with nothing owed", id));
+      return;
+    end
+    e = b_exp[id].pop_front();
+    if (!w_done[e.burst]) fail("b before the last w beat");
+    if (e.halted || halt) begin
+      if (rsp.b.resp != RespOkay && rsp.b.resp != e.resp) fail("halt b not okay");
+    end else begin
+      if (rsp.b.resp != e.resp) fail($sformatf("b resp %0d, expected %0d", rsp.b.resp, e.resp));
+      if (!Checker && e.resp == RespOkay) begin
+        if (!repl_b_valid || repl_b.b != rsp.b || int'(repl_b.seq) != aw_ordinal(
+                e.burst
+            ) % 256) begin
+          fail($sformatf(
+               "repl b missing or wrong (seq %0d, expected %0d)", repl_b.seq, aw_ordinal(e.burst)));
+        end
+      end else if (repl_b_valid) begin
+        fail("error b replicated");
+      end
+    end
+  endtask
+
+  // ordinal of a write among the legal writes since the last halt
+  int wr_epoch_start;
+
+  function automatic int aw_ordinal(int burst);
+    int n;
+    n = 0;
+    for (int i = wr_epoch_start; i < burst; i++) begin
+      if (aw_list[i].v.err == ErrNone && !b_exp_halted(i)) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic cycle();
+    @(negedge clk);
+    drive();
+    #1;
+    observe();
+  endtask
+
+  task automatic set_policy(int retire, int sb, int cmp, int fwdq, int rspp, int rr, int br, int io,
+                            int awp, int arp, int wp);
+    retire_pct = retire;
+    sb_pct = sb;
+    cmp_pct = cmp;
+    fwd_req_pct = fwdq;
+    rsp_pct = rspp;
+    rready_pct = rr;
+    bready_pct = br;
+    io_pct = io;
+    aw_pct = awp;
+    ar_pct = arp;
+    w_pct = wp;
+  endtask
+
+  function automatic bit owed();
+    foreach (b_exp[i]) if (b_exp[i].size() != 0) return 1;
+    foreach (r_exp[i]) if (r_exp[i].size() != 0) return 1;
+    return 0;
+  endfunction
+
+  task automatic drain(string what, int limit);
+    int n;
+    n = 0;
+    while (n < limit && (aw_idx < aw_list.size() || w_burst < aw_list.size() ||
+                         ar_idx < ar_list.size() || owed())) begin
+      cycle();
+      n++;
+    end
+    repeat (4) cycle();
+    if (n >= limit)
+      fail($sformatf(
+           "%s: traffic did not finish (aw %0d/%0d w %0d ar %0d/%0d)",
+           what,
+           aw_idx,
+           aw_list.size(),
+           w_burst,
+           ar_idx,
+           ar_list.size()
+           ));
+    if (err_exp.size() != 0) fail($sformatf("%s: %0d error events missing", what, err_exp.size()));
+    if (!idle) fail($sformatf("%s: not idle after the traffic", what));
+  endtask
+
+  // configuration
+  task automatic random_firewall(bit with_device);
+    fw = '0;
+    domain = domain_t'(rnd(0, NumDomains - 1));
+    for (int r = 0; r < NumRegions; r++) begin
+      if (chance(60)) begin
+        logic [27:0] base;
+        base = 28'($urandom);
+        fw[r].en = 1'b1;
+        fw[r].base = base;
+        fw[r].limit = base + 28'(rnd(0, 3));
+        fw[r].allow = 16'($urandom);
+        fw[r].allow[domain] = chance(85);
+        fw[r].device = with_device && chance(30);
+        fw[r].shared = chance(50);
+      end
+    end
+  endtask
+
+  task automatic test_random(int n, string what);
+    random_firewall(0);
+    for (int i = 0; i < n; i++) begin
+      add_write(0, 0, 0);
+      add_read(0, 0);
+    end
+    set_policy(80, 70, 70, 70, 70, 70, 70, 0, 60, 60, 80);
+    repeat (300) cycle();
+    set_policy(rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100),
+               rnd(30, 100), 0, 60, 60, 80);
+    drain(what, 20000);
+  endtask
+
+  // many outstanding reads and writes answered by the halt
+  task automatic test_halt();
+    int n;
+    int first;
+    int gaps;
+    int reads_sent;
+    random_firewall(0);
+    for (int r = 0; r < NumRegions; r++) fw[r].allow[domain] = 1'b1;
+    for (int i = 0; i < 12; i++) add_read(1, 0);
+    for (int i = 0; i < 6; i++) add_write(1, 0, 0);
+    fwd_pause = 1;
+    set_policy(100, 100, 100, 100, 100, 100, 0, 0, 100, 100, 100);
+    repeat (60) cycle();
+    reads_sent = ar_idx;
+    gen = !gen;
+    @(negedge clk);
+    halt = 1;
+    retire_ok = 0;
+    #1;
+    observe();
+    set_policy(0, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    first = -1;
+    gaps = 0;
+    n = 0;
+    while (n < 200 && owed()) begin
+      bit reads_owed;
+      reads_owed = 0;
+      foreach (r_exp[i]) if (r_exp[i].size() != 0) reads_owed = 1;
+      cycle();
+      n++;
+      if (first < 0 && (rsp.r_valid || rsp.b_valid)) first = n;
+      if (first >= 0 && reads_owed && !rsp.r_valid) gaps++;
+    end
+    if (first < 0 || first > 4) fail($sformatf("halt: first answer after %0d cycles", first));
+    if (gaps > 1) fail($sformatf("halt: %0d cycles without an r beat while reads were owed", gaps));
+    if (owed()) fail("halt: requests left unanswered");
+    repeat (4) cycle();
+    if (!idle) fail("halt: not idle once everything is answered");
+    if (reads_sent < 8) fail($sformatf("halt: only %0d reads were outstanding", reads_sent));
+
+    // stale fwd data of the old generation never reaches the core
+    fwd_pause = 0;
+    repeat (80) cycle();
+    halt = 0;
+    wr_epoch_start = aw_idx;
+    rd_seq = 0;
+    fwd_jobs.delete();
+    chk_r_jobs.delete();
+    chk_b_jobs.delete();
+    fwd_beat   = 0;
+    chk_r_beat = 0;
+    repeat (4) cycle();
+  endtask
+
+  // device accesses towards io, in one acceptance with compare
+  task automatic test_io();
+    int seq_before;
+    random_firewall(1);
+    for (int r = 0; r < NumRegions; r++) begin
+      fw[r].allow[domain] = 1'b1;
+      fw[r].device = 1'b1;
+    end
+    add_write(1, 1, 0);
+    seq_before = w_burst;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    repeat (20) cycle();
+    if (!Checker && aw_list[$].v.err == ErrNone && w_burst != seq_before) begin
+      fail("device write went on while io refused it");
+    end
+    set_policy(100, 100, 100, 100, 100, 100, 100, 60, 100, 100, 100);
+    drain("device write", 500);
+    add_read(1, 1);
+    seq_before = rd_seq;
+    set_policy(0, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+    repeat (10) cycle();
+    if (!Checker && ar_list[$].v.err == ErrNone && !close_front) begin
+      fail("device read presented without close_front");
+    end
+    if (rd_seq != seq_before) fail("device read dispatched without retire_ok");
+    set_policy(100, 100, 100, 100, 100, 100, 100, 60, 100, 100, 100);
+    drain("device read", 500);
+    if (close_front) fail("close_front stays after the device read left");
+  endtask
+
+  // cacheable reads go on while retire_ok is low, writes wait
+  task automatic test_loads_ungated();
+    int reads_before;
+    int writes_before;
+    int legal;
+    random_firewall(0);
+    for (int r = 0; r < NumRegions; r++) fw[r].allow[domain] = 1'b1;
+    legal = 0;
+    for (int i = 0; i < 6; i++) begin
+      add_read(1, 0);
+      if (ar_list[$].v.err == ErrNone) legal++;
+      add_write(1, 0, 0);
+    end
+    reads_before  = rd_seq;
+    writes_before = w_burst;
+    set_policy(0, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    repeat (60) cycle();
+    if (rd_seq - reads_before != legal) begin
+      fail($sformatf("%0d of %0d loads went on without retire_ok", rd_seq - reads_before, legal));
+    end
+    if (w_burst != writes_before) fail("a store went on without retire_ok");
+    set_policy(100, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    drain("loads without retire_ok", 1000);
+  endtask
+
+  task automatic test_reset();
+    random_firewall(0);
+    for (int i = 0; i < 20; i++) begin
+      add_write(0, 0, 0);
+      add_read(0, 0);
+    end
+    set_policy(80, 70, 70, 70, 70, 70, 70, 0, 60, 60, 80);
+    repeat (rnd(20, 80)) cycle();
+    @(negedge clk);
+    rst_n = 0;
+    #1;
+    observe();
+    repeat (3) cycle();
+    clear_model();
+    w_done.delete();
+    wr_epoch_start = 0;
+    gen = 0;
+    req = '0;
+    fwd_rsp_valid = 0;
+    chk_r_valid = 0;
+    chk_b_valid = 0;
+    io_rsp_valid = 0;
+    add_read(1, 0);
+    @(negedge clk);
+    req.ar_valid = 1;
+    req.ar = ar_list[0].ar;
+    rst_n = 1;
+    #1;
+    if (!rsp.ar_ready) fail("the first cycle after reset does not accept");
+    observe();
+    drain("after reset", 2000);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed * 2 + 32'(Checker)));
+    errors = 0;
+    done = 0;
+    gen = 0;
+    rst_n = 0;
+    halt = 0;
+    epoch = '0;
+    fwd_pause = 0;
+    req = '0;
+    fwd_rsp = '0;
+    fwd_rsp_valid = 0;
+    chk_r = '0;
+    chk_r_valid = 0;
+    chk_b = '0;
+    chk_b_valid = 0;
+    io_rsp = '0;
+    io_rsp_valid = 0;
+    wr_epoch_start = 0;
+    clear_model();
+    w_done.delete();
+    fw = '0;
+    domain = '0;
+    set_policy(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    test_random(60, "random");
+    epoch = epoch + 1;
+    test_halt();
+    test_random(40, "random after halt");
+    test_io();
+    test_loads_ungated();
+    test_reset();
+    epoch = epoch + 3;
+    test_random(80, "random long");
+    done = 1;
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+`include "eb_assert.svh"
+
+module eb_compare_sig
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // control port taps of one core
+    input logic       marker_i,
+    input count_t     count_i,
+    input epoch_t     epoch_i,
+    input logic       word_valid_i,
+    input ckpt_word_t word_i,
+
+    // completed epoch: marker count and stream signature
+    output logic       res_valid_o,
+    output epoch_t     res_epoch_o,
+    output count_t     res_count_o,
+    output ckpt_word_t res_crc_o,
+    input  logic       res_ready_i,
+    output logic       busy_o
+);
+
+  // crc-64/ecma-182, msb first, zero initial value, no final xor
+  localparam ckpt_word_t CrcPoly = 64'h42F0_E1EB_A9EA_3693;
+  localparam int unsigned WordCntW = $clog2(CkptWords + 1);
+  localparam int unsigned MarkW = EpochW + CountW;
+  localparam int unsigned ResW = EpochW + CountW + CkptWordW;
+
+  function automatic ckpt_word_t crc_step(ckpt_word_t crc, ckpt_word_t data);
+    ckpt_word_t next;
+    logic       feedback;
+    next = crc;
+    for (int i = CkptWordW - 1; i >= 0; i--) begin
+      feedback = next[CkptWordW-1] ^ data[i];
+      next     = {next[CkptWordW-2:0], 1'b0};
+      if (feedback) begin
+        next = next ^ CrcPoly;
+      end
+    end
+    return next;
+  endfunction
+
+  logic       [WordCntW-1:0] word_cnt_q;
+  ckpt_word_t                crc_q;
+  ckpt_word_t                crc_next;
+  logic                      last_word;
+
+  logic                      mark_valid;
+  logic       [   MarkW-1:0] mark_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic                      mark_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [         1:0] mark_cnt;
+  // verilator lint_off UNUSEDSIGNAL
+  // read by assertions only
+  logic                      res_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [         1:0] res_cnt;
+  logic       [    ResW-1:0] res_data;
+
+  assign crc_next  = crc_step(crc_q, word_i);
+  assign last_word = word_valid_i && (word_cnt_q == WordCntW'(CkptWords - 1));
+
+  // markers waiting for their stream
+  eb_fifo #(
+      .Width(MarkW),
+      .Depth(2)
+  ) u_marks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_valid_i(marker_i && !flush_i),
+      .push_data_i ({epoch_i, count_i}),
+      .push_ready_o(mark_push_ready),
+      .pop_valid_o (mark_valid),
+      .pop_data_o  (mark_data),
+      .pop_ready_i (last_word && !flush_i),
+      .count_o     (mark_cnt)
+  );
+
+  // completed epochs waiting for the other core
+  eb_fifo #(
+      .Width(ResW),
+      .Depth(2)
+  ) u_results (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_valid_i(last_word && mark_valid && !flush_i),
+      .push_data_i ({mark_data, crc_next}),
+      .push_ready_o(res_push_ready),
+      .pop_valid_o (res_valid_o),
+      .pop_data_o  (res_data),
+      .pop_ready_i (res_ready_i && !flush_i),
+      .count_o     (res_cnt)
+  );
+
+  assign {res_epoch_o, res_count_o, res_crc_o} = res_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_cnt_q <= '0;
+      crc_q      <= '0;
+    end else if (flush_i) begin
+      word_cnt_q <= '0;
+      crc_q      <= '0;
+    end else if (word_valid_i) begin
+      word_cnt_q <= last_word ? '0 : word_cnt_q + 1'b1;
+      crc_q      <= last_word ? '0 : crc_next;
+    end
+  end
+
+  assign busy_o = (word_cnt_q != '0) || (mark_cnt != '0) || (res_cnt != '0);
+
+  `EB_ASSERT(a_mark_room, marker_i |-> mark_push_ready)
+  `EB_ASSERT(a_res_room, last_word |-> res_push_ready)
+  `EB_ASSERT(a_stream_has_marker, last_word |-> mark_valid)
+
+endmodule
