@@ -354,8 +354,21 @@ module eb_csr
                (apb_req_i.pwrite && (read_only || bad_value ||
                                      (lock_q && (((next ^ cur) & lmask) != '0))));
 
-  assign setup = apb_req_i.psel && !apb_req_i.penable;
-  assign access = apb_req_i.psel && apb_req_i.penable;
+  // an access phase whose setup fell in reset is taken as a late setup and answered a cycle later
+  logic armed_q;
+
+  assign setup = apb_req_i.psel && (!apb_req_i.penable || !armed_q);
+  assign access = apb_req_i.psel && apb_req_i.penable && armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= 1'b0;
+    end else if (setup) begin
+      armed_q <= 1'b1;
+    end else if (access && apb_rsp_o.pready) begin
+      armed_q <= 1'b0;
+    end
+  end
   assign write_en = access && apb_req_i.pwrite && !err_q && (kind != RegRas);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -408,7 +421,7 @@ module eb_csr
   assign ras_req_o = ras_req_q;
 
   always_comb begin
-    apb_rsp_o.pready  = rst_ni && (ras_state_q != RasRequest);
+    apb_rsp_o.pready  = rst_ni && armed_q && (ras_state_q != RasRequest);
     apb_rsp_o.prdata  = rdata_q;
     apb_rsp_o.pslverr = err_q;
     if (ras_state_q == RasAnswer) begin
