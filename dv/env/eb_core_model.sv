@@ -1,0 +1,520 @@
+module eb_core_model
+  import eb_pkg::*;
+  import eb_env_pkg::*;
+#(
+    parameter int unsigned CoreIdx = 0
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    output core_req_t core_req_o,
+    input  core_rsp_t core_rsp_i,
+    output ctrl_in_t  ctrl_o,
+    input  ctrl_out_t ctrl_i
+);
+
+  localparam int unsigned PairIdx = CoreIdx / 2;
+  localparam bit IsChecker = (CoreIdx % 2) == 1;
+
+  typedef enum int {
+    StIdle,
+    StOpen,
+    StEnded,
+    StHalted
+  } state_e;
+
+  typedef struct {
+    bit               busy;
+    bit               sink;
+    bit               done;
+    longint unsigned  index;
+    logic [DataW-1:0] data;
+    axi_resp_e        resp;
+  } slot_t;
+
+  state_e          state;
+  eb_trace         trace;
+  eb_pair_ref      ref_model;
+  longint unsigned count;
+  longint unsigned regs        [  NumRegs];
+  longint unsigned stores_done;
+  longint unsigned loads_done;
+  slot_t           slots       [LoadSlots];
+  longint unsigned issue_next;
+  int unsigned     sink_b;
+  int unsigned     owed_b;
+
+  // store in flight
+  bit              st_active;
+  bit              st_aw_done;
+  bit              st_w_done;
+  int unsigned     st_retire;
+
+  // checkpoint out
+  bit              ck_active;
+  int unsigned     ck_ptr;
+  ckpt_words_t     ck_words;
+  ckpt_words_t     history     [longint unsigned];
+
+  // halt and restore
+  int unsigned     ack_delay;
+  int unsigned     rs_ptr;
+  ckpt_words_t     rs_words;
+  int unsigned     stall_left;
+  int unsigned     stall_next;
+  longint unsigned ended_at;
+
+  core_req_t       req_q;
+  ctrl_in_t        ctl_q;
+
+  assign core_req_o = req_q;
+  assign ctrl_o = ctl_q;
+
+  function automatic bit chance(int unsigned pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic longint unsigned load_value(logic [DataW-1:0] data, rec_t rec);
+    longint unsigned raw;
+    int unsigned bytes;
+    int unsigned lane;
+    bytes = 1 << rec.size;
+    lane  = int'(rec.addr & 15);
+    raw   = data[8*lane+:64];
+    if (bytes < 8) begin
+      raw &= (64'd1 << (8 * bytes)) - 1;
+      if (rec.kind == KindLoad && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
+    end
+    return raw;
+  endfunction
+
+  function automatic void snapshot(ref ckpt_words_t words);
+    for (int w = 0; w < CkptWords; w++) words[w] = 0;
+    for (int r = 1; r < NumRegs; r++) words[r-1] = regs[r];
+    words[CkptPcWord] = (count < trace.n) ? trace.recs[count].pc : trace.end_pc;
+    words[CkptCountWord] = count;
+    words[CkptStoresWord] = stores_done;
+    words[CkptLoadsWord] = loads_done;
+  endfunction
+
+  function automatic void start_program();
+    for (int r = 0; r < NumRegs; r++) regs[r] = trace.init_regs[r];
+    count = 0;
+    stores_done = 0;
+    loads_done = 0;
+  endfunction
+
+  function automatic void clear_port(ref core_req_t req, ref ctrl_in_t ctl);
+    req.ar_valid = 0;
+    req.aw_valid = 0;
+    req.w_valid = 0;
+    ctl.ckpt_valid = 0;
+    st_active = 0;
+    st_aw_done = 0;
+    st_w_done = 0;
+    ck_active = 0;
+    issue_next = count;
+  endfunction
+
+  function automatic void apply(rec_t rec);
+    if (rec.rd != 0) regs[rec.rd] = rec.rdval;
+    count++;
+  endfunction
+
+  // one beat of a store, unwritten lanes carry a fixed filler
+  function automatic void build_store(ref core_req_t req, input longint unsigned index,
+                                      input bit merge);
+    rec_t rec;
+    int unsigned lane;
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+    rec  = trace.recs[index];
+    data = {StrbW{8'hc3}};
+    strb = '0;
+    lane = int'(rec.addr & 15);
+    for (int b = 0; b < (1 << rec.size); b++) begin
+      data[8*(lane+b)+:8] = rec.data[8*b+:8];
+      strb[lane+b] = 1'b1;
+    end
+    if (merge) begin
+      rec  = trace.recs[index+1];
+      lane = int'(rec.addr & 15);
+      for (int b = 0; b < (1 << rec.size); b++) begin
+        data[8*(lane+b)+:8] = rec.data[8*b+:8];
+        strb[lane+b] = 1'b1;
+      end
+    end
+    req.aw.id = core_id_t'(0);
+    req.aw.addr = addr_t'(merge ? (rec.addr & ~64'hf) : trace.recs[index].addr);
+    req.aw.len = 8'd0;
+    req.aw.size = merge ? 3'd4 : 3'(trace.recs[index].size);
+    req.aw.burst = BurstIncr;
+    req.aw.lock = 1'b0;
+    req.aw.cache = 4'b0011;
+    req.aw.prot = 3'b000;
+    req.aw.user = '0;
+    req.w.data = data;
+    req.w.strb = strb;
+    req.w.last = 1'b1;
+
+    // planned upset of this core's store stream
+    if (fault_kind[CoreIdx] inside {FaultAddr, FaultData, FaultStrb} &&
+        (fault_armed[CoreIdx] || fault_every[CoreIdx]) && index >= fault_point[CoreIdx] &&
+        count < ctrl_i.limit) begin
+      case (fault_kind[CoreIdx])
+        FaultAddr: req.aw.addr[fault_bit[CoreIdx]%24] ^= 1'b1;
+        FaultData: begin
+          int unsigned lane_bit;
+          lane_bit = 8 * int'(trace.recs[index].addr & 15) +
+                     (fault_bit[CoreIdx] % (8 * (1 << trace.recs[index].size)));
+          req.w.data[lane_bit] ^= 1'b1;
+        end
+        default:   req.w.strb[fault_bit[CoreIdx]%StrbW] ^= 1'b1;
+      endcase
+      fault_armed[CoreIdx] = 0;
+      ref_model.injected(count);
+      $display("[%0d] core %0d: %s flip in store %0d (count %0d)", cycle, CoreIdx,
+               fault_kind[CoreIdx].name(), index, count);
+    end
+  endfunction
+
+  function automatic void check_restore();
+    longint unsigned restored;
+    restored = rs_words[CkptCountWord];
+    if (rs_ptr != CkptWords)
+      fail($sformatf("core %0d restored %0d words, expected %0d", CoreIdx, rs_ptr, CkptWords));
+    if (!history.exists(restored)) begin
+      fail($sformatf("core %0d restored count %0d was never an epoch end", CoreIdx, restored));
+    end else begin
+      for (int w = 0; w < CkptWords; w++) begin
+        if (rs_words[w] != history[restored][w]) begin
+          fail($sformatf(
+               "core %0d restore word %0d = 0x%0h, checkpoint at %0d has 0x%0h",
+               CoreIdx,
+               w,
+               rs_words[w],
+               restored,
+               history[restored][w]
+               ));
+          break;
+        end
+      end
+    end
+    if (ref_model.fault_pending && restored > ref_model.fault_bound)
+      fail($sformatf(
+           "core %0d restored count %0d, past the faulty epoch start %0d",
+           CoreIdx,
+           restored,
+           ref_model.fault_bound
+           ));
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state = StIdle;
+      count = 0;
+      req_q <= '0;
+      ctl_q <= '0;
+      sink_b = 0;
+      owed_b = 0;
+      st_active = 0;
+      ck_active = 0;
+      stall_left = 0;
+      stall_next = 0;
+      for (int s = 0; s < LoadSlots; s++) slots[s].busy = 0;
+      history.delete();
+    end else begin
+      core_req_t req;
+      ctrl_in_t ctl;
+      int unsigned retired;
+      req = req_q;
+      ctl = ctl_q;
+      ctl.marker = 1'b0;
+
+      // handshakes of the last cycle
+      if (req.ar_valid && core_rsp_i.ar_ready) req.ar_valid = 1'b0;
+      if (req.aw_valid && core_rsp_i.aw_ready) begin
+        req.aw_valid = 1'b0;
+        st_aw_done   = 1;
+      end
+      if (req.w_valid && core_rsp_i.w_ready) begin
+        req.w_valid = 1'b0;
+        st_w_done   = 1;
+      end
+      if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
+        ctl.ckpt_valid = 1'b0;
+        ck_ptr++;
+        if (ck_ptr == CkptWords) ck_active = 0;
+      end
+
+      // responses
+      if (core_rsp_i.r_valid && req.r_ready && state == StIdle && probe_done[CoreIdx] == 1) begin
+        if (core_rsp_i.r.resp != RespDecErr)
+          fail($sformatf(
+               "core %0d probe outside every region got %s, expected DECERR",
+               CoreIdx,
+               core_rsp_i.r.resp.name()
+               ));
+        probe_done[CoreIdx] = 2;
+      end else if (core_rsp_i.r_valid && req.r_ready) begin
+        int unsigned s;
+        s = int'(core_rsp_i.r.id) % LoadSlots;
+        if (!slots[s].busy) begin
+          fail($sformatf("core %0d got R for idle id %0d", CoreIdx, core_rsp_i.r.id));
+        end else if (slots[s].sink) begin
+          if (core_rsp_i.r.last) slots[s].busy = 0;
+        end else begin
+          slots[s].done = 1;
+          slots[s].data = core_rsp_i.r.data;
+          slots[s].resp = core_rsp_i.r.resp;
+          if (!core_rsp_i.r.last) fail($sformatf("core %0d single-beat read got no last", CoreIdx));
+        end
+      end
+      if (core_rsp_i.b_valid && req.b_ready) begin
+        if (sink_b > 0) begin
+          sink_b--;
+        end else if (owed_b > 0) begin
+          owed_b--;
+          if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending)
+            fail($sformatf("core %0d store got response %s", CoreIdx, core_rsp_i.b.resp.name()));
+        end else begin
+          fail($sformatf("core %0d got B with no store outstanding", CoreIdx));
+        end
+      end
+
+      // halt, restore and restart
+      if (ctrl_i.halt && state != StHalted && state != StIdle) begin
+        state = StHalted;
+        $display("[%0d] core %0d halt: presented ar %0b aw %0b w %0b", cycle, CoreIdx,
+                 req.ar_valid, req.aw_valid, req.w_valid);
+
+        // a presented request is withdrawn unless the knob keeps it until accepted
+        if (!halt_hold) begin
+          req.ar_valid = 1'b0;
+          req.aw_valid = 1'b0;
+          req.w_valid  = 1'b0;
+        end
+        ctl.ckpt_valid = 1'b0;
+        st_active = 0;
+        ck_active = 0;
+        for (int s = 0; s < LoadSlots; s++) if (slots[s].busy) slots[s].sink = 1;
+        sink_b += owed_b;
+        owed_b = 0;
+        ack_delay = $urandom_range(6, 1);
+        rs_ptr = 0;
+        if (!IsChecker) begin
+          $display("[%0d] pair %0d halted, main retired %0d, limit %0d", cycle, PairIdx, count,
+                   ctrl_i.limit);
+          ref_model.rollbacks++;
+          ref_model.halt_cycle = cycle;
+          ref_model.halted = 1;
+        end
+      end
+      if (state == StHalted) begin
+        if (ack_delay > 0) ack_delay--;
+        ctl.halt_ack = (ack_delay == 0) && ctrl_i.halt;
+        if (ctrl_i.restore_valid) begin
+          if (rs_ptr < CkptWords) rs_words[rs_ptr] = ctrl_i.restore_data;
+          rs_ptr++;
+        end
+        if (ctrl_i.restart) begin
+          check_restore();
+          for (int r = 1; r < NumRegs; r++) regs[r] = rs_words[r-1];
+          count = rs_words[CkptCountWord];
+          stores_done = rs_words[CkptStoresWord];
+          loads_done = rs_words[CkptLoadsWord];
+          ctl.halt_ack = 1'b0;
+          clear_port(req, ctl);
+          state = StOpen;
+          if (!IsChecker) begin
+            longint unsigned took;
+            took = cycle - ref_model.halt_cycle + 1;
+            ref_model.restarts++;
+            ref_model.halted = 0;
+            if (took > ref_model.restart_max) ref_model.restart_max = int'(took);
+            if (took > RestartLimit)
+              fail($sformatf("pair %0d restarted %0d cycles after detection", PairIdx, took));
+            ref_model.fault_pending = 0;
+          end
+        end
+      end
+
+      // start after configuration
+      if (state == StIdle && core_run[CoreIdx]) begin
+        trace = traces[PairIdx];
+        ref_model = refs[PairIdx];
+        start_program();
+        clear_port(req, ctl);
+        state = StOpen;
+        stall_next = 0;
+      end
+
+      // probe load in the first cycle, answered before the program starts
+      if (state == StIdle && probe_first[CoreIdx] && probe_done[CoreIdx] == 0) begin
+        req.ar.id = core_id_t'(LoadSlots);
+        req.ar.addr = addr_t'(40'h80_0000_0000 - 40'h10);
+        req.ar.len = 8'd0;
+        req.ar.size = 3'd3;
+        req.ar.burst = BurstIncr;
+        req.ar.lock = 1'b0;
+        req.ar.cache = 4'b0011;
+        req.ar.prot = 3'b000;
+        req.ar_valid = 1'b1;
+        req.r_ready = 1'b1;
+        probe_done[CoreIdx] = 1;
+      end
+
+      if (state == StOpen || state == StEnded) begin
+        bit stalled;
+
+        // checker stalls
+        if (IsChecker && stall_left == 0 && stall_next < stall_at[CoreIdx].size() &&
+            count >= stall_at[CoreIdx][stall_next]) begin
+          stall_left = stall_len;
+          stall_next++;
+        end
+        stalled = stall_left > 0;
+        if (stall_left > 0) stall_left--;
+
+        // store retires once both channels are taken
+        retired = 0;
+        if (st_active && st_aw_done && st_w_done) begin
+          count += st_retire;
+          stores_done += st_retire;
+          retired   = st_retire;
+          st_active = 0;
+        end
+
+        // retire in order, two per cycle
+        while (!stalled && retired < 2 && state == StOpen && count < ctrl_i.limit && !st_active) begin
+          if (count >= trace.n) begin
+            if (wfi_end) break;
+            count++;
+            retired++;
+          end else begin
+            rec_t rec;
+            rec = trace.recs[count];
+            if (rec.kind == KindStore) break;
+            if (rec.kind == KindLoad || rec.kind == KindLoadU) begin
+              int found;
+              found = -1;
+              for (int s = 0; s < LoadSlots; s++)
+              if (slots[s].busy && !slots[s].sink && slots[s].index == count) found = s;
+              if (found < 0 || !slots[found].done) break;
+              if (slots[found].resp != RespOkay)
+                fail($sformatf(
+                     "core %0d load %0d at 0x%0h got %s",
+                     CoreIdx,
+                     count,
+                     rec.addr,
+                     slots[found].resp.name()
+                     ));
+              else if (rec.rd != 0 && load_value(
+                      slots[found].data, rec
+                  ) != rec.rdval && !ref_model.fault_pending)
+                fail($sformatf(
+                     "core %0d load %0d at 0x%0h returned 0x%0h, log has 0x%0h",
+                     CoreIdx,
+                     count,
+                     rec.addr,
+                     load_value(
+                         slots[found].data, rec
+                     ),
+                     rec.rdval
+                     ));
+              slots[found].busy = 0;
+              loads_done++;
+            end
+            apply(rec);
+            retired++;
+          end
+        end
+
+        // epoch end at the limit, or in wfi under a close request
+        if (state == StOpen && !ck_active &&
+            (count == ctrl_i.limit || (wfi_end && count >= trace.n && ctrl_i.close_req))) begin
+          ctl.marker = 1'b1;
+          snapshot(ck_words);
+          ended_at = count;
+          history[ended_at] = ck_words;
+          ref_model.marker(IsChecker, count, budget[PairIdx]);
+          if (fault_kind[CoreIdx] == FaultCkpt && (fault_armed[CoreIdx] || fault_every[CoreIdx]) &&
+              count >= fault_point[CoreIdx] && count > 0) begin
+            ck_words[fault_bit[CoreIdx]%CkptWords][fault_bit[CoreIdx]%64] ^= 1'b1;
+            fault_armed[CoreIdx] = 0;
+            ref_model.injected(count - 1);
+            $display("[%0d] core %0d: checkpoint flip at count %0d", cycle, CoreIdx, count);
+          end
+          ck_active = 1;
+          ck_ptr = 0;
+          state = StEnded;
+        end
+        if (state == StEnded && ctrl_i.limit > count) state = StOpen;
+
+        // checkpoint stream
+        if (ck_active && !ctl.ckpt_valid && !chance(ckpt_gap_pct)) begin
+          ctl.ckpt_valid = 1'b1;
+          ctl.ckpt_data  = ck_words[ck_ptr];
+        end
+
+        // present the oldest store
+        if (!stalled && !st_active && state == StOpen && count < trace.n && count < ctrl_i.limit &&
+            trace.recs[count].kind == KindStore) begin
+          bit merge;
+          merge = merge_stores && count + 1 < trace.n && count + 1 < ctrl_i.limit &&
+                  trace.recs[count+1].kind == KindStore &&
+                  (trace.recs[count+1].addr >> 4) == (trace.recs[count].addr >> 4);
+          build_store(req, count, merge);
+          req.aw_valid = 1'b1;
+          req.w_valid = 1'b1;
+          st_active = 1;
+          st_aw_done = 0;
+          st_w_done = 0;
+          st_retire = merge ? 2 : 1;
+          owed_b++;
+        end
+
+        // loads ahead of retirement, never past a store
+        if (!stalled && !req.ar_valid) begin
+          if (issue_next < count) issue_next = count;
+          while (issue_next < trace.n && issue_next < count + Lookahead &&
+                 trace.recs[issue_next].kind == KindOther)
+          issue_next++;
+          if (issue_next < trace.n && issue_next < count + Lookahead &&
+              (trace.recs[issue_next].kind == KindLoad || trace.recs[issue_next].kind == KindLoadU)) begin
+            int free_slot;
+            free_slot = -1;
+            for (int s = LoadSlots - 1; s >= 0; s--) if (!slots[s].busy) free_slot = s;
+            if (free_slot >= 0) begin
+              rec_t rec;
+              rec = trace.recs[issue_next];
+              slots[free_slot].busy = 1;
+              slots[free_slot].sink = 0;
+              slots[free_slot].done = 0;
+              slots[free_slot].index = issue_next;
+              req.ar.id = core_id_t'(free_slot);
+              req.ar.addr = addr_t'(rec.addr);
+              req.ar.len = 8'd0;
+              req.ar.size = 3'(rec.size);
+              req.ar.burst = BurstIncr;
+              req.ar.lock = 1'b0;
+              req.ar.cache = 4'b0011;
+              req.ar.prot = 3'b000;
+              req.ar_valid = 1'b1;
+              issue_next++;
+            end
+          end
+        end
+      end
+
+      // response backpressure
+      req.r_ready = !chance(bp_pct) || state == StHalted ||
+          (state == StIdle && probe_done[CoreIdx] == 1);
+      req.b_ready = !chance(bp_pct) || state == StHalted;
+      ctl.retired = count_t'(count);
+      if (state != StHalted && !(ctrl_i.halt && state != StIdle)) ctl.halt_ack = 1'b0;
+      req_q <= req;
+      ctl_q <= ctl;
+    end
+  end
+
+endmodule

@@ -1,0 +1,348 @@
+package eb_env_pkg;
+  import eb_pkg::*;
+
+  localparam int unsigned NumRegs = 32;
+  localparam int unsigned LoadSlots = 4;
+  localparam int unsigned Lookahead = 8;
+
+  // checkpoint words written by the core model
+  localparam int unsigned CkptPcWord = 31;
+  localparam int unsigned CkptCountWord = 32;
+  localparam int unsigned CkptStoresWord = 33;
+  localparam int unsigned CkptLoadsWord = 34;
+
+  typedef enum int {
+    KindOther = 0,
+    KindLoad  = 1,
+    KindStore = 2,
+    KindLoadU = 3
+  } rec_kind_e;
+
+  typedef enum int {
+    FaultNone = 0,
+    FaultAddr = 1,
+    FaultData = 2,
+    FaultStrb = 3,
+    FaultCkpt = 4
+  } fault_kind_e;
+
+  typedef struct {
+    int unsigned     kind;
+    int unsigned     rd;
+    int unsigned     size;
+    longint unsigned addr;
+    longint unsigned data;
+    longint unsigned rdval;
+    longint unsigned pc;
+  } rec_t;
+
+  typedef longint unsigned word_q_t[$];
+  typedef longint unsigned ckpt_words_t[CkptWords];
+
+  int unsigned errors;
+  longint unsigned cycle;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  // one program, shared by both cores of a pair
+  class eb_trace;
+    rec_t            recs     [];
+    longint unsigned init_regs[NumRegs];
+    longint unsigned entry_pc;
+    longint unsigned end_pc;
+    int unsigned     n;
+    string           name;
+
+    function bit load(string path);
+      int fd;
+      int got;
+      int unsigned kind, rd, size;
+      longint unsigned addr, data, rdval, pc, value;
+      name = path;
+      fd   = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open trace %s", path));
+        return 0;
+      end
+      got = $fscanf(fd, "%h", n);
+      init_regs[0] = 0;
+      for (int r = 1; r < NumRegs; r++) begin
+        got = $fscanf(fd, "%h", value);
+        init_regs[r] = value;
+      end
+      got  = $fscanf(fd, "%h", entry_pc);
+      recs = new[n];
+      for (int unsigned i = 0; i < n; i++) begin
+        got = $fscanf(fd, "%h %h %h %h %h %h %h", kind, rd, size, addr, data, rdval, pc);
+        if (got != 7) begin
+          fail($sformatf("trace %s truncated at record %0d", path, i));
+          $fclose(fd);
+          return 0;
+        end
+        recs[i].kind = kind;
+        recs[i].rd = rd;
+        recs[i].size = size;
+        recs[i].addr = addr;
+        recs[i].data = data;
+        recs[i].rdval = rdval;
+        recs[i].pc = pc;
+      end
+      got = $fscanf(fd, "%h", end_pc);
+      $fclose(fd);
+      return 1;
+    endfunction
+  endclass
+
+  // system memory contents, one 16-byte beat per entry
+  class eb_image;
+    logic [DataW-1:0] beats[longint unsigned];
+
+    function void load(string path);
+      int fd;
+      int got;
+      int unsigned count;
+      longint unsigned addr;
+      logic [DataW-1:0] data;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open memory file %s", path));
+        return;
+      end
+      got = $fscanf(fd, "%h", count);
+      for (int unsigned i = 0; i < count; i++) begin
+        got = $fscanf(fd, "%h %h", addr, data);
+        beats[addr>>4] = data;
+      end
+      $fclose(fd);
+    endfunction
+
+    function byte unsigned read_byte(longint unsigned addr);
+      if (!beats.exists(addr >> 4)) return 0;
+      return beats[addr>>4][8*(addr&15)+:8];
+    endfunction
+
+    function void write_beat(longint unsigned addr, logic [DataW-1:0] data, logic [StrbW-1:0] strb);
+      logic [DataW-1:0] old;
+      old = beats.exists(addr >> 4) ? beats[addr>>4] : '0;
+      for (int b = 0; b < StrbW; b++) begin
+        if (strb[b]) old[8*b+:8] = data[8*b+:8];
+      end
+      beats[addr>>4] = old;
+    endfunction
+  endclass
+
+  // epoch semantics of one pair: a store may leave the block only after both
+  // cores have ended its epoch in a pass without an injected fault
+  class eb_pair_ref;
+    int unsigned     pair;
+    eb_trace         trace;
+    longint unsigned win_base;
+    longint unsigned win_size;
+    bit              enabled;
+
+    // byte address -> stores to it as {index, value}
+    word_q_t         hist[longint unsigned];
+    byte unsigned    final_image[longint unsigned];
+    longint unsigned last_index[longint unsigned];
+    longint unsigned prefix_bytes                  [];
+
+    // markers of clean passes, per core
+    bit              clean_main[longint unsigned];
+    bit              clean_chk[longint unsigned];
+    longint unsigned horizon;
+    longint unsigned drained_bytes;
+
+    // rollback bookkeeping
+    bit              fault_pending;
+    longint unsigned fault_bound;
+    longint unsigned fault_cycle;
+    int unsigned     faults_injected;
+    int unsigned     rollbacks;
+    int unsigned     restarts;
+    int unsigned     restart_max;
+    longint unsigned halt_cycle;
+    bit              halted;
+
+    // early closes observed at the main core
+    int unsigned     markers;
+    int unsigned     early_closes;
+    longint unsigned last_marker;
+
+    function new(int unsigned pair_index, eb_trace source, longint unsigned base,
+                 longint unsigned size);
+      longint unsigned bytes;
+      pair = pair_index;
+      trace = source;
+      win_base = base;
+      win_size = size;
+      prefix_bytes = new[source.n + 1];
+      bytes = 0;
+      for (int unsigned i = 0; i < source.n; i++) begin
+        prefix_bytes[i] = bytes;
+        if (source.recs[i].kind == KindStore) begin
+          for (int unsigned b = 0; b < (1 << source.recs[i].size); b++) begin
+            longint unsigned a;
+            byte unsigned v;
+            a = source.recs[i].addr + b;
+            v = source.recs[i].data[8*b+:8];
+            hist[a].push_back((longint'(i) << 8) | v);
+            final_image[a] = v;
+          end
+          bytes += (1 << source.recs[i].size);
+        end
+      end
+      prefix_bytes[source.n] = bytes;
+    endfunction
+
+    function void reset();
+      clean_main.delete();
+      clean_chk.delete();
+      last_index.delete();
+      horizon = 0;
+      fault_pending = 0;
+      halted = 0;
+      last_marker = 0;
+    endfunction
+
+    function void marker(bit from_checker, longint unsigned count, longint unsigned budget);
+      if (!from_checker) begin
+        markers++;
+        if (count > last_marker && count - last_marker < budget && count < trace.n) early_closes++;
+        last_marker = count;
+      end
+      if (fault_pending && count > fault_bound) return;
+      if (from_checker) clean_chk[count] = 1;
+      else clean_main[count] = 1;
+      if (clean_main.exists(count) && clean_chk.exists(count) && count > horizon) horizon = count;
+    endfunction
+
+    function void injected(longint unsigned bound);
+      if (!fault_pending) begin
+        fault_pending = 1;
+        fault_bound   = bound;
+        fault_cycle   = cycle;
+      end else if (bound < fault_bound) begin
+        fault_bound = bound;
+      end
+      faults_injected++;
+    endfunction
+
+    // a byte at the manager port: a clean store of a closed epoch, in store order
+    function void drained(longint unsigned addr, byte unsigned value);
+      longint unsigned from;
+      bit found;
+      drained_bytes++;
+      if (addr < win_base || addr >= win_base + win_size) begin
+        fail($sformatf("pair %0d wrote byte 0x%0h outside its window", pair, addr));
+        return;
+      end
+      if (!hist.exists(addr)) begin
+        fail($sformatf("pair %0d wrote byte 0x%0h that its program never stores", pair, addr));
+        return;
+      end
+      from  = last_index.exists(addr) ? last_index[addr] : 0;
+      found = 0;
+      for (int k = 0; k < hist[addr].size(); k++) begin
+        longint unsigned index;
+        longint unsigned entry;
+        entry = hist[addr][k];
+        index = entry >> 8;
+        if (index >= from && index < horizon && (entry & 8'hff) == value) begin
+          last_index[addr] = index;
+          found = 1;
+          break;
+        end
+      end
+      if (!found)
+        fail($sformatf(
+             "pair %0d byte 0x%0h = 0x%02h is not from a closed clean epoch (horizon %0d)",
+             pair,
+             addr,
+             value,
+             horizon
+             ));
+    endfunction
+
+    function longint unsigned waiting_bytes();
+      longint unsigned committed;
+      committed = prefix_bytes[(horizon<trace.n)?horizon : trace.n];
+      return (committed > drained_bytes) ? committed - drained_bytes : 0;
+    endfunction
+
+    function int unsigned compare_image(eb_image image);
+      int unsigned bad;
+      bad = 0;
+      foreach (final_image[a]) begin
+        byte unsigned seen;
+        seen = image.read_byte(a);
+        if (seen != final_image[a]) begin
+          if (bad < 8)
+            fail($sformatf(
+                 "pair %0d final memory 0x%0h = 0x%02h, reference 0x%02h",
+                 pair,
+                 a,
+                 seen,
+                 final_image[a]
+                 ));
+          bad++;
+        end
+      end
+      if (bad >= 8) fail($sformatf("pair %0d: %0d bytes differ in all", pair, bad));
+      return bad;
+    endfunction
+  endclass
+
+  // knobs shared by the testbench components
+  int unsigned bp_pct;
+  int unsigned mgr_lat_max;
+  int unsigned ckpt_gap_pct;
+  bit merge_stores;
+  bit wfi_end;
+  bit halt_hold;
+  int unsigned budget[NumPairs];
+  bit core_run[NumCores];
+  bit probe_first[NumCores];
+  int unsigned probe_done[NumCores];
+
+  // checker stalls: the checker retires nothing for stall_len cycles once
+  // its count passes each of these points
+  longint unsigned stall_at[NumCores][$];
+  int unsigned stall_len;
+
+  // per-core fault plan, one shot unless fault_every
+  fault_kind_e fault_kind[NumCores];
+  longint unsigned fault_point[NumCores];
+  int unsigned fault_bit[NumCores];
+  bit fault_every[NumCores];
+  bit fault_armed[NumCores];
+
+  eb_trace traces[NumPairs];
+  eb_pair_ref refs[NumPairs];
+  eb_image memory;
+
+  function automatic void init_env();
+    errors = 0;
+    cycle = 0;
+    bp_pct = 0;
+    mgr_lat_max = 4;
+    ckpt_gap_pct = 0;
+    merge_stores = 0;
+    wfi_end = 0;
+    halt_hold = 0;
+    stall_len = 0;
+    memory = new();
+    for (int c = 0; c < NumCores; c++) begin
+      core_run[c] = 0;
+      probe_first[c] = 0;
+      probe_done[c] = 0;
+      fault_kind[c] = FaultNone;
+      fault_armed[c] = 0;
+      fault_every[c] = 0;
+    end
+    for (int p = 0; p < NumPairs; p++) budget[p] = 1024;
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/eb_large.f
+-f rtl/eb_macros.f
+dv/env/eb_env_pkg.sv
+dv/env/eb_core_model.sv
+dv/env/eb_axi_mem.sv
+dv/env/eb_apb_driver.sv
+dv/tb/tb_top.sv

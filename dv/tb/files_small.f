@@ -1,0 +1,9 @@
++incdir+rtl/include
++define+EB_SMALL
+-f rtl/eb_small.f
+-f rtl/eb_macros.f
+dv/env/eb_env_pkg.sv
+dv/env/eb_core_model.sv
+dv/env/eb_axi_mem.sv
+dv/env/eb_apb_driver.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,683 @@
+`include "eb_assert.svh"
+
+module tb_top;
+  import eb_pkg::*;
+  import eb_env_pkg::*;
+
+  localparam longint unsigned WindowBase = 64'h8000_0000;
+  localparam longint unsigned WindowSize = 64'h0100_0000;
+  localparam int unsigned FairWindow = 10000;
+
+  // register map
+  localparam logic [ApbAddrW-1:0] RegId = 16'h000;
+  localparam logic [ApbAddrW-1:0] RegPairBase = 16'h100;
+  localparam int unsigned PairStride = 16'h40;
+  localparam int unsigned OffCtrl = 16'h00;
+  localparam int unsigned OffBudget = 16'h04;
+  localparam int unsigned OffWeight = 16'h08;
+  localparam int unsigned OffLineLimit = 16'h10;
+  localparam int unsigned OffStatus = 16'h20;
+  localparam int unsigned OffCommits = 16'h24;
+  localparam int unsigned OffRollbacks = 16'h28;
+  localparam logic [ApbAddrW-1:0] RegFwBase = 16'h400;
+  localparam logic [31:0] IdValue = 32'h4542_0100;
+
+  logic                           clk;
+  logic                           rst_n;
+
+  core_req_t       [NumCores-1:0] core_req;
+  core_rsp_t       [NumCores-1:0] core_rsp;
+  ctrl_in_t        [NumCores-1:0] ctrl_in;
+  ctrl_out_t       [NumCores-1:0] ctrl_out;
+  mgr_req_t                       mgr_req;
+  mgr_rsp_t                       mgr_rsp;
+  apb_req_t                       apb_req;
+  apb_rsp_t                       apb_rsp;
+  logic            [ NumIrqs-1:0] irq;
+  logic            [NumPairs-1:0] nmi;
+  logic                           fault_n;
+
+  string                          test_name;
+  int unsigned                    seed;
+  longint unsigned                max_cycles;
+  string                          case_dir;
+  string                          program_of    [NumPairs];
+  bit                             pair_on       [NumPairs];
+  int unsigned                    weight_of     [NumPairs];
+  int unsigned                    line_limit_of [NumPairs];
+
+  // skew and replication occupancy seen at the core ports
+  longint signed                  skew_now      [NumPairs];
+  longint signed                  repl_now      [NumPairs];
+  longint signed                  skew_max      [NumPairs];
+  longint signed                  repl_max      [NumPairs];
+
+  // drain use while committed data waits
+  longint unsigned                wait_cycles;
+  longint unsigned                busy_cycles;
+  bit                             measure_drain;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  assign irq = '0;
+
+  eb_top u_dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .core_req_i(core_req),
+      .core_rsp_o(core_rsp),
+      .ctrl_i    (ctrl_in),
+      .ctrl_o    (ctrl_out),
+      .mgr_req_o (mgr_req),
+      .mgr_rsp_i (mgr_rsp),
+      .apb_req_i (apb_req),
+      .apb_rsp_o (apb_rsp),
+      .irq_i     (irq),
+      .nmi_o     (nmi),
+      .fault_no  (fault_n)
+  );
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    eb_core_model #(
+        .CoreIdx(c)
+    ) u_core (
+        .clk_i     (clk),
+        .rst_ni    (rst_n),
+        .core_req_o(core_req[c]),
+        .core_rsp_i(core_rsp[c]),
+        .ctrl_o    (ctrl_in[c]),
+        .ctrl_i    (ctrl_out[c])
+    );
+  end
+
+  eb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .mgr_req_i(mgr_req),
+      .mgr_rsp_o(mgr_rsp)
+  );
+
+  eb_apb_driver u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  // cycle count, watchdog and per-cycle monitors
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
+      dump_ports();
+      finish_test();
+    end
+  end
+
+  // nothing is accepted while reset is asserted, each port reported once
+  bit reset_flagged[NumCores+1];
+
+  initial for (int i = 0; i <= NumCores; i++) reset_flagged[i] = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (!reset_flagged[c] && (core_rsp[c].aw_ready !== 1'b0 || core_rsp[c].w_ready !== 1'b0 ||
+            core_rsp[c].ar_ready !== 1'b0 || ctrl_out[c].ckpt_ready !== 1'b0))
+          fail($sformatf(
+               "core port %0d ready while reset is asserted (aw %b w %b ar %b ckpt %b)",
+               c,
+               core_rsp[c].aw_ready,
+               core_rsp[c].w_ready,
+               core_rsp[c].ar_ready,
+               ctrl_out[c].ckpt_ready
+               ));
+        if (core_rsp[c].aw_ready !== 1'b0 || core_rsp[c].w_ready !== 1'b0 ||
+            core_rsp[c].ar_ready !== 1'b0 || ctrl_out[c].ckpt_ready !== 1'b0)
+          reset_flagged[c] = 1;
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        if (!reset_flagged[c] && (core_rsp[c].r_valid !== 1'b0 || core_rsp[c].b_valid !== 1'b0 ||
+            ctrl_out[c].restore_valid !== 1'b0 || ctrl_out[c].restart !== 1'b0 ||
+            ctrl_out[c].irq_valid !== 1'b0)) begin
+          fail($sformatf("core port %0d valid output while reset is asserted", c));
+          reset_flagged[c] = 1;
+        end
+      end
+      if (!reset_flagged[NumCores] &&
+          (mgr_req.aw_valid !== 1'b0 || mgr_req.w_valid !== 1'b0 || mgr_req.ar_valid !== 1'b0 ||
+           apb_rsp.pready !== 1'b0 || nmi !== '0 || fault_n !== 1'b1)) begin
+        fail($sformatf(
+             "manager valid, PREADY, NMI or fault_n active while reset is asserted (PREADY %b)",
+             apb_rsp.pready
+             ));
+        reset_flagged[NumCores] = 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (ctrl_out[2*p].restart || ctrl_out[2*p].halt) begin
+          skew_now[p] = 0;
+          repl_now[p] = 0;
+        end else begin
+          if (core_req[2*p].w_valid && core_rsp[2*p].w_ready) skew_now[p]++;
+          if (core_req[2*p+1].w_valid && core_rsp[2*p+1].w_ready) skew_now[p]--;
+          if (core_rsp[2*p].r_valid && core_req[2*p].r_ready) repl_now[p]++;
+          if (core_rsp[2*p+1].r_valid && core_req[2*p+1].r_ready) repl_now[p]--;
+        end
+        if (skew_now[p] > skew_max[p]) skew_max[p] = skew_now[p];
+        if (repl_now[p] > repl_max[p]) repl_max[p] = repl_now[p];
+      end
+      if (measure_drain) begin
+        longint unsigned waiting;
+        waiting = 0;
+        for (int p = 0; p < NumPairs; p++) if (pair_on[p]) waiting += refs[p].waiting_bytes();
+        if (waiting > 0) begin
+          wait_cycles++;
+          if (mgr_req.w_valid && mgr_rsp.w_ready) busy_cycles++;
+        end
+      end
+    end
+  end
+
+  // control port rules towards the cores
+  for (genvar c = 0; c < NumCores; c++) begin : g_ctrl_check
+    a_restore_in_halt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_out[c].restore_valid |-> ctrl_out[c].halt)
+    else fail($sformatf("restore word to core %0d while not halted", c));
+    a_skew :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (c % 2 == 1) || skew_now[c/2] <= longint'(SkewDepth))
+    else
+      fail($sformatf("pair %0d main core %0d write beats ahead of its checker", c / 2, skew_now[c/2]
+           ));
+    a_repl :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (c % 2 == 1) || repl_now[c/2] <= longint'(ReplDepth))
+    else fail($sformatf("pair %0d replication holds %0d beats", c / 2, repl_now[c/2]));
+  end
+
+  task automatic dump_ports();
+    for (int c = 0; c < NumCores; c++)
+      $display(
+          "core %0d: retired %0d limit %0d close %0b halt %0b ack %0b | ar %0b/%0b aw %0b/%0b w %0b/%0b ckpt %0b/%0b | r %0b b %0b",
+          c,
+          ctrl_in[c].retired,
+          ctrl_out[c].limit,
+          ctrl_out[c].close_req,
+          ctrl_out[c].halt,
+          ctrl_in[c].halt_ack,
+          core_req[c].ar_valid,
+          core_rsp[c].ar_ready,
+          core_req[c].aw_valid,
+          core_rsp[c].aw_ready,
+          core_req[c].w_valid,
+          core_rsp[c].w_ready,
+          ctrl_in[c].ckpt_valid,
+          ctrl_out[c].ckpt_ready,
+          core_rsp[c].r_valid,
+          core_rsp[c].b_valid
+      );
+    $display("manager: aw %0b/%0b w %0b/%0b ar %0b/%0b, writes out %0d reads out %0d",
+             mgr_req.aw_valid, mgr_rsp.aw_ready, mgr_req.w_valid, mgr_rsp.w_ready,
+             mgr_req.ar_valid, mgr_rsp.ar_ready, u_mem.writes_out, u_mem.reads_out);
+  endtask
+
+  task automatic finish_test();
+    for (int p = 0; p < NumPairs; p++) begin
+      if (refs[p] != null)
+        $display(
+            "pair %0d: markers %0d early closes %0d faults %0d rollbacks %0d restarts %0d worst restart %0d cycles, drained %0d bytes, skew max %0d, replication max %0d",
+            p,
+            refs[p].markers,
+            refs[p].early_closes,
+            refs[p].faults_injected,
+            refs[p].rollbacks,
+            refs[p].restarts,
+            refs[p].restart_max,
+            refs[p].drained_bytes,
+            skew_max[p],
+            repl_max[p]
+        );
+    end
+    $display("cycles %0d, manager write beats %0d", cycle, u_mem.w_beats);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+  endtask
+
+  function automatic logic [ApbAddrW-1:0] pair_reg(int unsigned p, int unsigned off);
+    return RegPairBase + ApbAddrW'(PairStride * p + off);
+  endfunction
+
+  task automatic do_reset(int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic load_programs();
+    memory = new();
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      traces[p] = new();
+      void'(traces[p].load($sformatf("%s/%s_p%0d.trace", case_dir, program_of[p], p)));
+      memory.load($sformatf("%s/%s_p%0d.mem", case_dir, program_of[p], p));
+      refs[p] = new(p, traces[p], WindowBase + WindowSize * p, WindowSize);
+    end
+  endtask
+
+  task automatic reload_memory();
+    memory = new();
+    for (int p = 0; p < NumPairs; p++)
+      if (pair_on[p]) memory.load($sformatf("%s/%s_p%0d.mem", case_dir, program_of[p], p));
+  endtask
+
+  task automatic configure();
+    logic [31:0] value;
+    u_apb.read(RegId, value);
+    if (value != IdValue) fail($sformatf("ID reads 0x%08h, expected 0x%08h", value, IdValue));
+    for (int p = 0; p < NumPairs; p++) begin
+      longint unsigned base;
+      if (!pair_on[p]) continue;
+      base = WindowBase + WindowSize * p;
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'(base >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'((base + WindowSize - 1) >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 8), 32'(1) << p);
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h1);
+      u_apb.write(pair_reg(p, OffBudget), budget[p]);
+      u_apb.write(pair_reg(p, OffWeight), weight_of[p]);
+      if (line_limit_of[p] != 0) u_apb.write(pair_reg(p, OffLineLimit), line_limit_of[p]);
+      u_apb.read(pair_reg(p, OffWeight), value);
+      if (value[7:0] != weight_of[p][7:0])
+        fail($sformatf("pair %0d weight reads %0d after writing %0d", p, value[7:0], weight_of[p]));
+    end
+    for (int p = 0; p < NumPairs; p++)
+      if (pair_on[p]) u_apb.write(pair_reg(p, OffCtrl), 32'h1 | (32'(p) << 4));
+    u_apb.read(RegId, value);
+    if (value != IdValue)
+      fail($sformatf("ID reads 0x%08h after configuration, expected 0x%08h", value, IdValue));
+  endtask
+
+  task automatic start_cores();
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      core_run[2*p]   = 1;
+      core_run[2*p+1] = 1;
+    end
+  endtask
+
+  task automatic stop_cores();
+    for (int c = 0; c < NumCores; c++) core_run[c] = 0;
+  endtask
+
+  function automatic bit programs_done();
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p] && refs[p].horizon < traces[p].n) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_done();
+    while (!programs_done()) @(posedge clk);
+    while (u_mem.writes_out != 0 || u_mem.reads_out != 0 || cycle - u_mem.last_activity < 2000)
+      @(posedge clk);
+  endtask
+
+  task automatic check_memory();
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) void'(refs[p].compare_image(memory));
+  endtask
+
+  task automatic read_counters();
+    logic [31:0] commits, rollbacks, status;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      u_apb.read(pair_reg(p, OffCommits), commits);
+      u_apb.read(pair_reg(p, OffRollbacks), rollbacks);
+      u_apb.read(pair_reg(p, OffStatus), status);
+      $display("pair %0d registers: commits %0d rollbacks %0d status 0x%08h", p, commits,
+               rollbacks, status);
+      if (rollbacks != refs[p].rollbacks)
+        fail($sformatf(
+             "pair %0d PAIR_ROLLBACKS %0d, core models saw %0d halts",
+             p,
+             rollbacks,
+             refs[p].rollbacks
+             ));
+    end
+  endtask
+
+  // standard run: configure, run every enabled program to its end, compare memory
+  task automatic run_programs();
+    load_programs();
+    do_reset(5);
+    @(posedge clk);
+    configure();
+    start_cores();
+    wait_done();
+    check_memory();
+    read_counters();
+  endtask
+
+  task automatic select_pairs(string prog, int unsigned count);
+    for (int p = 0; p < NumPairs; p++) begin
+      pair_on[p] = p < count;
+      program_of[p] = prog;
+    end
+  endtask
+
+  // upsets at random points, one outstanding at a time
+  task automatic inject_faults(int unsigned points);
+    int unsigned done;
+    done = 0;
+    while (done < points && !programs_done()) begin
+      int unsigned p, c;
+      longint unsigned now, point;
+      p = $urandom_range(NumPairs - 1);
+      if (!pair_on[p]) continue;
+      c   = 2 * p + $urandom_range(1);
+      now = ctrl_in[c].retired;
+      if (now + 1000 >= traces[p].n) begin
+        @(posedge clk);
+        continue;
+      end
+      // past the next epoch end, so no epoch takes three upsets in a row and fences its pair
+      point = now + $urandom_range(800, 300);
+      fault_kind[c] = fault_kind_e'($urandom_range(4, 1));
+      fault_point[c] = point;
+      fault_bit[c] = $urandom;
+      fault_armed[c] = 1;
+      while (fault_armed[c] && ctrl_in[c].retired < traces[p].n) @(posedge clk);
+      if (fault_armed[c]) begin
+        fault_armed[c] = 0;
+        continue;
+      end
+      done++;
+      begin
+        longint unsigned start;
+        start = cycle;
+        while (refs[p].fault_pending && cycle - start < 40000) @(posedge clk);
+        if (refs[p].fault_pending) begin
+          fail($sformatf(
+               "pair %0d: %s flip on core %0d never rolled back", p, fault_kind[c].name(), c));
+          dump_ports();
+          finish_test();
+        end
+      end
+      repeat ($urandom_range(200, 20)) @(posedge clk);
+    end
+    $display("%0d upsets injected", done);
+    if (done == 0) fail("no upset could be injected");
+  endtask
+
+  task automatic check_fairness();
+    longint unsigned last[NumPairs];
+    int unsigned windows;
+    windows = 0;
+    for (int p = 0; p < NumPairs; p++) last[p] = 0;
+    repeat (FairWindow) @(posedge clk);
+    for (int p = 0; p < NumPairs; p++) last[p] = u_mem.bytes_pair[p];
+    forever begin
+      longint unsigned got[NumPairs];
+      longint unsigned total;
+      int unsigned wsum;
+      bit running;
+      repeat (FairWindow) @(posedge clk);
+      running = 1;
+      for (int p = 1; p < NumPairs; p++) if (ctrl_in[2*p].retired >= traces[p].n) running = 0;
+      if (!running) break;
+      total = 0;
+      wsum  = 0;
+      for (int p = 1; p < NumPairs; p++) begin
+        got[p]  = u_mem.bytes_pair[p] - last[p];
+        last[p] = u_mem.bytes_pair[p];
+        total += got[p];
+        wsum += weight_of[p];
+      end
+      windows++;
+      for (int p = 1; p < NumPairs; p++) begin
+        real share, expect_share;
+        share = (total == 0) ? 0.0 : real'(got[p]) / real'(total);
+        expect_share = real'(weight_of[p]) / real'(wsum);
+        $display("window %0d pair %0d: %0d bytes, share %.3f, weight share %.3f", windows, p,
+                 got[p], share, expect_share);
+        if (share < 0.95 * expect_share || share > 1.05 * expect_share)
+          fail($sformatf(
+               "pair %0d share %.3f outside 5%% of %.3f in window %0d",
+               p,
+               share,
+               expect_share,
+               windows
+               ));
+      end
+    end
+    if (windows == 0) fail("no full fairness window while all healthy pairs were storing");
+  endtask
+
+  // first cycle after reset: APB, a core read and the control port
+  task automatic first_cycle_test();
+    logic [31:0] value;
+    select_pairs("basic", NumPairs);
+    load_programs();
+    // with one pair the probe takes the main core, so that pair starts after configuration
+    if (NumPairs > 1) begin
+      core_run[0] = 1;
+      core_run[1] = 1;
+    end
+    probe_first[NumCores-2] = 1;
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    u_apb.read(RegId, value);
+    if (value != IdValue) fail($sformatf("first-cycle ID read 0x%08h", value));
+    repeat (20) @(posedge clk);
+    if (probe_done[NumCores-2] != 2) fail("first-cycle read outside every region got no response");
+    configure();
+    start_cores();
+    wait_done();
+    check_memory();
+  endtask
+
+  // reset in mid-traffic, then the whole run again
+  task automatic reset_mid_test();
+    select_pairs("stream", NumPairs);
+    bp_pct = 20;
+    load_programs();
+    do_reset(5);
+    @(posedge clk);
+    configure();
+    start_cores();
+    repeat ($urandom_range(6000, 1500)) @(posedge clk);
+    stop_cores();
+    begin
+      int unsigned length;
+      length = $urandom_range(8, 1);
+      $display("[%0d] reset asserted for %0d cycles", cycle, length);
+      do_reset(length);
+    end
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
+    reload_memory();
+    @(posedge clk);
+    configure();
+    start_cores();
+    wait_done();
+    check_memory();
+  endtask
+
+  initial begin
+    init_env();
+    // a real falling edge, so the asynchronous reset acts from any start state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/cases";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    halt_hold = $test$plusargs("halt_hold");
+    void'($urandom(seed));
+    for (int p = 0; p < NumPairs; p++) begin
+      weight_of[p] = 1;
+      line_limit_of[p] = 0;
+      skew_max[p] = 0;
+      repl_max[p] = 0;
+      skew_now[p] = 0;
+      repl_now[p] = 0;
+    end
+    measure_drain = 0;
+    wait_cycles   = 0;
+    busy_cycles   = 0;
+    $display("test %s seed %0d, %0d pairs", test_name, seed, NumPairs);
+
+    case (test_name)
+      "smoke": begin
+        select_pairs("basic", 1);
+        run_programs();
+      end
+      "all_pairs": begin
+        select_pairs("basic", NumPairs);
+        if (NumPairs > 2) program_of[2] = "sameline";
+        run_programs();
+      end
+      "sameline": begin
+        select_pairs("sameline", NumPairs);
+        for (int p = 0; p < NumPairs; p++) budget[p] = 64;
+        run_programs();
+        for (int p = 0; p < NumPairs; p++)
+        if (refs[p].markers < 20)
+          fail($sformatf("pair %0d ended only %0d epochs", p, refs[p].markers));
+      end
+      "forward": begin
+        select_pairs("sameline", NumPairs);
+        for (int p = 0; p < NumPairs; p++) budget[p] = 48;
+        bp_pct = 60;
+        mgr_lat_max = 40;
+        run_programs();
+      end
+      "conflict": begin
+        select_pairs("conflict", NumPairs);
+        for (int p = 0; p < NumPairs; p++) budget[p] = 8192;
+        bp_pct = 30;
+        run_programs();
+        for (int p = 0; p < NumPairs; p++)
+        if (refs[p].early_closes == 0)
+          fail($sformatf("pair %0d: no epoch closed before its budget", p));
+      end
+      "watermark": begin
+        select_pairs("stream", NumPairs);
+        for (int p = 0; p < NumPairs; p++) budget[p] = 16384;
+        bp_pct = 50;
+        mgr_lat_max = 20;
+        run_programs();
+        for (int p = 0; p < NumPairs; p++)
+        if (refs[p].early_closes == 0)
+          fail($sformatf("pair %0d: no epoch closed before its budget", p));
+      end
+      "skew": begin
+        select_pairs("basic", NumPairs);
+        stall_len = 1500;
+        for (int p = 0; p < NumPairs; p++) begin
+          stall_at[2*p+1].push_back(300);
+          stall_at[2*p+1].push_back(1800);
+          stall_at[2*p+1].push_back(4200);
+        end
+        run_programs();
+        for (int p = 0; p < NumPairs; p++) begin
+          if (skew_max[p] != SkewDepth)
+            fail($sformatf(
+                 "pair %0d skew peaked at %0d write beats, expected %0d", p, skew_max[p], SkewDepth
+                 ));
+          if (repl_max[p] != ReplDepth)
+            fail($sformatf(
+                 "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth
+                 ));
+        end
+      end
+      "backpressure": begin
+        select_pairs("basic", NumPairs);
+        if (NumPairs > 1) program_of[1] = "sameline";
+        bp_pct = 50;
+        ckpt_gap_pct = 50;
+        mgr_lat_max = 30;
+        run_programs();
+      end
+      "first_cycle": first_cycle_test();
+      "reset_mid": reset_mid_test();
+      "uc1_upset": begin
+        int unsigned points;
+        if (!$value$plusargs("points=%d", points)) points = 40;
+        select_pairs("stream", NumPairs);
+        if (NumPairs > 1) program_of[1] = "sameline";
+        if (NumPairs > 2) program_of[2] = "basic";
+        for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+        load_programs();
+        do_reset(5);
+        @(posedge clk);
+        configure();
+        start_cores();
+        inject_faults(points);
+        wait_done();
+        check_memory();
+        read_counters();
+      end
+      "uc2_contain": begin
+        logic [31:0] status;
+        if (NumPairs < 4) fail("use case 2 needs four pairs");
+        select_pairs("stream_long", NumPairs);
+        program_of[0] = "sameline";
+        weight_of[1] = 4;
+        weight_of[2] = 2;
+        weight_of[3] = 1;
+        line_limit_of[0] = 64;
+        line_limit_of[1] = 256;
+        line_limit_of[2] = 128;
+        line_limit_of[3] = 64;
+        merge_stores = 1;
+        fault_kind[0] = FaultCkpt;
+        fault_point[0] = 1;
+        fault_bit[0] = 5;
+        fault_every[0] = 1;
+        load_programs();
+        do_reset(5);
+        @(posedge clk);
+        configure();
+        start_cores();
+        check_fairness();
+        pair_on[0] = 0;
+        wait_done();
+        pair_on[0] = 1;
+        for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
+        u_apb.read(pair_reg(0, OffStatus), status);
+        if (!status[1]) fail($sformatf("pair 0 not fenced, status 0x%08h", status));
+        if (refs[0].restarts != MaxRetries || !refs[0].halted)
+          fail($sformatf(
+               "pair 0 restarted %0d times and is %s halted, expected %0d replays then a fence",
+               refs[0].restarts,
+               refs[0].halted ? "" : "not",
+               MaxRetries
+               ));
+        if (refs[0].drained_bytes != 0) fail("fenced pair 0 drained bytes");
+      end
+      "uc4_drain": begin
+        if (NumPairs < 4) fail("use case 4 needs four pairs");
+        select_pairs("stream_long", NumPairs);
+        merge_stores  = 1;
+        measure_drain = 1;
+        run_programs();
+        measure_drain = 0;
+        $display("drain issued W beats in %0d of %0d cycles with committed data waiting (%.1f%%)",
+                 busy_cycles, wait_cycles, 100.0 * real'(busy_cycles) / real'(wait_cycles));
+        if (wait_cycles == 0) fail("committed data never waited");
+        else if (busy_cycles * 10 < wait_cycles * 9) fail("drain below 90% of write beats");
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,45 @@
+# Test programs for the core models. Include with CASES_OUT set to a build
+# folder, then depend on $(CASES_TRACES).
+
+CASES_DIR ?= dv/tests/cases
+CASES_OUT ?= build/cases
+CASES_CC ?= riscv64-unknown-elf-gcc
+CASES_ISS ?= spike
+CASES_CFLAGS := -march=rv64im -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
+  -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles
+
+# name, source, extra flags
+CASES_PROGRAMS := basic sameline conflict stream stream_long
+CASES_SRC_basic := basic.c
+CASES_SRC_sameline := sameline.c
+CASES_SRC_conflict := conflict.c
+CASES_SRC_stream := stream.c
+CASES_SRC_stream_long := stream.c
+CASES_DEF_stream_long := -DSTREAM_KB=384
+
+# every pair runs from its own 16 MB window
+CASES_PAIRS := 0 1 2 3
+CASES_BASE_0 := 0x80000000
+CASES_BASE_1 := 0x81000000
+CASES_BASE_2 := 0x82000000
+CASES_BASE_3 := 0x83000000
+
+define CASES_RULE
+$(CASES_OUT)/$(1)_p$(2).elf: $(CASES_DIR)/$(CASES_SRC_$(1)) $(CASES_DIR)/crt.S $(CASES_DIR)/link.ld
+	@mkdir -p $(CASES_OUT)
+	$(CASES_CC) $(CASES_CFLAGS) $(CASES_DEF_$(1)) -T $(CASES_DIR)/link.ld \
+	  -Wl,--defsym=eb_base=$(CASES_BASE_$(2)) -o $$@ $(CASES_DIR)/crt.S $(CASES_DIR)/$(CASES_SRC_$(1))
+
+$(CASES_OUT)/$(1)_p$(2).trace: $(CASES_OUT)/$(1)_p$(2).elf $(CASES_DIR)/../../env/commit_trace.py
+	$(CASES_ISS) --isa=rv64im --log-commits $$< 2> $(CASES_OUT)/$(1)_p$(2).log
+	python3 $(CASES_DIR)/../../env/commit_trace.py $$< $(CASES_OUT)/$(1)_p$(2).log $$@ \
+	  $(CASES_OUT)/$(1)_p$(2).mem
+	@rm -f $(CASES_OUT)/$(1)_p$(2).log
+
+CASES_TRACES += $(CASES_OUT)/$(1)_p$(2).trace
+endef
+
+$(foreach prog,$(CASES_PROGRAMS),$(foreach pair,$(CASES_PAIRS),$(eval $(call CASES_RULE,$(prog),$(pair)))))
+
+.PHONY: cases
+cases: $(CASES_TRACES)

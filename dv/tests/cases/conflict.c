@@ -1,0 +1,24 @@
+#include <stdint.h>
+
+// lines 16 KB apart share a set in both builds
+#define STRIDE_WORDS (16384 / 8)
+#define LINES 12
+#define ROUNDS 24
+
+static volatile uint64_t region[LINES * STRIDE_WORDS] __attribute__((aligned(64)));
+static volatile uint64_t result[2];
+
+int main(void) {
+  uint64_t sum = 0;
+
+  for (int r = 0; r < ROUNDS; r++) {
+    for (int i = 0; i < LINES; i++) {
+      region[i * STRIDE_WORDS + (r & 7)] = ((uint64_t)r << 32) | (uint64_t)i;
+    }
+    for (int i = 0; i < LINES; i += 3) {
+      sum += region[i * STRIDE_WORDS + ((r + 5) & 7)];
+    }
+  }
+  result[0] = sum;
+  return 0;
+}
