@@ -25,8 +25,8 @@ OPERATORS = [
     (r">=", ">"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r"(?<![<>=!-])>(?![>=])", ">="),
-    (r"\+ 1\b", "+ 2"),
-    (r"- 1\b", "- 2"),
+    (r"\+ 1\b(?!')", "+ 2"),
+    (r"- 1\b(?!')", "- 2"),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
     (r"'1\b", "'0"),
@@ -40,6 +40,7 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|req|gnt|grant|busy|full|empty|commit|discard|halt|"
                      r"refuse|pick|free|lock|fence|credit|count|_q\s*<=|_d\s*=)\b|&&|\|\||==|!=")
+NONBLOCKING = re.compile(r"^[\w.\[\]:+\-*' ]+<=")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|logic|"
                   r"function|endfunction|end\b|begin|else\s*$|default|\)|\(|assert|EB_|initial|genvar|for\b|"
                   r"always|generate|endgenerate|case|endcase|unique|\}|\{)")
@@ -66,10 +67,13 @@ def logic_lines(path):
             if not stripped or SKIP.match(stripped) or "assert" in stripped:
                 continue
             code = stripped.split("//", 1)[0]
+            # the left side of a nonblocking assignment is not an operator to mutate
+            target = NONBLOCKING.match(code)
+            searched = code[target.end():] if target else code
             for pattern, new in OPERATORS:
-                if re.search(pattern, code):
+                if re.search(pattern, searched):
                     kind = "control" if CONTROL.search(code) else "data"
-                    rows.append((number, kind, text.rstrip("\n"), pattern, new))
+                    rows.append((number, kind, text.rstrip("\n"), pattern, new, target.end() if target else 0))
                     break
     return rows
 
@@ -107,19 +111,30 @@ def main():
     pool = {unit: [] for unit in files}
     for unit, paths in files.items():
         for path in paths:
-            for number, kind, text, pattern, new in logic_lines(os.path.join(ROOT, path)):
+            for number, kind, text, pattern, new, skip in logic_lines(os.path.join(ROOT, path)):
                 if (path, str(number)) not in taken:
-                    pool[unit].append((path, number, kind, text, pattern, new))
+                    pool[unit].append((path, number, kind, text, pattern, new, skip))
     total_lines = sum(len(rows) for rows in pool.values()) or 1
+    # largest remainder, so the shares add up to the total
+    exact = {unit: opts.total * len(pool[unit]) / total_lines for unit in pool}
+    shares = {unit: int(exact[unit]) for unit in pool}
+    for unit in sorted(pool, key=lambda u: exact[u] - shares[u], reverse=True)[: opts.total - sum(shares.values())]:
+        shares[unit] += 1
     next_id = len(existing) + 1
     added = []
+    controls = datas = 0
     for unit in sorted(pool):
-        share = max(1, round(opts.total * len(pool[unit]) / total_lines))
+        share = shares[unit]
         control = [row for row in pool[unit] if row[2] == "control"]
         data = [row for row in pool[unit] if row[2] == "data"]
-        picks = shuf(control, (share + 1) // 2, opts.seed + unit + "c") + shuf(data, share // 2, opts.seed + unit + "d")
-        for path, number, kind, text, pattern, new in picks:
-            mutated = re.sub(pattern, new, text, count=1)
+        want_control = (share + (1 if controls <= datas else 0)) // 2
+        picks = shuf(control, want_control, opts.seed + unit + "c") + shuf(data, share - want_control, opts.seed + unit + "d")
+        controls += want_control
+        datas += share - want_control
+        for path, number, kind, text, pattern, new, skip in picks:
+            indent = len(text) - len(text.lstrip())
+            head = text[: indent + skip]
+            mutated = head + re.sub(pattern, new, text[indent + skip:], count=1)
             added.append([f"M{next_id:02d}", unit, path, str(number), kind, text.strip(), mutated.strip(),
                           f"unit/{unit[3:]}"])
             next_id += 1

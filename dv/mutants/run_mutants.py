@@ -44,7 +44,11 @@ def run_one(row):
     lines = open(target).read().split("\n")
     number = int(line) - 1
     if number >= len(lines) or lines[number].strip() != old:
-        return ident, "gone", f"line {line} of {path} no longer reads as the table says"
+        # the line may have moved: take it only where its text is unique in the file
+        places = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(places) != 1:
+            return ident, "gone", f"line {line} of {path} no longer reads as the table says"
+        number = places[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + new
     open(target, "w").write("\n".join(lines))
