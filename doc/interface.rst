@@ -238,9 +238,11 @@ K4    The core ends its epoch when ``retired`` equals ``limit``, or earlier when
       to the next epoch.
 K5    A checkpoint stream is not interrupted. The next marker is sent only after the
       previous stream was accepted in full.
-K6    On ``halt`` the core stops retiring and presenting requests, and raises ``halt_ack``
-      within 8 cycles without waiting for the responses it is owed. It keeps ``r_ready``
-      and ``b_ready`` high and sinks those responses as they arrive. Their data is undefined
+K6    On ``halt`` the core stops retiring and presents no new request, and raises
+      ``halt_ack`` within 8 cycles without waiting for the responses it is owed. A request
+      (AW, W beat or AR) that was already presented stays presented until it is accepted,
+      as AXI requires, and the block accepts and drops it. The core keeps ``r_ready`` and
+      ``b_ready`` high and sinks the owed responses as they arrive. Their data is undefined
       and is never used.
 K7    Before restart both cores invalidate their L1 data caches, drop every line fill that
       was outstanding at halt, and drop a delivered interrupt that they have not taken. This
