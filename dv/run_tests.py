@@ -42,7 +42,8 @@ def collect():
         name, build, seed, start, *args = row
         files = os.path.join("dv", "tb", f"files_{build}.f")
         extra = ["--random-start", "eb_top"] if start == "random" else []
-        tests.append((f"top/{build}/{name}/s{seed}{'r' if extra else ''}", files, "tb_top", seed,
+        label = name + (f"[{','.join(arg.lstrip('+') for arg in args)}]" if args else "")
+        tests.append((f"top/{build}/{label}/s{seed}{'r' if extra else ''}", files, "tb_top", seed,
                       extra + [f"+test={name}", f"+cases={CASES}"] + args))
     return tests
 
@@ -91,9 +92,9 @@ def main():
                 failed += 1
                 if base in known or name in known:
                     listed += 1
-                    print(f"KNOWN {name}  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
+                    print(f"KNOWN {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
                 else:
-                    print(f"FAIL  {name}  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
+                    print(f"FAIL  {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
     print(f"{failed - listed} unlisted failures, {listed} failures listed as known issues")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed - listed else 0
