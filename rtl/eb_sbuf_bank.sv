@@ -79,10 +79,11 @@ module eb_sbuf_bank
   assign drain_ok = drain_req_i && !set_blocked(drain_set_i, rmw_pending, op_q.set);
   assign fwd_ok   = fwd_req_i && !set_blocked(fwd_set_i, rmw_pending, op_q.set);
 
+  // a discard empties the flush queue in the same cycle, so its head gets no grant and no later pop
   for (genvar p = 0; p < NumPairs; p++) begin : g_busy
     assign flush_busy_o[p] = (rmw_pending && (op_q.pair == pair_t'(p))) ||
                              (wb_q.valid && (wb_q.pair == pair_t'(p)));
-    assign flush_ok[p] = flush_req_i[p] && !flush_busy_o[p] && !set_blocked(
+    assign flush_ok[p] = flush_req_i[p] && !discard_i[p] && !flush_busy_o[p] && !set_blocked(
         flush_ent_i[p].set, rmw_pending, op_q.set
     );
   end
@@ -260,5 +261,6 @@ module eb_sbuf_bank
   `EB_ASSERT(OneGrant, $onehot0({drain_gnt_o, fwd_gnt_o, flush_gnt}))
   `EB_ASSERT(NoGrantOnWriteBack, wb_q.valid |-> !(drain_gnt_o || fwd_gnt_o || flush_gnt))
   `EB_ASSERT(ClassPtrOneHot, $onehot(class_ptr_q))
+  `EB_ASSERT(NoFlushOnDiscard, flush_gnt |-> !discard_i[flush_pair])
 
 endmodule

@@ -1112,6 +1112,32 @@ module tb_sbuf;
     drain_enable = 1;
   endtask
 
+  // discard swept across a merge flush of the same pair
+  task automatic discard_directed();
+    longint la;
+    longint lb;
+    longint lc;
+    gen_random = 0;
+    drain_enable = 1;
+    fwd_enable = 0;
+    quota_limit = 2000;
+    la = (longint'(3) << SetW) | 21;
+    lb = (longint'(5) << SetW) | 22;
+    lc = (longint'(6) << SetW) | 23;
+    for (int delay = 0; delay < 28; delay++) begin
+      beat_q[0].push_back(random_beat(0, la, 0));
+      beat_q[0].push_back(random_beat(0, lb, 0));
+      beat_q[0].push_back(random_beat(0, la, 1));
+      beat_q[0].push_back(random_beat(0, lc, 0));
+      wait_cycles(delay);
+      req_discard[0] = 1;
+      wait_cycles(30);
+      if (open_cnt[0] != 0) fail($sformatf("open lines left after a discard %0d cycles in", delay));
+      beat_q[0].push_back(random_beat(0, lb, 2));
+      quiesce(5000);
+    end
+  endtask
+
   task automatic random_phase(int cycles, bit hot, int rate);
     gen_random = 1;
     hot_sets = hot;
@@ -1177,6 +1203,7 @@ module tb_sbuf;
 
     measure_targets();
     ecc_directed();
+    discard_directed();
 
     random_phase(6000, 1, 60);
     quiesce(40000);
