@@ -325,7 +325,22 @@ module tb_top;
   endfunction
 
   task automatic wait_done();
+    logic [31:0] status;
+    bit busy;
     while (!programs_done()) @(posedge clk);
+
+    // the last epoch commits only after its marker and both checkpoints, so wait for every
+    // pair's line count (PAIR_STATUS.lines) to reach zero before memory is compared
+    do begin
+      busy = 1'b0;
+      repeat (256) @(posedge clk);
+      for (int p = 0; p < NumPairs; p++) begin
+        if (!pair_on[p]) continue;
+        u_apb.read(pair_reg(p, OffStatus), status);
+        if (status[26:16] != '0) busy = 1'b1;
+      end
+    end while (busy);
+
     while (u_mem.writes_out != 0 || u_mem.reads_out != 0 || cycle - u_mem.last_activity < 2000)
       @(posedge clk);
   endtask
