@@ -62,7 +62,7 @@ module eb_compare
     output err_evt_t    ecc_o
 );
 
-  localparam int unsigned RecDepth = SkewDepth;
+  localparam int unsigned RecDepth = ReplDepth;
   localparam int unsigned BDepth = SkewDepth;
   localparam int unsigned WrW = $bits(cmp_wr_t);
   localparam int unsigned RdW = $bits(cmp_rd_t);
@@ -477,23 +477,45 @@ module eb_compare
   end
 
   // checkpoint signatures and marker counts
-  logic       sig_main_valid;
-  epoch_t     sig_main_epoch;
-  count_t     sig_main_count;
-  ckpt_word_t sig_main_crc;
-  logic       sig_main_busy;
-  logic       sig_chk_valid;
-  epoch_t     sig_chk_epoch;
-  count_t     sig_chk_count;
-  ckpt_word_t sig_chk_crc;
-  logic       sig_chk_busy;
-  logic       sig_pair;
+  logic             sig_main_valid;
+  epoch_t           sig_main_epoch;
+  count_t           sig_main_count;
+  ckpt_word_t       sig_main_crc;
+  logic             sig_main_busy;
+  logic             sig_chk_valid;
+  epoch_t           sig_chk_epoch;
+  count_t           sig_chk_count;
+  ckpt_word_t       sig_chk_crc;
+  logic             sig_chk_busy;
+  logic             sig_pair;
+  logic       [1:0] boot_q;
+  logic             mark_main;
+  logic             mark_chk;
+
+  // reset-state markers
+  // a core released from reset before this block pulses its count-0 marker while the block is
+  // still in reset, so the first checkpoint word after reset stands for a marker not seen
+  assign mark_main = rst_ni && (ctrl_main_i.marker || (boot_q[0] && ctrl_main_i.ckpt_valid));
+  assign mark_chk  = rst_ni && (ctrl_chk_i.marker || (boot_q[1] && ctrl_chk_i.ckpt_valid));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q <= '1;
+    end else begin
+      if (ctrl_main_i.marker || ctrl_main_i.ckpt_valid) begin
+        boot_q[0] <= 1'b0;
+      end
+      if (ctrl_chk_i.marker || ctrl_chk_i.ckpt_valid) begin
+        boot_q[1] <= 1'b0;
+      end
+    end
+  end
 
   eb_compare_sig u_sig_main (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
-      .marker_i    (ctrl_main_i.marker),
+      .marker_i    (mark_main),
       .count_i     (ctrl_main_i.retired),
       .epoch_i     (epoch_main_i),
       .word_valid_i(ctrl_main_i.ckpt_valid && ckpt_ready_main_i),
@@ -510,7 +532,7 @@ module eb_compare
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
-      .marker_i    (ctrl_chk_i.marker),
+      .marker_i    (mark_chk),
       .count_i     (ctrl_chk_i.retired),
       .epoch_i     (epoch_chk_i),
       .word_valid_i(ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i),

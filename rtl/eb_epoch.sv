@@ -91,6 +91,7 @@ module eb_epoch
   typedef logic [1:0] ahead_t;
 
   // core inputs by role
+  logic   [NumRoles-1:0] boot_q;
   count_t [NumRoles-1:0] count;
   logic   [NumRoles-1:0] marker;
   logic   [NumRoles-1:0] ack;
@@ -98,12 +99,28 @@ module eb_epoch
 
   assign count[Main] = ctrl_main_i.retired;
   assign count[Chk] = ctrl_chk_i.retired;
-  assign marker[Main] = ctrl_main_i.marker;
-  assign marker[Chk] = ctrl_chk_i.marker;
+  assign marker[Main] = ctrl_main_i.marker || (boot_q[Main] && ctrl_main_i.ckpt_valid);
+  assign marker[Chk] = ctrl_chk_i.marker || (boot_q[Chk] && ctrl_chk_i.ckpt_valid);
   assign ack[Main] = ctrl_main_i.halt_ack;
   assign ack[Chk] = ctrl_chk_i.halt_ack;
   assign free[Main] = ckpt_free_main_i;
   assign free[Chk] = ckpt_free_chk_i;
+
+  // reset-state markers
+  // a core released from reset before this block pulses its count-0 marker while the block is
+  // still in reset, so the first checkpoint word after reset stands for a marker not seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q <= '1;
+    end else begin
+      if (ctrl_main_i.marker || ctrl_main_i.ckpt_valid) begin
+        boot_q[Main] <= 1'b0;
+      end
+      if (ctrl_chk_i.marker || ctrl_chk_i.ckpt_valid) begin
+        boot_q[Chk] <= 1'b0;
+      end
+    end
+  end
 
   // registers
   pair_state_e state_q, state_d;
@@ -600,8 +617,7 @@ module eb_epoch
 
   // inputs not used by this unit
   logic unused;
-  assign unused = ^{refuse_reason_i, ctrl_main_i.ckpt_valid, ctrl_main_i.ckpt_data,
-                    ctrl_chk_i.ckpt_valid, ctrl_chk_i.ckpt_data, mismatch_i.kind,
+  assign unused = ^{refuse_reason_i, ctrl_main_i.ckpt_data, ctrl_chk_i.ckpt_data, mismatch_i.kind,
                     mismatch_i.pair, mismatch_i.addr, mismatch_i.syndrome,
                     mismatch_i.corrected, cfg_i};
 

@@ -988,6 +988,55 @@ module tb_compare;
     test_random(60, 30, "after reset");
   endtask
 
+  // count-0 markers of both cores, pulsed in the last cycle of reset or in the first after it
+  task automatic test_reset_marker(bit in_reset);
+    logic [63:0] words[$];
+    int n;
+    do_discard();
+    for (int i = 0; i < CkptWords; i++) words.push_back({$urandom, $urandom});
+    ck_main_words = words;
+    ck_chk_words  = words;
+    ck_main_idx   = 0;
+    ck_chk_idx    = 0;
+    epoch_main    = '0;
+    epoch_chk     = '0;
+    set_policy(0, 0, 0, 0, 0, 100, 100, -1);
+    @(negedge clk);
+    rst_n = 0;
+    idle_inputs();
+    repeat (2) @(negedge clk);
+    if (in_reset) begin
+      ctrl_main.marker = 1'b1;
+      ctrl_chk.marker = 1'b1;
+      ctrl_main.ckpt_valid = 1'b1;
+      ctrl_main.ckpt_data = words[0];
+      ctrl_chk.ckpt_valid = 1'b1;
+      ctrl_chk.ckpt_data = words[0];
+      @(negedge clk);
+      ctrl_main.marker = 1'b0;
+      ctrl_chk.marker = 1'b0;
+      rst_n = 1;
+    end else begin
+      rst_n = 1;
+      ctrl_main.marker = 1'b1;
+      ctrl_chk.marker = 1'b1;
+    end
+    #1;
+    observe();
+    n = 0;
+    while ((ck_main_idx < CkptWords || ck_chk_idx < CkptWords) && n < 1000) begin
+      cycle();
+      n++;
+    end
+    repeat (4) cycle();
+    if (!status.sig_valid || status.sig_epoch != '0 || !status.sig_equal) begin
+      $error("reset marker (in reset %0b): sig_valid %0b epoch %0d equal %0b", in_reset,
+             status.sig_valid, status.sig_epoch, status.sig_equal);
+      errors++;
+    end
+    expect_no_mismatch("reset marker");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1028,6 +1077,8 @@ module tb_compare;
     test_force();
     test_discard_mid();
     test_reset_mid();
+    test_reset_marker(1);
+    test_reset_marker(0);
     do_discard();
     test_random(400, 200, "random long");
     if (max_lag < SkewDepth - 4) begin
