@@ -149,6 +149,15 @@ module eb_capture
 
   assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok_i || halt_i);
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+  logic aw_fifo_valid;
+  aw_entry_t aw_fifo_head;
+  assign aw_head_valid = aw_fifo_valid || aw_fire;
+  assign aw_head = aw_fifo_valid ? aw_fifo_head : aw_entry_t'{
+          aw: axi_req_i.aw,
+          cls: aw_cls,
+          err: aw_err,
+          resp: aw_resp
+      };
 
   eb_fifo #(
       .Width($bits(aw_entry_t)),
@@ -157,12 +166,12 @@ module eb_capture
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(aw_fire),
+      .push_valid_i(aw_fire && !(!aw_fifo_valid && aw_pop)),
       .push_data_i (aw_entry_t'{aw: axi_req_i.aw, cls: aw_cls, err: aw_err, resp: aw_resp}),
       .push_ready_o(aw_push_ready),
-      .pop_valid_o (aw_head_valid),
-      .pop_data_o  (aw_head),
-      .pop_ready_i (aw_pop),
+      .pop_valid_o (aw_fifo_valid),
+      .pop_data_o  (aw_fifo_head),
+      .pop_ready_i (aw_pop && aw_fifo_valid),
       .count_o     (aw_cnt)
   );
 
