@@ -43,14 +43,15 @@ Review of the architecture
      - restart target missed
      - A rollback discards every uncommitted epoch at once and restores the
        committed checkpoint. The logs replay N.
-     - commit and replay model, passed. Not yet run: uc1_upset
+     - commit and replay model, passed. uc1_upset (``+halt_hold``), passed
    * - DR-4
      - Pair 0 failed every epoch and its open lines held all four ways of some
        sets. Pair 1 was refused there until pair 0's discard.
      - fairness missed, containment broken
      - Set rule: an uncommitted allocation leaves a free or committed way for
        each other active pair with no uncommitted line in the set.
-     - store buffer model, see its row. Not yet run: tb_sbuf set rule, uc2_contain
+     - store buffer model, see its row. tb_sbuf set rule, passed. uc2_contain
+       fails for another reason (known issue, see DR-9)
    * - DR-5
      - An interrupt due at a boundary closed in front of a presented device
        read. The core trapped before the read retired, the read issued anyway,
@@ -71,7 +72,7 @@ Review of the architecture
      - data corruption
      - The gather register is flushed at the main core's marker, and commit
        waits for the flush.
-     - store buffer model. Not yet run: tb_sbuf flush at marker
+     - store buffer model. tb_sbuf, conflict and watermark, passed
    * - DR-8
      - A descriptor line waited behind an older copy while the doorbell device
        write of the same commit issued at once.
@@ -85,18 +86,20 @@ Review of the architecture
      - fairness missed
      - Line limits in proportion to the weights, refused sets move to the front
        of the drain order, checkpoint streams overlap the next epoch.
-     - not yet run: uc2_contain
+     - uc2_contain fails: the healthy pairs cannot store fast enough to stay
+       backlogged (known issue)
    * - DR-10
      - A 4-beat fill before each store. A 32-beat replication FIFO stopped the
        main core at a skew of 8 writes.
      - skew target missed
      - Replication FIFO of 128 beats per pair.
-     - not yet run: skew
+     - skew fails: the test's load rate reaches 69 of the 128 beats (known
+       issue); no fill-based test yet
    * - DR-11
      - The byte masks of the lines had no storage.
      - area, unprotected state
      - Masks are stored with the data under SECDED, 648 bits per line.
-     - not yet run: tb_sbuf ECC injection
+     - tb_sbuf ECC injection, passed
    * - DR-12
      - An 8-byte load took bytes 0-3 from an older committed line. A younger
        copy drained before the load's memory read, which returned its bytes
@@ -104,13 +107,14 @@ Review of the architecture
      - torn load (minor)
      - A line in an outstanding read's overlay is pinned until the read
        returns.
-     - store buffer model, passed for this case. Not yet run: forward
+     - store buffer model, passed for this case. tb_sbuf pins and forward,
+       passed
    * - DR-13
      - Freeing a way left its bit in other lines' same-tag masks, so a reused
        way looked like an older copy.
      - possible deadlock (minor)
      - Freeing a way clears its bit in every mask of the set.
-     - store buffer model invariant on the masks. Not yet run: tb_sbuf
+     - store buffer model invariant on the masks. tb_sbuf, passed
    * - DR-14
      - Both cores load X = 5, store 6 into their write-through L1s, and the
        epoch rolls back. Nothing invalidates the L1s, so the replay reads 6
@@ -119,7 +123,7 @@ Review of the architecture
      - Core contract rule K7: both cores invalidate their L1 data caches and
        drop halted fills and untaken interrupts before restart, within the
        restore. The core models have an L1.
-     - not yet run: uc1_upset with L1 core models
+     - not yet run: the core models have no L1 yet
    * - DR-15
      - Pairs 0 and 1 both run AMOADD on shared X = 5. Both read 5 before
        either takes the line lock, and X ends at 6.
@@ -156,7 +160,8 @@ Review of the architecture
      - Cores acknowledge halt without waiting for their responses. The answers
        run at one beat per cycle in parallel with the restore, restart waits
        for both, and each core has at most 64 R beats outstanding.
-     - not yet run: rollback_many_reads
+     - uc1_upset measures restart with single-beat loads (worst 91 cycles).
+       Not yet run: rollback_many_reads with 4-beat fills
    * - DR-19
      - Four active pairs with weights 1:4:2:1 store single beats to random
        lines. The set rule closes each epoch after about 20 lines, and with an
