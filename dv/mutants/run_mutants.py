@@ -44,11 +44,11 @@ def run_one(row):
     lines = open(target).read().split("\n")
     number = int(line) - 1
     if number >= len(lines) or lines[number].strip() != old:
-        # the line may have moved: take it only where its text is unique in the file
+        # the line may have moved: take the place of its text nearest to where it was drawn
         places = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(places) != 1:
+        if not places:
             return ident, "gone", f"line {line} of {path} no longer reads as the table says"
-        number = places[0]
+        number = min(places, key=lambda i: abs(i - number))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + new
     open(target, "w").write("\n".join(lines))
@@ -75,7 +75,7 @@ def main():
     rows = table("mutants.tsv")[1:]
     enabled = set(listed("enabled_units.txt"))
     known = listed("known_survivors.txt")
-    todo = [row for row in rows if row[1] in enabled]
+    todo = [row for row in rows if row[1] in enabled and (len(sys.argv) < 2 or row[0] in sys.argv[1:])]
     if not rows:
         print("no mutant table")
         return 1
