@@ -82,13 +82,14 @@ gcc-riscv64-unknown-elf and run on Spike with `--log-commits`.
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 101 upsets (uc1_upset, 5 large seeds and 1 small) | `make test` |
+| Restart after detection | 100 cycles at most | 91 cycles worst over 213 upsets (uc1_upset with `+halt_hold`, 10 large seeds and 2 small) | `make test` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's | `make test` |
 | Drain port use while committed data waits | 90% of cycles | 99.8% (uc4_drain) | `make test` |
 | Healthy pair's share per 10,000 cycles | within 5% of its weight share | missed: 0.458 / 0.361 / 0.181 against 0.571 / 0.286 / 0.143 (uc2_contain) | `make test` |
 | Write acceptance within a line | 1 beat per cycle | 96 beats behind a beat of the same line with no stall (tb_sbuf) | `make test` |
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
-| Mutants killed | 30, at most two waived | see `make mutants` | `make mutants` |
+| Mutants killed | every one, at most two waived | 24 of 30 killed, 6 survivors listed in `dv/mutants/known_survivors.txt` | `make mutants` |
+| Clock at the ASAP7 slow corner, per unit, by the synthesis estimate | 480 MHz (2,083 ps) | met by eb_sbuf (492,681 cells, 8 ps to spare), eb_compare (3 ps), eb_epoch (0 ps), eb_ckpt (27 ps), eb_quota (6 ps), eb_fwd (19 ps), eb_drain (17 ps), eb_csr (12 ps); missed by eb_capture by 5 ps | `make synth-unit UNIT=...` |
 
 ## Known issues
 
@@ -102,6 +103,8 @@ gcc-riscv64-unknown-elf and run on Spike with `--log-commits`.
 | Set rule limits scattered stores (design review DR-19) | With four active pairs an epoch of single-beat stores to random lines closes after about 20 lines. No change in this release. |
 | Core models have no L1 data cache | Rule K7 (L1 invalidation before restart) and multi-beat fills are not exercised. |
 | Use cases 3 and 5 not run | They need eb_io and eb_ras. |
+| eb_capture misses 480 MHz by 5 ps in unit synthesis | The path from the AW input through classification to the eb_io request, which a write beat now uses in the cycle its AW is accepted. |
+| Mutant survivors | Six one-line faults survive their unit's own test (`dv/mutants/known_survivors.txt`); four are likely equivalent but not proved. |
 | No coverage, formal proofs, synthesis of the whole block, layout or equivalence run | Not run in this release. |
 | New-line lookups in the small build | One pair presents one beat at a time (rule K1), so it gets a new line about every 4 cycles. The figure of 1 per cycle is met across the four pairs of the large build. |
 | Synthesis lint warns of reads past the end of 1-entry and 3-entry arrays (SV-276) | In eb_capture and eb_csr; simulation gives x there and the netlist any value. |
