@@ -105,6 +105,7 @@ gcc-riscv64-unknown-elf and run on Spike with `--log-commits`.
 | Use cases 3 and 5 not run | They need eb_io and eb_ras. |
 | eb_capture misses 480 MHz by 5 ps in unit synthesis | The path from the AW input through classification to the eb_io request, which a write beat now uses in the cycle its AW is accepted. |
 | Mutant survivors | Six one-line faults survive their unit's own test (`dv/mutants/known_survivors.txt`); four are likely equivalent but not proved. |
+| `.ci/run` takes about 16 minutes on 8 cores | Above the 10-minute aim. The large-build top-level tests and the store buffer mutants are the longest runs. |
 | No coverage, formal proofs, synthesis of the whole block, layout or equivalence run | Not run in this release. |
 | New-line lookups in the small build | One pair presents one beat at a time (rule K1), so it gets a new line about every 4 cycles. The figure of 1 per cycle is met across the four pairs of the large build. |
 | Synthesis lint warns of reads past the end of 1-entry and 3-entry arrays (SV-276) | In eb_capture and eb_csr; simulation gives x there and the netlist any value. |
