@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/eb_pkg.sv
+rtl/lib/eb_ram_pkg.sv
 rtl/eb_sbuf_pkg.sv
 rtl/lib/eb_find_first.sv
 rtl/lib/eb_popcount.sv

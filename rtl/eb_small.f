@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +define+EB_SMALL
 rtl/eb_pkg.sv
+rtl/lib/eb_ram_pkg.sv
 rtl/eb_sbuf_pkg.sv
 rtl/lib/eb_find_first.sv
 rtl/lib/eb_popcount.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/eb_pkg.sv
+rtl/lib/eb_ram_pkg.sv
 rtl/lib/eb_secded_enc.sv
 rtl/lib/eb_secded_dec.sv
 rtl/lib/eb_ram_1rw.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/eb_pkg.sv
+rtl/lib/eb_ram_pkg.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
