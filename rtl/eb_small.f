@@ -1,39 +1,2 @@
-+incdir+rtl/include
 +define+EB_SMALL
-rtl/eb_pkg.sv
-rtl/lib/eb_ram_pkg.sv
-rtl/eb_sbuf_pkg.sv
-rtl/lib/eb_find_first.sv
-rtl/lib/eb_popcount.sv
-rtl/lib/eb_secded_enc.sv
-rtl/lib/eb_secded_dec.sv
-rtl/lib/eb_fifo.sv
-rtl/lib/eb_rr_arb.sv
-rtl/lib/eb_rst_sync.sv
-rtl/lib/eb_ram_1rw.sv
-rtl/lib/eb_ram_1r1w.sv
-rtl/eb_capture.sv
-rtl/eb_capture_class.sv
-rtl/eb_capture_track.sv
-rtl/eb_ckpt.sv
-rtl/eb_compare.sv
-rtl/eb_compare_fifo.sv
-rtl/eb_compare_pend.sv
-rtl/eb_compare_sig.sv
-rtl/eb_csr.sv
-rtl/eb_drain.sv
-rtl/eb_drain_dwrr.sv
-rtl/eb_drain_fw.sv
-rtl/eb_drain_rd.sv
-rtl/eb_epoch.sv
-rtl/eb_fwd.sv
-rtl/eb_quota.sv
-rtl/eb_sbuf.sv
-rtl/eb_sbuf_bank.sv
-rtl/eb_sbuf_fwd.sv
-rtl/eb_sbuf_gather.sv
-rtl/eb_sbuf_lines.sv
-rtl/eb_sbuf_lookup.sv
-rtl/eb_sbuf_order.sv
-rtl/eb_pair.sv
-rtl/eb_top.sv
+-f rtl/eb_large.f
