@@ -51,6 +51,7 @@ module eb_epoch
     input  logic        ckpt_free_main_i,
     input  logic        ckpt_free_chk_i,
     input  logic        commit_defer_i,
+    input  logic        front_hold_i,
 
     // errors in pair state
     input logic uncorr_i,
@@ -71,6 +72,8 @@ module eb_epoch
     output logic           fenced_o,
     output logic           restoring_o,
     output logic     [1:0] retries_o,
+    output logic           front_clear_o,
+    output epoch_view_t    view_o,
     output err_evt_t       err_o
 );
 
@@ -131,6 +134,7 @@ module eb_epoch
   count_t lim_b_q, lim_b_d;
   logic lim_b_fixed_q, lim_b_fixed_d;
   logic closed_a_q, closed_a_d;
+  logic front_a_q, front_a_d;
   logic margin_pend_q, margin_pend_d;
   ahead_t [NumRoles-1:0] ahead_q, ahead_d;
   logic [NumRoles-1:0] issued_q, issued_d;
@@ -226,7 +230,7 @@ module eb_epoch
 
   // closes apply only while both cores run the oldest open epoch
   assign closable = running && !detect && has_ckpt_q && both_in_a && !(|marker);
-  assign front_ok = closable && (refuse_i || close_front_i)
+  assign front_ok = closable && (refuse_i || close_front_i) && !front_hold_i
       && (count[Main] > start_a_q) && (count[Chk] <= count[Main]) && (count[Main] < lim_a_q);
   assign margin_ok = closable && margin_pend_q && (margin_q < lim_a_q);
 
@@ -308,6 +312,7 @@ module eb_epoch
     lim_b_d = lim_b_q;
     lim_b_fixed_d = lim_b_fixed_q;
     closed_a_d = closed_a_q;
+    front_a_d = front_a_q;
     margin_pend_d = margin_pend_q;
     ahead_d = ahead_q;
     issued_d = issued_q;
@@ -348,6 +353,7 @@ module eb_epoch
       lim_a_we = 1'b1;
       lim_b_fixed_d = 1'b0;
       closed_a_d = 1'b0;
+      front_a_d = 1'b0;
       sig_ok_d = 1'b0;
       for (int r = 0; r < NumRoles; r++) begin
         ahead_d[r] = ahead_q[r] - 1'b1;
@@ -405,6 +411,9 @@ module eb_epoch
     if (front_ok || (closable && margin_pend_q)) begin
       closed_a_d = 1'b1;
     end
+    if (front_ok) begin
+      front_a_d = 1'b1;
+    end
 
     // rollback sequence
     case (state_q)
@@ -442,6 +451,7 @@ module eb_epoch
           start_a_d = '0;
           lim_b_fixed_d = 1'b0;
           closed_a_d = 1'b0;
+          front_a_d = 1'b0;
           margin_pend_d = 1'b0;
           retries_d = '0;
           ahead_d = '0;
@@ -465,6 +475,7 @@ module eb_epoch
       cnt_ok_d = '0;
       sig_ok_d = 1'b0;
       lim_b_fixed_d = 1'b0;
+      front_a_d = 1'b0;
       flush_d = 1'b0;
       halt_cnt_d = '0;
       acked_d = '0;
@@ -502,6 +513,7 @@ module eb_epoch
       lim_b_q <= '0;
       lim_b_fixed_q <= 1'b0;
       closed_a_q <= 1'b0;
+      front_a_q <= 1'b0;
       margin_pend_q <= 1'b0;
       ahead_q <= '0;
       issued_q <= '1;
@@ -533,6 +545,7 @@ module eb_epoch
       lim_b_q <= lim_b_d;
       lim_b_fixed_q <= lim_b_fixed_d;
       closed_a_q <= closed_a_d;
+      front_a_q <= front_a_d;
       margin_pend_q <= margin_pend_d;
       ahead_q <= ahead_d;
       issued_q <= issued_d;
@@ -614,6 +627,22 @@ module eb_epoch
   assign restoring_o = state_q == StRestore;
   assign retries_o = retries_q;
   assign err_o = err_q;
+
+  // the main core stands at the first instruction of its epoch
+  assign front_clear_o = retire_ok_main_o
+      && (((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
+          || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q)));
+
+  assign view_o = '{
+          running: running && active_o,
+          commit: commit_q,
+          commit_epoch: commit_epoch_q,
+          commit_count: start_a_q,
+          boundary: lim_a_q,
+          closed: closed_a_q,
+          front: front_a_q,
+          restart: restart_q
+      };
 
   // inputs not used by this unit
   logic unused;

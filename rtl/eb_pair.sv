@@ -57,6 +57,7 @@ module eb_pair
     input irq_id_t irq_id_i,
     input count_t  irq_count_i,
     input logic    irq_close_i,
+    input logic    front_hold_i,
 
     // quota closes
     input logic wm_close_i,
@@ -91,6 +92,7 @@ module eb_pair
     output logic         restoring_o,
     output logic   [1:0] retries_o,
     output epoch_t       epoch_o,
+    output epoch_view_t  view_o,
 
     // error events
     output err_evt_t main_err_o,
@@ -113,6 +115,10 @@ module eb_pair
   logic chk_idle;
   logic close_front;
   logic close_margin;
+  // verilator lint_off UNUSEDSIGNAL
+  // taken by the main core's capture once device accesses close in front of themselves
+  logic front_clear;
+  // verilator lint_on UNUSEDSIGNAL
   cmp_status_t cmp_status;
 
   // main core towards compare
@@ -331,6 +337,7 @@ module eb_pair
       .ckpt_free_main_i(ckpt_free_main_i),
       .ckpt_free_chk_i (ckpt_free_chk_i),
       .commit_defer_i  (commit_defer_i),
+      .front_hold_i    (front_hold_i),
       .uncorr_i        (uncorr_i),
       .fatal_i         (fatal_i),
       .commit_o        (commit_o),
@@ -343,6 +350,8 @@ module eb_pair
       .fenced_o        (fenced_o),
       .restoring_o     (restoring_o),
       .retries_o       (retries_o),
+      .front_clear_o   (front_clear),
+      .view_o          (view_o),
       .err_o           (epoch_err_o)
   );
 

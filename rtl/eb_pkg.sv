@@ -538,7 +538,8 @@ package eb_pkg;
     InjSkew     = 3'd3,
     InjRepl     = 3'd4,
     InjIoLog    = 3'd5,
-    InjMismatch = 3'd6
+    InjMismatch = 3'd6,
+    InjIrqLog   = 3'd7
   } inj_target_e;
 
   typedef struct packed {
@@ -570,6 +571,18 @@ package eb_pkg;
     logic [ApbDataW-1:0] rdata;
     logic                err;
   } regwin_rsp_t;
+
+  // epoch state of a pair for the i/o and interrupt units
+  typedef struct packed {
+    logic   running;
+    logic   commit;
+    epoch_t commit_epoch;
+    count_t commit_count;
+    count_t boundary;
+    logic   closed;
+    logic   front;
+    logic   restart;
+  } epoch_view_t;
 
   // per-pair configuration from eb_csr
   typedef struct packed {

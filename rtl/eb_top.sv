@@ -149,6 +149,7 @@ module eb_top
   pair_t ird_rsp_pair;
   mrd_rsp_t ird_rsp;
   irq_route_t [NumIrqs-1:0] irq_route;
+  epoch_view_t [NumPairs-1:0] view;
   logic locked;
   regwin_req_t ras_req;
   // verilator lint_on UNUSEDSIGNAL
@@ -246,6 +247,7 @@ module eb_top
         .irq_id_i            ('0),
         .irq_count_i         ('0),
         .irq_close_i         (1'b0),
+        .front_hold_i        (1'b0),
         .wm_close_i          (wm_close[p]),
         .reclaim_close_i     (reclaim_close[p]),
         .ckpt_ready_main_i   (ckpt_ready[2*p]),
@@ -272,6 +274,7 @@ module eb_top
         .restoring_o         (restoring[p]),
         .retries_o           (retries[p]),
         .epoch_o             (epoch[p]),
+        .view_o              (view[p]),
         .main_err_o          (main_err[p]),
         .chk_err_o           (chk_err[p]),
         .mismatch_o          (mismatch[p]),

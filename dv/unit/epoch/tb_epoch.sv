@@ -102,6 +102,7 @@ module tb_epoch;
       .ckpt_free_main_i(ckpt_free_main),
       .ckpt_free_chk_i (ckpt_free_chk),
       .commit_defer_i  (commit_defer),
+      .front_hold_i    (1'b0),
       .uncorr_i        (uncorr),
       .fatal_i         (fatal),
       .commit_o        (commit),
@@ -114,6 +115,8 @@ module tb_epoch;
       .fenced_o        (fenced),
       .restoring_o     (restoring),
       .retries_o       (retries),
+      .front_clear_o   (),
+      .view_o          (),
       .err_o           (err)
   );
 
