@@ -27,6 +27,8 @@ rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd.sv
 rtl/eb_quota.sv
+rtl/eb_ras_rec.sv
+rtl/eb_ras.sv
 rtl/eb_sbuf.sv
 rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_fwd.sv

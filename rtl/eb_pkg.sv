@@ -530,6 +530,48 @@ package eb_pkg;
     logic              corrected;
   } err_evt_t;
 
+  // severity of a ras record
+  typedef enum logic [1:0] {
+    SevCorrected   = 2'd0,
+    SevUncorrected = 2'd1,
+    SevFatal       = 2'd2
+  } err_sev_e;
+
+  // one error as a ras record takes it
+  typedef struct packed {
+    err_kind_e          kind;
+    err_sev_e           sev;
+    addr_t              addr;
+    logic [EccSynW-1:0] syndrome;
+  } ras_evt_t;
+
+  // ras sources, seven per pair and two for the block
+  localparam int unsigned RasSrcPerPair = 7;
+  localparam int unsigned RasSrcMismatch = 0;
+  localparam int unsigned RasSrcTimeout = 1;
+  localparam int unsigned RasSrcFence = 2;
+  localparam int unsigned RasSrcFirewall = 3;
+  localparam int unsigned RasSrcCkpt = 4;
+  localparam int unsigned RasSrcIoLog = 5;
+  localparam int unsigned RasSrcMgr = 6;
+  localparam int unsigned RasSrcSbuf = 28;
+  localparam int unsigned RasSrcFifo = 29;
+  localparam int unsigned RasNumSrc = 30;
+  localparam int unsigned RasSrcW = 5;
+  localparam int unsigned RasStampW = 64;
+
+  // registers of a ras record
+  typedef enum logic [2:0] {
+    RecStatus   = 3'd0,
+    RecAddrLo   = 3'd1,
+    RecAddrHi   = 3'd2,
+    RecSyndrome = 3'd3,
+    RecTimeLo   = 3'd4,
+    RecTimeHi   = 3'd5,
+    RecCount    = 3'd6,
+    RecBucket   = 3'd7
+  } ras_reg_e;
+
   // error injection targets
   typedef enum logic [2:0] {
     InjNone     = 3'd0,
@@ -565,6 +607,7 @@ package eb_pkg;
     logic                write;
     logic [RegWinW-1:0]  addr;
     logic [ApbDataW-1:0] wdata;
+    logic [ApbDataW/8-1:0] strb;
   } regwin_req_t;
 
   typedef struct packed {

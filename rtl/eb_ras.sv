@@ -1,0 +1,563 @@
+`include "eb_assert.svh"
+
+module eb_ras
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // register window
+    input  regwin_req_t req_i,
+    output regwin_rsp_t rsp_o,
+
+    // error events
+    input err_evt_t [NumPairs-1:0] main_err_i,
+    input err_evt_t [NumPairs-1:0] chk_err_i,
+    input err_evt_t [NumPairs-1:0] mismatch_i,
+    input err_evt_t [NumPairs-1:0] cmp_ecc_i,
+    input err_evt_t [NumPairs-1:0] epoch_err_i,
+    input err_evt_t [NumPairs-1:0] io_err_i,
+    input err_evt_t                sbuf_ecc_i,
+    input err_evt_t                ckpt_ecc_i,
+    input err_evt_t                drain_err_i,
+    input err_evt_t                irq_ecc_i,
+    input logic     [NumPairs-1:0] fatal_i,
+
+    // escalation
+    output logic  [NumPairs-1:0] nmi_o,
+    output logic                 fault_no,
+    output logic                 ras_irq_o,
+    output pair_t                ras_pair_o
+);
+
+  localparam int unsigned PortsPerPair = 6;
+  localparam int unsigned SbufPort = PortsPerPair * NumPairs;
+  localparam int unsigned CkptPort = SbufPort + 1;
+  localparam int unsigned DrainPort = SbufPort + 2;
+  localparam int unsigned IrqPort = SbufPort + 3;
+  localparam int unsigned NumPorts = SbufPort + 4;
+  localparam int unsigned CorrW = $clog2(NumPorts + 1);
+  localparam int unsigned DelayW = 16;
+  localparam int unsigned RegIdxW = 3;
+  localparam int unsigned CtrlSlot = RasNumSrc;
+  localparam int unsigned AckW = 4;
+  localparam int unsigned IrqEnBit = 8;
+  localparam int unsigned FaultBit = 8;
+  localparam logic [DelayW-1:0] DefaultDelay = 16'd256;
+
+  typedef logic [NumPorts-1:0] port_vec_t;
+  typedef logic [RasNumSrc-1:0] src_vec_t;
+  typedef logic [ApbDataW-1:0] word_t;
+  typedef logic [DelayW-1:0] delay_t;
+
+  // window registers of the unit
+  typedef enum logic [RegIdxW-1:0] {
+    CtrlRas    = 3'd0,
+    CtrlEscal  = 3'd1,
+    CtrlAck    = 3'd2,
+    CtrlStatus = 3'd3
+  } ctrl_reg_e;
+
+  // cycle counter, the stamp is the count of the cycle an event arrives
+  logic [RasStampW-1:0] cycle_q;
+  logic [RasStampW-1:0] stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      stamp_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      stamp_q <= cycle_q;
+    end
+  end
+
+  // routing of every port to its source, severity and pair
+  port_vec_t                              ev_valid;
+  ras_evt_t  [NumPorts-1:0]               ev;
+  src_vec_t  [NumPorts-1:0]               ev_src;
+  logic      [NumPorts-1:0][NumPairs-1:0] ev_pair;
+
+  function automatic src_vec_t src_hot(int unsigned src);
+    src_vec_t hot;
+    for (int s = 0; s < RasNumSrc; s++) begin
+      hot[s] = src == s;
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [NumPairs-1:0] pair_hot(pair_t pair);
+    logic [NumPairs-1:0] hot;
+    for (int p = 0; p < NumPairs; p++) begin
+      hot[p] = pair == pair_t'(p);
+    end
+    return hot;
+  endfunction
+
+  // ports in one flat list
+  err_evt_t [NumPorts-1:0] raw;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      raw[PortsPerPair*p]   = main_err_i[p];
+      raw[PortsPerPair*p+1] = chk_err_i[p];
+      raw[PortsPerPair*p+2] = mismatch_i[p];
+      raw[PortsPerPair*p+3] = cmp_ecc_i[p];
+      raw[PortsPerPair*p+4] = epoch_err_i[p];
+      raw[PortsPerPair*p+5] = io_err_i[p];
+    end
+    raw[SbufPort]  = sbuf_ecc_i;
+    raw[CkptPort]  = ckpt_ecc_i;
+    raw[DrainPort] = drain_err_i;
+    raw[IrqPort]   = irq_ecc_i;
+  end
+
+  always_comb begin
+    ev_src  = '0;
+    ev_pair = '0;
+    for (int i = 0; i < NumPorts; i++) begin
+      ev_valid[i]    = raw[i].valid;
+      ev[i].kind     = raw[i].kind;
+      ev[i].sev      = SevUncorrected;
+      ev[i].addr     = raw[i].addr;
+      ev[i].syndrome = raw[i].syndrome;
+    end
+
+    for (int p = 0; p < NumPairs; p++) begin
+      int unsigned base;
+      int unsigned src;
+      base = PortsPerPair * p;
+      src = RasSrcPerPair * p;
+
+      // access refusals of both cores
+      ev_src[base] = src_hot(src + RasSrcFirewall);
+      ev_src[base+1] = src_hot(src + RasSrcFirewall);
+
+      // compare failures, an uncorrectable fifo word included
+      if (raw[base+2].kind == ErrTimeout) begin
+        ev_src[base+2] = src_hot(src + RasSrcTimeout);
+      end else if (raw[base+2].kind == ErrFifoEcc) begin
+        ev_src[base+2] = src_hot(RasSrcFifo);
+      end else begin
+        ev_src[base+2] = src_hot(src + RasSrcMismatch);
+      end
+
+      // corrected fifo words
+      ev[base+3].kind = ErrFifoEcc;
+      ev[base+3].sev  = raw[base+3].corrected ? SevCorrected : SevUncorrected;
+      ev_src[base+3]  = src_hot(RasSrcFifo);
+
+      // fences
+      ev[base+4].sev  = SevFatal;
+      ev_src[base+4]  = src_hot(src + RasSrcFence);
+
+      // i/o log words and device access responses
+      if (raw[base+5].kind == ErrIoLogEcc) begin
+        ev[base+5].sev = raw[base+5].corrected ? SevCorrected : SevFatal;
+        ev_src[base+5] = src_hot(src + RasSrcIoLog);
+      end else begin
+        ev_src[base+5] = src_hot(src + RasSrcMgr);
+      end
+
+      for (int i = 0; i < PortsPerPair; i++) begin
+        ev_pair[base+i] = pair_hot(pair_t'(p));
+      end
+    end
+
+    // store buffer words, uncorrectable in a committed line is fatal for its owner
+    ev[SbufPort].kind = ErrSbufEcc;
+    if (sbuf_ecc_i.corrected) begin
+      ev[SbufPort].sev = SevCorrected;
+    end else if (sbuf_ecc_i.kind == ErrSbufEcc) begin
+      ev[SbufPort].sev = SevFatal;
+    end
+    ev_src[SbufPort] = src_hot(RasSrcSbuf);
+    ev_pair[SbufPort] = pair_hot(sbuf_ecc_i.pair);
+
+    // checkpoint words
+    ev[CkptPort].kind = ErrCkptEcc;
+    ev[CkptPort].sev = ckpt_ecc_i.corrected ? SevCorrected : SevFatal;
+    ev_pair[CkptPort] = pair_hot(ckpt_ecc_i.pair);
+
+    // drain responses and the firewall at issue
+    ev_pair[DrainPort] = pair_hot(drain_err_i.pair);
+
+    // interrupt log words
+    ev[IrqPort].sev = irq_ecc_i.corrected ? SevCorrected : SevFatal;
+    ev_pair[IrqPort] = pair_hot(irq_ecc_i.pair);
+
+    for (int p = 0; p < NumPairs; p++) begin
+      int unsigned src;
+      src = RasSrcPerPair * p;
+      if (ckpt_ecc_i.pair == pair_t'(p)) begin
+        ev_src[CkptPort] = src_hot(src + RasSrcCkpt);
+      end
+      if (drain_err_i.pair == pair_t'(p)) begin
+        ev_src[DrainPort] =
+            src_hot(src + ((drain_err_i.kind == ErrMgrResp) ? RasSrcMgr : RasSrcFirewall));
+      end
+      if (irq_ecc_i.pair == pair_t'(p)) begin
+        ev_src[IrqPort] = src_hot(src + RasSrcIoLog);
+      end
+    end
+  end
+
+  // the checkpoint kind is fixed, a drain error is never corrected, and per-pair ports carry
+  // their own pair
+  logic unused_fields;
+
+  always_comb begin
+    unused_fields = ^{ckpt_ecc_i.kind, drain_err_i.corrected};
+    for (int p = 0; p < NumPairs; p++) begin
+      unused_fields ^= ^{main_err_i[p].pair, main_err_i[p].corrected, chk_err_i[p].pair,
+                         chk_err_i[p].corrected, mismatch_i[p].pair, mismatch_i[p].corrected,
+                         cmp_ecc_i[p].pair, cmp_ecc_i[p].kind, epoch_err_i[p].pair,
+                         epoch_err_i[p].corrected, io_err_i[p].pair};
+    end
+  end
+
+  // events are taken into registers first, detection timing counts from here
+  port_vec_t                              in_valid_q;
+  ras_evt_t  [NumPorts-1:0]               in_evt_q;
+  src_vec_t  [NumPorts-1:0]               in_src_q;
+  logic      [NumPorts-1:0][NumPairs-1:0] in_pair_q;
+  logic      [NumPairs-1:0]               in_fatal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= '0;
+      in_evt_q   <= '0;
+      in_src_q   <= '0;
+      in_pair_q  <= '0;
+      in_fatal_q <= '0;
+    end else begin
+      in_valid_q <= ev_valid;
+      in_fatal_q <= fatal_i;
+      for (int i = 0; i < NumPorts; i++) begin
+        in_src_q[i]  <= ev_valid[i] ? ev_src[i] : '0;
+        in_pair_q[i] <= ev_valid[i] ? ev_pair[i] : '0;
+        if (ev_valid[i]) begin
+          in_evt_q[i] <= ev[i];
+        end
+      end
+    end
+  end
+
+  // per source: the lowest port wins the record, corrected errors are all counted
+  src_vec_t                            src_hit;
+  src_vec_t                            src_multi;
+  ras_evt_t [RasNumSrc-1:0]            src_evt;
+  logic     [RasNumSrc-1:0][CorrW-1:0] src_corr;
+
+  always_comb begin
+    src_hit   = '0;
+    src_multi = '0;
+    src_evt   = '0;
+    src_corr  = '0;
+    for (int s = 0; s < RasNumSrc; s++) begin
+      for (int i = 0; i < NumPorts; i++) begin
+        if (in_src_q[i][s]) begin
+          if (src_hit[s]) begin
+            src_multi[s] = 1'b1;
+          end else begin
+            src_hit[s] = 1'b1;
+            src_evt[s] = in_evt_q[i];
+          end
+          if (in_evt_q[i].sev == SevCorrected) begin
+            src_corr[s] = src_corr[s] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // per pair: errors that escalate
+  logic [NumPairs-1:0] uncorr;
+  logic [NumPairs-1:0] fatal;
+
+  always_comb begin
+    uncorr = '0;
+    fatal  = in_fatal_q;
+    for (int i = 0; i < NumPorts; i++) begin
+      if (in_valid_q[i] && (in_evt_q[i].sev != SevCorrected)) begin
+        uncorr = uncorr | in_pair_q[i];
+      end
+      if (in_valid_q[i] && (in_evt_q[i].sev == SevFatal)) begin
+        fatal = fatal | in_pair_q[i];
+      end
+    end
+    uncorr = uncorr | fatal;
+  end
+
+  // window decode
+  logic     [  RasSrcW-1:0] slot;
+  ras_reg_e                 reg_idx;
+  word_t                    wmask;
+  logic                     rec_slot;
+  logic                     rec_exists;
+  logic                     ctrl_slot;
+  logic                     read_only;
+  logic                     win_err;
+  logic                     win_write;
+  src_vec_t                 rec_sel;
+  word_t    [RasNumSrc-1:0] rec_rdata;
+  src_vec_t                 rec_irq;
+
+  assign slot = req_i.addr[RegWinW-1:RegWinW-RasSrcW];
+  assign reg_idx = ras_reg_e'(req_i.addr[RegIdxW+1:2]);
+  assign rec_slot = 32'(slot) < RasNumSrc;
+  assign rec_exists = rec_slot && ((32'(slot) < RasSrcPerPair * NumPairs) ||
+                                   (32'(slot) >= RasSrcSbuf));
+  assign ctrl_slot = 32'(slot) == CtrlSlot;
+
+  always_comb begin
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      wmask[8*b+:8] = {8{req_i.strb[b]}};
+    end
+  end
+
+  // control registers
+  pair_t                 irq_pair_q;
+  logic                  irq_en_q;
+  delay_t                nmi_delay_q;
+  delay_t                fault_delay_q;
+  logic   [NumPairs-1:0] pend_q;
+  logic   [NumPairs-1:0] nmi_q;
+  delay_t [NumPairs-1:0] esc_cnt_q;
+  logic                  fault_q;
+  logic                  irq_q;
+  word_t                 ctrl_cur;
+  word_t                 ctrl_next;
+  logic                  ctrl_bad;
+  logic   [NumPairs-1:0] ack;
+
+  always_comb begin
+    ctrl_cur = '0;
+    unique case (ctrl_reg_e'(reg_idx))
+      CtrlRas: begin
+        ctrl_cur[PairW-1:0] = irq_pair_q;
+        ctrl_cur[IrqEnBit]  = irq_en_q;
+      end
+      CtrlEscal: begin
+        ctrl_cur = {fault_delay_q, nmi_delay_q};
+      end
+      CtrlStatus: begin
+        ctrl_cur[NumPairs-1:0] = nmi_q;
+        ctrl_cur[FaultBit]     = fault_q;
+      end
+      default: begin
+        ctrl_cur = '0;
+      end
+    endcase
+  end
+
+  assign ctrl_next = (ctrl_cur & ~wmask) | (req_i.wdata & wmask);
+  assign ctrl_bad  = (ctrl_reg_e'(reg_idx) == CtrlRas) && (32'(ctrl_next[1:0]) >= NumPairs);
+
+  always_comb begin
+    read_only = 1'b0;
+    win_err   = 1'b0;
+    if (req_i.addr[1:0] != 2'b00) begin
+      win_err = 1'b1;
+    end else if (rec_slot) begin
+      read_only = rec_exists && (reg_idx inside {RecAddrLo, RecAddrHi, RecSyndrome, RecTimeLo,
+                                                  RecTimeHi});
+      win_err = req_i.write && read_only;
+    end else if (ctrl_slot) begin
+      unique case (ctrl_reg_e'(reg_idx))
+        CtrlRas:    win_err = req_i.write && ctrl_bad;
+        CtrlEscal:  win_err = 1'b0;
+        CtrlAck:    win_err = 1'b0;
+        CtrlStatus: win_err = req_i.write;
+        default:    win_err = 1'b1;
+      endcase
+    end else begin
+      win_err = 1'b1;
+    end
+  end
+
+  assign win_write = req_i.valid && req_i.write && !win_err;
+
+  always_comb begin
+    ack = '0;
+    if (win_write && ctrl_slot && (ctrl_reg_e'(reg_idx) == CtrlAck)) begin
+      ack = NumPairs'(req_i.wdata[AckW-1:0] & wmask[AckW-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_pair_q    <= '0;
+      irq_en_q      <= 1'b0;
+      nmi_delay_q   <= DefaultDelay;
+      fault_delay_q <= DefaultDelay;
+    end else if (win_write && ctrl_slot) begin
+      if (ctrl_reg_e'(reg_idx) == CtrlRas) begin
+        irq_pair_q <= ctrl_next[PairW-1:0];
+        irq_en_q   <= ctrl_next[IrqEnBit];
+      end else if (ctrl_reg_e'(reg_idx) == CtrlEscal) begin
+        nmi_delay_q   <= ctrl_next[DelayW-1:0];
+        fault_delay_q <= ctrl_next[ApbDataW-1:DelayW];
+      end
+    end
+  end
+
+  // records
+  for (genvar s = 0; s < RasNumSrc; s++) begin : g_src
+    if ((s < RasSrcPerPair * NumPairs) || (s >= RasSrcSbuf)) begin : g_rec
+      assign rec_sel[s] = req_i.valid && !win_err && (32'(slot) == s);
+
+      eb_ras_rec #(
+          .CorrW(CorrW)
+      ) u_rec (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .hit_i  (src_hit[s]),
+          .multi_i(src_multi[s]),
+          .evt_i  (src_evt[s]),
+          .corr_i (src_corr[s]),
+          .stamp_i(stamp_q),
+          .sel_i  (rec_sel[s]),
+          .write_i(req_i.write),
+          .reg_i  (reg_idx),
+          .wdata_i(req_i.wdata),
+          .wmask_i(wmask),
+          .rdata_o(rec_rdata[s]),
+          .irq_o  (rec_irq[s])
+      );
+    end else begin : g_absent
+      logic unused_src;
+
+      assign unused_src   = ^{src_hit[s], src_multi[s], src_evt[s], src_corr[s], rec_sel[s]};
+      assign rec_sel[s]   = 1'b0;
+      assign rec_rdata[s] = '0;
+      assign rec_irq[s]   = 1'b0;
+    end
+  end
+
+  // escalation, per pair: interrupt, then nmi after nmi_delay, then fault after fault_delay
+  logic   [NumPairs-1:0] pend_d;
+  logic   [NumPairs-1:0] nmi_d;
+  delay_t [NumPairs-1:0] esc_cnt_d;
+  logic                  fault_d;
+
+  always_comb begin
+    pend_d    = pend_q;
+    nmi_d     = nmi_q;
+    esc_cnt_d = esc_cnt_q;
+    fault_d   = fault_q;
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [DelayW:0] step;
+      step = {1'b0, esc_cnt_q[p]} + 1'b1;
+      if (ack[p]) begin
+        pend_d[p]    = 1'b0;
+        nmi_d[p]     = 1'b0;
+        esc_cnt_d[p] = '0;
+      end else if (nmi_q[p]) begin
+        if (!fault_q) begin
+          esc_cnt_d[p] = step[DelayW-1:0];
+          if (step >= {1'b0, fault_delay_q}) begin
+            fault_d = 1'b1;
+          end
+        end
+      end else if (pend_q[p]) begin
+        esc_cnt_d[p] = step[DelayW-1:0];
+        if (step >= {1'b0, nmi_delay_q}) begin
+          nmi_d[p]     = 1'b1;
+          esc_cnt_d[p] = '0;
+          if (fault_delay_q == '0) begin
+            fault_d = 1'b1;
+          end
+        end
+      end
+
+      // a new error after the acknowledge starts again
+      if (uncorr[p] && !pend_d[p]) begin
+        pend_d[p]    = 1'b1;
+        esc_cnt_d[p] = '0;
+        if (nmi_delay_q == '0) begin
+          nmi_d[p] = 1'b1;
+          if (fault_delay_q == '0) begin
+            fault_d = 1'b1;
+          end
+        end
+      end
+
+      // fatal errors skip both delays
+      if (fatal[p]) begin
+        pend_d[p] = 1'b1;
+        nmi_d[p]  = 1'b1;
+        fault_d   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q    <= '0;
+      nmi_q     <= '0;
+      esc_cnt_q <= '0;
+      fault_q   <= 1'b0;
+      irq_q     <= 1'b0;
+    end else begin
+      pend_q    <= pend_d;
+      nmi_q     <= nmi_d;
+      esc_cnt_q <= esc_cnt_d;
+      fault_q   <= fault_d;
+      irq_q     <= irq_en_q && ((uncorr != '0) || (rec_irq != '0));
+    end
+  end
+
+  assign nmi_o      = nmi_q;
+  assign fault_no   = !fault_q;
+  assign ras_irq_o  = irq_q;
+  assign ras_pair_o = irq_pair_q;
+
+  // window answer, registered for the wait state
+  regwin_rsp_t rsp_q;
+  word_t       rec_word;
+
+  always_comb begin
+    rec_word = '0;
+    for (int s = 0; s < RasNumSrc; s++) begin
+      if (32'(slot) == s) begin
+        rec_word = rec_rdata[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else if (req_i.valid) begin
+      rsp_q.err   <= win_err;
+      rsp_q.rdata <= '0;
+      if (!req_i.write && !win_err) begin
+        rsp_q.rdata <= rec_slot ? rec_word : ctrl_cur;
+      end
+    end
+  end
+
+  assign rsp_o = rsp_q;
+
+  `EB_ASSERT(FaultSticky, fault_q |=> fault_q)
+  `EB_ASSERT(NmiPending, nmi_q != '0 |-> (nmi_q & ~pend_q) == '0)
+  `EB_ASSERT(IrqPulseEnabled, irq_q |-> $past(irq_en_q))
+  `EB_ASSERT(FatalNmiNext, fatal != '0 |=> (nmi_q & $past(fatal)) == $past(fatal) && fault_q)
+  `EB_ASSERT_KNOWN(NmiKnown, nmi_o)
+  `EB_ASSERT_KNOWN(FaultKnown, fault_no)
+  `EB_ASSERT_KNOWN(IrqKnown, ras_irq_o)
+  `EB_ASSERT_KNOWN(RspKnown, rsp_o.err)
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_chk
+    `EB_ASSERT(
+        CountBelowDelay,
+        pend_q[p] && !nmi_q[p] |-> esc_cnt_q[p] < nmi_delay_q || $past(nmi_delay_q) != nmi_delay_q)
+  end
+
+  for (genvar i = 0; i < NumPorts; i++) begin : g_port_chk
+    `EB_ASSERT(OneSource, $onehot0(in_src_q[i]))
+    `EB_ASSERT(RoutedWhenValid, in_valid_q[i] |-> $onehot(in_src_q[i]) || (i >= CkptPort))
+  end
+
+endmodule
