@@ -125,6 +125,24 @@ module eb_csr
   ras_state_e                                  ras_state_q;
   regwin_req_t                                 ras_req_q;
 
+  // registers of the addressed pair, selected by comparison so that no build reads past its pairs
+  logic                                        sel_enable;
+  domain_t                                     sel_domain;
+  logic        [   BudgetW-1:0]                sel_budget;
+  logic        [   WeightW-1:0]                sel_weight;
+  logic        [   CreditW-1:0]                sel_credits;
+  line_cnt_t                                   sel_line_limit;
+  line_cnt_t                                   sel_borrow_limit;
+  logic                                        sel_borrow_en;
+  logic        [ HeadroomW-1:0]                sel_headroom;
+  logic        [  TimeoutW-1:0]                sel_timeout;
+  pair_stat_t                                  sel_stat;
+  logic        [  StatCntW-1:0]                sel_commits;
+  logic        [  StatCntW-1:0]                sel_rollbacks;
+  logic        [  StatCntW-1:0]                sel_drained_lo;
+  logic        [  StatCntW-1:0]                sel_drained_hi;
+  logic        [  StatCntW-1:0]                sel_latch;
+
   // address map
   always_comb begin
     logic [MapW-1:0] offset;
@@ -187,14 +205,53 @@ module eb_csr
     end
   end
 
-  // protection attributes are not checked
+  // protection attributes are not checked, and the pair events only feed the counters
   logic unused_pprot;
 
-  assign unused_pprot = ^apb_req_i.pprot;
+  assign unused_pprot = ^{apb_req_i.pprot, sel_stat.commit, sel_stat.rollback, sel_stat.drained};
 
   assign pair_idx   = pair_t'(index);
   assign region_idx = index[RegionIdxW-1:0];
   assign irq_idx    = irq_id_t'(index);
+
+  always_comb begin
+    sel_enable       = 1'b0;
+    sel_domain       = '0;
+    sel_budget       = '0;
+    sel_weight       = '0;
+    sel_credits      = '0;
+    sel_line_limit   = '0;
+    sel_borrow_limit = '0;
+    sel_borrow_en    = 1'b0;
+    sel_headroom     = '0;
+    sel_timeout      = '0;
+    sel_stat         = '0;
+    sel_commits      = '0;
+    sel_rollbacks    = '0;
+    sel_drained_lo   = '0;
+    sel_drained_hi   = '0;
+    sel_latch        = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_idx == pair_t'(p)) begin
+        sel_enable       = enable_q[p];
+        sel_domain       = domain_q[p];
+        sel_budget       = budget_q[p];
+        sel_weight       = weight_q[p];
+        sel_credits      = credits_q[p];
+        sel_line_limit   = line_limit_q[p];
+        sel_borrow_limit = borrow_limit_q[p];
+        sel_borrow_en    = borrow_en_q[p];
+        sel_headroom     = headroom_q[p];
+        sel_timeout      = timeout_q[p];
+        sel_stat         = pair_stat_i[p];
+        sel_commits      = commits_q[p];
+        sel_rollbacks    = rollbacks_q[p];
+        sel_drained_lo   = drained_lo_q[p];
+        sel_drained_hi   = drained_hi_q[p] + StatCntW'(drained_carry_q[p]);
+        sel_latch        = drained_latch_q[p];
+      end
+    end
+  end
 
   // current value, writable and locked bits
   always_comb begin
@@ -218,70 +275,70 @@ module eb_csr
         wmask[0] = 1'b1;
       end
       RegPairCtrl: begin
-        cur[0]     = enable_q[pair_idx];
-        cur[7:4]   = domain_q[pair_idx];
+        cur[0]     = sel_enable;
+        cur[7:4]   = sel_domain;
         wmask[1:0] = 2'b11;
         wmask[7:4] = '1;
         lmask[7:4] = '1;
       end
       RegPairBudget: begin
-        cur[BudgetW-1:0]   = budget_q[pair_idx];
+        cur[BudgetW-1:0]   = sel_budget;
         wmask[BudgetW-1:0] = '1;
       end
       RegPairWeight: begin
-        cur[WeightW-1:0]   = weight_q[pair_idx];
+        cur[WeightW-1:0]   = sel_weight;
         wmask[WeightW-1:0] = '1;
         lmask[WeightW-1:0] = '1;
       end
       RegPairCredits: begin
-        cur[CreditW-1:0]   = credits_q[pair_idx];
+        cur[CreditW-1:0]   = sel_credits;
         wmask[CreditW-1:0] = '1;
         lmask[CreditW-1:0] = '1;
       end
       RegPairLineLimit: begin
-        cur[LineCntW-1:0]   = line_limit_q[pair_idx];
+        cur[LineCntW-1:0]   = sel_line_limit;
         wmask[LineCntW-1:0] = '1;
         lmask[LineCntW-1:0] = '1;
       end
       RegPairBorrow: begin
-        cur[LineCntW-1:0]   = borrow_limit_q[pair_idx];
-        cur[16]             = borrow_en_q[pair_idx];
+        cur[LineCntW-1:0]   = sel_borrow_limit;
+        cur[16]             = sel_borrow_en;
         wmask[LineCntW-1:0] = '1;
         wmask[16]           = 1'b1;
         lmask               = wmask;
       end
       RegPairHeadroom: begin
-        cur[HeadroomW-1:0]   = headroom_q[pair_idx];
+        cur[HeadroomW-1:0]   = sel_headroom;
         wmask[HeadroomW-1:0] = '1;
       end
       RegPairTimeout: begin
-        cur[TimeoutW-1:0]   = timeout_q[pair_idx];
+        cur[TimeoutW-1:0]   = sel_timeout;
         wmask[TimeoutW-1:0] = '1;
       end
       RegPairStatus: begin
-        cur[0]            = pair_stat_i[pair_idx].enabled;
-        cur[1]            = pair_stat_i[pair_idx].fenced;
-        cur[2]            = pair_stat_i[pair_idx].halted;
-        cur[3]            = pair_stat_i[pair_idx].restoring;
-        cur[7:4]          = pair_stat_i[pair_idx].epoch;
-        cur[9:8]          = pair_stat_i[pair_idx].retries;
-        cur[16+:LineCntW] = pair_stat_i[pair_idx].lines;
+        cur[0]            = sel_stat.enabled;
+        cur[1]            = sel_stat.fenced;
+        cur[2]            = sel_stat.halted;
+        cur[3]            = sel_stat.restoring;
+        cur[7:4]          = sel_stat.epoch;
+        cur[9:8]          = sel_stat.retries;
+        cur[16+:LineCntW] = sel_stat.lines;
         read_only         = 1'b1;
       end
       RegPairCommits: begin
-        cur       = commits_q[pair_idx];
+        cur       = sel_commits;
         read_only = 1'b1;
       end
       RegPairRollbacks: begin
-        cur       = rollbacks_q[pair_idx];
+        cur       = sel_rollbacks;
         read_only = 1'b1;
       end
       RegPairDrainedLo: begin
-        cur       = drained_lo_q[pair_idx];
+        cur       = sel_drained_lo;
         read_only = 1'b1;
       end
       RegPairDrainedHi: begin
-        cur       = drained_latch_q[pair_idx];
+        cur       = sel_latch;
         read_only = 1'b1;
       end
       RegFwBase: begin
@@ -345,7 +402,7 @@ module eb_csr
     if (kind == RegIrqRoute) begin
       bad_value = 32'(next[IrqPairLsb+:2]) >= NumPairs;
     end else if (kind == RegInject) begin
-      bad_value = (32'(next[9:8]) >= NumPairs) || (next[6:4] > 3'(InjMismatch));
+      bad_value = 32'(next[9:8]) >= NumPairs;
     end
   end
 
@@ -357,7 +414,7 @@ module eb_csr
   // an access phase whose setup fell in reset is taken as a late setup and answered a cycle later
   logic armed_q;
 
-  assign setup = apb_req_i.psel && (!apb_req_i.penable || !armed_q);
+  assign setup  = apb_req_i.psel && (!apb_req_i.penable || !armed_q);
   assign access = apb_req_i.psel && apb_req_i.penable && armed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -414,6 +471,7 @@ module eb_csr
         ras_req_q.write <= apb_req_i.pwrite;
         ras_req_q.addr  <= apb_req_i.paddr[RegWinW-1:0];
         ras_req_q.wdata <= apb_req_i.pwdata;
+        ras_req_q.strb  <= apb_req_i.pstrb;
       end
     end
   end
@@ -456,40 +514,44 @@ module eb_csr
     end else begin
       fence_clear_q <= '0;
       if (write_en) begin
-        unique case (kind)
-          RegLock: begin
-            lock_q <= lock_q || next[0];
+        if (kind == RegLock) begin
+          lock_q <= lock_q || next[0];
+        end
+        for (int p = 0; p < NumPairs; p++) begin
+          if (pair_idx == pair_t'(p)) begin
+            unique case (kind)
+              RegPairCtrl: begin
+                enable_q[p]      <= next[0];
+                fence_clear_q[p] <= next[1];
+                domain_q[p]      <= next[7:4];
+              end
+              RegPairBudget: begin
+                budget_q[p] <= next[BudgetW-1:0];
+              end
+              RegPairWeight: begin
+                weight_q[p] <= next[WeightW-1:0];
+              end
+              RegPairCredits: begin
+                credits_q[p] <= next[CreditW-1:0];
+              end
+              RegPairLineLimit: begin
+                line_limit_q[p] <= next[LineCntW-1:0];
+              end
+              RegPairBorrow: begin
+                borrow_limit_q[p] <= next[LineCntW-1:0];
+                borrow_en_q[p]    <= next[16];
+              end
+              RegPairHeadroom: begin
+                headroom_q[p] <= next[HeadroomW-1:0];
+              end
+              RegPairTimeout: begin
+                timeout_q[p] <= next[TimeoutW-1:0];
+              end
+              default: begin
+              end
+            endcase
           end
-          RegPairCtrl: begin
-            enable_q[pair_idx]      <= next[0];
-            fence_clear_q[pair_idx] <= next[1];
-            domain_q[pair_idx]      <= next[7:4];
-          end
-          RegPairBudget: begin
-            budget_q[pair_idx] <= next[BudgetW-1:0];
-          end
-          RegPairWeight: begin
-            weight_q[pair_idx] <= next[WeightW-1:0];
-          end
-          RegPairCredits: begin
-            credits_q[pair_idx] <= next[CreditW-1:0];
-          end
-          RegPairLineLimit: begin
-            line_limit_q[pair_idx] <= next[LineCntW-1:0];
-          end
-          RegPairBorrow: begin
-            borrow_limit_q[pair_idx] <= next[LineCntW-1:0];
-            borrow_en_q[pair_idx]    <= next[16];
-          end
-          RegPairHeadroom: begin
-            headroom_q[pair_idx] <= next[HeadroomW-1:0];
-          end
-          RegPairTimeout: begin
-            timeout_q[pair_idx] <= next[TimeoutW-1:0];
-          end
-          default: begin
-          end
-        endcase
+        end
       end
     end
   end
@@ -557,8 +619,10 @@ module eb_csr
             (StatCntW + 1)'(drained_lo_q[p]) + (StatCntW + 1)'(pair_stat_i[p].drained);
         drained_hi_q[p] <= drained_hi_q[p] + StatCntW'(drained_carry_q[p]);
       end
-      if (access && lo_read_q) begin
-        drained_latch_q[lo_pair_q] <= hi_snap_q;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (access && lo_read_q && (lo_pair_q == pair_t'(p))) begin
+          drained_latch_q[p] <= hi_snap_q;
+        end
       end
     end
   end
@@ -573,7 +637,7 @@ module eb_csr
     end else if (setup) begin
       lo_read_q <= !apb_req_i.pwrite && (kind == RegPairDrainedLo);
       lo_pair_q <= pair_idx;
-      hi_snap_q <= drained_hi_q[pair_idx] + StatCntW'(drained_carry_q[pair_idx]);
+      hi_snap_q <= sel_drained_hi;
     end
   end
 

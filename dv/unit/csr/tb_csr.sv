@@ -195,7 +195,7 @@ module tb_csr;
     bytes = strb_mask(strb);
     next  = ((value[addr] & ~bytes) | (wdata & bytes)) & d.wmask;
     if (addr >= 'h800 && addr < 'h900 && 32'(next[9:8]) >= NumPairs) return 1'b1;
-    if (addr == 'ha00 && (32'(next[9:8]) >= NumPairs || next[6:4] > 3'd6)) return 1'b1;
+    if (addr == 'ha00 && 32'(next[9:8]) >= NumPairs) return 1'b1;
     if (lock && ((next ^ value[addr]) & d.lmask) != '0) return 1'b1;
     return 1'b0;
   endfunction
@@ -363,7 +363,7 @@ module tb_csr;
         ras_reqs++;
         if (!(apb_req.psel && apb_req.penable)) fail("ras request outside an access phase");
         if (ras_req.addr != apb_req.paddr[RegWinW-1:0] || ras_req.write != apb_req.pwrite ||
-            (apb_req.pwrite && ras_req.wdata != apb_req.pwdata))
+            (apb_req.pwrite && (ras_req.wdata != apb_req.pwdata || ras_req.strb != apb_req.pstrb)))
           fail("ras request fields");
       end
     end
@@ -435,7 +435,7 @@ module tb_csr;
     if (addr >= 'h800 && addr < 'h900 && rnd(4) != 0) v[9:8] = 2'(rnd(NumPairs));
     if (addr == 'ha00 && rnd(4) != 0) begin
       v[9:8] = 2'(rnd(NumPairs));
-      v[6:4] = 3'(rnd(7));
+      v[6:4] = 3'(rnd(8));
     end
     return v;
   endfunction

@@ -1,0 +1,6 @@
++incdir+rtl/include
++define+EB_SMALL
+rtl/eb_pkg.sv
+rtl/eb_csr.sv
+dv/unit/csr/tb_csr.sv
+dv/unit/csr_small/tb_csr_small.sv

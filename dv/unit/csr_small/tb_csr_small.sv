@@ -1,0 +1,7 @@
+`timescale 1ns / 1ps
+
+module tb_csr_small;
+
+  tb_csr u_tb ();
+
+endmodule
