@@ -569,24 +569,76 @@ the load.
 RAS registers
 =============
 
-The RAS unit answers the window at 0xC00. It holds one record per error source.
-Source s has its record at 0xC00 + 0x20 * s.
+The RAS unit takes the error reports of every unit of the block, keeps one
+record per error source and drives the RAS interrupt, ``nmi_o`` and
+``fault_no``. It answers the window at 0xC00, and source s has its record at
+0xC00 + 0x20 * s.
 
-======  ====================================================================
-Source  Errors recorded
-======  ====================================================================
-7p      lockstep mismatch of pair p (every ``ErrMm*`` kind, forced mismatch)
-7p+1    compare timeout of pair p
-7p+2    fence of pair p (including a halt not acknowledged)
-7p+3    firewall and decode errors of pair p
-7p+4    checkpoint ECC of pair p
-7p+5    I/O log ECC of pair p
-7p+6    manager port error responses of pair p
-28      store buffer ECC
-29      compare and replication FIFO ECC
-======  ====================================================================
+======  ======================================================  =======================  ==================
+Source  Errors recorded                                         Kinds                    Severity
+======  ======================================================  =======================  ==================
+7p      lockstep mismatch of pair p, forced mismatch            every ``ErrMm*``,        uncorrected
+                                                                ``ErrForced``
+7p+1    compare timeout of pair p                               ``ErrTimeout``           uncorrected
+7p+2    fence of pair p, a halt not acknowledged included       ``ErrFence``,            fatal
+                                                                ``ErrHaltTimeout``
+7p+3    firewall, decode and burst errors of pair p, at the     ``ErrFirewall``,         uncorrected
+        core port and at the drain                              ``ErrDecode``,
+                                                                ``ErrBurst``
+7p+4    checkpoint ECC of pair p                                ``ErrCkptEcc``           corrected or fatal
+7p+5    I/O log and interrupt log ECC of pair p                 ``ErrIoLogEcc``          corrected or fatal
+7p+6    manager port error responses of pair p                  ``ErrMgrResp``           uncorrected
+28      store buffer ECC, recorded for the line's owner pair    ``ErrSbufEcc``           corrected, or see
+                                                                                         below
+29      compare skew, read record and replication FIFO ECC      ``ErrFifoEcc``           corrected or
+                                                                                         uncorrected
+======  ======================================================  =======================  ==================
 
-Sources of pairs beyond the build read as zero and ignore writes.
+Sources of pairs beyond the build read as zero and ignore writes. A
+corrected error is one that SECDED corrected. An uncorrectable store buffer
+word is uncorrected in an open line, where the pair rolls back, and fatal in a
+committed line. An uncorrectable checkpoint, I/O log or interrupt log word is
+fatal. Every other error is uncorrected, except fences, which are fatal.
+
+A record keeps the first error until software clears valid, and a later error
+only sets overflow. When several errors reach one empty record in the same
+cycle, the record takes the first in this order of reports and sets overflow:
+for each pair in turn the main core port, the checker port, the compare unit,
+corrected compare FIFO words, epoch control and the I/O unit, then the store
+buffer, the checkpoint store, the drain and the interrupt unit. Every
+corrected error is counted, also while the record is held. A cleared record
+keeps its last contents until the next error.
+
+==============================  =========================================================
+Source                          Address recorded (ERR_ADDR)
+==============================  =========================================================
+mismatch                        address of the compared write beat or read, 0 for a
+                                signature, marker or forced mismatch
+timeout                         address of the oldest main-core beat waiting, else 0
+fence                           number of the oldest uncommitted epoch
+firewall, manager               address of the access or line
+checkpoint                      core number x 128 + word index (core 2p or 2p+1)
+store buffer                    byte address of the 64-bit word
+FIFO                            address of the beat or read, 0 for the replication FIFO
+I/O log, interrupt log          as the log reports it
+==============================  =========================================================
+
+The cycle counter reads 0 in the first cycle after the synchronized reset
+release and counts every cycle. The time of a record is the counter value of
+the cycle in which the error report reaches the RAS unit. The store buffer and
+the checkpoint store report an ECC error in the cycle after the word leaves
+the RAM. A read of ERR_TIME_LO latches the high word of the same record, and
+ERR_TIME_HI returns the latched word.
+
+ERR_COUNT counts corrected errors and saturates at 65,535. A write of
+ERR_COUNT sets the count, and corrected errors of the same cycle are added to
+the written value. The bucket level rises by one for each corrected error,
+saturates at 65,535 and is not held at the limit. While the level is above
+zero and leak is not 0, it falls by one every leak x 256 cycles, counted from
+the cycle in which it rose from zero and from each fall. With leak 0 it never
+falls. The RAS interrupt is raised when corrected errors take the count from
+below the threshold to the threshold or above, and when they take the level
+from below the limit to the limit or above.
 
 ======  ============  =======  ===========  ====  =====  =================================================
 Offset  Register      Bits     Field        Type  Reset  Description
@@ -595,11 +647,11 @@ Offset  Register      Bits     Field        Type  Reset  Description
 0x00    ERR_STATUS    1        overflow     W1C   0      another error came while valid
 0x00    ERR_STATUS    3:2      severity     RO    0      0 corrected, 1 uncorrected, 2 fatal
 0x00    ERR_STATUS    8:4      kind         RO    0      ``err_kind_e`` of the first error
-0x04    ERR_ADDR_LO   31:0     addr         RO    0      address of the access or line
+0x04    ERR_ADDR_LO   31:0     addr         RO    0      address bits 31:0
 0x08    ERR_ADDR_HI   7:0      addr         RO    0      address bits 39:32
 0x0C    ERR_SYNDROME  7:0      syndrome     RO    0      SECDED syndrome, 0 when not an ECC error
-0x10    ERR_TIME_LO   31:0     time         RO    0      cycle counter at the error
-0x14    ERR_TIME_HI   31:0     time         RO    0      high word, latched by the LO read
+0x10    ERR_TIME_LO   31:0     time         RO    0      cycle counter at the error, bits 31:0
+0x14    ERR_TIME_HI   31:0     time         RO    0      bits 63:32, latched by the LO read
 0x18    ERR_COUNT     15:0     count        RW    0      corrected errors, saturating
 0x18    ERR_COUNT     31:16    threshold    RW    0      interrupt when count reaches it, 0 disables
 0x1C    ERR_BUCKET    15:0     level        RO    0      leaky bucket level
@@ -620,9 +672,12 @@ Offset   Register     Bits   Field        Type  Reset  Description
 0x3CC    RAS_STATUS   8      fault        RO    0      fault_n is asserted
 =======  ===========  =====  ===========  ====  =====  ===============================================
 
-A record keeps the first error until software clears valid. The timestamp is
-the block's 64-bit cycle counter, which starts at 0 after reset. The RAS
-registers are not locked.
+The RAS registers are not locked. A write to a read-only RAS register, an
+access at 0x3D0 to 0x3FF and a write of RAS_CTRL with irq_pair at or above
+the number of pairs get PSLVERR and have no effect. ERR_STATUS takes writes
+to its W1C bits and ignores the rest. ERR_BUCKET ignores writes to level.
+Bits of RAS_ACK and RAS_STATUS for pairs beyond the build read as zero and
+ignore writes.
 
 Interrupts, NMI and fault_n
 ===========================
@@ -632,19 +687,47 @@ Output          Behaviour
 ==============  =====================================================================================
 ``irq_i``       Rising edge makes the input pending for the pair in its IRQ_ROUTE, if enabled. An
                 input routed to an inactive pair is held pending until the pair is active.
-RAS interrupt   Raised on an uncorrected error, on a corrected count reaching its threshold and on a
-                bucket reaching its limit. eb_irq delivers it to the pair in RAS_CTRL like an input.
+RAS interrupt   Raised on an uncorrected or fatal error, on a corrected count reaching its threshold
+                and on a bucket reaching its limit, while RAS_CTRL.irq_en is set. eb_irq delivers it
+                to the pair in RAS_CTRL.irq_pair like an input, with ``irq_id`` 63.
 ``nmi_o[p]``    Level. Asserted for a fatal error of pair p within 24 cycles (50 ns) of detection, or
-                when an uncorrected error interrupt is not acknowledged within nmi_delay. Cleared by
-                RAS_ACK or reset.
+                when an uncorrected error interrupt of pair p is not acknowledged within nmi_delay.
+                Cleared by RAS_ACK or reset.
 ``fault_no``    Low for a fatal error within 48 cycles (100 ns) of detection, or fault_delay after an
                 unacknowledged NMI. Stays low until reset.
 ==============  =====================================================================================
 
-A fatal error is an uncorrectable error in committed state: a checkpoint, a
-committed line or the I/O log. Its pair is fenced and never restored from bad
-data. An uncorrectable error in an open line or a compare FIFO is handled as a
-mismatch of the pair and is uncorrected, not fatal.
+A fatal error is an uncorrectable error in committed state (a checkpoint, a
+committed line, the I/O log or the interrupt log) or a fence. Its pair is
+fenced and never restored from bad data. An uncorrectable error in an open
+line or a compare FIFO is handled as a mismatch of the pair and is
+uncorrected, not fatal.
+
+Each pair has one escalation. It starts with an uncorrected or fatal error of
+that pair, counted from the cycle in which the RAS interrupt for it is raised,
+whether or not the interrupt is enabled. Later errors of the pair do not
+restart it. Writing 1 to RAS_ACK.ack[p] ends it and lowers ``nmi_o[p]``, and
+an error of the pair in the same cycle as the acknowledge or later starts a
+new one. A changed delay applies at once to the time already counted, and a
+delay of 0 takes effect in the same cycle as the step before it. A fatal error
+asserts ``nmi_o[p]`` and ``fault_no`` whatever the delays and acknowledges
+are. Its acknowledge lowers ``nmi_o[p]`` but not ``fault_no``.
+
+====================================================================  =============================
+Step                                                                  Cycle
+====================================================================  =============================
+error report reaches the RAS unit                                     t
+record readable, RAS interrupt pulse                                  t + 2
+``nmi_o`` and ``fault_no`` of a fatal error                           t + 2
+``nmi_o`` of an unacknowledged uncorrected error                      t + 2 + nmi_delay
+``fault_no`` after that NMI, unacknowledged                           t + 2 + nmi_delay + fault_delay
+====================================================================  =============================
+
+An acknowledge takes effect at the end of the first access cycle of its APB
+write and stops every step due in a later cycle. For a checkpoint or committed
+line error the report reaches the RAS unit one cycle after the word leaves the
+RAM, so ``nmi_o`` and ``fault_no`` follow 3 cycles after detection. The path
+from the report to both outputs is registered.
 
 Reset
 =====

@@ -22,9 +22,8 @@ PSLVERR is asserted, and a write then has no effect at all, in these cases:
 * the address is not in the map, is not word aligned, or is at or above 0x1000
 * a write to a read-only register
 * a write that would change a locked field while LOCK is set
-* a pair field at or above the number of pairs (IRQ_ROUTE, ERR_INJECT)
-* an injection target above 6 (ERR_INJECT)
-* any access to the RAS window while the window answers with an error
+* a pair field at or above the number of pairs (IRQ_ROUTE, ERR_INJECT, RAS_CTRL)
+* an access that the RAS unit refuses (see RAS registers)
 
 A write that leaves every locked field at its current value is accepted after
 LOCK is set, so a read-modify-write of PAIR_CTRL can still change the enable
@@ -43,7 +42,8 @@ W1S     writing 1 sets the bit until the next reset, writing 0 is ignored
 RWC     read and write, cleared by hardware when the operation is done
 ======  ==============================================================
 
-A field marked L in the lock column is read-only once LOCK is set.
+A field marked L in the lock column is read-only once LOCK is set, and only reset
+clears LOCK.
 
 Block registers
 ---------------
@@ -142,8 +142,13 @@ Offset  Register    Bits   Field   Type  Reset  Lock  Description
 Error injection
 ---------------
 
-ERR_INJECT at 0xA00 arms a one-shot fault. The arm bit clears when the
-injection has happened. A write while armed replaces the pending injection.
+ERR_INJECT at 0xA00 arms a one-shot fault. The flip goes into the next write
+into the target array of the chosen pair and core after the arming write, and
+the arm bit clears when it has happened. The store buffer serves every pair
+and core and ignores both fields. A write while armed replaces the pending
+injection. A forced mismatch is raised by the compare unit of the chosen pair
+once per arming. The error that follows is recorded by the RAS unit like any
+other.
 
 ======  ==========  =====  ==========  ====  =====  ====  ===========================================
 Offset  Register    Bits   Field       Type  Reset  Lock  Description
@@ -166,12 +171,13 @@ Value  Target
 4      read replication FIFO
 5      I/O log
 6      forced compare mismatch
+7      interrupt log
 =====  ===============================
 
 RAS window
 ----------
 
 Offsets 0xC00 to 0xFFF are passed to the RAS unit with the low 10 address
-bits. The access takes one wait state, and its read data and PSLVERR come from
-the RAS unit. In this release the RAS unit is not present and every access to
-the window gets PSLVERR.
+bits and the byte strobes. The access takes one wait state, and its read data
+and PSLVERR come from the RAS unit. Its registers are listed under RAS
+registers.

@@ -117,10 +117,104 @@
 #define EB_INJ_REPL                   4u
 #define EB_INJ_IOLOG                  5u
 #define EB_INJ_MISMATCH               6u
+#define EB_INJ_IRQLOG                 7u
 
 /* ras window */
 #define EB_RAS_WINDOW                 0xc00u
 #define EB_RAS_WINDOW_SIZE            0x400u
+
+/* ras sources */
+#define EB_RAS_SRC_PER_PAIR           7u
+#define EB_RAS_SRC_MISMATCH(p)        (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 0u)
+#define EB_RAS_SRC_TIMEOUT(p)         (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 1u)
+#define EB_RAS_SRC_FENCE(p)           (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 2u)
+#define EB_RAS_SRC_FIREWALL(p)        (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 3u)
+#define EB_RAS_SRC_CKPT(p)            (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 4u)
+#define EB_RAS_SRC_LOG(p)             (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 5u)
+#define EB_RAS_SRC_MGR(p)             (EB_RAS_SRC_PER_PAIR * (uint32_t)(p) + 6u)
+#define EB_RAS_SRC_SBUF               28u
+#define EB_RAS_SRC_FIFO               29u
+#define EB_RAS_SOURCES                30u
+
+/* ras record of source s */
+#define EB_ERR_STRIDE                 0x20u
+#define EB_ERR_RECORD(s)              (EB_RAS_WINDOW + EB_ERR_STRIDE * (uint32_t)(s))
+#define EB_ERR_STATUS(s)              (EB_ERR_RECORD(s) + 0x00u)
+#define EB_ERR_ADDR_LO(s)             (EB_ERR_RECORD(s) + 0x04u)
+#define EB_ERR_ADDR_HI(s)             (EB_ERR_RECORD(s) + 0x08u)
+#define EB_ERR_SYNDROME(s)            (EB_ERR_RECORD(s) + 0x0cu)
+#define EB_ERR_TIME_LO(s)             (EB_ERR_RECORD(s) + 0x10u)
+#define EB_ERR_TIME_HI(s)             (EB_ERR_RECORD(s) + 0x14u)
+#define EB_ERR_COUNT(s)               (EB_ERR_RECORD(s) + 0x18u)
+#define EB_ERR_BUCKET(s)              (EB_ERR_RECORD(s) + 0x1cu)
+
+#define EB_ERR_STATUS_VALID           0x00000001u
+#define EB_ERR_STATUS_OVERFLOW        0x00000002u
+#define EB_ERR_STATUS_SEV_SHIFT       2u
+#define EB_ERR_STATUS_SEV_MASK        0x0000000cu
+#define EB_ERR_STATUS_KIND_SHIFT      4u
+#define EB_ERR_STATUS_KIND_MASK       0x000001f0u
+#define EB_ERR_SEV_CORRECTED          0u
+#define EB_ERR_SEV_UNCORRECTED        1u
+#define EB_ERR_SEV_FATAL              2u
+#define EB_ERR_ADDR_HI_MASK           0x000000ffu
+#define EB_ERR_SYNDROME_MASK          0x000000ffu
+#define EB_ERR_COUNT_SHIFT            0u
+#define EB_ERR_COUNT_MASK             0x0000ffffu
+#define EB_ERR_COUNT_THRESHOLD_SHIFT  16u
+#define EB_ERR_COUNT_THRESHOLD_MASK   0xffff0000u
+#define EB_ERR_BUCKET_LEVEL_SHIFT     0u
+#define EB_ERR_BUCKET_LEVEL_MASK      0x0000ffffu
+#define EB_ERR_BUCKET_LIMIT_SHIFT     16u
+#define EB_ERR_BUCKET_LIMIT_MASK      0x00ff0000u
+#define EB_ERR_BUCKET_LEAK_SHIFT      24u
+#define EB_ERR_BUCKET_LEAK_MASK       0xff000000u
+#define EB_ERR_BUCKET_LEAK_CYCLES     256u
+
+/* error kinds in ERR_STATUS */
+#define EB_ERR_KIND_MM_ADDR           1u
+#define EB_ERR_KIND_MM_DATA           2u
+#define EB_ERR_KIND_MM_STRB           3u
+#define EB_ERR_KIND_MM_ATTR           4u
+#define EB_ERR_KIND_MM_EPOCH          5u
+#define EB_ERR_KIND_MM_READ           6u
+#define EB_ERR_KIND_MM_MARKER         7u
+#define EB_ERR_KIND_MM_SIG            8u
+#define EB_ERR_KIND_TIMEOUT           9u
+#define EB_ERR_KIND_FIFO_ECC          10u
+#define EB_ERR_KIND_FIREWALL          11u
+#define EB_ERR_KIND_DECODE            12u
+#define EB_ERR_KIND_SBUF_ECC          13u
+#define EB_ERR_KIND_CKPT_ECC          14u
+#define EB_ERR_KIND_IOLOG_ECC         15u
+#define EB_ERR_KIND_MGR_RESP          16u
+#define EB_ERR_KIND_FENCE             17u
+#define EB_ERR_KIND_HALT_TIMEOUT      18u
+#define EB_ERR_KIND_BURST             19u
+#define EB_ERR_KIND_FORCED            20u
+
+/* ras policy */
+#define EB_RAS_CTRL                   (EB_RAS_WINDOW + 0x3c0u)
+#define EB_RAS_CTRL_IRQ_PAIR_SHIFT    0u
+#define EB_RAS_CTRL_IRQ_PAIR_MASK     0x00000003u
+#define EB_RAS_CTRL_IRQ_EN            0x00000100u
+
+#define EB_RAS_ESCAL                  (EB_RAS_WINDOW + 0x3c4u)
+#define EB_RAS_ESCAL_NMI_SHIFT        0u
+#define EB_RAS_ESCAL_NMI_MASK         0x0000ffffu
+#define EB_RAS_ESCAL_FAULT_SHIFT      16u
+#define EB_RAS_ESCAL_FAULT_MASK       0xffff0000u
+#define EB_RAS_ESCAL_RESET            0x01000100u
+
+#define EB_RAS_ACK                    (EB_RAS_WINDOW + 0x3c8u)
+#define EB_RAS_ACK_MASK               0x0000000fu
+#define EB_RAS_ACK_PAIR(p)            (1u << (uint32_t)(p))
+
+#define EB_RAS_STATUS                 (EB_RAS_WINDOW + 0x3ccu)
+#define EB_RAS_STATUS_NMI_MASK        0x0000000fu
+#define EB_RAS_STATUS_FAULT           0x00000100u
+
+#define EB_RAS_IRQ_ID                 63u
 
 /* field helpers */
 #define EB_FIELD_GET(v, mask, shift)  (((uint32_t)(v) & (mask)) >> (shift))
