@@ -127,8 +127,7 @@ module eb_top
   epoch_t [NumPairs-1:0] epoch;
   logic [NumPairs-1:0] pair_inj_done;
 
-  // error events, consumed by the error unit, which this build does not contain
-  // verilator lint_off UNUSEDSIGNAL
+  // error events towards the ras unit
   err_evt_t [NumPairs-1:0] main_err;
   err_evt_t [NumPairs-1:0] chk_err;
   err_evt_t [NumPairs-1:0] mismatch;
@@ -137,6 +136,15 @@ module eb_top
   err_evt_t sbuf_ecc;
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
+
+  // reports of the i/o and interrupt units, which this build does not contain
+  err_evt_t [NumPairs-1:0] io_err;
+  err_evt_t irq_ecc;
+  logic [NumPairs-1:0] irq_fatal;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic ras_irq;
+  pair_t ras_pair;
   logic [NumPairs-1:0] io_req_valid;
   io_req_t [NumPairs-1:0] io_req;
   logic [NumPairs-1:0] io_rsp_ready;
@@ -151,8 +159,8 @@ module eb_top
   irq_route_t [NumIrqs-1:0] irq_route;
   epoch_view_t [NumPairs-1:0] view;
   logic locked;
-  regwin_req_t ras_req;
   // verilator lint_on UNUSEDSIGNAL
+  regwin_req_t ras_req;
 
   // registers
   eb_csr u_csr (
@@ -450,10 +458,32 @@ module eb_top
       .ecc_o          (ckpt_ecc)
   );
 
-  // escalation and the ras window answer as the error unit is absent
-  assign ras_rsp = '{rdata: '0, err: 1'b1};
-  assign nmi_o = '0;
-  assign fault_no = 1'b1;
+  // error records and escalation
+  assign io_err    = '0;
+  assign irq_ecc   = '0;
+  assign irq_fatal = '0;
+
+  eb_ras u_ras (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_i      (ras_req),
+      .rsp_o      (ras_rsp),
+      .main_err_i (main_err),
+      .chk_err_i  (chk_err),
+      .mismatch_i (mismatch),
+      .cmp_ecc_i  (cmp_ecc),
+      .epoch_err_i(epoch_err),
+      .io_err_i   (io_err),
+      .sbuf_ecc_i (sbuf_ecc),
+      .ckpt_ecc_i (ckpt_ecc),
+      .drain_err_i(drain_err),
+      .irq_ecc_i  (irq_ecc),
+      .fatal_i    (irq_fatal),
+      .nmi_o      (nmi_o),
+      .fault_no   (fault_no),
+      .ras_irq_o  (ras_irq),
+      .ras_pair_o (ras_pair)
+  );
 
   `EB_ASSERT_CLK(DrainPickAvailable_A, drain_pick_valid |-> drain_avail[drain_pick], clk_i, rst_n)
   `EB_ASSERT_CLK(ActiveNotFenced_A, (active & fenced) == '0, clk_i, rst_n)
