@@ -26,6 +26,8 @@ rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd.sv
+rtl/eb_irq.sv
+rtl/eb_irq_pair.sv
 rtl/eb_quota.sv
 rtl/eb_sbuf.sv
 rtl/eb_sbuf_bank.sv

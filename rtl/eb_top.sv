@@ -21,10 +21,7 @@ module eb_top
     output apb_rsp_t apb_rsp_o,
 
     // interrupts and escalation
-    // verilator lint_off UNUSEDSIGNAL
-    // interrupt inputs are taken by the interrupt unit, which this build does not contain
     input  logic [ NumIrqs-1:0] irq_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic [NumPairs-1:0] nmi_o,
     output logic                fault_no
 );
@@ -148,11 +145,32 @@ module eb_top
   logic ird_rsp_valid;
   pair_t ird_rsp_pair;
   mrd_rsp_t ird_rsp;
-  irq_route_t [NumIrqs-1:0] irq_route;
-  epoch_view_t [NumPairs-1:0] view;
   logic locked;
   regwin_req_t ras_req;
   // verilator lint_on UNUSEDSIGNAL
+
+  // interrupt delivery
+  irq_route_t [NumIrqs-1:0] irq_route;
+  epoch_view_t [NumPairs-1:0] view;
+  count_t [NumCores-1:0] core_retired;
+  count_t [NumCores-1:0] core_limit;
+  logic [NumPairs-1:0] irq_valid;
+  irq_id_t [NumPairs-1:0] irq_id;
+  count_t [NumPairs-1:0] irq_count;
+  logic [NumPairs-1:0] irq_close;
+  logic [NumPairs-1:0] front_hold;
+  logic [NumPairs-1:0] irq_fatal;
+  logic irq_inj_done;
+  // the ras interrupt is raised by the error unit, which this build does not contain
+  logic ras_irq;
+  pair_t ras_irq_pair;
+  // verilator lint_off UNUSEDSIGNAL
+  // interrupt log ecc events, for the error unit
+  err_evt_t irq_log_ecc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ras_irq = 1'b0;
+  assign ras_irq_pair = '0;
 
   // registers
   eb_csr u_csr (
@@ -198,7 +216,8 @@ module eb_top
                            (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrSbufEcc);
   end
 
-  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch);
+  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch)
+      || irq_inj_done;
 
   // pairs
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -242,12 +261,11 @@ module eb_top
         .io_rsp_i            ('0),
         .io_rsp_ready_o      (io_rsp_ready[p]),
         .commit_defer_i      (1'b0),
-        // no interrupt delivery: the interrupt unit is not part of this build
-        .irq_valid_i         (1'b0),
-        .irq_id_i            ('0),
-        .irq_count_i         ('0),
-        .irq_close_i         (1'b0),
-        .front_hold_i        (1'b0),
+        .irq_valid_i         (irq_valid[p]),
+        .irq_id_i            (irq_id[p]),
+        .irq_count_i         (irq_count[p]),
+        .irq_close_i         (irq_close[p]),
+        .front_hold_i        (front_hold[p]),
         .wm_close_i          (wm_close[p]),
         .reclaim_close_i     (reclaim_close[p]),
         .ckpt_ready_main_i   (ckpt_ready[2*p]),
@@ -264,7 +282,7 @@ module eb_top
         .restore_err_i       (restore_err[p]),
         .force_mismatch_i    (force_mismatch[p]),
         .uncorr_i            (sbuf_uncorr[p]),
-        .fatal_i             (sbuf_fatal[p]),
+        .fatal_i             (sbuf_fatal[p] || irq_fatal[p]),
         .commit_o            (commit[p]),
         .commit_epoch_o      (commit_epoch[p]),
         .discard_o           (discard[p]),
@@ -282,10 +300,12 @@ module eb_top
         .epoch_err_o         (epoch_err[p])
     );
 
-    // checkpoint streams of both cores
+    // checkpoint streams of both cores, counts and limits for the interrupt unit
     for (genvar r = 0; r < 2; r++) begin : g_core
-      assign ckpt_valid[2*p+r] = ctrl_i[2*p+r].ckpt_valid;
-      assign ckpt_data[2*p+r]  = ctrl_i[2*p+r].ckpt_data;
+      assign ckpt_valid[2*p+r]   = ctrl_i[2*p+r].ckpt_valid;
+      assign ckpt_data[2*p+r]    = ctrl_i[2*p+r].ckpt_data;
+      assign core_retired[2*p+r] = ctrl_i[2*p+r].retired;
+      assign core_limit[2*p+r]   = ctrl_o[2*p+r].limit;
     end
 
     // status towards the registers
@@ -448,6 +468,31 @@ module eb_top
       .inj_i          (inj),
       .inj_done_o     (ckpt_inj_done),
       .ecc_o          (ckpt_ecc)
+  );
+
+  // interrupts
+  eb_irq u_irq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .irq_i       (irq_i),
+      .route_i     (irq_route),
+      .ras_irq_i   (ras_irq),
+      .ras_pair_i  (ras_irq_pair),
+      .view_i      (view),
+      .active_i    (active),
+      .halt_i      (halt),
+      .fenced_i    (fenced),
+      .retired_i   (core_retired),
+      .limit_i     (core_limit),
+      .irq_valid_o (irq_valid),
+      .irq_id_o    (irq_id),
+      .irq_count_o (irq_count),
+      .irq_close_o (irq_close),
+      .front_hold_o(front_hold),
+      .inj_i       (inj),
+      .inj_done_o  (irq_inj_done),
+      .ecc_o       (irq_log_ecc),
+      .fatal_o     (irq_fatal)
   );
 
   // escalation and the ras window answer as the error unit is absent
