@@ -325,8 +325,15 @@ Interrupt delivery
 The block pulses ``irq_valid`` to both cores of a pair in the same cycle with
 the same ``irq_id`` and ``irq_count``. ``irq_count`` is at or above the
 ``retired`` of both cores when it is sent. After a restart the block delivers
-again, in count order, every logged interrupt that the restored checkpoint has
-not taken (see Interrupts).
+the logged interrupt that the restored checkpoint has not taken again, with the
+``restart`` pulse itself, and its count is then at or above the restored
+count (see Interrupts). A core keeps a delivery that comes with ``restart``.
+
+A core takes a delivered interrupt in the first cycle in which its
+``retired`` equals ``irq_count``. It takes it inside its current epoch when its
+``limit`` is above the count in that cycle, and otherwise after its marker, as
+the first event of the next epoch (K10). A count that the core passes within
+one cycle is taken inside the epoch.
 
 Epochs
 ======
@@ -483,8 +490,8 @@ Q2     When the boundary was closed in front of a presented write, device access
 Q3     The delivery is logged with its count (not with an epoch number). The entry is dropped
        when the epoch whose checkpoint contains the taken interrupt commits: the main core
        took it inside that epoch, below its limit.
-Q4     After every restart the block delivers each logged interrupt again at its logged count,
-       oldest first, whatever the epoch boundaries of the replay.
+Q4     After every restart the block delivers the logged interrupt again at its logged count,
+       whatever the epoch boundaries of the replay.
 Q5     An interrupt that arrives during a halt or a restore stays pending until the next
        boundary. Arrivals are never lost while the pair is active.
 Q6     A close in front at a count for which an interrupt is delivered and not yet taken by
@@ -500,6 +507,104 @@ would never be taken. Q6 covers the opposite order: the main core takes an
 interrupt at count c and then presents a store at c that is refused. The
 checker, stopped at a limit of c, would end the epoch before taking the
 interrupt and the checkpoints would differ.
+
+Inputs
+^^^^^^
+
+The 64 inputs are edge-triggered and sampled every cycle. A rising edge of an
+input whose IRQ_ROUTE.en is set makes it pending for the pair in
+IRQ_ROUTE.pair at that edge. A later write of the routing register neither
+moves nor cancels an interrupt that is already pending. A further rising edge
+while the input is pending is merged into it and is not counted, and the
+level of an input has no effect. An edge in the cycle in which the pending
+interrupt is delivered makes the input pending again.
+
+The RAS interrupt is a one-cycle request of the RAS unit for the pair in
+RAS_CTRL.irq_pair. It is pending like an input and is delivered with
+``irq_id`` 63, which it shares with input 63. Software tells the two apart by
+RAS_STATUS and the RAS records. Among the pending interrupts of a pair the RAS
+interrupt is delivered first, then the lowest input number.
+
+Delivery
+^^^^^^^^
+
+A pending interrupt of an active pair that is running (not halted, restoring
+or fenced) is delivered at the end count b of the oldest open epoch, in the
+first cycle in which either core stands at b while neither core's ``retired``
+nor ``limit`` is above b. The count is b, or b + 1 when that end was set by a
+close in front (Q2). An end closed in front keeps this property after a
+rollback, which restores it as the limit. While the interrupt is pending it
+also requests a close with the margin, which applies once both cores are in
+the oldest open epoch. Delivery waits for a core at the boundary instead of
+following the close at once, because cores that wait in WFI end their epoch
+early below the margin limit and would never reach it. A boundary that the
+cores pass before the delivery is due is not used, and the next one is.
+
+At most one delivered interrupt of a pair is not yet committed. The next one
+is delivered only after the log entry of the previous one has been dropped,
+which also meets K12, because both cores have then passed its count.
+
+Log
+^^^
+
+Each pair has a log of one entry, the ID and count of its delivered and
+uncommitted interrupt. The entry is dropped at the commit of an epoch whose
+end count is above the logged count, or equal to it when the main core took
+the interrupt inside that epoch. The second case arises when an epoch is
+closed in front at the count after the main core took the interrupt there
+(Q6). The block tells the two apart from the main core's ``retired`` and
+``limit`` in the first cycle in which its count reaches the logged count.
+
+A rollback keeps the entry, and the restart delivers it again with the
+``restart`` pulse, before either core retires an instruction. New pending
+interrupts wait until the entry is dropped.
+
+One entry is enough, because a pending interrupt is never dropped while the
+entry is held. It waits, and it keeps closing epochs with the margin, so the
+epoch that holds the logged interrupt ends and commits soon. One entry is
+also needed. A pair has two uncommitted epochs and K12 allows one untaken
+delivery at a time, so two entries could be live. Replaying two entries would
+require the second to be delivered after both cores passed the first count
+and before either core reaches the second. The replay's epoch ends do not
+stop the main core there when it runs ahead of the checker, so that window
+can be empty.
+
+Each entry is held as two words under SECDED (72,64). The count word is the
+64-bit count with its 8 check bits. The ID word is the 6-bit ID with the 8
+check bits of the 64-bit word that carries the ID in its low bits and zeros
+above. The entry is checked every cycle while it is held. A single-bit error
+in a word is corrected in place and recorded once as a corrected error. An
+uncorrectable error loses the entry and is fatal for the pair, which is fenced.
+The error is recorded with kind ``ErrIoLogEcc`` in the I/O log ECC source of
+the pair, with bit 39 of ERR_ADDR set and bit 0 naming the word (0 count,
+1 ID). One interrupt log error is recorded per cycle, lowest pair first, and
+the others are held until recorded.
+
+ERR_INJECT target 7 flips bit_pos, and with double_bit also the next bit, of
+the next entry written for the target pair. Bits 0 to 71 are the count word
+(data, then check bits), 72 to 77 the ID and 78 to 85 the ID's check bits.
+Positions from 86 upwards are taken modulo 86, and the core field is ignored.
+
+Disabled and fenced pairs
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A disabled pair (PAIR_CTRL.enable clear) takes no interrupt. Its pending
+interrupts and its log entry are kept, and delivery continues once it is
+enabled and running. A fenced pair takes no interrupt either. Its log entry
+is dropped at the fence, because its uncommitted history is never restored.
+Its pending interrupts are kept until fence_clear restarts it and it runs
+again.
+
+Reset
+^^^^^
+
+Reset clears every pending interrupt, every log entry and the routing
+registers. While reset is asserted ``irq_valid`` is low and no close is
+requested. The inputs count as low during reset, so an input that is high in
+the first cycle after the release makes a rising edge in that cycle, which is
+taken when its IRQ_ROUTE enables it. After a reset of the whole block every
+IRQ_ROUTE.en is clear, so that edge is dropped and the input must rise again
+once it is enabled.
 
 Manager port
 ============
@@ -698,6 +803,10 @@ Shared atomic against another pair's commit         The commit is deferred until
 Interrupt against a presented request               Delivered at the boundary count plus one (Q2).
 Interrupt against a close in front at its count     The close waits for the checker's take (Q6).
 Interrupt arriving during a restore                 Pending until the next boundary (Q5).
+Interrupt pending while the pair's log is occupied  Waits until the logged interrupt commits, then is delivered.
+Second edge of an input that is still pending       Merged into the pending interrupt.
+Edge of an input in the cycle of its delivery       A new pending interrupt.
+RAS interrupt and input 63 pending for one pair     The RAS interrupt first, both with ID 63.
 Replay reaching a pending I/O log entry             Waits for the data.
 Marker against a write between lookup and merge     Cannot occur. The write is offered only below the limit, and a
                                                     refused write has no line.

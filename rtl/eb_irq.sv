@@ -248,6 +248,6 @@ module eb_irq
   `EB_ASSERT(RasTakenWasPending, (|ras_clear) |-> ((ras_clear & ~ras_pend_q) == '0))
   `EB_ASSERT(InjOnce, inj_done_o |=> !inj_done_o)
   `EB_ASSERT(EccKnown, !$isunknown(ecc_o.valid))
-  `EB_ASSERT(NoDeliveryInactive, ((irq_valid_o & ~active_i) == '0))
+  `EB_ASSERT(NoDeliveryInactive, (irq_valid_o & ~(active_i | $past(active_i))) == '0)
 
 endmodule

@@ -111,7 +111,9 @@ module eb_irq_pair
   assign err_syndrome_o = err_word_o ? id_syn : count_syn;
   assign usable = ent_valid_q && !err_double_o;
 
-  // delivery at a closed boundary that a core has reached
+  // delivery at the boundary of the oldest open epoch once a core stands at it; waiting for a
+  // core there, rather than delivering at the close, covers a close that is lowered again by
+  // an early end at wfi
   count_t bnd;
   count_t new_count;
   logic   front;
@@ -128,7 +130,7 @@ module eb_irq_pair
   assign inc_ok = !front || (bnd_prev_q == bnd);
   assign new_count = front ? bnd_inc_q : bnd;
   assign deliver = view_i.running && !view_i.restart && !halt_i && cand_valid_i && !take_q
-      && !ent_valid_q && !blocked_q && view_i.closed && at_bnd && below && inc_ok;
+      && !ent_valid_q && !blocked_q && at_bnd && below && inc_ok;
   assign take_o = deliver;
 
   // log write, with the injection applied to the stored bits
@@ -298,9 +300,11 @@ module eb_irq_pair
   assign front_hold_o = usable && !owed_q && view_i.running && !view_i.restart && !chk_seen_q
       && (retired_main_i == ent_count) && (retired_chk_i != ent_count);
 
-  // the id word has no data above the id, and the commit epoch is not needed with count keys
+  // the id word has no data above the id; the commit epoch is not needed with count keys, and
+  // a core at the boundary is a stronger condition than a close
   logic unused;
-  assign unused = ^{id_data[EccDataW-1:IrqIdW], id_enc[EccDataW-1:0], view_i.commit_epoch};
+  assign unused = ^{id_data[EccDataW-1:IrqIdW], id_enc[EccDataW-1:0], view_i.commit_epoch,
+                    view_i.closed};
 
   `EB_ASSERT(DeliverOnce, irq_valid_q |-> !(owed_q && view_i.restart))
   `EB_ASSERT(AtOrAboveCounts,
