@@ -23,7 +23,6 @@ PSLVERR is asserted, and a write then has no effect at all, in these cases:
 * a write to a read-only register
 * a write that would change a locked field while LOCK is set
 * a pair field at or above the number of pairs (IRQ_ROUTE, ERR_INJECT)
-* an injection target above 6 (ERR_INJECT)
 * any access to the RAS window while the window answers with an error
 
 A write that leaves every locked field at its current value is accepted after
@@ -166,6 +165,7 @@ Value  Target
 4      read replication FIFO
 5      I/O log
 6      forced compare mismatch
+7      interrupt log
 =====  ===============================
 
 RAS window

@@ -345,7 +345,7 @@ module eb_csr
     if (kind == RegIrqRoute) begin
       bad_value = 32'(next[IrqPairLsb+:2]) >= NumPairs;
     end else if (kind == RegInject) begin
-      bad_value = (32'(next[9:8]) >= NumPairs) || (next[6:4] > 3'(InjMismatch));
+      bad_value = 32'(next[9:8]) >= NumPairs;
     end
   end
 

@@ -117,6 +117,7 @@
 #define EB_INJ_REPL                   4u
 #define EB_INJ_IOLOG                  5u
 #define EB_INJ_MISMATCH               6u
+#define EB_INJ_IRQLOG                 7u
 
 /* ras window */
 #define EB_RAS_WINDOW                 0xc00u

@@ -195,7 +195,7 @@ module tb_csr;
     bytes = strb_mask(strb);
     next  = ((value[addr] & ~bytes) | (wdata & bytes)) & d.wmask;
     if (addr >= 'h800 && addr < 'h900 && 32'(next[9:8]) >= NumPairs) return 1'b1;
-    if (addr == 'ha00 && (32'(next[9:8]) >= NumPairs || next[6:4] > 3'd6)) return 1'b1;
+    if (addr == 'ha00 && 32'(next[9:8]) >= NumPairs) return 1'b1;
     if (lock && ((next ^ value[addr]) & d.lmask) != '0) return 1'b1;
     return 1'b0;
   endfunction
