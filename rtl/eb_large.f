@@ -26,6 +26,10 @@ rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd.sv
+rtl/eb_io_alu.sv
+rtl/eb_io_hold.sv
+rtl/eb_io_log.sv
+rtl/eb_io.sv
 rtl/eb_quota.sv
 rtl/eb_sbuf.sv
 rtl/eb_sbuf_bank.sv

@@ -44,13 +44,18 @@ module eb_pair
     output logic    rd_rsp_ready_o,
 
     // device accesses and atomics
-    output logic    io_req_valid_o,
-    output io_req_t io_req_o,
-    input  logic    io_req_ready_i,
-    input  logic    io_rsp_valid_i,
-    input  io_rsp_t io_rsp_i,
-    output logic    io_rsp_ready_o,
-    input  logic    commit_defer_i,
+    input  line_cnt_t undrained_i,
+    output logic      dwr_valid_o,
+    output mwr_req_t  dwr_o,
+    input  logic      dwr_ready_i,
+    input  logic      dwr_rsp_valid_i,
+    input  mwr_rsp_t  dwr_rsp_i,
+    output logic      ird_valid_o,
+    output mrd_req_t  ird_o,
+    input  logic      ird_ready_i,
+    input  logic      ird_rsp_valid_i,
+    input  mrd_rsp_t  ird_rsp_i,
+    input  logic      commit_defer_i,
 
     // interrupt delivery
     input logic    irq_valid_i,
@@ -99,7 +104,8 @@ module eb_pair
     output err_evt_t chk_err_o,
     output err_evt_t mismatch_o,
     output err_evt_t cmp_ecc_o,
-    output err_evt_t epoch_err_o
+    output err_evt_t epoch_err_o,
+    output err_evt_t io_err_o
 );
 
   // epoch state
@@ -120,6 +126,35 @@ module eb_pair
   logic front_clear;
   // verilator lint_on UNUSEDSIGNAL
   cmp_status_t cmp_status;
+
+  // i/o unit
+  logic io_req_valid;
+  io_req_t io_req;
+  logic io_req_ready;
+  logic io_rsp_valid;
+  io_rsp_t io_rsp;
+  logic io_rsp_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // taken by the main core's capture once it closes in front of a store after a device write
+  logic io_store_close;
+  // verilator lint_on UNUSEDSIGNAL
+  logic io_close_front;
+  logic io_commit_defer;
+  logic io_fatal;
+  logic io_inj_done;
+  logic cmp_inj_done;
+  logic cap_rd_valid;
+  rd_req_t cap_rd;
+  logic cap_rd_ready;
+  logic cap_rsp_valid;
+  logic cap_rsp_ready;
+  logic amo_rd_valid;
+  rd_req_t amo_rd;
+  logic amo_rsp_take;
+  logic cap_wr_valid;
+  sb_wr_t cap_wr;
+  logic amo_wr_valid;
+  sb_wr_t amo_wr;
 
   // main core towards compare
   logic main_wr_valid;
@@ -166,8 +201,8 @@ module eb_pair
       .idle_o         (main_idle),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
-      .sb_wr_valid_o  (sb_wr_valid_o),
-      .sb_wr_o        (sb_wr_o),
+      .sb_wr_valid_o  (cap_wr_valid),
+      .sb_wr_o        (cap_wr),
       .sb_wr_ready_i  (sb_wr_ready_i),
       .cmp_wr_valid_o (main_wr_valid),
       .cmp_wr_o       (main_wr),
@@ -185,18 +220,18 @@ module eb_pair
       .chk_b_valid_i  (1'b0),
       .chk_b_i        ('0),
       .chk_b_ready_o  (),
-      .fwd_req_valid_o(rd_req_valid_o),
-      .fwd_req_o      (rd_req_o),
-      .fwd_req_ready_i(rd_req_ready_i),
-      .fwd_rsp_valid_i(rd_rsp_valid_i),
+      .fwd_req_valid_o(cap_rd_valid),
+      .fwd_req_o      (cap_rd),
+      .fwd_req_ready_i(cap_rd_ready),
+      .fwd_rsp_valid_i(cap_rsp_valid),
       .fwd_rsp_i      (rd_rsp_i),
-      .fwd_rsp_ready_o(rd_rsp_ready_o),
-      .io_req_valid_o (io_req_valid_o),
-      .io_req_o       (io_req_o),
-      .io_req_ready_i (io_req_ready_i),
-      .io_rsp_valid_i (io_rsp_valid_i),
-      .io_rsp_i       (io_rsp_i),
-      .io_rsp_ready_o (io_rsp_ready_o),
+      .fwd_rsp_ready_o(cap_rsp_ready),
+      .io_req_valid_o (io_req_valid),
+      .io_req_o       (io_req),
+      .io_req_ready_i (io_req_ready),
+      .io_rsp_valid_i (io_rsp_valid),
+      .io_rsp_i       (io_rsp),
+      .io_rsp_ready_o (io_rsp_ready),
       .err_o          (main_err_o)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -294,7 +329,7 @@ module eb_pair
       .discard_i        (discard_o),
       .force_mismatch_i (force_mismatch_i),
       .inj_i            (inj_i),
-      .inj_done_o       (inj_done_o),
+      .inj_done_o       (cmp_inj_done),
       .status_o         (cmp_status),
       .mismatch_o       (mismatch_o),
       .ecc_o            (cmp_ecc_o)
@@ -323,7 +358,7 @@ module eb_pair
       .fence_clear_i   (fence_clear_i),
       .refuse_i        (refuse_i),
       .refuse_reason_i (refuse_reason_i),
-      .close_front_i   (close_front),
+      .close_front_i   (close_front || io_close_front),
       .close_margin_i  (close_margin),
       .wm_close_i      (wm_close_i),
       .reclaim_close_i (reclaim_close_i),
@@ -336,10 +371,10 @@ module eb_pair
       .ckpt_done_i     (ckpt_done_i),
       .ckpt_free_main_i(ckpt_free_main_i),
       .ckpt_free_chk_i (ckpt_free_chk_i),
-      .commit_defer_i  (commit_defer_i),
+      .commit_defer_i  (commit_defer_i || io_commit_defer),
       .front_hold_i    (front_hold_i),
       .uncorr_i        (uncorr_i),
-      .fatal_i         (fatal_i),
+      .fatal_i         (fatal_i || io_fatal),
       .commit_o        (commit_o),
       .commit_epoch_o  (commit_epoch_o),
       .discard_o       (discard_o),
@@ -356,6 +391,73 @@ module eb_pair
   );
 
   assign epoch_o = epoch_main;
+
+  // device accesses, atomics and the i/o log
+  eb_io #(
+      .Pair(Pair)
+  ) u_io (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .io_req_valid_i (io_req_valid),
+      .io_req_i       (io_req),
+      .io_req_ready_o (io_req_ready),
+      .io_rsp_valid_o (io_rsp_valid),
+      .io_rsp_o       (io_rsp),
+      .io_rsp_ready_i (io_rsp_ready),
+      .retired_i      (ctrl_main_i.retired),
+      .epoch_i        (epoch_main),
+      .cmp_i          (cmp_status),
+      .view_i         (view_o),
+      .halt_i         (halt_o),
+      .discard_i      (discard_o),
+      .fenced_i       (fenced_o),
+      .fw_i           (fw_i),
+      .domain_i       (cfg_i.domain),
+      .undrained_i    (undrained_i),
+      .store_close_o  (io_store_close),
+      .close_front_o  (io_close_front),
+      .commit_defer_o (io_commit_defer),
+      .store_i        (sb_wr_valid_o && sb_wr_ready_i),
+      .store_epoch_i  (sb_wr_o.epoch),
+      .dwr_valid_o    (dwr_valid_o),
+      .dwr_o          (dwr_o),
+      .dwr_ready_i    (dwr_ready_i),
+      .dwr_rsp_valid_i(dwr_rsp_valid_i),
+      .dwr_rsp_i      (dwr_rsp_i),
+      .ird_valid_o    (ird_valid_o),
+      .ird_o          (ird_o),
+      .ird_ready_i    (ird_ready_i),
+      .ird_rsp_valid_i(ird_rsp_valid_i),
+      .ird_rsp_i      (ird_rsp_i),
+      .amo_rd_valid_o (amo_rd_valid),
+      .amo_rd_o       (amo_rd),
+      .amo_rd_ready_i (rd_req_ready_i),
+      .cap_rd_fire_i  (cap_rd_valid && cap_rd_ready),
+      .rd_rsp_valid_i (rd_rsp_valid_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .cap_rsp_ready_i(cap_rsp_ready),
+      .amo_rsp_take_o (amo_rsp_take),
+      .amo_wr_valid_o (amo_wr_valid),
+      .amo_wr_o       (amo_wr),
+      .amo_wr_ready_i (sb_wr_ready_i),
+      .inj_i          (inj_i),
+      .inj_done_o     (io_inj_done),
+      .err_o          (io_err_o),
+      .fatal_o        (io_fatal)
+  );
+
+  assign inj_done_o = cmp_inj_done || io_inj_done;
+
+  // the i/o unit's reads share the pair's path to fwd, and fwd answers a pair in request order
+  assign rd_req_valid_o = amo_rd_valid || cap_rd_valid;
+  assign rd_req_o = amo_rd_valid ? amo_rd : cap_rd;
+  assign cap_rd_ready = rd_req_ready_i && !amo_rd_valid;
+  assign cap_rsp_valid = rd_rsp_valid_i && !amo_rsp_take;
+  assign rd_rsp_ready_o = amo_rsp_take || cap_rsp_ready;
+
+  // a private atomic's write and the capture's writes never meet, atomics serialize the pair
+  assign sb_wr_valid_o = amo_wr_valid || cap_wr_valid;
+  assign sb_wr_o = amo_wr_valid ? amo_wr : cap_wr;
 
   // control ports of both cores
   always_comb begin
@@ -378,6 +480,7 @@ module eb_pair
     ctrl_chk_o.restore_data = restore_data_chk_i;
   end
 
+  `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && cap_wr_valid))
   `EB_ASSERT(WriteOneAcceptance_A,
              (sb_wr_valid_o && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
   `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)

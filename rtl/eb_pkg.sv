@@ -612,4 +612,67 @@ package eb_pkg;
     logic [DrainIncW-1:0] drained;
   } pair_stat_t;
 
+  // i/o unit: device accesses, atomics and the i/o log
+  localparam int unsigned IoLogEntries = 2;
+  localparam int unsigned IoLogIdxW = $clog2(IoLogEntries);
+  localparam int unsigned IoHoldBeats = 16;
+  localparam int unsigned IoHoldIdxW = $clog2(IoHoldBeats);
+  localparam int unsigned IoHoldCntW = $clog2(IoHoldBeats + 1);
+  localparam int unsigned IoRspDepth = 4;
+
+  // awatop fields: operation class in bits 5:4, endianness in bit 3, operation in bits 2:0
+  typedef enum logic [1:0] {
+    AtopNone  = 2'b00,
+    AtopStore = 2'b01,
+    AtopLoad  = 2'b10,
+    AtopOther = 2'b11
+  } atop_class_e;
+
+  typedef enum logic [2:0] {
+    AmoAdd  = 3'd0,
+    AmoClr  = 3'd1,
+    AmoEor  = 3'd2,
+    AmoSet  = 3'd3,
+    AmoSmax = 3'd4,
+    AmoSmin = 3'd5,
+    AmoUmax = 3'd6,
+    AmoUmin = 3'd7
+  } amo_op_e;
+
+  localparam logic [AtopW-1:0] AtopSwap = 6'b110000;
+  localparam logic [AtopW-1:0] AtopCompare = 6'b110001;
+
+  // released device write beat in the hold queue
+  typedef struct packed {
+    addr_t      addr;
+    logic [7:0] len;
+    logic [2:0] size;
+    axi_burst_e burst;
+    data_t      data;
+    strb_t      strb;
+    logic       last;
+    epoch_t     epoch;
+  } io_hold_t;
+
+  // shared atomic towards the store buffer: allocate, lock, write committed, unlock
+  typedef enum logic [1:0] {
+    AtomAlloc  = 2'd0,
+    AtomWrite  = 2'd1,
+    AtomUnlock = 2'd2
+  } atom_op_e;
+
+  typedef struct packed {
+    atom_op_e   op;
+    pair_t      pair;
+    line_addr_t line;
+    data_t      data;
+    strb_t      strb;
+    beat_idx_t  beat;
+  } atom_req_t;
+
+  typedef struct packed {
+    logic    ok;
+    refuse_e reason;
+  } atom_rsp_t;
+
 endpackage

@@ -119,6 +119,20 @@ module eb_top
   logic [NumPairs-1:0] restore_err;
   logic ckpt_inj_done;
 
+  // device accesses
+  line_cnt_t [NumPairs-1:0] undrained;
+  logic [NumPairs-1:0] dwr_valid;
+  mwr_req_t [NumPairs-1:0] dwr;
+  logic [NumPairs-1:0] dwr_ready;
+  logic [NumPairs-1:0] dwr_rsp_valid;
+  mwr_rsp_t dwr_rsp;
+  logic [NumPairs-1:0] ird_valid;
+  mrd_req_t [NumPairs-1:0] ird;
+  logic [NumPairs-1:0] ird_ready;
+  logic ird_rsp_valid;
+  pair_t ird_rsp_pair;
+  mrd_rsp_t ird_rsp;
+
   // per-pair state
   logic [NumPairs-1:0] halt;
   logic [NumPairs-1:0] fenced;
@@ -137,17 +151,7 @@ module eb_top
   err_evt_t sbuf_ecc;
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
-  logic [NumPairs-1:0] io_req_valid;
-  io_req_t [NumPairs-1:0] io_req;
-  logic [NumPairs-1:0] io_rsp_ready;
-  line_cnt_t [NumPairs-1:0] undrained;
-  logic [NumPairs-1:0] dwr_ready;
-  logic [NumPairs-1:0] dwr_rsp_valid;
-  mwr_rsp_t dwr_rsp;
-  logic [NumPairs-1:0] ird_ready;
-  logic ird_rsp_valid;
-  pair_t ird_rsp_pair;
-  mrd_rsp_t ird_rsp;
+  err_evt_t [NumPairs-1:0] io_err;
   irq_route_t [NumIrqs-1:0] irq_route;
   epoch_view_t [NumPairs-1:0] view;
   logic locked;
@@ -234,13 +238,18 @@ module eb_top
         .rd_rsp_valid_i      (rd_rsp_valid[p]),
         .rd_rsp_i            (rd_rsp[p]),
         .rd_rsp_ready_o      (rd_rsp_ready[p]),
-        // device accesses wait: the i/o unit is not part of this build
-        .io_req_valid_o      (io_req_valid[p]),
-        .io_req_o            (io_req[p]),
-        .io_req_ready_i      (1'b0),
-        .io_rsp_valid_i      (1'b0),
-        .io_rsp_i            ('0),
-        .io_rsp_ready_o      (io_rsp_ready[p]),
+        .undrained_i         (undrained[p]),
+        .dwr_valid_o         (dwr_valid[p]),
+        .dwr_o               (dwr[p]),
+        .dwr_ready_i         (dwr_ready[p]),
+        .dwr_rsp_valid_i     (dwr_rsp_valid[p]),
+        .dwr_rsp_i           (dwr_rsp),
+        .ird_valid_o         (ird_valid[p]),
+        .ird_o               (ird[p]),
+        .ird_ready_i         (ird_ready[p]),
+        .ird_rsp_valid_i     (ird_rsp_valid && (ird_rsp_pair == pair_t'(p))),
+        .ird_rsp_i           (ird_rsp),
+        // no line lock of another pair defers a commit: shared atomics take no lock in this build
         .commit_defer_i      (1'b0),
         // no interrupt delivery: the interrupt unit is not part of this build
         .irq_valid_i         (1'b0),
@@ -279,7 +288,8 @@ module eb_top
         .chk_err_o           (chk_err[p]),
         .mismatch_o          (mismatch[p]),
         .cmp_ecc_o           (cmp_ecc[p]),
-        .epoch_err_o         (epoch_err[p])
+        .epoch_err_o         (epoch_err[p]),
+        .io_err_o            (io_err[p])
     );
 
     // checkpoint streams of both cores
@@ -407,9 +417,8 @@ module eb_top
       .line_ready_o   (drain_line_ready),
       .free_valid_o   (drain_free_valid),
       .free_o         (drain_free),
-      // no released device writes or device reads without the i/o unit
-      .dwr_valid_i    ('0),
-      .dwr_i          ('0),
+      .dwr_valid_i    (dwr_valid),
+      .dwr_i          (dwr),
       .dwr_ready_o    (dwr_ready),
       .dwr_rsp_valid_o(dwr_rsp_valid),
       .dwr_rsp_o      (dwr_rsp),
@@ -419,8 +428,8 @@ module eb_top
       .frd_rsp_valid_o(frd_rsp_valid),
       .frd_rsp_pair_o (frd_rsp_pair),
       .frd_rsp_o      (frd_rsp),
-      .ird_valid_i    ('0),
-      .ird_i          ('0),
+      .ird_valid_i    (ird_valid),
+      .ird_i          (ird),
       .ird_ready_o    (ird_ready),
       .ird_rsp_valid_o(ird_rsp_valid),
       .ird_rsp_pair_o (ird_rsp_pair),
