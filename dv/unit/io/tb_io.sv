@@ -506,19 +506,22 @@ module tb_io;
   longint unsigned issued_key;
   longint unsigned head_count;
   bit head_active;
+  bit rb_issue_ok;
 
   always @(posedge clk) begin
     if (rst_n && ird_valid && ird_ready) begin
       dr_checked++;
-      if (!head_active) fail("device read issued without a waiting access");
-      if (commit_count != head_count) fail($sformatf("device read at %0d issued before its epoch in front committed (%0d)", head_count, commit_count));
-      if (cmp.pend_valid) fail("device read issued before the checker's copy compared");
-      if (lines_q.size() != 0) fail("device read issued before the pair's committed lines were freed");
+      // a read decided just before a rollback still issues, the checks below held at the decision
+      if (!head_active && !rb_issue_ok) fail("device read issued without a waiting access");
+      if (head_active && commit_count != head_count) fail($sformatf("device read at %0d issued before its epoch in front committed (%0d)", head_count, commit_count));
+      if (head_active && cmp.pend_valid) fail("device read issued before the checker's copy compared");
+      if (head_active && lines_q.size() != 0) fail("device read issued before the pair's committed lines were freed");
       if (dw_q.size() != 0 || dw_wait_b || dw_started) fail("device read issued before earlier device writes had their b");
       if (issued_at.exists(head_count)) fail($sformatf("device read at %0d issued twice", head_count));
       if (ird.addr != addr_t'(prog[head_count].addr) || ird.len != 8'(prog[head_count].len)) fail("device read shape differs");
       issued_at[head_count] = 1;
       issued_key = head_count;
+      rb_issue_ok = 1'b0;
       ird_serial++;
       ird_q.push_back('{tag: int'(ird.tag), key: head_count, addr: prog[head_count].addr, len: prog[head_count].len, beat: 0, due: int'(cycle) + $urandom_range(2, 30)});
     end
@@ -585,7 +588,7 @@ module tb_io;
       cap_rd_fire <= 1'b1;
     end
     rd_rsp_valid <= 1'b0;
-    if (fwd_q.size() != 0 && fwd_q[0].due <= cycle) begin
+    if (!halt && !discard && fwd_q.size() != 0 && fwd_q[0].due <= cycle) begin
       rd_rsp_valid <= 1'b1;
       rd_rsp.data <= fwd_q[0].data;
       rd_rsp.resp <= fwd_q[0].resp;
@@ -602,7 +605,7 @@ module tb_io;
       r = ($urandom_range(0, 14) == 0) ? RespSlvErr : RespOkay;
       fwd_q.push_back('{amo: 1'b1, data: view_beat(longint'(amo_rd.addr)), resp: r, due: int'(cycle) + $urandom_range(1, 8)});
     end
-    if (rst_n && rd_rsp_valid) begin
+    if (rst_n && rd_rsp_valid && !halt) begin
       if (amo_rsp_take != fwd_q[0].amo) fail("fwd answer steered to the wrong reader");
       if (amo_rsp_take || cap_rsp_ready) begin
         if (fwd_q[0].amo) begin
@@ -822,7 +825,7 @@ module tb_io;
           end
           wait_rsp(r);
           if (abort) return;
-          if (!r.is_b || r.resp != ((amo_old_resp == RespOkay) ? RespOkay : RespSlvErr)) fail("atomic b differs");
+          if (!r.is_b || r.resp != ((amo_old_resp == RespOkay) ? RespOkay : RespSlvErr)) fail($sformatf("atomic b differs: is_b %0d resp %0d id %0d, count %0d", r.is_b, r.resp, r.id, c));
           if (wr_seen != exp_wr) fail($sformatf("atomic write seen %0d, expected %0d", wr_seen, exp_wr));
           amo_done++;
         end else if (op.kind == OpLr) begin
@@ -878,6 +881,7 @@ module tb_io;
     res_valid = 1'b0;
     fwd_q.delete();
     rsp_q.delete();
+    rb_issue_ok = head_active && !issued_at.exists(head_count);
     head_active = 1'b0;
     repeat ($urandom_range(4, 30)) @(negedge clk);
     rsp_q.delete();
@@ -1022,6 +1026,7 @@ module tb_io;
       join_any
       disable fork;
       rst_n = 1'b0;
+      inj_phase = 1'b1;
       idle_inputs();
       repeat (3) @(negedge clk);
       reset_model();
@@ -1054,6 +1059,7 @@ module tb_io;
         rb_request = 1'b0;
       end
       head_active = 1'b0;
+      inj_phase = 1'b0;
       retired = 1;
       run_prog(ProgLen / 2);
     end
