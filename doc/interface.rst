@@ -466,7 +466,84 @@ after older copies, and the result is logged as in I3 and I4.
 A shared load-reserved sets a reservation for the pair and line. Another
 pair's commit of a line with that address, or its shared atomic on it, clears
 the reservation. A shared store-conditional succeeds only while the
-reservation holds.
+reservation holds. Its outcome is logged as in I3 and I4, so a replay that
+reaches it gets the first outcome and writes nothing again.
+
+Atomic operations
+-----------------
+
+The element of an atomic is 4 or 8 bytes at the address of the AW and is
+taken little-endian (AWATOP bit 3 must be 0). AtomicCompare carries the
+compare value at the address of the AW and the swap value in the other half
+of its outbound data, so its AWSIZE is 8 or 16 bytes.
+
+=================  ===========  ===========================================  ======  =========
+Operation          AWATOP       New value                                    R       Written
+=================  ===========  ===========================================  ======  =========
+AtomicStore        01 0 ooo     old ooo data                                 none    always
+AtomicLoad         10 0 ooo     old ooo data                                 old     always
+AtomicSwap         110000       data                                         old     always
+AtomicCompare      110001       swap value                                   old     if equal
+=================  ===========  ===========================================  ======  =========
+
+The operation ooo is ADD (000), CLR (001, old and not data), EOR (010), SET
+(011), SMAX (100), SMIN (101), UMAX (110) or UMIN (111), signed operations
+taking the sign of the element. R returns the whole 16-byte beat that holds the
+old element. Every atomic also gets a B. An atomic or exclusive access in a
+device region is executed by the shared bit of its region like one in any
+other region, so the device attribute does not change it.
+
+A private atomic reads its beat through fwd before the block accepts its W
+beat, and the new value is offered to the store buffer together with the
+acceptance. A write that the buffer refuses therefore leaves the atomic
+unaccepted, and the close in front of it moves the atomic into the next epoch
+exactly as it moves an ordinary store, so the compare records of both cores
+carry the same epoch. When the read returns an error, nothing is written and R
+and B carry SLVERR.
+
+Private exclusive accesses use one reservation per pair with a granule of one
+64-byte line. A private load-reserved reads through fwd, answers EXOKAY and
+sets the reservation. A private store-conditional succeeds while the
+reservation holds for its line, is written like an ordinary store in the
+cycle it is accepted and answers EXOKAY. Otherwise it answers OKAY and writes
+nothing. Every store-conditional and every rollback clears the reservation. A
+replay can therefore fail a private store-conditional that succeeded in the
+discarded run, which changes no committed state because that run's write was
+discarded with its epoch.
+
+I/O unit
+--------
+
+Each pair has its own I/O unit. It holds one device read, atomic or exclusive
+access at a time (the head), the pair's device write hold queue and the I/O
+log.
+
+The I/O log has two entries, one per uncommitted epoch (I5). An entry holds the
+count of its access and up to four beats of data and response, each beat
+stored as three SECDED words behind the RAM wrapper. The response to the core
+is always read back from the log, on the first run as on a replay. A manager
+error response is logged as SLVERR and replayed like data. A corrected error
+in a read beat writes an ErrIoLogEcc record marked corrected. An uncorrectable
+error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
+An entry is dropped at the commit that takes the committed count past its
+access, and every entry is dropped when the pair is fenced. A device read is
+issued when its entry is allocated, and the entry takes its data even if the
+pair rolls back in between.
+
+The hold queue holds 16 device write beats. A device write closes its epoch
+with the margin of 16 instructions (W1), so an epoch of single-beat register
+writes, the common case, fits the queue while the previous epoch commits. A
+write is accepted only when the queue has room for all of its beats, so its
+compare records never straddle a boundary. A write that finds no room waits,
+and when the queue holds writes of the open epoch the I/O unit closes the
+epoch in front of the waiting write, so those writes can commit, issue and
+make room. The queue never drops or overwrites a beat.
+
+A device write of one epoch closes the epoch in front of the next ordinary
+store (W3), and the commit of every later epoch that holds a store accepted
+while device writes were still waiting is deferred until those writes have
+their B. The manager error of a device write is recorded by the drain, the I/O
+unit records the manager errors of device reads.
 
 Interrupts
 ----------
