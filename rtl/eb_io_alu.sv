@@ -83,15 +83,22 @@ module eb_io_alu
   end
 
   // new beat with the element replaced in its lanes
+  data_t result_beat;
+  strb_t elem_strb;
+
+  assign result_beat = data_t'(result) << (8 * offset_i);
+
   always_comb begin
-    new_o  = old_i;
-    strb_o = '0;
     for (int b = 0; b < StrbW; b++) begin
-      if ((b >= 32'(offset_i)) && (b < 32'(offset_i) + 32'(elem_bytes)) &&
-          (b < 32'(offset_i) + WordW / 8)) begin
-        new_o[8*b+:8] = result[8*(b-32'(offset_i))+:8];
-        strb_o[b] = 1'b1;
-      end
+      elem_strb[b] = (b < WordW / 8) && mask[8*(b%(WordW/8))];
+    end
+  end
+
+  assign strb_o = elem_strb << offset_i;
+
+  always_comb begin
+    for (int b = 0; b < StrbW; b++) begin
+      new_o[8*b+:8] = strb_o[b] ? result_beat[8*b+:8] : old_i[8*b+:8];
     end
   end
 
