@@ -26,6 +26,10 @@ rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd.sv
+rtl/eb_io_alu.sv
+rtl/eb_io_hold.sv
+rtl/eb_io_log.sv
+rtl/eb_io.sv
 rtl/eb_irq.sv
 rtl/eb_irq_pair.sv
 rtl/eb_quota.sv
