@@ -167,14 +167,14 @@ module eb_top
   logic irq_inj_done;
   // the ras interrupt is raised by the error unit, which this build does not contain
   logic ras_irq;
-  pair_t ras_irq_pair;
+  pair_t ras_pair;
   // verilator lint_off UNUSEDSIGNAL
   // interrupt log ecc events, for the error unit
-  err_evt_t irq_log_ecc;
+  err_evt_t irq_ecc;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ras_irq = 1'b0;
-  assign ras_irq_pair = '0;
+  assign ras_irq  = 1'b0;
+  assign ras_pair = '0;
 
   // registers
   eb_csr u_csr (
@@ -486,7 +486,7 @@ module eb_top
       .irq_i       (irq_i),
       .route_i     (irq_route),
       .ras_irq_i   (ras_irq),
-      .ras_pair_i  (ras_irq_pair),
+      .ras_pair_i  (ras_pair),
       .view_i      (view),
       .active_i    (active),
       .halt_i      (halt),
@@ -500,7 +500,7 @@ module eb_top
       .front_hold_o(front_hold),
       .inj_i       (inj),
       .inj_done_o  (irq_inj_done),
-      .ecc_o       (irq_log_ecc),
+      .ecc_o       (irq_ecc),
       .fatal_o     (irq_fatal)
   );
 
