@@ -665,9 +665,10 @@ Positions from 86 upwards are taken modulo 86, and the core field is ignored.
 Disabled and fenced pairs
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A disabled pair (PAIR_CTRL.enable clear) takes no interrupt. Its pending
+A disabled pair (PAIR_CTRL.enable clear) takes no new interrupt. Its pending
 interrupts and its log entry are kept, and delivery continues once it is
-enabled and running. A fenced pair takes no interrupt either. Its log entry
+enabled and running. A rollback that ends while the pair is disabled still
+delivers the logged interrupt with the restart, because the cores resume. A fenced pair takes no interrupt either. Its log entry
 is dropped at the fence, because its uncommitted history is never restored.
 Its pending interrupts are kept until fence_clear restarts it and it runs
 again.

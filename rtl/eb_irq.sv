@@ -248,6 +248,9 @@ module eb_irq
   `EB_ASSERT(RasTakenWasPending, (|ras_clear) |-> ((ras_clear & ~ras_pend_q) == '0))
   `EB_ASSERT(InjOnce, inj_done_o |=> !inj_done_o)
   `EB_ASSERT(EccKnown, !$isunknown(ecc_o.valid))
-  `EB_ASSERT(NoDeliveryInactive, (irq_valid_o & ~(active_i | $past(active_i))) == '0)
+  // a restart also replays the log of a pair disabled meanwhile, since its cores resume
+  for (genvar p = 0; p < NumPairs; p++) begin : g_check
+    `EB_ASSERT(NoDeliveryInactive, irq_valid_o[p] |-> $past(active_i[p]) || view_i[p].restart)
+  end
 
 endmodule

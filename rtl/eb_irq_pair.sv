@@ -103,8 +103,13 @@ module eb_irq_pair
       .double_o  (id_double)
   );
 
-  assign ent_count = count_data;
-  assign ent_id = id_data[IrqIdW-1:0];
+  // the corrected entry is registered every cycle, so the compares below start at a flop; a
+  // write bypasses the decoders
+  count_t  ent_count_q;
+  irq_id_t ent_id_q;
+
+  assign ent_count = ent_count_q;
+  assign ent_id = ent_id_q;
   assign err_o = ent_valid_q && (count_single || count_double || id_single || id_double);
   assign err_double_o = ent_valid_q && (count_double || id_double);
   assign err_word_o = !(count_single || count_double) || (id_double && !count_double);
@@ -141,7 +146,7 @@ module eb_irq_pair
   logic    [    LogW-1:0] wr_mask;
 
   assign count_wr = deliver ? new_count : count_data;
-  assign id_wr = deliver ? cand_id_i : ent_id;
+  assign id_wr = deliver ? cand_id_i : id_data[IrqIdW-1:0];
   assign inj_hit_o = deliver && inj_armed_i;
   assign wr_mask = inj_hit_o ? inj_mask_i : '0;
 
@@ -252,6 +257,8 @@ module eb_irq_pair
       inside_q <= 1'b0;
       chk_seen_q <= 1'b0;
       blocked_q <= 1'b0;
+      ent_count_q <= '0;
+      ent_id_q <= '0;
       irq_valid_q <= 1'b0;
       irq_id_q <= '0;
       irq_count_q <= '0;
@@ -270,6 +277,8 @@ module eb_irq_pair
       inside_q <= inside_d;
       chk_seen_q <= chk_seen_d;
       blocked_q <= blocked_d;
+      ent_count_q <= count_wr;
+      ent_id_q <= id_wr;
       irq_valid_q <= irq_valid_d;
       irq_id_q <= irq_id_d;
       irq_count_q <= irq_count_d;

@@ -77,6 +77,7 @@ module tb_irq;
   logic        [NumPairs-1:0] discard;
   logic        [NumPairs-1:0] restore_start;
   logic        [NumPairs-1:0] restore_done;
+  logic        [NumPairs-1:0] close_req;
   epoch_t      [NumCores-1:0] core_epoch;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -90,7 +91,7 @@ module tb_irq;
         .ctrl_chk_i      (ctrl_in[2*p+1]),
         .limit_main_o    (limit[2*p]),
         .limit_chk_o     (limit[2*p+1]),
-        .close_req_o     (),
+        .close_req_o     (close_req[p]),
         .halt_o          (halt[p]),
         .restart_o       (restart[p]),
         .epoch_main_o    (core_epoch[2*p]),
@@ -218,6 +219,13 @@ module tb_irq;
   // knobs
   bit     traffic;
   longint chk_stall_at;
+  int     wfi_rate;
+  longint wfi_at          [NumPairs];
+  int     wfi_wait        [NumPairs];
+  bit     wfi_done        [NumCores];
+  bit     wake            [NumPairs];
+  int     n_wfi_ends;
+  int     n_wfi_wakes;
   bit     burst;
   int     arrive_rate;
   int     front_rate;
@@ -259,6 +267,23 @@ module tb_irq;
     end
   end
 
+  // the program is the same in every replay: a count holds a wfi, a store or other work
+  function automatic int unsigned mix(int p, longint k);
+    logic [63:0] h;
+    h = 64'(k) * 64'd11400714819323198485 + 64'(p) * 64'd40503 + 64'(seed) * 64'd977;
+    h = h ^ (h >> 29);
+    h = h * 64'd13787848793156543929;
+    return h[47:16] % 1000;
+  endfunction
+
+  function automatic bit is_wfi(int p, longint k);
+    return !directed && wfi_rate > 0 && k > 0 && mix(p, k) < wfi_rate;
+  endfunction
+
+  function automatic bit is_store(int p, longint k);
+    return mix(p, k) >= 400;
+  endfunction
+
   function automatic longint lim_of(int c);
     return longint'(limit[c]);
   endfunction
@@ -282,6 +307,7 @@ module tb_irq;
       halted[c] = 0;
       held[c] = -1;
       stall_left[c] = 0;
+      wfi_done[c] = 0;
       cur_traps[c].delete();
       ep_traps[c].delete();
       ep_end[c].delete();
@@ -292,6 +318,9 @@ module tb_irq;
       front_closed[p] = 0;
       front_wait[p] = 0;
       front_bnd[p].delete();
+      wfi_at[p] = -1;
+      wfi_wait[p] = 0;
+      wake[p] = 0;
       ep_a[p] = 0;
       sig_at[p] = -1;
       bad_ep[p].delete();
@@ -320,6 +349,7 @@ module tb_irq;
     for (int r = 0; r < 2; r++) begin
       int c = 2 * p + r;
       held[c] = -1;
+      wfi_done[c] = 0;
       cur_traps[c].delete();
       ep_traps[c].delete();
       ep_end[c].delete();
@@ -369,6 +399,19 @@ module tb_irq;
     if (mk_sent[c] && lim > cnt[c]) mk_sent[c] = 0;
     if (mk_sent[c]) return;
 
+    // waiting in wfi under a close request ends the epoch early (K4, K11)
+    if (is_wfi(p, cnt[c]) && !wfi_done[c] && close_req[p] &&
+        !(held[c] >= 0 && insts[held[c]].count == cnt[c])) begin
+      int e = int'(core_epoch[c]);
+      mk[c] = 1;
+      mk_sent[c] = 1;
+      ep_traps[c][e] = cur_traps[c];
+      ep_end[c][e] = cnt[c];
+      cur_traps[c].delete();
+      n_wfi_ends++;
+      return;
+    end
+
     if (r == Chk && p == 0 && directed && cnt[c] == chk_stall_at) begin
       chk_stall_at = -1;
       stall_left[c] = 400;
@@ -384,6 +427,7 @@ module tb_irq;
     for (int k = 0; k <= n; k++) begin
       if (held[c] >= 0 && insts[held[c]].count == cnt[c] && cnt[c] < lim) begin
         cur_traps[c].push_back(held[c]);
+        wfi_done[c] = 1;
         take_ep[c][held[c]] = int'(core_epoch[c]);
         held[c] = -1;
       end
@@ -402,7 +446,9 @@ module tb_irq;
         end
       end
       if (held[c] >= 0 && insts[held[c]].count == cnt[c]) break;
+      if (is_wfi(p, cnt[c]) && !wfi_done[c]) break;
       cnt[c]++;
+      wfi_done[c] = 0;
     end
   endtask
 
@@ -439,9 +485,13 @@ module tb_irq;
         fail($sformatf("pair %0d: delivery before either core reached boundary %0d", p,
                        prev_view[p].boundary));
       if (prev_view[p].front || front_bnd[p].exists(longint'(prev_view[p].boundary))) begin
-        if (dcount != longint'(prev_view[p].boundary) + 1)
+        if (dcount != longint'(prev_view[p].boundary) + 1) begin
           fail($sformatf("pair %0d: front-closed boundary %0d, delivered at %0d", p,
                          prev_view[p].boundary, dcount));
+          $display("  view front %0d closed %0d commit_count %0d, wfi %0d, front %0d, counts %0d %0d",
+                   prev_view[p].front, prev_view[p].closed, prev_view[p].commit_count, wfi_at[p],
+                   front_at[p], prev_retired[2*p], prev_retired[2*p+1]);
+        end
         n_front_deliveries++;
       end else if (dcount != longint'(prev_view[p].boundary)) begin
         fail($sformatf("pair %0d: boundary %0d, delivered at %0d", p, prev_view[p].boundary,
@@ -480,7 +530,7 @@ module tb_irq;
       insts[inst].count = dcount;
       log_inst[p] = inst;
       // a refused store at the delivered count, with the checker held back (rule Q6)
-      if (!directed && front_at[p] < 0 && chance(300)) begin
+      if (!directed && front_at[p] < 0 && is_store(p, dcount) && chance(300)) begin
         front_at[p] = dcount;
         front_closed[p] = 0;
         front_wait[p] = 0;
@@ -604,7 +654,7 @@ module tb_irq;
 
       // reset-quiet outputs are checked in the reset task; here the pair-level checks
       for (int p = 0; p < NumPairs; p++) begin
-        if (irq_valid[p] && !(prev_view[p].running || (restart[p] && view[p].running)))
+        if (irq_valid[p] && !prev_view[p].running && !restart[p])
           fail($sformatf("pair %0d: delivery while not running", p));
         if (restart[p]) begin
           core_rollback(p);
@@ -653,7 +703,7 @@ module tb_irq;
       // checker take before a close in front at a delivered count
       for (int p = 0; p < NumPairs; p++) begin
         if (front_at[p] >= 0 && !front_closed[p] && lim_of(2 * p) == front_at[p] &&
-            prev_limit[2*p] > front_at[p]) begin
+            prev_limit[2*p] > front_at[p] && front_wait[p] > 0) begin
           front_closed[p] = 1;
           front_bnd[p][front_at[p]] = 1;
           if (held[2*p+1] >= 0 && insts[held[2*p+1]].count == front_at[p] &&
@@ -727,6 +777,7 @@ module tb_irq;
           end else if (!directed && chance(front_rate)) begin
             // the checker cannot pass a write the main core has not placed
             front_at[p] = ((cnt[2*p] > cnt[2*p+1]) ? cnt[2*p] : cnt[2*p+1]) + 1 + rnd() % 8;
+            if (!is_store(p, front_at[p])) front_at[p] = -1;
             front_closed[p] = 0;
             front_wait[p] = 0;
           end
@@ -744,12 +795,41 @@ module tb_irq;
           end
         end
         wm_close[p] <= traffic && chance(wm_rate);
+
+        // both cores wait at a wfi until an interrupt is taken there; the ras interrupt wakes
+        // them when nothing else is pending
+        if (cnt[2*p] == cnt[2*p+1] && is_wfi(p, cnt[2*p]) && !wfi_done[2*p] &&
+            !wfi_done[2*p+1] && !halt[p]) begin
+          if (wfi_at[p] != cnt[2*p]) begin
+            wfi_at[p] = cnt[2*p];
+            wfi_wait[p] = 0;
+          end
+          wfi_wait[p]++;
+          if (wfi_wait[p] == 30) wake[p] = 1;
+          if (wfi_wait[p] == 20000) fail($sformatf("pair %0d: never woken from wfi", p));
+        end else if (wfi_at[p] >= 0 && cnt[2*p] > wfi_at[p] && cnt[2*p+1] > wfi_at[p]) begin
+          wfi_at[p] = -1;
+          n_wfi_wakes++;
+        end
       end
     end
   end
 
   // random traffic on the inputs
   always @(negedge clk) begin
+    bit woke;
+    woke = 0;
+    ras_irq <= 1'b0;
+    if (rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (wake[p] && !woke) begin
+          wake[p] = 0;
+          woke = 1;
+          ras_irq <= 1'b1;
+          ras_pair <= pair_t'(p);
+        end
+      end
+    end
     if (rst_n && traffic) begin
       for (int i = 0; i < NumIrqs; i++) begin
         if ((rnd() % 100000) < arrive_rate) irq[i] <= !irq[i];
@@ -759,10 +839,10 @@ module tb_irq;
           route[i].pair <= pair_t'(rnd() % NumPairs);
         end
       end
-      ras_irq  <= (rnd() % 100000) < arrive_rate / 4;
-      ras_pair <= pair_t'(rnd() % NumPairs);
-    end else begin
-      ras_irq <= 1'b0;
+      if (!woke && (rnd() % 100000) < arrive_rate / 4) begin
+        ras_irq  <= 1'b1;
+        ras_pair <= pair_t'(rnd() % NumPairs);
+      end
     end
   end
 
@@ -940,6 +1020,7 @@ module tb_irq;
     front_rate = 20;
     upset_rate = 30;
     wm_rate = 3;
+    wfi_rate = 4;
     @(negedge clk);
     rst_n = 1'b1;
     traffic = 1;
@@ -971,6 +1052,7 @@ module tb_irq;
     end
     upset_rate = 0;
     front_rate = 0;
+    wfi_rate = 0;
     @(negedge clk);
     inj.arm = 1'b0;
     drain();
@@ -980,8 +1062,9 @@ module tb_irq;
              n_deliveries, n_front_deliveries, n_replays, n_commit_drops);
     $display("rollbacks %0d, fences %0d, hold cycles %0d, corrected %0d, fatal %0d, resets %0d",
              n_rollbacks, n_fence, n_holds, n_corrected, n_fatal, n_resets);
+    $display("early ends at wfi %0d, wakes %0d", n_wfi_ends, n_wfi_wakes);
     if (n_deliveries < 50 || n_replays == 0 || n_front_deliveries == 0 || n_holds == 0 ||
-        n_first_cycle != 2)
+        n_first_cycle != 2 || n_wfi_ends == 0 || n_wfi_wakes == 0)
       fail("scenario coverage too low");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
