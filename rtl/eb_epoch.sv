@@ -36,6 +36,7 @@ module eb_epoch
     input logic    refuse_i,
     input refuse_e refuse_reason_i,
     input logic    close_front_i,
+    input logic    close_after_i,
     input logic    close_margin_i,
     input logic    wm_close_i,
     input logic    reclaim_close_i,
@@ -186,6 +187,7 @@ module eb_epoch
   logic                  rollback_now;
   logic                  closable;
   logic                  front_ok;
+  logic                  after_ok;
   logic                  margin_ok;
   logic   [         1:0] retries_eff;
   logic                  has_ckpt_eff;
@@ -232,6 +234,9 @@ module eb_epoch
   assign closable = running && !detect && has_ckpt_q && both_in_a && !(|marker);
   assign front_ok = closable && (refuse_i || close_front_i) && !front_hold_i
       && (count[Main] > start_a_q) && (count[Chk] <= count[Main]) && (count[Main] < lim_a_q);
+  // a shared atomic ends its epoch right behind itself, so the epoch holds only its write
+  assign after_ok = closable && close_after_i && !front_hold_i && (count[Main] >= start_a_q)
+      && (count[Chk] <= count[Main]) && ((count[Main] + 1'b1) < lim_a_q);
   assign margin_ok = closable && margin_pend_q && (margin_q < lim_a_q);
 
   // marker view after a commit in the same cycle
@@ -402,13 +407,13 @@ module eb_epoch
     // closes
     margin_pend_d = (closable ? 1'b0 : margin_pend_q)
         | close_margin_i | wm_close_i | reclaim_close_i | irq_close_i;
-    if (front_ok || margin_ok) begin
-      lim_a_d = front_ok ? count[Main] : margin_q;
+    if (front_ok || after_ok || margin_ok) begin
+      lim_a_d = front_ok ? count[Main] : after_ok ? count[Main] + 1'b1 : margin_q;
       lim_a_we = 1'b1;
       limit_d[Main] = lim_a_d;
       limit_d[Chk] = lim_a_d;
     end
-    if (front_ok || (closable && margin_pend_q)) begin
+    if (front_ok || after_ok || (closable && margin_pend_q)) begin
       closed_a_d = 1'b1;
     end
     if (front_ok) begin

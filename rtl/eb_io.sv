@@ -66,6 +66,18 @@ module eb_io
     output sb_wr_t amo_wr_o,
     input  logic   amo_wr_ready_i,
 
+    // shared atomics: line lock, reservation and the close behind the access
+    output logic       lock_req_o,
+    output line_addr_t lock_line_o,
+    output logic       lock_release_o,
+    input  logic       lock_held_i,
+    output logic       res_set_o,
+    output line_addr_t res_line_o,
+    output logic       res_clear_o,
+    input  logic       res_valid_i,
+    input  line_addr_t res_line_i,
+    output logic       close_after_o,
+
     // errors
     input  inj_cfg_t inj_i,
     output logic     inj_done_o,
@@ -73,7 +85,7 @@ module eb_io
     output logic     fatal_o
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     HIdle,
     HLook,
     HWait,
@@ -83,6 +95,16 @@ module eb_io
     HReadWait,
     HCalc,
     HWrite,
+    HShWait,
+    HShLog,
+    HShLogWait,
+    HShPre,
+    HShLock,
+    HShRead,
+    HShReadWait,
+    HShCalc,
+    HShWrite,
+    HShClose,
     HRsp
   } head_state_e;
 
@@ -223,6 +245,16 @@ module eb_io
   logic wr_en_q;
   data_t wr_data_q;
   strb_t wr_strb_q;
+  logic replay_q;
+  logic sc_ok_q;
+  logic lock_own_q;
+  logic lock_logged_q;
+  count_t lock_count_q;
+  logic log_put;
+  logic sh_write_need;
+  data_t put_data;
+  axi_resp_e put_resp;
+  logic lock_free_now;
 
   // log
   logic log_hit;
@@ -301,11 +333,27 @@ module eb_io
 
   // the private write enters the buffer in the cycle the access is accepted, so both carry the
   // same epoch
-  assign amo_wr_valid_o = (state_q == HWrite) && req_head && !halt_i && wr_en_q;
-  assign amo_wr_o = '{addr: addr_q, data: wr_data_q, strb: wr_strb_q, epoch: io_req_i.epoch};
+  // a shared write first allocates its line with no byte enabled, before the lock is taken
+  logic sh_pre;
+  logic sh_write;
+
+  assign sh_pre = (state_q == HShPre) && !halt_i;
+  assign sh_write = (state_q == HShWrite) && !halt_i;
+  assign amo_wr_valid_o = ((state_q == HWrite) && req_head && !halt_i && wr_en_q) || sh_pre ||
+                          sh_write;
+  always_comb begin
+    amo_wr_o = '{addr: addr_q, data: wr_data_q, strb: wr_strb_q, epoch: io_req_i.epoch};
+    if (sh_pre || sh_write) begin
+      amo_wr_o.epoch = epoch_i;
+    end
+    if (sh_pre) begin
+      amo_wr_o.data = '0;
+      amo_wr_o.strb = '0;
+    end
+  end
 
   // fwd read of the whole beat that holds the element
-  assign amo_rd_valid_o = (state_q == HRead) && !halt_i;
+  assign amo_rd_valid_o = ((state_q == HRead) || (state_q == HShRead)) && !halt_i;
   assign amo_rd_o = '{
           id: id_q,
           addr: {addr_q[AddrW-1:BeatOffW], BeatOffW'(0)},
@@ -362,7 +410,7 @@ module eb_io
       HIdle: begin
         if (head_take) begin
           if (shared_req) begin
-            state_d = HRsp;
+            state_d = HShWait;
           end else begin
             unique case (io_req_i.kind)
               IoDevRead:   state_d = HLook;
@@ -397,6 +445,7 @@ module eb_io
       end
       HOutWait: begin
         if (log_rd_valid && !log_rd_fatal) begin
+          // a logged load-reserved answers like a device read
           rsp_push_head = !rsp_push_dw;
           rsp_head.data = log_rd_data;
           rsp_head.resp = log_rd_resp;
@@ -416,6 +465,67 @@ module eb_io
       HReadWait: begin
         if (amo_rsp_take_o) begin
           state_d = (kind_q == IoExclRead) ? HRsp : HCalc;
+        end
+      end
+      HShWait: begin
+        if (log_hit) begin
+          if (log_hit_done) begin
+            state_d = (kind_q == IoExclRead) ? HOut : HShLog;
+          end
+        end else if (issue_ok) begin
+          state_d = (kind_q == IoExclRead) ? HShRead : HShPre;
+        end
+      end
+      HShLog: begin
+        log_rd = 1'b1;
+        state_d = HShLogWait;
+      end
+      HShLogWait: begin
+        if (log_rd_valid) begin
+          state_d = log_rd_fatal ? HIdle : HShCalc;
+        end
+      end
+      HShPre: begin
+        if (amo_wr_ready_i) begin
+          state_d = HShLock;
+        end
+      end
+      HShLock: begin
+        if (lock_held_i) begin
+          if (replay_q) begin
+            state_d = HShWrite;
+          end else begin
+            state_d = (kind_q == IoExclWrite) ? HShCalc : HShRead;
+          end
+        end
+      end
+      HShRead: begin
+        if (amo_rd_valid_o && amo_rd_ready_i) begin
+          state_d = HShReadWait;
+        end
+      end
+      HShReadWait: begin
+        if (amo_rsp_take_o) begin
+          state_d = (kind_q == IoExclRead) ? HRsp : HShCalc;
+          log_alloc = (kind_q == IoExclRead);
+        end
+      end
+      HShCalc: begin
+        log_alloc = !replay_q;
+        if (!sh_write_need) begin
+          state_d = HRsp;
+        end else begin
+          state_d = replay_q ? HShPre : HShWrite;
+        end
+      end
+      HShWrite: begin
+        if (amo_wr_ready_i) begin
+          state_d = HShClose;
+        end
+      end
+      HShClose: begin
+        if (view_i.boundary <= count_q + 1'b1) begin
+          state_d = HRsp;
         end
       end
       HCalc: begin
@@ -446,12 +556,27 @@ module eb_io
     endcase
 
     // a halt drops the head, the log entry of an issued read still takes its data
-    if (halt_i && (state_q != HOutWait)) begin
+    if (halt_i && (state_q != HOutWait) && (state_q != HShLogWait)) begin
       state_d = HIdle;
       rsp_push_head = 1'b0;
       log_alloc = 1'b0;
     end
+    if (halt_i && (state_q == HShLogWait)) begin
+      state_d = HIdle;
+    end
   end
+
+  // new value of a shared access, from the read under the lock or from the log on a replay
+
+  always_comb begin
+    if (kind_q == IoExclWrite) begin
+      sh_write_need = replay_q ? (resp_q == RespExOkay) : sc_ok_q;
+    end else begin
+      sh_write_need = alu_write && (resp_q == RespOkay);
+    end
+  end
+
+  assign log_put = log_alloc && ((state_q == HShCalc) || (state_q == HShReadWait));
 
   // head registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -498,14 +623,11 @@ module eb_io
         resp_q    <= RespOkay;
         b_resp_q  <= RespOkay;
         wr_en_q   <= 1'b0;
+        replay_q  <= 1'b0;
+        sc_ok_q   <= 1'b0;
         if (shared_req) begin
-          // shared atomics and shared exclusives are answered with an error and change nothing
-          r_owed_q <= (io_req_i.kind == IoExclRead) ||
-                      ((io_req_i.kind == IoAtomShared) &&
-                       ((io_req_i.atop[5:4] == AtopLoad) || (io_req_i.atop[5:4] == AtopOther)));
-          b_owed_q <= (io_req_i.kind != IoExclRead);
-          resp_q   <= RespSlvErr;
-          b_resp_q <= RespSlvErr;
+          wr_data_q <= io_req_i.data;
+          wr_strb_q <= io_req_i.strb;
         end else if (io_req_i.kind == IoExclWrite) begin
           // a store-conditional without its reservation fails and writes nothing
           b_owed_q    <= 1'b1;
@@ -517,6 +639,32 @@ module eb_io
         end
       end
 
+      // shared access found in the log
+      if ((state_q == HShWait) && log_hit && log_hit_done) begin
+        replay_q <= 1'b1;
+      end
+      if ((state_q == HShLogWait) && log_rd_valid) begin
+        old_q  <= log_rd_data;
+        resp_q <= log_rd_resp;
+      end
+      if ((state_q == HShLock) && lock_held_i && !replay_q && (kind_q == IoExclWrite)) begin
+        sc_ok_q <= res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW]);
+        resp_q  <= (res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW])) ? RespExOkay :
+                   RespOkay;
+      end
+      if (state_q == HShCalc) begin
+        b_owed_q <= 1'b1;
+        b_resp_q <= resp_q;
+        if (kind_q == IoExclWrite) begin
+          wr_en_q <= sh_write_need;
+        end else begin
+          wr_en_q   <= sh_write_need;
+          wr_data_q <= alu_new;
+          wr_strb_q <= alu_strb;
+          r_owed_q  <= alu_returns;
+        end
+      end
+
       // old value of a private atomic or exclusive
       if (amo_rsp_take_o) begin
         old_q <= rd_rsp_i.data;
@@ -524,9 +672,11 @@ module eb_io
         if (kind_q == IoExclRead) begin
           r_owed_q <= 1'b1;
           if (rd_rsp_i.resp == RespOkay) begin
-            resp_q      <= RespExOkay;
-            res_valid_q <= 1'b1;
-            res_line_q  <= addr_q[AddrW-1:LineOffW];
+            resp_q <= RespExOkay;
+            if (state_q == HReadWait) begin
+              res_valid_q <= 1'b1;
+              res_line_q  <= addr_q[AddrW-1:LineOffW];
+            end
           end
         end
       end
@@ -541,7 +691,7 @@ module eb_io
         b_resp_q  <= resp_q;
       end
 
-      if (state_q == HLook) begin
+      if ((state_q == HLook) || (state_q == HShWait)) begin
         idx_q <= log_alloc ? log_alloc_idx : log_hit_idx;
       end
 
@@ -570,7 +720,7 @@ module eb_io
       .hit_len_o      (log_hit_len),
       .free_o         (log_free),
       .alloc_i        (log_alloc),
-      .alloc_issue_i  (1'b1),
+      .alloc_issue_i  (state_q == HLook),
       .alloc_count_i  (count_q),
       .alloc_req_i    ('{addr: addr_q, len: len_q, size: size_q, burst: BurstIncr, tag: '0}),
       .alloc_idx_o    (log_alloc_idx),
@@ -579,10 +729,10 @@ module eb_io
       .ird_ready_i    (ird_ready_i),
       .ird_rsp_valid_i(ird_rsp_valid_i),
       .ird_rsp_i      (ird_rsp_i),
-      .put_i          (1'b0),
-      .put_idx_i      ('0),
-      .put_data_i     ('0),
-      .put_resp_i     (RespOkay),
+      .put_i          (log_put),
+      .put_idx_i      (log_alloc_idx),
+      .put_data_i     (put_data),
+      .put_resp_i     (put_resp),
       .rd_i           (log_rd),
       .rd_idx_i       (idx_q),
       .rd_beat_i      (beat_q),
@@ -599,6 +749,50 @@ module eb_io
   );
 
   assign fatal_o = log_rd_fatal;
+
+  // lock and reservation of shared accesses
+
+  always_comb begin
+    if (state_q == HShReadWait) begin
+      put_data = rd_rsp_i.data;
+      put_resp = (rd_rsp_i.resp == RespOkay) ? RespExOkay : RespSlvErr;
+    end else begin
+      put_data = old_q;
+      put_resp = resp_q;
+    end
+  end
+
+  assign lock_req_o = (state_q == HShLock) && !halt_i;
+  assign lock_line_o = addr_q[AddrW-1:LineOffW];
+  assign lock_free_now = lock_own_q &&
+      (((state_q == HShCalc) && !replay_q && !sh_write_need) ||
+       (view_i.commit && (view_i.commit_count > lock_count_q)) || fenced_i ||
+       (halt_i && !lock_logged_q));
+  assign lock_release_o = lock_free_now;
+  assign res_set_o = (state_q == HShReadWait) && amo_rsp_take_o && (kind_q == IoExclRead) &&
+                     (rd_rsp_i.resp == RespOkay);
+  assign res_line_o = addr_q[AddrW-1:LineOffW];
+  assign res_clear_o = (state_q == HShCalc) && !replay_q && (kind_q == IoExclWrite);
+  assign close_after_o = (state_q == HShClose) && !halt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_own_q    <= 1'b0;
+      lock_logged_q <= 1'b0;
+      lock_count_q  <= '0;
+    end else begin
+      if (lock_free_now) begin
+        lock_own_q <= 1'b0;
+      end else if ((state_q == HShLock) && lock_held_i && !lock_own_q) begin
+        lock_own_q    <= 1'b1;
+        lock_logged_q <= replay_q;
+        lock_count_q  <= count_q;
+      end
+      if (log_put) begin
+        lock_logged_q <= 1'b1;
+      end
+    end
+  end
 
   // responses
   assign rsp_in = rsp_push_dw ? io_rsp_t'{
@@ -675,9 +869,13 @@ module eb_io
   `EB_ASSERT(CountStableWhileWaiting,
              ((state_q == HLook) || (state_q == HWait)) && !halt_i && !view_i.restart |->
              retired_i == count_q)
-  `EB_ASSERT(AmoWriteWithAccept, amo_wr_valid_o && amo_wr_ready_i |-> io_req_ready_o)
+  `EB_ASSERT(AmoWriteWithAccept,
+             amo_wr_valid_o && amo_wr_ready_i && (state_q == HWrite) |-> io_req_ready_o)
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)
-  `EB_ASSERT(TakeOnlyWhenWaiting, amo_rsp_take_o |-> rd_wait_q && (state_q == HReadWait))
+  `EB_ASSERT(TakeOnlyWhenWaiting,
+             amo_rsp_take_o |-> rd_wait_q && ((state_q == HReadWait) || (state_q == HShReadWait)))
+  `EB_ASSERT(LockOwnHeld, lock_own_q |-> lock_held_i)
+  `EB_ASSERT(SharedWriteLocked, sh_write |-> lock_held_i)
   `EB_ASSERT(AheadNoWrap, !(ahead_q == '1 && cap_rd_fire_i))
 
 endmodule

@@ -191,10 +191,6 @@ module eb_io_log
           done_q[rsp_idx] <= 1'b1;
         end
       end
-      if (put_i) begin
-        done_q[put_idx_i] <= 1'b1;
-      end
-
       if (alloc_i) begin
         valid_q[free_idx] <= 1'b1;
         done_q[free_idx]  <= 1'b0;
@@ -202,6 +198,11 @@ module eb_io_log
         count_q[free_idx] <= alloc_count_i;
         recv_q[free_idx]  <= '0;
         req_q[free_idx]   <= alloc_req_i;
+      end
+
+      // a local result fills its entry in the cycle the entry is taken
+      if (put_i) begin
+        done_q[put_idx_i] <= 1'b1;
       end
     end
   end
@@ -359,7 +360,7 @@ module eb_io_log
   `EB_ASSERT(AllocFree, alloc_i |-> free_any)
   `EB_ASSERT(RspForIssued, ird_rsp_valid_i |-> busy[rsp_idx] && !done_q[rsp_idx] && !issue_q[rsp_idx])
   `EB_ASSERT(OneWriteSource, !(ird_rsp_valid_i && put_i))
-  `EB_ASSERT(PutOfOpen, put_i |-> valid_q[put_idx_i] && !done_q[put_idx_i] && !issue_q[put_idx_i])
+  `EB_ASSERT(PutWithAlloc, put_i |-> alloc_i && !alloc_issue_i && (put_idx_i == free_idx))
   `EB_ASSERT(ReadOfDone, rd_i |-> done_q[rd_idx_i])
   `EB_ASSERT(InjOnce, inj_done_o |=> !inj_done_o)
 

@@ -38,5 +38,6 @@ rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lines.sv
 rtl/eb_sbuf_lookup.sv
 rtl/eb_sbuf_order.sv
+rtl/eb_sbuf_atom.sv
 rtl/eb_pair.sv
 rtl/eb_top.sv

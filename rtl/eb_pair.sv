@@ -56,6 +56,15 @@ module eb_pair
     input  logic      ird_rsp_valid_i,
     input  mrd_rsp_t  ird_rsp_i,
     input  logic      commit_defer_i,
+    output logic       lock_req_o,
+    output line_addr_t lock_line_o,
+    output logic       lock_release_o,
+    input  logic       lock_held_i,
+    output logic       res_set_o,
+    output line_addr_t res_line_o,
+    output logic       res_clear_o,
+    input  logic       res_valid_i,
+    input  line_addr_t res_line_i,
 
     // interrupt delivery
     input logic    irq_valid_i,
@@ -139,6 +148,7 @@ module eb_pair
   logic io_store_close;
   // verilator lint_on UNUSEDSIGNAL
   logic io_close_front;
+  logic io_close_after;
   logic io_commit_defer;
   logic io_fatal;
   logic io_inj_done;
@@ -359,6 +369,7 @@ module eb_pair
       .refuse_i        (refuse_i),
       .refuse_reason_i (refuse_reason_i),
       .close_front_i   (close_front || io_close_front),
+      .close_after_i   (io_close_after),
       .close_margin_i  (close_margin),
       .wm_close_i      (wm_close_i),
       .reclaim_close_i (reclaim_close_i),
@@ -440,6 +451,16 @@ module eb_pair
       .amo_wr_valid_o (amo_wr_valid),
       .amo_wr_o       (amo_wr),
       .amo_wr_ready_i (sb_wr_ready_i),
+      .lock_req_o     (lock_req_o),
+      .lock_line_o    (lock_line_o),
+      .lock_release_o (lock_release_o),
+      .lock_held_i    (lock_held_i),
+      .res_set_o      (res_set_o),
+      .res_line_o     (res_line_o),
+      .res_clear_o    (res_clear_o),
+      .res_valid_i    (res_valid_i),
+      .res_line_i     (res_line_i),
+      .close_after_o  (io_close_after),
       .inj_i          (inj_i),
       .inj_done_o     (io_inj_done),
       .err_o          (io_err_o),
@@ -482,7 +503,7 @@ module eb_pair
 
   `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && cap_wr_valid))
   `EB_ASSERT(WriteOneAcceptance_A,
-             (sb_wr_valid_o && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
+             (cap_wr_valid && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
   `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)
   `EB_ASSERT(ChkWriteRetireOk_A, (chk_wr_valid && chk_wr_ready) |-> retire_ok_chk)
   `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)

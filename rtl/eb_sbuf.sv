@@ -55,6 +55,18 @@ module eb_sbuf
     input  line_idx_t                  drain_free_i,
     output line_cnt_t   [NumPairs-1:0] undrained_o,
 
+    // line locks and reservations of shared atomics
+    input  logic       [NumPairs-1:0] lock_req_i,
+    input  line_addr_t [NumPairs-1:0] lock_line_i,
+    input  logic       [NumPairs-1:0] lock_release_i,
+    output logic       [NumPairs-1:0] lock_held_o,
+    input  logic       [NumPairs-1:0] res_set_i,
+    input  line_addr_t [NumPairs-1:0] res_line_i,
+    input  logic       [NumPairs-1:0] res_clear_i,
+    output logic       [NumPairs-1:0] res_valid_o,
+    output line_addr_t [NumPairs-1:0] res_line_o,
+    output logic       [NumPairs-1:0] lock_defer_o,
+
     // ecc
     input  inj_cfg_t inj_i,
     output logic     inj_done_o,
@@ -101,6 +113,25 @@ module eb_sbuf
       .free_line_i        (free_line),
       .span_i             (span),
       .lines_o            (lines)
+  );
+
+  // line locks and reservations
+  eb_sbuf_atom u_atom (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lock_req_i    (lock_req_i),
+      .lock_line_i   (lock_line_i),
+      .lock_release_i(lock_release_i),
+      .lock_held_o   (lock_held_o),
+      .res_set_i     (res_set_i),
+      .res_line_i    (res_line_i),
+      .res_clear_i   (res_clear_i),
+      .res_valid_o   (res_valid_o),
+      .res_line_o    (res_line_o),
+      .lines_i       (lines),
+      .commit_i      (commit_i),
+      .commit_epoch_i(commit_epoch_i),
+      .commit_defer_o(lock_defer_o)
   );
 
   // gather registers and flush queues

@@ -132,6 +132,16 @@ module eb_top
   logic ird_rsp_valid;
   pair_t ird_rsp_pair;
   mrd_rsp_t ird_rsp;
+  logic [NumPairs-1:0] lock_req;
+  line_addr_t [NumPairs-1:0] lock_line;
+  logic [NumPairs-1:0] lock_release;
+  logic [NumPairs-1:0] lock_held;
+  logic [NumPairs-1:0] res_set;
+  line_addr_t [NumPairs-1:0] res_line;
+  logic [NumPairs-1:0] res_clear;
+  logic [NumPairs-1:0] res_valid;
+  line_addr_t [NumPairs-1:0] res_held_line;
+  logic [NumPairs-1:0] lock_defer;
 
   // per-pair state
   logic [NumPairs-1:0] halt;
@@ -249,8 +259,16 @@ module eb_top
         .ird_ready_i         (ird_ready[p]),
         .ird_rsp_valid_i     (ird_rsp_valid && (ird_rsp_pair == pair_t'(p))),
         .ird_rsp_i           (ird_rsp),
-        // no line lock of another pair defers a commit: shared atomics take no lock in this build
-        .commit_defer_i      (1'b0),
+        .commit_defer_i      (lock_defer[p]),
+        .lock_req_o          (lock_req[p]),
+        .lock_line_o         (lock_line[p]),
+        .lock_release_o      (lock_release[p]),
+        .lock_held_i         (lock_held[p]),
+        .res_set_o           (res_set[p]),
+        .res_line_o          (res_line[p]),
+        .res_clear_o         (res_clear[p]),
+        .res_valid_i         (res_valid[p]),
+        .res_line_i          (res_held_line[p]),
         // no interrupt delivery: the interrupt unit is not part of this build
         .irq_valid_i         (1'b0),
         .irq_id_i            ('0),
@@ -351,6 +369,16 @@ module eb_top
       .drain_free_valid_i(drain_free_valid),
       .drain_free_i      (drain_free),
       .undrained_o       (undrained),
+      .lock_req_i        (lock_req),
+      .lock_line_i       (lock_line),
+      .lock_release_i    (lock_release),
+      .lock_held_o       (lock_held),
+      .res_set_i         (res_set),
+      .res_line_i        (res_line),
+      .res_clear_i       (res_clear),
+      .res_valid_o       (res_valid),
+      .res_line_o        (res_held_line),
+      .lock_defer_o      (lock_defer),
       .inj_i             (inj),
       .inj_done_o        (sbuf_inj_done),
       .ecc_o             (sbuf_ecc)

@@ -27,7 +27,16 @@ module tb_io;
     logic [5:0]      atop;
     logic [DataW-1:0] data;
     logic [3:0][DataW-1:0] wdata;
+    int              sub;
   } op_t;
+
+  typedef struct {
+    logic [DataW-1:0] old;
+    axi_resp_e        resp;
+    bit               wrote;
+    logic [DataW-1:0] wdata;
+    logic [StrbW-1:0] wstrb;
+  } sh_log_t;
 
   typedef struct {
     int              epoch;
@@ -108,6 +117,16 @@ module tb_io;
   logic        inj_done;
   err_evt_t    err;
   logic        fatal;
+  logic        lock_req;
+  line_addr_t  lock_line;
+  logic        lock_release;
+  logic        lock_held;
+  logic        res_set;
+  line_addr_t  res_set_line;
+  logic        res_clear;
+  logic        sh_res_valid;
+  line_addr_t  sh_res_line;
+  logic        close_after;
 
   eb_io #(
       .Pair(Pair)
@@ -156,6 +175,16 @@ module tb_io;
       .amo_wr_valid_o (amo_wr_valid),
       .amo_wr_o       (amo_wr),
       .amo_wr_ready_i (amo_wr_ready),
+      .lock_req_o     (lock_req),
+      .lock_line_o    (lock_line),
+      .lock_release_o (lock_release),
+      .lock_held_i    (lock_held),
+      .res_set_o      (res_set),
+      .res_line_o     (res_set_line),
+      .res_clear_o    (res_clear),
+      .res_valid_i    (sh_res_valid),
+      .res_line_i     (sh_res_line),
+      .close_after_o  (close_after),
       .inj_i          (inj),
       .inj_done_o     (inj_done),
       .err_o          (err),
@@ -224,6 +253,22 @@ module tb_io;
   // reservation
   bit res_valid;
   longint unsigned res_line;
+
+  // shared accesses: log model, lock and reservation of this pair
+  sh_log_t sh_log[longint unsigned];
+  bit sh_active;
+  bit sh_replay;
+  longint unsigned sh_c;
+  op_t sh_op;
+  io_req_t sh_req;
+  int sh_window;
+  bit sh_wr_seen;
+  bit sh_pre_seen;
+  longint unsigned lock_c;
+  bit lock_grant_pend;
+  bit after_pending;
+  int shared_done;
+  int shared_replays;
 
   // run state
   bit abort;
@@ -349,7 +394,7 @@ module tb_io;
       else if (pick < 68) op.kind = OpAmo;
       else if (pick < 74) op.kind = OpLr;
       else if (pick < 80) op.kind = OpSc;
-      else if (pick < 83) op.kind = OpShared;
+      else if (pick < 90) op.kind = OpShared;
       op.len = 0;
       op.size = 4;
       case (op.kind)
@@ -377,9 +422,12 @@ module tb_io;
           end
         end
         OpShared: begin
-          op.size = 3;
-          op.addr = SharedBase + 64'($urandom_range(0, 7)) * 8;
-          op.atop = 6'b100000;
+          op.sub = $urandom_range(0, 2);
+          op.size = $urandom_range(2, 3);
+          op.addr = SharedBase + 64'($urandom_range(0, 3)) * 64 + 64'($urandom_range(0, 1)) * 8;
+          op.atop = {2'b10, 1'b0, 3'($urandom_range(0, 7))};
+          if ($urandom_range(0, 3) == 0) op.atop = 6'b110000;
+          if (op.sub != 0) op.atop = '0;
         end
         default: ;
       endcase
@@ -527,6 +575,84 @@ module tb_io;
     end
   end
 
+  function automatic void check_issue(string what);
+    if (commit_count != sh_c) fail($sformatf("%s at %0d before its epoch in front committed", what, sh_c));
+    if (cmp.pend_valid) fail($sformatf("%s before the checker's copy compared", what));
+    if (lines_q.size() != 0) fail($sformatf("%s before the pair's committed lines were freed", what));
+    if (dw_q.size() != 0 || dw_wait_b || dw_started) fail($sformatf("%s before earlier device writes had their b", what));
+  endfunction
+
+  // line lock: granted after a wait, as when another pair holds it
+  int lock_wait;
+  bit lock_model;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lock_model = 1'b0;
+    end else if (lock_release) begin
+      if (!lock_model) fail("release of a lock not held");
+      if (sh_log.exists(lock_c) && sh_log[lock_c].wrote && !(commit_count > lock_c) && !fenced)
+        fail($sformatf("lock of the access at %0d released before its write committed", lock_c));
+      lock_model = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      lock_wait = 0;
+    end else if (lock_req && !lock_model) begin
+      if (lock_wait == 0) lock_wait = $urandom_range(1, 8);
+      lock_wait--;
+      if (lock_wait == 0) begin
+        lock_model = 1'b1;
+        lock_c = sh_c;
+        if (lock_line != line_addr_t'(sh_op.addr >> 6)) fail("lock of another line");
+        // a store-conditional decides on the reservation it finds with the lock
+        if (sh_active && !sh_replay && sh_op.sub == 2) begin
+          sh_log_t e;
+          e.old = '0;
+          e.wrote = res_model && (res_model_line == line_addr_t'(sh_op.addr >> 6));
+          e.resp = e.wrote ? RespExOkay : RespOkay;
+          e.wdata = sh_req.data;
+          e.wstrb = sh_req.strb;
+          sh_log[sh_c] = e;
+          sh_window = 3;
+        end
+      end
+    end
+    lock_held <= rst_n && lock_model;
+  end
+
+  // shared reservation, as the store buffer keeps it, with clears by other pairs now and then
+  bit res_model;
+  line_addr_t res_model_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_model = 1'b0;
+    end else if (res_set) begin
+      res_model = 1'b1;
+      res_model_line = res_set_line;
+    end else if (res_clear) begin
+      res_model = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && !sh_active && $urandom_range(0, 199) == 0) res_model = 1'b0;
+    sh_res_valid <= rst_n && res_model;
+    sh_res_line <= res_model_line;
+    if (sh_window > 0) sh_window--;
+  end
+
+  // close behind a shared write
+  always @(negedge clk) begin
+    if (rst_n && close_after && !after_pending) begin
+      after_pending = 1'b1;
+      view.boundary <= retired + 1'b1;
+    end
+  end
+
   // drain side: device writes
   int dwr_b_due;
   int dwr_b_tag;
@@ -600,6 +726,11 @@ module tb_io;
     if (rst_n && cap_rd_fire) begin
       fwd_q.push_back('{amo: 1'b0, data: '0, resp: RespOkay, due: int'(cycle) + $urandom_range(1, 8)});
     end
+    if (rst_n && amo_rd_valid && amo_rd_ready && sh_active) begin
+      if (sh_replay) fail("a logged shared access read again");
+      check_issue("shared read");
+      if (sh_op.sub == 0 && !lock_held) fail("shared atomic read without the line lock");
+    end
     if (rst_n && amo_rd_valid && amo_rd_ready) begin
       axi_resp_e r;
       r = ($urandom_range(0, 14) == 0) ? RespSlvErr : RespOkay;
@@ -612,6 +743,26 @@ module tb_io;
           amo_old = fwd_q[0].data;
           amo_old_resp = fwd_q[0].resp;
           amo_old_valid = 1'b1;
+          if (sh_active && !sh_replay) begin
+            sh_log_t e;
+            logic [DataW-1:0] nb;
+            logic [StrbW-1:0] ns;
+            bit w;
+            bit ret;
+            e.old = amo_old;
+            e.resp = (amo_old_resp == RespOkay) ? ((sh_op.sub == 1) ? RespExOkay : RespOkay) : RespSlvErr;
+            e.wrote = 1'b0;
+            e.wdata = '0;
+            e.wstrb = '0;
+            if (sh_op.sub == 0) begin
+              amo_ref(sh_op.atop, sh_op.size, int'(sh_op.addr & 15), amo_old, sh_req.data, nb, ns, w, ret);
+              e.wrote = w && (amo_old_resp == RespOkay);
+              e.wdata = nb;
+              e.wstrb = ns;
+            end
+            sh_log[sh_c] = e;
+            sh_window = 3;
+          end
         end
         void'(fwd_q.pop_front());
       end
@@ -627,7 +778,21 @@ module tb_io;
   always @(negedge clk) amo_wr_ready <= ($urandom_range(0, 3) != 0);
 
   always @(posedge clk) begin
-    if (rst_n && amo_wr_valid && amo_wr_ready) begin
+    if (rst_n && amo_wr_valid && amo_wr_ready && sh_active) begin
+      if (amo_wr.strb == '0) begin
+        if (!sh_replay && !sh_pre_seen && (sh_op.sub == 2)) check_issue("store-conditional");
+        sh_pre_seen = 1'b1;
+      end else begin
+        if (!lock_held) fail("shared write without the line lock");
+        if (!sh_pre_seen) fail("shared write without its allocation");
+        if (!sh_log.exists(sh_c) || !sh_log[sh_c].wrote) fail("unexpected shared write");
+        else if (((amo_wr.data & expand(amo_wr.strb)) != (sh_log[sh_c].wdata & expand(amo_wr.strb))) ||
+                 (amo_wr.strb != sh_log[sh_c].wstrb)) fail("shared write data differs");
+        sh_wr_seen = 1'b1;
+      end
+      if (int'(amo_wr.epoch) != ep_cur) fail("shared write carries another epoch");
+      epoch_writes[ep_cur].push_back('{addr: longint'(amo_wr.addr), data: amo_wr.data, strb: amo_wr.strb});
+    end else if (rst_n && amo_wr_valid && amo_wr_ready) begin
       if (!io_req_ready) fail("atomic write entered the buffer without the access being accepted");
       if (!exp_wr) fail($sformatf("unexpected atomic write at count %0d kind %0d", retired, prog[retired].kind));
       if (((amo_wr.data & expand(exp_wr_strb)) != (exp_wr_data & expand(exp_wr_strb))) ||
@@ -782,8 +947,19 @@ module tb_io;
         req.atop = (op.kind == OpAmo || op.kind == OpShared) ? op.atop : '0;
         req.data = op.wdata[0];
         req.strb = StrbW'(((1 << (1 << op.size)) - 1) << off);
-        if (op.kind == OpShared && retired != start_cur) close_epoch();
-        if (abort) return;
+        if (op.kind == OpShared) begin
+          if (retired != start_cur) close_epoch();
+          if (abort) return;
+          req.kind = (op.sub == 0) ? IoAtomShared : (op.sub == 1) ? IoExclRead : IoExclWrite;
+          if (op.sub != 0) req.atop = '0;
+          sh_c = c;
+          sh_op = op;
+          sh_req = req;
+          sh_replay = sh_log.exists(c);
+          sh_wr_seen = 1'b0;
+          sh_pre_seen = 1'b0;
+          sh_active = 1'b1;
+        end
         // a compare finds its value half the time
         if (op.kind == OpAmo && op.atop == 6'b110001 && $urandom_range(0, 1) == 0) begin
           logic [DataW-1:0] cur;
@@ -815,6 +991,7 @@ module tb_io;
           join_none
         end
         present(req);
+        if (op.kind == OpShared) amo_ref(op.atop, op.size, off, '0, req.data, nb, ns, w, ret);
         if (op.kind == OpAmo) begin
           if (!amo_old_valid) fail("atomic accepted before its read returned");
           amo_ref(op.atop, op.size, off, amo_old, req.data, nb, ns, w, ret);
@@ -844,13 +1021,34 @@ module tb_io;
           if (wr_seen != exp_wr) fail("store-conditional write differs");
           res_valid = 1'b0;
         end else begin
-          err_mgr_expected++;
-          wait_rsp(r);
-          if (abort) return;
-          if (r.is_b || r.resp != RespSlvErr) fail("shared atomic r not answered slverr");
-          wait_rsp(r);
-          if (abort) return;
-          if (!r.is_b || r.resp != RespSlvErr) fail("shared atomic b not answered slverr");
+          sh_log_t e;
+          if (op.sub == 1 || (op.sub == 0 && ret)) begin
+            wait_rsp(r);
+            if (abort) return;
+            if (!sh_log.exists(c)) fail("shared access answered without a result");
+            else begin
+              e = sh_log[c];
+              if (r.is_b || r.data != e.old || r.resp != e.resp) fail($sformatf("shared access at %0d r %h/%0d, logged %h/%0d", c, r.data, r.resp, e.old, e.resp));
+            end
+          end
+          if (op.sub != 1) begin
+            wait_rsp(r);
+            if (abort) return;
+            if (!sh_log.exists(c)) fail("shared access answered without a result");
+            else begin
+              e = sh_log[c];
+              if (!r.is_b || r.resp != e.resp) fail($sformatf("shared access at %0d b %0d, logged %0d", c, r.resp, e.resp));
+            end
+          end
+          if (sh_log.exists(c)) begin
+            e = sh_log[c];
+            if (sh_wr_seen != e.wrote) fail($sformatf("shared write at %0d seen %0d, expected %0d", c, sh_wr_seen, e.wrote));
+            if (after_pending != e.wrote) fail("close behind the shared write differs");
+            if (op.sub == 1 && e.resp == RespExOkay && !sh_replay && !res_model) fail($sformatf("load-reserved at %0d set no reservation", c));
+          end
+          if (sh_replay) shared_replays++;
+          shared_done++;
+          sh_active = 1'b0;
         end
         exp_wr = 1'b0;
       end
@@ -860,7 +1058,9 @@ module tb_io;
 
   // rollback: halt, drop every uncommitted epoch, restart at the committed count
   task automatic rollback();
+    // a shared result read in the last cycles is logged before the halt comes
     @(negedge clk);
+    while (sh_window > 0) @(negedge clk);
     halt = 1'b1;
     discard = 1'b1;
     view.running = 1'b0;
@@ -879,6 +1079,9 @@ module tb_io;
       dw_q = keep;
     end
     res_valid = 1'b0;
+    after_pending = 1'b0;
+    sh_active = 1'b0;
+    view.boundary = '1;
     fwd_q.delete();
     rsp_q.delete();
     rb_issue_ok = head_active && !issued_at.exists(head_count);
@@ -947,6 +1150,11 @@ module tb_io;
     view.running = 1'b1;
     last_dw_epoch = -1;
     boot_commit = 1'b1;
+    sh_log.delete();
+    sh_active = 1'b0;
+    after_pending = 1'b0;
+    sh_window = 0;
+    view.boundary = '1;
   endtask
 
   // run the program from the current count to its end
@@ -967,7 +1175,17 @@ module tb_io;
         rollback();
         continue;
       end
-      retired = retired + 1'b1;
+      retire_op();
+    end
+  endtask
+
+  // an access that wrote under a line lock ends its epoch right behind itself
+  task automatic retire_op();
+    retired = retired + 1'b1;
+    if (after_pending) begin
+      close_epoch();
+      after_pending = 1'b0;
+      view.boundary = '1;
     end
   endtask
 
@@ -1012,7 +1230,7 @@ module tb_io;
         @(negedge clk);
         run_op(c);
         if (abort) rollback();
-        else retired = retired + 1'b1;
+        else retire_op();
         c = int'(retired);
       end
       fork
@@ -1092,7 +1310,7 @@ module tb_io;
       if (k == 0) begin
         @(negedge clk);
         run_op(c);
-        retired = retired + 1'b1;
+        retire_op();
       end else begin
         if (retired != start_cur) close_epoch();
         head_count = c;
@@ -1117,8 +1335,9 @@ module tb_io;
 
     if (err_mgr_seen == 0) fail("no manager error record seen");
     if (dr_checked == 0 || dw_checked == 0 || amo_done == 0) fail("some access kind never ran");
-    $display("tb_io: %0d device reads, %0d device writes, %0d atomics, %0d rollbacks, %0d manager error records",
-             dr_checked, dw_checked, amo_done, rollbacks, err_mgr_seen);
+    if (shared_done == 0) fail("no shared access ran");
+    $display("tb_io: %0d device reads, %0d device writes, %0d atomics, %0d shared (%0d replayed), %0d rollbacks, %0d manager error records",
+             dr_checked, dw_checked, amo_done, shared_done, shared_replays, rollbacks, err_mgr_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -26,6 +26,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/eb_sbuf_pkg.sv
 rtl/eb_sbuf_lines.sv
 rtl/eb_sbuf_order.sv
+rtl/eb_sbuf_atom.sv
 rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lookup.sv
