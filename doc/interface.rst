@@ -348,6 +348,7 @@ instruction budget (PAIR_BUDGET)               start count + budget (the normal 
 refused allocation of a presented write        main core's count (in front of the write)
 device read or shared atomic presented         main core's count (in front of the access)
 device write accepted                          max(main, checker count) + 16
+shared atomic or SC that writes                main core's count + 1 (behind the access)
 first ordinary store after a device write      main core's count (in front of the store)
 watermark                                      max(main, checker count) + 16
 reclaim request from a line owner              max(main, checker count) + 16
@@ -447,27 +448,39 @@ Atomics
 
 In a private region the I/O unit executes an atomic inside the epoch as a
 fwd read, the AMO unit and a normal write, and a replay repeats it. In a
-shared region the atomic closes the epoch in front of it and executes once
-over committed state in this order:
+shared region the atomic closes the epoch in front of it and, once I1, I2 and
+W4 hold, executes once over committed state in this order:
 
-1. allocate the way and quota of its committed line,
+1. allocate the way and quota of its line with a write that enables no byte,
 2. take the line lock,
-3. read the line through fwd (committed lines over memory),
-4. write the new value into the allocated line as committed data,
-5. release the lock.
+3. read the beat through fwd (committed lines over memory),
+4. log the old value and response, write the new value into the allocated
+   line and close the epoch right behind the atomic, so that the epoch holds
+   the atomic alone,
+5. release the lock when that epoch commits and the line becomes committed.
 
 The lock excludes every other pair's shared atomic on the same line and defers
 the commit of every other pair's epoch that holds that line, until step 5.
 Taking the lock after the read would let two pairs read the same old value and
 lose one update. Allocating before the lock avoids the deadlock in which the
-lock defers the commits that would free a way. The committed line is ordered
-after older copies, and the result is logged as in I3 and I4.
+lock defers the commits that would free a way or return borrowed quota. The
+atomic's epoch holds no other line, so its commit is never deferred by another
+pair's lock and a lock is never held across a wait for another lock. The
+committed line is ordered after older copies like every committed line. A
+rollback of the atomic's epoch keeps the lock. The replay finds the logged old
+value (I4), does not read again, writes the same new value and closes behind
+the atomic again. An atomic that writes nothing (a compare that fails or a read
+that returns an error) releases the lock at once, and its empty line drains
+with no strobe set.
 
-A shared load-reserved sets a reservation for the pair and line. Another
-pair's commit of a line with that address, or its shared atomic on it, clears
-the reservation. A shared store-conditional succeeds only while the
-reservation holds. Its outcome is logged as in I3 and I4, so a replay that
-reaches it gets the first outcome and writes nothing again.
+A shared load-reserved executes once over committed state like a device read.
+It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
+the pair and line. Another pair's commit of an epoch that holds a line with
+that address, or another pair's lock on it, clears the reservation. A shared
+store-conditional takes the lock like an atomic and succeeds only if the
+reservation holds when the lock is taken. It clears the reservation, and its
+outcome is logged as in I3 and I4, so a replay that reaches it gets the first
+outcome and writes the same data again only if it succeeded.
 
 Atomic operations
 -----------------
@@ -528,7 +541,10 @@ error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
 An entry is dropped at the commit that takes the committed count past its
 access, and every entry is dropped when the pair is fenced. A device read is
 issued when its entry is allocated, and the entry takes its data even if the
-pair rolls back in between.
+pair rolls back in between. A shared atomic, load-reserved or
+store-conditional fills its entry with one beat in the cycle after its read
+(or, for a store-conditional, its lock) completes, and a halt in that cycle
+leaves it without an entry, so its replay runs as a first run.
 
 The hold queue holds 16 device write beats. A device write closes its epoch
 with the margin of 16 instructions (W1), so an epoch of single-beat register

@@ -303,8 +303,21 @@ module eb_io
   // issue conditions of a device read (I1, I2)
   logic issue_ok;
 
+  // the store buffer counts a commit's lines in the cycle after the commit, so the undrained
+  // count is trusted only once no commit is that recent
+  logic commit_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_seen_q <= 1'b0;
+    end else begin
+      commit_seen_q <= view_i.commit;
+    end
+  end
+
   assign issue_ok = view_i.running && !halt_i && (view_i.commit_count == count_q) &&
-                    !cmp_i.pend_valid && (undrained_i == '0) && hold_idle && log_free;
+                    !view_i.commit && !commit_seen_q && !cmp_i.pend_valid &&
+                    (undrained_i == '0) && hold_idle && log_free;
 
   // request acceptance by the head
   logic head_accept;

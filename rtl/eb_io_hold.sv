@@ -74,8 +74,19 @@ module eb_io_hold
   logic head_ok;
   logic fire;
 
+  // a release comes with the commit, whose lines the store buffer counts one cycle later
+  logic commit_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_seen_q <= 1'b0;
+    end else begin
+      commit_seen_q <= view_i.commit;
+    end
+  end
+
   assign head_ok = valid_q[head_q] && rel_q[head_q] && !wait_b_q &&
-                   (started_q || offer_q || (undrained_i == '0));
+                   (started_q || offer_q || ((undrained_i == '0) && !commit_seen_q));
   assign dwr_valid_o = head_ok;
   assign fire = dwr_valid_o && dwr_ready_i;
 

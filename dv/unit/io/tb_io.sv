@@ -512,10 +512,13 @@ module tb_io;
     end
   end
 
-  // committed lines drain at random
+  // committed lines drain at random; the buffer counts a commit's lines one cycle after it
+  int lines_seen;
+
   always @(negedge clk) begin
     if (lines_q.size() != 0 && $urandom_range(0, 3) == 0) void'(lines_q.pop_front());
-    undrained <= line_cnt_t'(lines_q.size());
+    undrained <= line_cnt_t'(lines_seen);
+    lines_seen = lines_q.size();
   end
 
   // compare: the checker matches a record some cycles after it was taken
