@@ -165,6 +165,17 @@ outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests are accepted
 when they can be compared with the main core's (see Checker).
 
+Three kinds of main-core request must be the first instruction of their epoch:
+a device read, a shared atomic (including a shared load-reserved and
+store-conditional), and the first cacheable store after a device write that
+the same epoch accepted. Such a request is offered to the I/O unit or the
+store buffer only while the main core stands at the first instruction of its
+epoch, that is, while its retired count equals the start count of its epoch
+and is below its limit. Otherwise the block holds the request and closes the
+epoch in front of it (see Closes). The request is never taken by the epoch
+that is closing, not even in the cycle in which the close is requested.
+Private atomics, device writes and other stores are not held.
+
 Checker
 -------
 
@@ -358,6 +369,13 @@ WFI with a close requested                     the count at the WFI
 The margin of 16 instructions is ``CloseMargin``. A limit is never raised by a
 close and the end of an epoch is never brought forward while its predecessor
 is still closing. A close in front can also wait for an interrupt (rule Q6).
+
+A close in front is requested for as long as the held request waits away from
+the first instruction of its epoch (see Acceptance). The core then ends the
+epoch at its current count, the held request is offered once the next limit
+lets the core retire again, and it becomes the first instruction of the new
+epoch. A request that already stands at the first instruction of its epoch
+requests no close.
 
 Commit
 ------

@@ -23,6 +23,8 @@ module eb_capture
     input  epoch_t epoch_i,
     input  logic   retire_ok_i,
     input  logic   halt_i,
+    input  logic   front_clear_i,
+    input  logic   store_close_i,
     output logic   idle_o,
 
     // close requests
@@ -303,6 +305,7 @@ module eb_capture
   logic                         w_live;
   logic                         w_fire;
   logic                         w_io_want;
+  logic                         w_front_wait;
   addr_t                        beat_addr;
 
   assign w_last = (beat_q == aw_head.aw.len);
@@ -310,7 +313,7 @@ module eb_capture
   assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
   assign w_to_io = !Checker && (aw_head.cls != ClsCache);
   assign w_room = !w_last || wr_room;
-  assign w_live = aw_head_valid && !halt_i && !w_err && retire_ok_i && w_room;
+  assign w_live = aw_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
   assign w_io_want = w_live && w_to_io && axi_req_i.w_valid;
 
   always_comb begin
@@ -320,6 +323,8 @@ module eb_capture
         axi_rsp_o.w_ready = 1'b1;
       end else if (w_err) begin
         axi_rsp_o.w_ready = retire_ok_i;
+      end else if (w_front_wait) begin
+        axi_rsp_o.w_ready = 1'b0;
       end else if (Checker) begin
         axi_rsp_o.w_ready = retire_ok_i && cmp_wr_ready_i;
       end else if (w_to_sb) begin
@@ -424,10 +429,11 @@ module eb_capture
   logic ar_err_head;
   logic ar_cache;
   logic ar_live;
+  logic ar_front_wait;
 
   assign ar_err_head = (ar_head.err != ErrNone);
   assign ar_cache = (ar_head.cls == ClsCache);
-  assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room &&
+  assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room && !ar_front_wait &&
                    (ar_cache || (retire_ok_i && !w_io_want));
 
   assign fwd_req_valid_o = !Checker && ar_live && ar_cache && cmp_rd_ready_i;
@@ -537,19 +543,21 @@ module eb_capture
     end
   end
 
-  // a device read or shared atomic waits in front of a closing epoch
-  always_comb begin
-    close_front_o = 1'b0;
-    if (!Checker && !halt_i) begin
-      if (ar_head_valid && !ar_err_head &&
-          ((ar_head.cls == ClsDevice) || (ar_head.cls == ClsAtomShared))) begin
-        close_front_o = 1'b1;
-      end
-      if (aw_head_valid && !w_err && (beat_q == '0) && (aw_head.cls == ClsAtomShared)) begin
-        close_front_o = 1'b1;
-      end
-    end
-  end
+  // closes in front
+  // a device read, a shared atomic and, after a device write of the epoch, the next cacheable
+  // store leave only at the first instruction of an epoch; until then they are held and close
+  // the epoch in front of themselves, so none is taken by the epoch that is closing
+  logic ar_front;
+  logic w_front;
+
+  assign ar_front = !Checker && !ar_err_head &&
+                    ((ar_head.cls == ClsDevice) || (ar_head.cls == ClsAtomShared));
+  assign w_front = !Checker && !w_err && (beat_q == '0) &&
+                   ((aw_head.cls == ClsAtomShared) || (store_close_i && (aw_head.cls == ClsCache)));
+  assign ar_front_wait = ar_front && !front_clear_i;
+  assign w_front_wait = w_front && !front_clear_i;
+  assign close_front_o = !halt_i && ((ar_head_valid && ar_front_wait) ||
+                                     (aw_head_valid && w_front_wait));
 
   // request ordinals, restarted at every halt like the compare counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -886,6 +894,9 @@ module eb_capture
       a_one_accept,
       sb_wr_valid_o && sb_wr_ready_i |-> cmp_wr_valid_o && cmp_wr_ready_i && axi_rsp_o.w_ready)
   `EB_ASSERT(a_io_one_user, !(w_io_want && ar_io_valid))
+  `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear_i)
+  `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear_i)
+  `EB_ASSERT(a_front_no_close, front_clear_i |-> !close_front_o)
   `EB_ASSERT(a_w_after_aw, w_fire |-> aw_head_valid)
   `EB_ASSERT(
       a_halt_no_dispatch,

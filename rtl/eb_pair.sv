@@ -115,11 +115,11 @@ module eb_pair
   logic chk_idle;
   logic close_front;
   logic close_margin;
-  // verilator lint_off UNUSEDSIGNAL
-  // taken by the main core's capture once device accesses close in front of themselves
   logic front_clear;
-  // verilator lint_on UNUSEDSIGNAL
+  logic store_close;
   cmp_status_t cmp_status;
+
+  assign store_close = 1'b0;
 
   // main core towards compare
   logic main_wr_valid;
@@ -163,6 +163,8 @@ module eb_pair
       .epoch_i        (epoch_main),
       .retire_ok_i    (retire_ok_main),
       .halt_i         (halt_o),
+      .front_clear_i  (front_clear),
+      .store_close_i  (store_close),
       .idle_o         (main_idle),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
@@ -217,6 +219,8 @@ module eb_pair
       .epoch_i        (epoch_chk),
       .retire_ok_i    (retire_ok_chk),
       .halt_i         (halt_o),
+      .front_clear_i  (1'b1),
+      .store_close_i  (1'b0),
       .idle_o         (chk_idle),
       .close_front_o  (),
       .close_margin_o (),

@@ -18,6 +18,8 @@ module tb_capture_env
   epoch_t    epoch;
   logic      retire_ok;
   logic      halt;
+  logic      front_clear;
+  logic      store_close;
   logic      idle;
   logic      close_front;
   logic      close_margin;
@@ -67,6 +69,8 @@ module tb_capture_env
       .epoch_i        (epoch),
       .retire_ok_i    (retire_ok),
       .halt_i         (halt),
+      .front_clear_i  (front_clear),
+      .store_close_i  (store_close),
       .idle_o         (idle),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
@@ -256,7 +260,8 @@ module tb_capture_env
     end
   endtask
 
-  task automatic add_write(bit legal_only, bit device_ok, bit atomic);
+  task automatic add_write(bit legal_only, bit device_ok, bit atomic,
+                           logic [AtopW-1:0] atop = 6'h20);
     wreq_t q;
     addr_t a;
     logic [7:0] len;
@@ -271,7 +276,7 @@ module tb_capture_env
     q.aw.size = size;
     q.aw.burst = burst;
     q.aw.cache = 4'hf;
-    q.aw.user = atomic ? AtopW'(6'h20) : '0;
+    q.aw.user = atomic ? atop : '0;
     for (int i = 0; i <= int'(len); i++) begin
       axi_w_t w;
       w.data = {$urandom, $urandom, $urandom, $urandom};
@@ -346,10 +351,10 @@ module tb_capture_env
   int       chk_r_beat;
   core_id_t chk_b_jobs [$];
   typedef struct {io_req_t req;} io_job_t;
-  io_req_t  io_jobs     [$];
+  io_req_t  io_jobs         [$];
   int       io_beat;
 
-  err_evt_t err_exp     [$];
+  err_evt_t err_exp         [$];
   logic     gen;
   int       rd_seq;
   int       wr_seq;
@@ -366,6 +371,8 @@ module tb_capture_env
   int       aw_pct;
   int       ar_pct;
   int       w_pct;
+  int       front_pct;
+  int       store_close_pct;
   bit       fwd_pause;
 
   task automatic clear_model();
@@ -423,6 +430,8 @@ module tb_capture_env
     cmp_rd_ready = chance(cmp_pct);
     fwd_req_ready = chance(fwd_req_pct);
     io_req_ready = chance(io_pct);
+    front_clear = Checker || chance(front_pct);
+    if (store_close_pct >= 0 && chance(10)) store_close = !Checker && chance(store_close_pct);
 
     // fwd answers in request order
     if (!fwd_rsp_valid || fwd_rsp_fired) begin
@@ -452,7 +461,7 @@ module tb_capture_env
       io_rsp_valid = (io_jobs.size() != 0) && chance(rsp_pct);
       if (io_rsp_valid) begin
         io_rsp = '0;
-        io_rsp.is_b = (io_jobs[0].kind == IoDevWrite);
+        io_rsp.is_b = (io_jobs[0].kind inside {IoDevWrite, IoAtomPriv, IoAtomShared, IoExclWrite});
         io_rsp.id = io_jobs[0].id;
         io_rsp.data = {$urandom, $urandom, $urandom, $urandom};
         io_rsp.resp = RespOkay;
@@ -491,6 +500,9 @@ module tb_capture_env
       if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
       return;
     end
+
+    // never a close in front at the front itself, and never from the checker
+    if (close_front && (front_clear || Checker)) fail("close_front at the front of the epoch");
 
     // gating by retire_ok
     if (!retire_ok && !halt && (rsp.aw_ready || rsp.w_ready))
@@ -540,6 +552,10 @@ module tb_capture_env
           fail($sformatf("w beat accepted with sbuf %0b compare %0b", sb_f, cw_f));
         end
         if (!Checker && !to_sb && !io_f) fail("device write beat accepted without io");
+        if (!front_clear && w_beat == 0 &&
+            (q.v.cls == ClsAtomShared || (q.v.cls == ClsCache && store_close))) begin
+          fail("write that closes in front accepted away from the front of its epoch");
+        end
         if (close_margin != (!Checker && q.v.cls == ClsDevice && w_beat == int'(q.aw.len))) begin
           fail("close_margin does not mark the last beat of a device write");
         end
@@ -559,7 +575,10 @@ module tb_capture_env
                        sb_wr.epoch != epoch)) begin
             fail($sformatf("sbuf beat addr %h, expected %h", sb_wr.addr, e.addr));
           end
-          if (io_f && (io_req.addr != e.addr || io_req.data != e.w.data || io_req.kind != IoDevWrite)) begin
+          if (io_f && (io_req.addr != e.addr || io_req.data != e.w.data ||
+                       io_req.kind != io_write_kind(
+                  q
+              ))) begin
             fail("io write beat differs");
           end
           if (io_f && e.w.last) io_jobs.push_back(io_req);
@@ -599,6 +618,9 @@ module tb_capture_env
       if (!Checker && q_cache_read(cmp_rd) && !fq_f) fail("compare read record without fwd");
       if (!Checker && !q_cache_read(cmp_rd) && !io_f) fail("device read record without io");
       if (cmp_rd.epoch != epoch) fail("read record epoch");
+      if (!Checker && !front_clear && cmp_rd.attr.cls inside {ClsDevice, ClsAtomShared}) begin
+        fail("device read or shared atomic dispatched away from the front of its epoch");
+      end
       mark_dispatched(cmp_rd.id, rd_seq);
       if (Checker)
         chk_r_jobs.push_back('{id: cmp_rd.id, beats: int'(cmp_rd.attr.len) + 1, gen: 0});
@@ -669,6 +691,13 @@ module tb_capture_env
 
   function automatic bit e_last(int burst, int beat);
     return beat == int'(aw_list[burst].aw.len);
+  endfunction
+
+  function automatic io_kind_e io_write_kind(wreq_t q);
+    if (q.v.cls == ClsDevice) return IoDevWrite;
+    if (q.aw.user == '0) return IoExclWrite;
+    if (q.v.cls == ClsAtomShared) return IoAtomShared;
+    return IoAtomPriv;
   endfunction
 
   function automatic bit q_cache_read(cmp_rd_t r);
@@ -853,10 +882,14 @@ module tb_capture_env
       add_read(0, 0);
     end
     set_policy(80, 70, 70, 70, 70, 70, 70, 0, 60, 60, 80);
+    front_pct = rnd(30, 100);
+    store_close_pct = rnd(0, 60);
     repeat (300) cycle();
     set_policy(rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100),
                rnd(30, 100), 0, 60, 60, 80);
     drain(what, 20000);
+    front_pct = 100;
+    store_close_pct = 0;
   endtask
 
   // many outstanding reads and writes answered by the halt
@@ -933,14 +966,85 @@ module tb_capture_env
     add_read(1, 1);
     seq_before = rd_seq;
     set_policy(0, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+    front_pct = 0;
     repeat (10) cycle();
     if (!Checker && ar_list[$].v.err == ErrNone && !close_front) begin
       fail("device read presented without close_front");
     end
     if (rd_seq != seq_before) fail("device read dispatched without retire_ok");
     set_policy(100, 100, 100, 100, 100, 100, 100, 60, 100, 100, 100);
+    front_pct = 100;
     drain("device read", 500);
     if (close_front) fail("close_front stays after the device read left");
+  endtask
+
+  // one region over the whole address space
+  task automatic single_region(bit device, bit shared);
+    fw = '0;
+    domain = domain_t'(rnd(0, NumDomains - 1));
+    fw[0].en = 1'b1;
+    fw[0].base = '0;
+    fw[0].limit = '1;
+    fw[0].allow = '1;
+    fw[0].device = device;
+    fw[0].shared = shared;
+  endtask
+
+  // an access that closes in front is held, with close_front, until the front of an epoch;
+  // the rest goes on with retire_ok alone
+  task automatic front_case(string what, bit is_read, bit held);
+    int rd_before;
+    int wr_before;
+    rd_before = rd_seq;
+    wr_before = w_burst;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+    front_pct = 0;
+    repeat (12) cycle();
+    if (!Checker && held) begin
+      if (!close_front) fail($sformatf("%s: held without close_front", what));
+      if (rd_seq != rd_before || w_burst != wr_before) begin
+        fail($sformatf("%s: taken away from the front of its epoch", what));
+      end
+    end else begin
+      if (close_front) fail($sformatf("%s: close_front for an access that needs none", what));
+      if (is_read && rd_seq == rd_before) fail($sformatf("%s: read not dispatched", what));
+      if (!is_read && w_burst == wr_before) fail($sformatf("%s: write not accepted", what));
+    end
+    front_pct = 100;
+    repeat (2) cycle();
+    if (close_front) fail($sformatf("%s: close_front stays at the front", what));
+    if (is_read && rd_seq == rd_before)
+      fail($sformatf("%s: read not dispatched at the front", what));
+    if (!is_read && w_burst == wr_before) fail($sformatf("%s: write not taken at the front", what));
+    drain(what, 500);
+  endtask
+
+  task automatic test_front();
+    store_close_pct = -1;
+    single_region(1, 0);
+    add_read(1, 1);
+    front_case("device read", 1, 1);
+
+    single_region(0, 1);
+    add_write(1, 0, 1, 6'h10);
+    front_case("shared atomic", 0, 1);
+
+    single_region(0, 0);
+    add_write(1, 0, 1, 6'h10);
+    front_case("private atomic", 0, 0);
+
+    single_region(0, 0);
+    add_write(1, 0, 0);
+    store_close = 0;
+    front_case("store", 0, 0);
+
+    single_region(0, 0);
+    add_write(1, 0, 0);
+    add_write(1, 0, 0);
+    store_close = !Checker;
+    front_case("store after a device write", 0, 1);
+    store_close = 0;
+    store_close_pct = 0;
   endtask
 
   // cacheable reads go on while retire_ok is low, writes wait
@@ -1010,6 +1114,10 @@ module tb_capture_env
     gen = 0;
     rst_n = 0;
     halt = 0;
+    front_clear = 1;
+    store_close = 0;
+    front_pct = 100;
+    store_close_pct = 0;
     epoch = '0;
     fwd_pause = 0;
     req = '0;
@@ -1035,6 +1143,7 @@ module tb_capture_env
     test_halt();
     test_random(40, "random after halt");
     test_io();
+    test_front();
     test_loads_ungated();
     test_reset();
     epoch = epoch + 3;
