@@ -52,7 +52,6 @@ module eb_compare
     input  logic     [TimeoutW-1:0] stall_timeout_i,
     input  logic                    halt_i,
     input  logic                    discard_i,
-    input  logic                    force_mismatch_i,
     input  inj_cfg_t                inj_i,
     output logic                    inj_done_o,
 
@@ -97,6 +96,7 @@ module eb_compare
   logic inj_repl;
   logic inj_done_skew;
   logic inj_done_repl;
+  logic force_now;
 
   assign inj_skew = inj_i.arm && (inj_i.target == InjSkew) && (inj_i.pair == Pair) && !inj_used_q;
   assign inj_repl = inj_i.arm && (inj_i.target == InjRepl) && (inj_i.pair == Pair) && !inj_used_q;
@@ -123,7 +123,7 @@ module eb_compare
     end
   end
 
-  assign inj_done_o = inj_done_skew || inj_done_repl;
+  assign inj_done_o = inj_done_skew || inj_done_repl || force_now;
 
   // skew fifo of main write beats
   logic                   main_wr_push;
@@ -632,14 +632,21 @@ module eb_compare
     end
   end
 
-  // forced mismatch
+  // forced mismatch, once per arming
+  logic force_armed;
+  logic force_sent_q;
   logic force_q;
+
+  assign force_armed = inj_i.arm && (inj_i.target == InjMismatch);
+  assign force_now   = force_armed && (inj_i.pair == Pair) && !force_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      force_q <= 1'b0;
+      force_sent_q <= 1'b0;
+      force_q      <= 1'b0;
     end else begin
-      force_q <= force_mismatch_i && !flush;
+      force_sent_q <= force_armed;
+      force_q      <= force_now && !flush;
     end
   end
 

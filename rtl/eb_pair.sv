@@ -78,7 +78,6 @@ module eb_pair
     input  logic       restore_err_i,
 
     // errors from outside the pair
-    input logic force_mismatch_i,
     input logic uncorr_i,
     input logic fatal_i,
 
@@ -296,7 +295,6 @@ module eb_pair
       .stall_timeout_i  (cfg_i.stall_timeout),
       .halt_i           (halt_o),
       .discard_i        (discard_o),
-      .force_mismatch_i (force_mismatch_i),
       .inj_i            (inj_i),
       .inj_done_o       (inj_done_o),
       .status_o         (cmp_status),

@@ -172,33 +172,19 @@ module eb_top
       .pair_stat_i  (pair_stat)
   );
 
-  // forced mismatch from error injection, once per arming
-  logic [NumPairs-1:0] force_mismatch;
-  logic force_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      force_sent_q <= 1'b0;
-    end else begin
-      force_sent_q <= inj.arm && (inj.target == InjMismatch);
-    end
-  end
-
   // store buffer ecc: uncorrectable in an open line rolls the owner back, in a committed line it
   // is fatal for the owner
   logic [NumPairs-1:0] sbuf_uncorr;
   logic [NumPairs-1:0] sbuf_fatal;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair_err
-    assign force_mismatch[p] = inj.arm && (inj.target == InjMismatch) &&
-                               (inj.pair == pair_t'(p)) && !force_sent_q;
     assign sbuf_uncorr[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
                             (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrMmData);
     assign sbuf_fatal[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
                            (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrSbufEcc);
   end
 
-  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch);
+  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done);
 
   // pairs
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -262,7 +248,6 @@ module eb_top
         .restore_data_chk_i  (restore_data[2*p+1]),
         .restore_done_i      (restore_done[p]),
         .restore_err_i       (restore_err[p]),
-        .force_mismatch_i    (force_mismatch[p]),
         .uncorr_i            (sbuf_uncorr[p]),
         .fatal_i             (sbuf_fatal[p]),
         .commit_o            (commit[p]),

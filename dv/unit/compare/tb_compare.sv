@@ -37,7 +37,6 @@ module tb_compare;
   logic        [TimeoutW-1:0] stall_timeout;
   logic                       halt;
   logic                       discard;
-  logic                       force_mm;
   inj_cfg_t                   inj;
   logic                       inj_done;
   cmp_status_t                status;
@@ -80,7 +79,6 @@ module tb_compare;
       .stall_timeout_i  (stall_timeout),
       .halt_i           (halt),
       .discard_i        (discard),
-      .force_mismatch_i (force_mm),
       .inj_i            (inj),
       .inj_done_o       (inj_done),
       .status_o         (status),
@@ -894,15 +892,50 @@ module tb_compare;
     end
   endtask
 
+  // one forced mismatch per arming, for the armed pair only
+  task automatic arm_force(pair_t pair, int hold, int expect_done, string what);
+    inj_seen = 0;
+    @(negedge clk);
+    inj = '0;
+    inj.arm = 1'b1;
+    inj.target = InjMismatch;
+    inj.pair = pair;
+    #1;
+    if (inj_done) inj_seen++;
+    repeat (hold) cycle();
+    if (inj_seen != expect_done) begin
+      $error("%s: inj_done pulsed %0d times, expected %0d", what, inj_seen, expect_done);
+      errors++;
+    end
+  endtask
+
   task automatic test_force();
     do_discard();
-    @(negedge clk);
-    force_mm = 1;
-    cycle();
-    force_mm = 0;
+    arm_force(pair_t'(1), 6, 0, "force for another pair");
+    inj = '0;
     repeat (3) cycle();
+    expect_no_mismatch("force for another pair");
+
+    arm_force('0, 6, 1, "force");
     if (!mm_seen || mm_seen_kind != ErrForced) begin
       $error("forced mismatch not reported");
+      errors++;
+    end
+    do_discard();
+    repeat (6) cycle();
+    if (inj_seen != 1) begin
+      $error("force: the arming fired %0d times", inj_seen);
+      errors++;
+    end
+    expect_no_mismatch("force held armed after discard");
+    inj = '0;
+    repeat (2) cycle();
+
+    arm_force('0, 1, 1, "force rearmed");
+    inj = '0;
+    repeat (3) cycle();
+    if (!mm_seen || mm_seen_kind != ErrForced) begin
+      $error("rearmed forced mismatch not reported");
       errors++;
     end
     do_discard();
@@ -1045,7 +1078,6 @@ module tb_compare;
     rst_n = 0;
     halt = 0;
     discard = 0;
-    force_mm = 0;
     inj = '0;
     epoch_main = '0;
     epoch_chk = '0;
