@@ -8,7 +8,7 @@ module eb_capture_track
     parameter int unsigned Ports = 4,
     localparam int unsigned IdxW = $clog2(Entries),
     localparam int unsigned CntW = $clog2(Entries + 1),
-    localparam int unsigned PortW = $clog2(Ports)
+    localparam int unsigned PortW = (Ports > 1) ? $clog2(Ports) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,21 +24,24 @@ module eb_capture_track
     output logic                  empty_o,
 
     // per port, the oldest entry that matches
-    input  logic      [Ports-1:0]      match_any_i,
-    input  logic      [Ports-1:0][1:0] match_dest_i,
-    input  logic      [Ports-1:0]      match_use_id_i,
-    input  core_id_t  [Ports-1:0]      match_id_i,
-    output logic      [Ports-1:0]      found_o,
-    output logic      [Ports-1:0]      exists_o,
-    output core_id_t  [Ports-1:0]      found_id_o,
-    output seq_t      [Ports-1:0]      found_seq_o,
-    output logic      [Ports-1:0]      found_last_o,
-    output axi_resp_e [Ports-1:0]      found_resp_o,
+    input  logic     [Ports-1:0]      match_any_i,
+    input  logic     [Ports-1:0][1:0] match_dest_i,
+    input  logic     [Ports-1:0]      match_use_id_i,
+    input  core_id_t [Ports-1:0]      match_id_i,
+    output logic     [Ports-1:0]      found_o,
+    output logic     [Ports-1:0]      exists_o,
+    output core_id_t [Ports-1:0]      found_id_o,
 
-    // one beat of the entry found on one port is answered
-    input logic             consume_i,
-    input logic [PortW-1:0] consume_port_i
+    // the entry found on the selected port, one beat of which is answered on consume
+    input  logic      [PortW-1:0] consume_port_i,
+    input  logic                  consume_i,
+    output core_id_t              sel_id_o,
+    output seq_t                  sel_seq_o,
+    output logic                  sel_last_o,
+    output axi_resp_e             sel_resp_o
 );
+
+  localparam int unsigned Slots = 1 << PortW;
 
   typedef struct packed {
     core_id_t         id;
@@ -54,7 +57,8 @@ module eb_capture_track
   logic   [   IdxW-1:0]           tail_q;
   logic   [   CntW-1:0]           used_q;
   logic   [Entries-1:0]           blocked;
-  logic   [  Ports-1:0][IdxW-1:0] found_idx;
+  logic   [  Slots-1:0][IdxW-1:0] found_idx;
+  logic   [  Slots-1:0]           found_last;
   logic   [   IdxW-1:0]           consume_idx;
   logic                           consume_last;
   logic                           retire_head;
@@ -106,14 +110,22 @@ module eb_capture_track
       found_o[p]   = exists_o[p] && !blocked[found_idx[p]];
     end
 
-    assign found_id_o[p]   = entry_q[found_idx[p]].id;
-    assign found_seq_o[p]  = entry_q[found_idx[p]].seq;
-    assign found_last_o[p] = (entry_q[found_idx[p]].beats == BeatW'(1));
-    assign found_resp_o[p] = entry_q[found_idx[p]].resp;
+    assign found_id_o[p] = entry_q[found_idx[p]].id;
+    assign found_last[p] = (entry_q[found_idx[p]].beats == BeatW'(1));
+  end
+
+  // unused port slots find the head, so the selection never reads past the ports
+  for (genvar p = Ports; p < Slots; p++) begin : g_spare
+    assign found_idx[p]  = head_q;
+    assign found_last[p] = 1'b0;
   end
 
   assign consume_idx  = found_idx[consume_port_i];
-  assign consume_last = found_last_o[consume_port_i];
+  assign consume_last = found_last[consume_port_i];
+  assign sel_id_o     = entry_q[consume_idx].id;
+  assign sel_seq_o    = entry_q[consume_idx].seq;
+  assign sel_last_o   = consume_last;
+  assign sel_resp_o   = entry_q[consume_idx].resp;
 
   // the head moves past answered entries, holes wait for it
   assign retire_head  = (used_q != '0) && !valid_q[head_q];
@@ -158,7 +170,8 @@ module eb_capture_track
 
   `EB_ASSERT_INIT(a_pow2, (1 << IdxW) == Entries)
   `EB_ASSERT(a_alloc_room, alloc_i |-> room_o)
-  `EB_ASSERT(a_consume_found, consume_i |-> found_o[consume_port_i])
+  `EB_ASSERT(a_consume_found,
+             consume_i |-> (int'(consume_port_i) < Ports) && found_o[consume_port_i])
   `EB_ASSERT(a_alloc_slot_free, alloc_i |-> !valid_q[tail_q])
 
 endmodule

@@ -342,6 +342,14 @@ package eb_pkg;
     seq_t    seq;
   } repl_b_t;
 
+  // where the response to a captured request comes from
+  typedef enum logic [1:0] {
+    DestFwd   = 2'd0,
+    DestIo    = 2'd1,
+    DestCmp   = 2'd2,
+    DestLocal = 2'd3
+  } rsp_dest_e;
+
   // main-core write beat into the store buffer
   typedef struct packed {
     addr_t  addr;

@@ -372,6 +372,7 @@ module tb_capture_env
   int       ar_pct;
   int       w_pct;
   int       front_pct;
+  bit       in_order;
   int       store_close_pct;
   bit       fwd_pause;
 
@@ -411,11 +412,13 @@ module tb_capture_env
 
   task automatic drive();
     if (!req.aw_valid || aw_fired) begin
-      req.aw_valid = (aw_idx < aw_list.size()) && chance(aw_pct) && !halt;
+      req.aw_valid = (aw_idx < aw_list.size()) && (!in_order || w_burst == aw_idx) &&
+          chance(aw_pct) && !halt;
       if (req.aw_valid) req.aw = aw_list[aw_idx].aw;
     end
     if (!req.w_valid || w_fired) begin
-      req.w_valid = w_available() && chance(w_pct);
+      req.w_valid = (w_available() || (in_order && req.aw_valid && w_burst == aw_idx)) &&
+          chance(w_pct);
       if (req.w_valid) req.w = aw_list[w_burst].w[w_beat];
     end
     if (!req.ar_valid || ar_fired) begin
@@ -1047,6 +1050,59 @@ module tb_capture_env
     store_close_pct = 0;
   endtask
 
+  // writes presented as a core presents them, the next aw with its first beat once the previous
+  // write is accepted: cacheable beats are taken one a cycle, device beats from the next cycle on
+  task automatic stream_case(string what, bit device);
+    int n;
+    int first;
+    int last;
+    int beats;
+    int bypassed;
+    single_region(device, 0);
+    for (int i = 0; i < 40; i++) add_write(1, 0, 0);
+    in_order = 1;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 0, 100);
+    first = -1;
+    last = -1;
+    beats = 0;
+    bypassed = 0;
+    n = 0;
+    while (n < 2000 && w_burst < aw_list.size()) begin
+      int aw_before;
+      int w_before;
+      aw_before = aw_idx;
+      w_before  = w_burst;
+      cycle();
+      if (w_fired) begin
+        if (first < 0) first = n;
+        last = n;
+        beats++;
+        if (aw_fired && w_before == aw_before) bypassed++;
+      end
+      n++;
+    end
+    in_order = 0;
+    if (!device || Checker) begin
+      if (last - first + 1 != beats || bypassed != 40) begin
+        fail($sformatf(
+             "%s: %0d beats took %0d cycles, %0d first beats with their aw",
+             what,
+             beats,
+             last - first + 1,
+             bypassed
+             ));
+      end
+    end else if (bypassed != 0) begin
+      fail($sformatf("%s: %0d device beats went out in the cycle of their aw", what, bypassed));
+    end
+    drain(what, 1000);
+  endtask
+
+  task automatic test_stream();
+    stream_case("cacheable stream", 0);
+    stream_case("device stream", 1);
+  endtask
+
   // cacheable reads go on while retire_ok is low, writes wait
   task automatic test_loads_ungated();
     int reads_before;
@@ -1116,6 +1172,7 @@ module tb_capture_env
     halt = 0;
     front_clear = 1;
     store_close = 0;
+    in_order = 0;
     front_pct = 100;
     store_close_pct = 0;
     epoch = '0;
@@ -1144,6 +1201,7 @@ module tb_capture_env
     test_random(40, "random after halt");
     test_io();
     test_front();
+    test_stream();
     test_loads_ungated();
     test_reset();
     epoch = epoch + 3;
