@@ -76,16 +76,12 @@ module eb_compare
   logic     flush;
 
   // verilator lint_off UNUSEDSIGNAL
-  // halt_ack, the injection core bit, the record epoch and the ecc payload beyond the address
-  // are not needed here
-  ctrl_in_t ctrl_main_unused;
-  ctrl_in_t ctrl_chk_unused;
+  // the injection core bit, the record epoch and the ecc payload beyond the address are not
+  // needed here
   inj_cfg_t inj_unused;
   logic     rec_inj_done;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ctrl_main_unused = ctrl_main_i;
-  assign ctrl_chk_unused = ctrl_chk_i;
   assign inj_unused = inj_i;
 
   assign flush = discard_i;
@@ -477,105 +473,32 @@ module eb_compare
   end
 
   // checkpoint signatures and marker counts
-  logic             sig_main_valid;
-  epoch_t           sig_main_epoch;
-  count_t           sig_main_count;
-  ckpt_word_t       sig_main_crc;
-  logic             sig_main_busy;
-  logic             sig_chk_valid;
-  epoch_t           sig_chk_epoch;
-  count_t           sig_chk_count;
-  ckpt_word_t       sig_chk_crc;
-  logic             sig_chk_busy;
-  logic             sig_pair;
-  logic       [1:0] boot_q;
-  logic             mark_main;
-  logic             mark_chk;
+  logic   sig_pair;
+  logic   sig_uneven;
+  logic   sig_done;
+  logic   sig_valid;
+  epoch_t sig_epoch;
+  logic   sig_count_eq;
+  logic   sig_crc_eq;
 
-  // reset-state markers
-  // a core released from reset before this block pulses its count-0 marker while the block is
-  // still in reset, so the first checkpoint word after reset stands for a marker not seen
-  assign mark_main = rst_ni && (ctrl_main_i.marker || (boot_q[0] && ctrl_main_i.ckpt_valid));
-  assign mark_chk  = rst_ni && (ctrl_chk_i.marker || (boot_q[1] && ctrl_chk_i.ckpt_valid));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      boot_q <= '1;
-    end else begin
-      if (ctrl_main_i.marker || ctrl_main_i.ckpt_valid) begin
-        boot_q[0] <= 1'b0;
-      end
-      if (ctrl_chk_i.marker || ctrl_chk_i.ckpt_valid) begin
-        boot_q[1] <= 1'b0;
-      end
-    end
-  end
-
-  eb_compare_sig u_sig_main (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush),
-      .marker_i    (mark_main),
-      .count_i     (ctrl_main_i.retired),
-      .epoch_i     (epoch_main_i),
-      .word_valid_i(ctrl_main_i.ckpt_valid && ckpt_ready_main_i),
-      .word_i      (ctrl_main_i.ckpt_data),
-      .res_valid_o (sig_main_valid),
-      .res_epoch_o (sig_main_epoch),
-      .res_count_o (sig_main_count),
-      .res_crc_o   (sig_main_crc),
-      .res_ready_i (sig_pair),
-      .busy_o      (sig_main_busy)
+  eb_compare_ckpt u_ckpt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .ctrl_main_i      (ctrl_main_i),
+      .ctrl_chk_i       (ctrl_chk_i),
+      .ckpt_ready_main_i(ckpt_ready_main_i),
+      .ckpt_ready_chk_i (ckpt_ready_chk_i),
+      .epoch_main_i     (epoch_main_i),
+      .epoch_chk_i      (epoch_chk_i),
+      .pair_o           (sig_pair),
+      .uneven_o         (sig_uneven),
+      .done_o           (sig_done),
+      .valid_o          (sig_valid),
+      .epoch_o          (sig_epoch),
+      .count_eq_o       (sig_count_eq),
+      .crc_eq_o         (sig_crc_eq)
   );
-
-  eb_compare_sig u_sig_chk (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush),
-      .marker_i    (mark_chk),
-      .count_i     (ctrl_chk_i.retired),
-      .epoch_i     (epoch_chk_i),
-      .word_valid_i(ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i),
-      .word_i      (ctrl_chk_i.ckpt_data),
-      .res_valid_o (sig_chk_valid),
-      .res_epoch_o (sig_chk_epoch),
-      .res_count_o (sig_chk_count),
-      .res_crc_o   (sig_chk_crc),
-      .res_ready_i (sig_pair),
-      .busy_o      (sig_chk_busy)
-  );
-
-  assign sig_pair = sig_main_valid && sig_chk_valid;
-
-  logic   sig_done_q;
-  logic   sig_valid_q;
-  epoch_t sig_epoch_q;
-  logic   sig_count_eq_q;
-  logic   sig_crc_eq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sig_done_q     <= 1'b0;
-      sig_valid_q    <= 1'b0;
-      sig_epoch_q    <= '0;
-      sig_count_eq_q <= 1'b0;
-      sig_crc_eq_q   <= 1'b0;
-    end else if (flush) begin
-      sig_done_q     <= 1'b0;
-      sig_valid_q    <= 1'b0;
-      sig_epoch_q    <= '0;
-      sig_count_eq_q <= 1'b0;
-      sig_crc_eq_q   <= 1'b0;
-    end else begin
-      sig_done_q <= sig_pair;
-      if (sig_pair) begin
-        sig_valid_q    <= 1'b1;
-        sig_epoch_q    <= sig_main_epoch;
-        sig_count_eq_q <= (sig_main_count == sig_chk_count) && (sig_main_epoch == sig_chk_epoch);
-        sig_crc_eq_q   <= (sig_main_crc == sig_chk_crc);
-      end
-    end
-  end
 
   // oldest unmatched main record
   logic skew_older;
@@ -588,9 +511,9 @@ module eb_compare
 
   always_comb begin
     status_o = '0;
-    status_o.sig_valid = sig_valid_q;
-    status_o.sig_epoch = sig_epoch_q;
-    status_o.sig_equal = sig_count_eq_q && sig_crc_eq_q;
+    status_o.sig_valid = sig_valid;
+    status_o.sig_epoch = sig_epoch;
+    status_o.sig_equal = sig_count_eq && sig_crc_eq;
     status_o.pend_valid = skew_pend_valid || rec_pend_valid;
     if (skew_pend_valid && (!rec_pend_valid || skew_older)) begin
       status_o.pend_epoch = skew_pend_epoch;
@@ -608,7 +531,7 @@ module eb_compare
 
   assign waiting = (skew_unmatched != '0) || (rec_unmatched != '0) ||
                    (chk_wr_valid_i && !skew_head_valid) || (chk_rd_valid_i && !rec_head_valid) ||
-                   r_head_valid || b_head_valid || (sig_main_busy != sig_chk_busy);
+                   r_head_valid || b_head_valid || sig_uneven;
   assign progress = wr_accept || rd_accept || r_pop || b_pop || sig_pair;
 
   always_comb begin
@@ -659,9 +582,9 @@ module eb_compare
     mismatch.valid = 1'b1;
     if (force_q) begin
       mismatch.kind = ErrForced;
-    end else if (sig_done_q && !sig_count_eq_q) begin
+    end else if (sig_done && !sig_count_eq) begin
       mismatch.kind = ErrMmMarker;
-    end else if (sig_done_q && !sig_crc_eq_q) begin
+    end else if (sig_done && !sig_crc_eq) begin
       mismatch.kind = ErrMmSig;
     end else if (skew_ecc_valid && skew_ecc_double) begin
       mismatch.kind     = ErrFifoEcc;

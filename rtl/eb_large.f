@@ -20,6 +20,7 @@ rtl/eb_compare.sv
 rtl/eb_compare_fifo.sv
 rtl/eb_compare_pend.sv
 rtl/eb_compare_sig.sv
+rtl/eb_compare_ckpt.sv
 rtl/eb_csr.sv
 rtl/eb_drain.sv
 rtl/eb_drain_dwrr.sv

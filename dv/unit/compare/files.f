@@ -9,5 +9,6 @@ rtl/lib/eb_fifo.sv
 rtl/eb_compare_fifo.sv
 rtl/eb_compare_pend.sv
 rtl/eb_compare_sig.sv
+rtl/eb_compare_ckpt.sv
 rtl/eb_compare.sv
 dv/unit/compare/tb_compare.sv

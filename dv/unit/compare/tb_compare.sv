@@ -571,6 +571,15 @@ module tb_compare;
     repeat (4) cycle();
   endtask
 
+  // no signature result exists until both cores' checkpoints of an epoch were taken
+  task automatic expect_no_signature(string what);
+    if (status.sig_valid || status.sig_equal) begin
+      $error("%s: a signature result (valid %0b equal %0b) before any checkpoint", what,
+             status.sig_valid, status.sig_equal);
+      errors++;
+    end
+  endtask
+
   task automatic expect_no_mismatch(string what);
     if (mm_seen) begin
       $error("%s: unexpected mismatch kind %0d addr %h", what, mm_seen_kind, mm_seen_addr);
@@ -1000,6 +1009,7 @@ module tb_compare;
         $error("reset: a ready is high while reset is asserted");
         errors++;
       end
+      expect_no_signature("reset: in reset");
       @(negedge clk);
       #1;
     end
@@ -1014,6 +1024,7 @@ module tb_compare;
       $error("reset: the first cycle after reset does not accept");
       errors++;
     end
+    expect_no_signature("reset: first cycle after reset");
     observe();
     set_policy(100, 100, 100, 100, 100, 100, 100, -1);
     run_until_drained("first access after reset", 300);
@@ -1085,7 +1096,13 @@ module tb_compare;
     idle_inputs();
     clear_model();
     repeat (3) @(negedge clk);
+    expect_no_signature("in reset");
     rst_n = 1;
+    repeat (4) begin
+      #1;
+      expect_no_signature("after reset");
+      @(negedge clk);
+    end
 
     test_skew_fill();
     test_random(300, 150, "random");

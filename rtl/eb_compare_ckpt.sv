@@ -1,0 +1,148 @@
+`include "eb_assert.svh"
+
+module eb_compare_ckpt
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // control port taps
+    input ctrl_in_t ctrl_main_i,
+    input ctrl_in_t ctrl_chk_i,
+    input logic     ckpt_ready_main_i,
+    input logic     ckpt_ready_chk_i,
+    input epoch_t   epoch_main_i,
+    input epoch_t   epoch_chk_i,
+
+    // a result of each core taken together, and one core busy without the other
+    output logic pair_o,
+    output logic uneven_o,
+
+    // result of the last pair, done for one cycle after it is taken
+    output logic   done_o,
+    output logic   valid_o,
+    output epoch_t epoch_o,
+    output logic   count_eq_o,
+    output logic   crc_eq_o
+);
+
+  logic             sig_main_valid;
+  epoch_t           sig_main_epoch;
+  count_t           sig_main_count;
+  ckpt_word_t       sig_main_crc;
+  logic             sig_main_busy;
+  logic             sig_chk_valid;
+  epoch_t           sig_chk_epoch;
+  count_t           sig_chk_count;
+  ckpt_word_t       sig_chk_crc;
+  logic             sig_chk_busy;
+  logic             sig_pair;
+  logic       [1:0] boot_q;
+  logic             mark_main;
+  logic             mark_chk;
+
+  // reset-state markers
+  // a core released from reset before this block pulses its count-0 marker while the block is
+  // still in reset, so the first checkpoint word after reset stands for a marker not seen
+  assign mark_main = rst_ni && (ctrl_main_i.marker || (boot_q[0] && ctrl_main_i.ckpt_valid));
+  assign mark_chk  = rst_ni && (ctrl_chk_i.marker || (boot_q[1] && ctrl_chk_i.ckpt_valid));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q <= '1;
+    end else begin
+      if (ctrl_main_i.marker || ctrl_main_i.ckpt_valid) begin
+        boot_q[0] <= 1'b0;
+      end
+      if (ctrl_chk_i.marker || ctrl_chk_i.ckpt_valid) begin
+        boot_q[1] <= 1'b0;
+      end
+    end
+  end
+
+  eb_compare_sig u_sig_main (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .marker_i    (mark_main),
+      .count_i     (ctrl_main_i.retired),
+      .epoch_i     (epoch_main_i),
+      .word_valid_i(ctrl_main_i.ckpt_valid && ckpt_ready_main_i),
+      .word_i      (ctrl_main_i.ckpt_data),
+      .res_valid_o (sig_main_valid),
+      .res_epoch_o (sig_main_epoch),
+      .res_count_o (sig_main_count),
+      .res_crc_o   (sig_main_crc),
+      .res_ready_i (sig_pair),
+      .busy_o      (sig_main_busy)
+  );
+
+  eb_compare_sig u_sig_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .marker_i    (mark_chk),
+      .count_i     (ctrl_chk_i.retired),
+      .epoch_i     (epoch_chk_i),
+      .word_valid_i(ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i),
+      .word_i      (ctrl_chk_i.ckpt_data),
+      .res_valid_o (sig_chk_valid),
+      .res_epoch_o (sig_chk_epoch),
+      .res_count_o (sig_chk_count),
+      .res_crc_o   (sig_chk_crc),
+      .res_ready_i (sig_pair),
+      .busy_o      (sig_chk_busy)
+  );
+
+  assign sig_pair = sig_main_valid && sig_chk_valid;
+
+  logic   sig_done_q;
+  logic   sig_valid_q;
+  epoch_t sig_epoch_q;
+  logic   sig_count_eq_q;
+  logic   sig_crc_eq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sig_done_q     <= 1'b0;
+      sig_valid_q    <= 1'b0;
+      sig_epoch_q    <= '0;
+      sig_count_eq_q <= 1'b0;
+      sig_crc_eq_q   <= 1'b0;
+    end else if (flush_i) begin
+      sig_done_q     <= 1'b0;
+      sig_valid_q    <= 1'b0;
+      sig_epoch_q    <= '0;
+      sig_count_eq_q <= 1'b0;
+      sig_crc_eq_q   <= 1'b0;
+    end else begin
+      sig_done_q <= sig_pair;
+      if (sig_pair) begin
+        sig_valid_q    <= 1'b1;
+        sig_epoch_q    <= sig_main_epoch;
+        sig_count_eq_q <= (sig_main_count == sig_chk_count) && (sig_main_epoch == sig_chk_epoch);
+        sig_crc_eq_q   <= (sig_main_crc == sig_chk_crc);
+      end
+    end
+  end
+
+  assign pair_o = sig_pair;
+  assign uneven_o = sig_main_busy != sig_chk_busy;
+  assign done_o = sig_done_q;
+  assign valid_o = sig_valid_q;
+  assign epoch_o = sig_epoch_q;
+  assign count_eq_o = sig_count_eq_q;
+  assign crc_eq_o = sig_crc_eq_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // halt_ack is not needed here
+  logic [1:0] halt_ack_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign halt_ack_unused = {ctrl_main_i.halt_ack, ctrl_chk_i.halt_ack};
+
+  `EB_ASSERT(a_done_after_pair, done_o |-> valid_o)
+  `EB_ASSERT(a_pair_both_valid, pair_o |-> sig_main_valid && sig_chk_valid)
+
+endmodule
