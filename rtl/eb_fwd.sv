@@ -318,73 +318,35 @@ module eb_fwd
   );
 
   // manager reads, queued per pair in request order
-  logic     [NumPairs-1:0]                mq_push;
-  logic     [NumPairs-1:0]                mq_push_ready;
-  logic     [NumPairs-1:0]                mq_valid;
-  trk_t     [NumPairs-1:0]                mq_head;
-  logic     [NumPairs-1:0]                mq_pop;
-  // verilator lint_off UNUSEDSIGNAL
-  // every queue holds all trackers, so its count is not needed
-  logic     [NumPairs-1:0][QueueCntW-1:0] mq_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic     [NumPairs-1:0]                mrd_valid_q;
-  mrd_req_t [NumPairs-1:0]                mrd_q;
-  logic     [NumPairs-1:0]                mrd_issue;
+  trk_t       [NumPairs-1:0] mrd_head;
+  line_addr_t [NumPairs-1:0] mrd_head_line;
+  beat_idx_t  [NumPairs-1:0] mrd_head_first;
+  beat_idx_t  [NumPairs-1:0] mrd_head_last;
 
-  for (genvar p = 0; p < NumPairs; p++) begin : gen_mrd
-    assign mq_push[p] = ovd_miss && (ovd_pair == pair_t'(p));
-    assign mrd_issue[p] = mrd_valid_o[p] && mrd_ready_i[p];
-    assign mq_pop[p] = mq_valid[p] && !discard_i[p] && (!mrd_valid_q[p] || mrd_issue[p]);
-
-    eb_fifo #(
-        .Width(MgrTrkW),
-        .Depth(NumTrk)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (discard_i[p]),
-        .push_valid_i(mq_push[p]),
-        .push_data_i (ovd_tag_q),
-        .push_ready_o(mq_push_ready[p]),
-        .pop_valid_o (mq_valid[p]),
-        .pop_data_o  (mq_head[p]),
-        .pop_ready_i (mq_pop[p]),
-        .count_o     (mq_count[p])
-    );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        mrd_valid_q[p] <= 1'b0;
-      end else if (discard_i[p]) begin
-        mrd_valid_q[p] <= 1'b0;
-      end else if (!mrd_valid_q[p] || mrd_issue[p]) begin
-        mrd_valid_q[p] <= mq_valid[p];
-      end
-    end
-
-    // a whole-line wrap is read as one aligned increment
-    always_ff @(posedge clk_i) begin
-      if (mq_pop[p]) begin
-        mrd_q[p].addr  <= {info_q[mq_head[p]].line, info_q[mq_head[p]].first, BeatOffW'(0)};
-        mrd_q[p].len   <= 8'(info_q[mq_head[p]].last - info_q[mq_head[p]].first);
-        mrd_q[p].size  <= 3'(MaxSize);
-        mrd_q[p].burst <= BurstIncr;
-        mrd_q[p].tag   <= mq_head[p];
-      end
-    end
-
-    assign mrd_valid_o[p] = mrd_valid_q[p] && !discard_i[p];
-    assign mrd_o[p] = mrd_q[p];
+  for (genvar p = 0; p < NumPairs; p++) begin : gen_mrd_head
+    assign mrd_head_line[p]  = info_q[mrd_head[p]].line;
+    assign mrd_head_first[p] = info_q[mrd_head[p]].first;
+    assign mrd_head_last[p]  = info_q[mrd_head[p]].last;
   end
 
-  always_comb begin
-    trk_mrd_issue = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      if (mrd_issue[p]) begin
-        trk_mrd_issue[mrd_q[p].tag] = 1'b1;
-      end
-    end
-  end
+  eb_fwd_mrd #(
+      .NumTrk(NumTrk)
+  ) u_mrd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (ovd_miss),
+      .push_pair_i (ovd_pair),
+      .push_tag_i  (ovd_tag_q),
+      .head_tag_o  (mrd_head),
+      .head_line_i (mrd_head_line),
+      .head_first_i(mrd_head_first),
+      .head_last_i (mrd_head_last),
+      .mrd_valid_o (mrd_valid_o),
+      .mrd_o       (mrd_o),
+      .mrd_ready_i (mrd_ready_i),
+      .issue_o     (trk_mrd_issue),
+      .discard_i   (discard_i)
+  );
 
   // manager data, written by tracker and beat of the line
   logic                     rsp_valid_q;
@@ -707,13 +669,7 @@ module eb_fwd
                req_valid_i[p] && req_ready_o[p] && (req_pair == pair_t'(p)) |->
                (req_info.byte_end <= byte_end_t'(LineBytes)))
     `EB_ASSERT(OrderNeverFull, order_push[p] |-> order_push_ready[p])
-    `EB_ASSERT(QueueNeverFull, mq_push[p] |-> mq_push_ready[p])
     `EB_ASSERT(OutNeverFull, out_push[p] |-> out_push_ready[p])
-    `EB_ASSERT(MrdHeld,
-               mrd_valid_o[p] && !mrd_ready_i[p] && !discard_i[p] ##1 !discard_i[p] |->
-               mrd_valid_o[p] && $stable(
-                   mrd_o[p]
-               ))
     `EB_ASSERT(
         RspHeld,
         rsp_valid_o[p] && !rsp_ready_i[p] ##1 !discard_i[p] |-> rsp_valid_o[p] && $stable(rsp_o[p]))

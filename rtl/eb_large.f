@@ -27,6 +27,7 @@ rtl/eb_drain_dwrr.sv
 rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
+rtl/eb_fwd_mrd.sv
 rtl/eb_fwd.sv
 rtl/eb_quota.sv
 rtl/eb_sbuf.sv
