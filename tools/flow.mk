@@ -22,9 +22,8 @@ define synth_lint
 	  -f $(2) 2>&1 | tee $(3).lint.log; test $${PIPESTATUS[0]} -eq 0
 endef
 
-# synth_run TOP FILELIST OUTPREFIX
+# synth_run TOP FILELIST OUTPREFIX: netlist, then results, paths, cells and macros in the log
 define synth_run
-	gatesyn --top $(1) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  --sdc syn/eb.sdc --same-polarity --threads $(NPROC) -D SYNTHESIS \
-	  -o $(3).v -f $(2) 2>&1 | tee $(3).log; test $${PIPESTATUS[0]} -eq 0
+	gatesyn tools/synth.tcl $(1) $(2) syn/eb.sdc $(3) $(NPROC) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
+	  2>&1 | tee $(3).log; test $${PIPESTATUS[0]} -eq 0
 endef
