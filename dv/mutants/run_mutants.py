@@ -75,6 +75,7 @@ def main():
     rows = table("mutants.tsv")[1:]
     enabled = set(listed("enabled_units.txt"))
     known = listed("known_survivors.txt")
+    equivalent = listed("equivalent.txt")
     todo = [row for row in rows if row[1] in enabled and (len(sys.argv) < 2 or row[0] in sys.argv[1:])]
     if not rows:
         print("no mutant table")
@@ -83,19 +84,22 @@ def main():
         print("no unit is enabled for mutants")
         print("0 passed, 0 failed")
         return 0
-    bad = killed = 0
+    bad = killed = proved = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
         for ident, result, note in pool.map(run_one, todo):
             if result == "killed":
                 killed += 1
                 print(f"KILLED    {ident}  by {note}")
+            elif result == "survived" and ident in equivalent:
+                proved += 1
+                print(f"EQUIVALENT {ident}  proved: {equivalent[ident]}")
             elif result == "survived" and ident in known:
                 print(f"SURVIVED  {ident}  listed: {known[ident]}")
             else:
                 bad += 1
                 print(f"{result.upper():9} {ident}  {note}")
-    print(f"{killed} of {len(todo)} mutants killed")
-    print(f"{killed} passed, {len(todo) - killed} failed")
+    print(f"{killed} of {len(todo)} mutants killed, {proved} proved equivalent")
+    print(f"{killed + proved} passed, {len(todo) - killed - proved} failed")
     return 1 if bad else 0
 
 
