@@ -92,7 +92,6 @@ module eb_pair
     input  logic       restore_err_i,
 
     // errors from outside the pair
-    input logic force_mismatch_i,
     input logic uncorr_i,
     input logic fatal_i,
 
@@ -130,10 +129,8 @@ module eb_pair
   logic chk_idle;
   logic close_front;
   logic close_margin;
-  // verilator lint_off UNUSEDSIGNAL
-  // taken by the main core's capture once device accesses close in front of themselves
   logic front_clear;
-  // verilator lint_on UNUSEDSIGNAL
+  logic store_close;
   cmp_status_t cmp_status;
 
   // i/o unit
@@ -143,10 +140,6 @@ module eb_pair
   logic io_rsp_valid;
   io_rsp_t io_rsp;
   logic io_rsp_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  // taken by the main core's capture once it closes in front of a store after a device write
-  logic io_store_close;
-  // verilator lint_on UNUSEDSIGNAL
   logic io_close_front;
   logic io_close_after;
   logic io_commit_defer;
@@ -165,6 +158,7 @@ module eb_pair
   sb_wr_t cap_wr;
   logic amo_wr_valid;
   sb_wr_t amo_wr;
+
 
   // main core towards compare
   logic main_wr_valid;
@@ -208,6 +202,8 @@ module eb_pair
       .epoch_i        (epoch_main),
       .retire_ok_i    (retire_ok_main),
       .halt_i         (halt_o),
+      .front_clear_i  (front_clear),
+      .store_close_i  (store_close),
       .idle_o         (main_idle),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
@@ -262,6 +258,8 @@ module eb_pair
       .epoch_i        (epoch_chk),
       .retire_ok_i    (retire_ok_chk),
       .halt_i         (halt_o),
+      .front_clear_i  (1'b1),
+      .store_close_i  (1'b0),
       .idle_o         (chk_idle),
       .close_front_o  (),
       .close_margin_o (),
@@ -337,7 +335,6 @@ module eb_pair
       .stall_timeout_i  (cfg_i.stall_timeout),
       .halt_i           (halt_o),
       .discard_i        (discard_o),
-      .force_mismatch_i (force_mismatch_i),
       .inj_i            (inj_i),
       .inj_done_o       (cmp_inj_done),
       .status_o         (cmp_status),
@@ -425,7 +422,7 @@ module eb_pair
       .fw_i           (fw_i),
       .domain_i       (cfg_i.domain),
       .undrained_i    (undrained_i),
-      .store_close_o  (io_store_close),
+      .store_close_o  (store_close),
       .close_front_o  (io_close_front),
       .commit_defer_o (io_commit_defer),
       .store_i        (sb_wr_valid_o && sb_wr_ready_i),
