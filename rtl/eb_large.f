@@ -13,18 +13,21 @@ rtl/lib/eb_ram_1rw.sv
 rtl/lib/eb_ram_1r1w.sv
 rtl/eb_capture.sv
 rtl/eb_capture_class.sv
+rtl/eb_capture_rsp.sv
 rtl/eb_capture_track.sv
 rtl/eb_ckpt.sv
 rtl/eb_compare.sv
 rtl/eb_compare_fifo.sv
 rtl/eb_compare_pend.sv
 rtl/eb_compare_sig.sv
+rtl/eb_compare_ckpt.sv
 rtl/eb_csr.sv
 rtl/eb_drain.sv
 rtl/eb_drain_dwrr.sv
 rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
+rtl/eb_fwd_mrd.sv
 rtl/eb_fwd.sv
 rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv
@@ -40,5 +43,6 @@ rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lines.sv
 rtl/eb_sbuf_lookup.sv
 rtl/eb_sbuf_order.sv
+rtl/eb_sbuf_atom.sv
 rtl/eb_pair.sv
 rtl/eb_top.sv

@@ -56,6 +56,15 @@ module eb_pair
     input  logic      ird_rsp_valid_i,
     input  mrd_rsp_t  ird_rsp_i,
     input  logic      commit_defer_i,
+    output logic       lock_req_o,
+    output line_addr_t lock_line_o,
+    output logic       lock_release_o,
+    input  logic       lock_held_i,
+    output logic       res_set_o,
+    output line_addr_t res_line_o,
+    output logic       res_clear_o,
+    input  logic       res_valid_i,
+    input  line_addr_t res_line_i,
 
     // interrupt delivery
     input logic    irq_valid_i,
@@ -83,7 +92,6 @@ module eb_pair
     input  logic       restore_err_i,
 
     // errors from outside the pair
-    input logic force_mismatch_i,
     input logic uncorr_i,
     input logic fatal_i,
 
@@ -121,10 +129,8 @@ module eb_pair
   logic chk_idle;
   logic close_front;
   logic close_margin;
-  // verilator lint_off UNUSEDSIGNAL
-  // taken by the main core's capture once device accesses close in front of themselves
   logic front_clear;
-  // verilator lint_on UNUSEDSIGNAL
+  logic store_close;
   cmp_status_t cmp_status;
 
   // i/o unit
@@ -134,11 +140,8 @@ module eb_pair
   logic io_rsp_valid;
   io_rsp_t io_rsp;
   logic io_rsp_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  // taken by the main core's capture once it closes in front of a store after a device write
-  logic io_store_close;
-  // verilator lint_on UNUSEDSIGNAL
   logic io_close_front;
+  logic io_close_after;
   logic io_commit_defer;
   logic io_fatal;
   logic io_inj_done;
@@ -155,6 +158,7 @@ module eb_pair
   sb_wr_t cap_wr;
   logic amo_wr_valid;
   sb_wr_t amo_wr;
+
 
   // main core towards compare
   logic main_wr_valid;
@@ -198,6 +202,8 @@ module eb_pair
       .epoch_i        (epoch_main),
       .retire_ok_i    (retire_ok_main),
       .halt_i         (halt_o),
+      .front_clear_i  (front_clear),
+      .store_close_i  (store_close),
       .idle_o         (main_idle),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
@@ -252,6 +258,8 @@ module eb_pair
       .epoch_i        (epoch_chk),
       .retire_ok_i    (retire_ok_chk),
       .halt_i         (halt_o),
+      .front_clear_i  (1'b1),
+      .store_close_i  (1'b0),
       .idle_o         (chk_idle),
       .close_front_o  (),
       .close_margin_o (),
@@ -327,7 +335,6 @@ module eb_pair
       .stall_timeout_i  (cfg_i.stall_timeout),
       .halt_i           (halt_o),
       .discard_i        (discard_o),
-      .force_mismatch_i (force_mismatch_i),
       .inj_i            (inj_i),
       .inj_done_o       (cmp_inj_done),
       .status_o         (cmp_status),
@@ -359,6 +366,7 @@ module eb_pair
       .refuse_i        (refuse_i),
       .refuse_reason_i (refuse_reason_i),
       .close_front_i   (close_front || io_close_front),
+      .close_after_i   (io_close_after),
       .close_margin_i  (close_margin),
       .wm_close_i      (wm_close_i),
       .reclaim_close_i (reclaim_close_i),
@@ -414,7 +422,7 @@ module eb_pair
       .fw_i           (fw_i),
       .domain_i       (cfg_i.domain),
       .undrained_i    (undrained_i),
-      .store_close_o  (io_store_close),
+      .store_close_o  (store_close),
       .close_front_o  (io_close_front),
       .commit_defer_o (io_commit_defer),
       .store_i        (sb_wr_valid_o && sb_wr_ready_i),
@@ -440,6 +448,16 @@ module eb_pair
       .amo_wr_valid_o (amo_wr_valid),
       .amo_wr_o       (amo_wr),
       .amo_wr_ready_i (sb_wr_ready_i),
+      .lock_req_o     (lock_req_o),
+      .lock_line_o    (lock_line_o),
+      .lock_release_o (lock_release_o),
+      .lock_held_i    (lock_held_i),
+      .res_set_o      (res_set_o),
+      .res_line_o     (res_line_o),
+      .res_clear_o    (res_clear_o),
+      .res_valid_i    (res_valid_i),
+      .res_line_i     (res_line_i),
+      .close_after_o  (io_close_after),
       .inj_i          (inj_i),
       .inj_done_o     (io_inj_done),
       .err_o          (io_err_o),
@@ -482,7 +500,7 @@ module eb_pair
 
   `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && cap_wr_valid))
   `EB_ASSERT(WriteOneAcceptance_A,
-             (sb_wr_valid_o && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
+             (cap_wr_valid && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
   `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)
   `EB_ASSERT(ChkWriteRetireOk_A, (chk_wr_valid && chk_wr_ready) |-> retire_ok_chk)
   `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)

@@ -105,6 +105,7 @@ module tb_irq;
         .refuse_i        (refuse[p]),
         .refuse_reason_i (refuse[p] ? RefuseSetFull : RefuseNone),
         .close_front_i   (1'b0),
+        .close_after_i   (1'b0),
         .close_margin_i  (1'b0),
         .wm_close_i      (wm_close[p]),
         .reclaim_close_i (1'b0),
