@@ -388,7 +388,7 @@ module tb_irq;
       if (directed && p == 0 && r == Chk && cnt[c] < 12)
         $display("cycle %0d: checker marker at %0d, epoch %0d, traps %0d, hold cycles %0d",
                  cycle, cnt[c], e, ep_traps[c][e].size(), n_holds);
-      foreach (directed_bad_end[p][k]) begin
+      for (int k = 0; k < directed_bad_end[p].size(); k++) begin
         if (r == Chk && directed_bad_end[p][k] == cnt[c]) begin
           bad_ep[p][e] = 1;
           directed_bad_end[p].delete(k);
@@ -558,7 +558,7 @@ module tb_irq;
       return;
     end
     endc = ep_end[main_c][e];
-    foreach (ep_traps[main_c][e][k]) begin
+    for (int k = 0; k < ep_traps[main_c][e].size(); k++) begin
       int inst = ep_traps[main_c][e][k];
       if (insts[inst].committed) fail($sformatf("pair %0d: interrupt taken twice", p));
       insts[inst].committed = 1;
@@ -660,7 +660,7 @@ module tb_irq;
         if (restart[p]) begin
           core_rollback(p);
           for (int r = 0; r < 2; r++) begin
-            int c = 2 * p + r;
+            automatic int c = 2 * p + r;
             halted[c] = 0;
             ack[c] = 0;
             mk_sent[c] = 0;
@@ -907,7 +907,7 @@ module tb_irq;
       foreach (insts[k]) begin
         if (!insts[k].delivered && !insts[k].lost && view[insts[k].pair].running &&
             insts[k].arrived + PendAgeLimit < cycle && k % 16 == cycle % 16) begin
-          int p = insts[k].pair;
+          automatic int p = insts[k].pair;
           fail($sformatf("id %0d pending for pair %0d since cycle %0d", insts[k].id,
                          insts[k].pair, insts[k].arrived));
           $display("  view run %0d closed %0d front %0d bnd %0d commit_count %0d", view[p].running,
@@ -1038,7 +1038,7 @@ module tb_irq;
         irq = '0;
       end
       if (chance(300)) begin
-        int p = rnd() % NumPairs;
+        automatic int p = rnd() % NumPairs;
         cfg[p].enable = 1'b0;
         run_cycles(300);
         @(negedge clk);
