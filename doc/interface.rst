@@ -160,10 +160,23 @@ same condition, so a line is never allocated for a beat that a marker then
 moves into the next epoch. Cacheable reads are not gated by the limit. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
-cycle for all pairs in round robin. A read is accepted only while the core's
+cycle for all pairs in round robin. The first beat of a cacheable write can be
+accepted in the cycle its AW is accepted. The first beat of a device write or
+atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests are accepted
 when they can be compared with the main core's (see Checker).
+
+Three kinds of main-core request must be the first instruction of their epoch:
+a device read, a shared atomic (including a shared load-reserved and
+store-conditional), and the first cacheable store after a device write that
+the same epoch accepted. Such a request is offered to the I/O unit or the
+store buffer only while the main core stands at the first instruction of its
+epoch, that is, while its retired count equals the start count of its epoch
+and is below its limit. Otherwise the block holds the request and closes the
+epoch in front of it (see Closes). The request is never taken by the epoch
+that is closing, not even in the cycle in which the close is requested.
+Private atomics, device writes and other stores are not held.
 
 Checker
 -------
@@ -325,8 +338,15 @@ Interrupt delivery
 The block pulses ``irq_valid`` to both cores of a pair in the same cycle with
 the same ``irq_id`` and ``irq_count``. ``irq_count`` is at or above the
 ``retired`` of both cores when it is sent. After a restart the block delivers
-again, in count order, every logged interrupt that the restored checkpoint has
-not taken (see Interrupts).
+the logged interrupt that the restored checkpoint has not taken again, with the
+``restart`` pulse itself, and its count is then at or above the restored
+count (see Interrupts). A core keeps a delivery that comes with ``restart``.
+
+A core takes a delivered interrupt in the first cycle in which its
+``retired`` equals ``irq_count``. It takes it inside its current epoch when its
+``limit`` is above the count in that cycle, and otherwise after its marker, as
+the first event of the next epoch (K10). A count that the core passes within
+one cycle is taken inside the epoch.
 
 Epochs
 ======
@@ -348,6 +368,7 @@ instruction budget (PAIR_BUDGET)               start count + budget (the normal 
 refused allocation of a presented write        main core's count (in front of the write)
 device read or shared atomic presented         main core's count (in front of the access)
 device write accepted                          max(main, checker count) + 16
+shared atomic or SC that writes                main core's count + 1 (behind the access)
 first ordinary store after a device write      main core's count (in front of the store)
 watermark                                      max(main, checker count) + 16
 reclaim request from a line owner              max(main, checker count) + 16
@@ -358,6 +379,13 @@ WFI with a close requested                     the count at the WFI
 The margin of 16 instructions is ``CloseMargin``. A limit is never raised by a
 close and the end of an epoch is never brought forward while its predecessor
 is still closing. A close in front can also wait for an interrupt (rule Q6).
+
+A close in front is requested for as long as the held request waits away from
+the first instruction of its epoch (see Acceptance). The core then ends the
+epoch at its current count, the held request is offered once the next limit
+lets the core retire again, and it becomes the first instruction of the new
+epoch. A request that already stands at the first instruction of its epoch
+requests no close.
 
 Commit
 ------
@@ -447,26 +475,118 @@ Atomics
 
 In a private region the I/O unit executes an atomic inside the epoch as a
 fwd read, the AMO unit and a normal write, and a replay repeats it. In a
-shared region the atomic closes the epoch in front of it and executes once
-over committed state in this order:
+shared region the atomic closes the epoch in front of it and, once I1, I2 and
+W4 hold, executes once over committed state in this order:
 
-1. allocate the way and quota of its committed line,
+1. allocate the way and quota of its line with a write that enables no byte,
 2. take the line lock,
-3. read the line through fwd (committed lines over memory),
-4. write the new value into the allocated line as committed data,
-5. release the lock.
+3. read the beat through fwd (committed lines over memory),
+4. log the old value and response, write the new value into the allocated
+   line and close the epoch right behind the atomic, so that the epoch holds
+   the atomic alone,
+5. release the lock when that epoch commits and the line becomes committed.
 
 The lock excludes every other pair's shared atomic on the same line and defers
 the commit of every other pair's epoch that holds that line, until step 5.
 Taking the lock after the read would let two pairs read the same old value and
 lose one update. Allocating before the lock avoids the deadlock in which the
-lock defers the commits that would free a way. The committed line is ordered
-after older copies, and the result is logged as in I3 and I4.
+lock defers the commits that would free a way or return borrowed quota. The
+atomic's epoch holds no other line, so its commit is never deferred by another
+pair's lock and a lock is never held across a wait for another lock. The
+committed line is ordered after older copies like every committed line. A
+rollback of the atomic's epoch keeps the lock. The replay finds the logged old
+value (I4), does not read again, writes the same new value and closes behind
+the atomic again. An atomic that writes nothing (a compare that fails or a read
+that returns an error) releases the lock at once, and its empty line drains
+with no strobe set.
 
-A shared load-reserved sets a reservation for the pair and line. Another
-pair's commit of a line with that address, or its shared atomic on it, clears
-the reservation. A shared store-conditional succeeds only while the
-reservation holds.
+A shared load-reserved executes once over committed state like a device read.
+It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
+the pair and line. Another pair's commit of an epoch that holds a line with
+that address, or another pair's lock on it, clears the reservation. A shared
+store-conditional takes the lock like an atomic and succeeds only if the
+reservation holds when the lock is taken. It clears the reservation, and its
+outcome is logged as in I3 and I4, so a replay that reaches it gets the first
+outcome and writes the same data again only if it succeeded.
+
+Atomic operations
+-----------------
+
+The element of an atomic is 4 or 8 bytes at the address of the AW and is
+taken little-endian (AWATOP bit 3 must be 0). AtomicCompare carries the
+compare value at the address of the AW and the swap value in the other half
+of its outbound data, so its AWSIZE is 8 or 16 bytes.
+
+=================  ===========  ===========================================  ======  =========
+Operation          AWATOP       New value                                    R       Written
+=================  ===========  ===========================================  ======  =========
+AtomicStore        01 0 ooo     old ooo data                                 none    always
+AtomicLoad         10 0 ooo     old ooo data                                 old     always
+AtomicSwap         110000       data                                         old     always
+AtomicCompare      110001       swap value                                   old     if equal
+=================  ===========  ===========================================  ======  =========
+
+The operation ooo is ADD (000), CLR (001, old and not data), EOR (010), SET
+(011), SMAX (100), SMIN (101), UMAX (110) or UMIN (111), signed operations
+taking the sign of the element. R returns the whole 16-byte beat that holds the
+old element. Every atomic also gets a B. An atomic or exclusive access in a
+device region is executed by the shared bit of its region like one in any
+other region, so the device attribute does not change it.
+
+A private atomic reads its beat through fwd before the block accepts its W
+beat, and the new value is offered to the store buffer together with the
+acceptance. A write that the buffer refuses therefore leaves the atomic
+unaccepted, and the close in front of it moves the atomic into the next epoch
+exactly as it moves an ordinary store, so the compare records of both cores
+carry the same epoch. When the read returns an error, nothing is written and R
+and B carry SLVERR.
+
+Private exclusive accesses use one reservation per pair with a granule of one
+64-byte line. A private load-reserved reads through fwd, answers EXOKAY and
+sets the reservation. A private store-conditional succeeds while the
+reservation holds for its line, is written like an ordinary store in the
+cycle it is accepted and answers EXOKAY. Otherwise it answers OKAY and writes
+nothing. Every store-conditional and every rollback clears the reservation. A
+replay can therefore fail a private store-conditional that succeeded in the
+discarded run, which changes no committed state because that run's write was
+discarded with its epoch.
+
+I/O unit
+--------
+
+Each pair has its own I/O unit. It holds one device read, atomic or exclusive
+access at a time (the head), the pair's device write hold queue and the I/O
+log.
+
+The I/O log has two entries, one per uncommitted epoch (I5). An entry holds the
+count of its access and up to four beats of data and response, each beat
+stored as three SECDED words behind the RAM wrapper. The response to the core
+is always read back from the log, on the first run as on a replay. A manager
+error response is logged as SLVERR and replayed like data. A corrected error
+in a read beat writes an ErrIoLogEcc record marked corrected. An uncorrectable
+error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
+An entry is dropped at the commit that takes the committed count past its
+access, and every entry is dropped when the pair is fenced. A device read is
+issued when its entry is allocated, and the entry takes its data even if the
+pair rolls back in between. A shared atomic, load-reserved or
+store-conditional fills its entry with one beat in the cycle after its read
+(or, for a store-conditional, its lock) completes, and a halt in that cycle
+leaves it without an entry, so its replay runs as a first run.
+
+The hold queue holds 16 device write beats. A device write closes its epoch
+with the margin of 16 instructions (W1), so an epoch of single-beat register
+writes, the common case, fits the queue while the previous epoch commits. A
+write is accepted only when the queue has room for all of its beats, so its
+compare records never straddle a boundary. A write that finds no room waits,
+and when the queue holds writes of the open epoch the I/O unit closes the
+epoch in front of the waiting write, so those writes can commit, issue and
+make room. The queue never drops or overwrites a beat.
+
+A device write of one epoch closes the epoch in front of the next ordinary
+store (W3), and the commit of every later epoch that holds a store accepted
+while device writes were still waiting is deferred until those writes have
+their B. The manager error of a device write is recorded by the drain, the I/O
+unit records the manager errors of device reads.
 
 Interrupts
 ----------
@@ -483,8 +603,8 @@ Q2     When the boundary was closed in front of a presented write, device access
 Q3     The delivery is logged with its count (not with an epoch number). The entry is dropped
        when the epoch whose checkpoint contains the taken interrupt commits: the main core
        took it inside that epoch, below its limit.
-Q4     After every restart the block delivers each logged interrupt again at its logged count,
-       oldest first, whatever the epoch boundaries of the replay.
+Q4     After every restart the block delivers the logged interrupt again at its logged count,
+       whatever the epoch boundaries of the replay.
 Q5     An interrupt that arrives during a halt or a restore stays pending until the next
        boundary. Arrivals are never lost while the pair is active.
 Q6     A close in front at a count for which an interrupt is delivered and not yet taken by
@@ -500,6 +620,105 @@ would never be taken. Q6 covers the opposite order: the main core takes an
 interrupt at count c and then presents a store at c that is refused. The
 checker, stopped at a limit of c, would end the epoch before taking the
 interrupt and the checkpoints would differ.
+
+Inputs
+^^^^^^
+
+The 64 inputs are edge-triggered and sampled every cycle. A rising edge of an
+input whose IRQ_ROUTE.en is set makes it pending for the pair in
+IRQ_ROUTE.pair at that edge. A later write of the routing register neither
+moves nor cancels an interrupt that is already pending. A further rising edge
+while the input is pending is merged into it and is not counted, and the
+level of an input has no effect. An edge in the cycle in which the pending
+interrupt is delivered makes the input pending again.
+
+The RAS interrupt is a one-cycle request of the RAS unit for the pair in
+RAS_CTRL.irq_pair. It is pending like an input and is delivered with
+``irq_id`` 63, which it shares with input 63. Software tells the two apart by
+RAS_STATUS and the RAS records. Among the pending interrupts of a pair the RAS
+interrupt is delivered first, then the lowest input number.
+
+Delivery
+^^^^^^^^
+
+A pending interrupt of an active pair that is running (not halted, restoring
+or fenced) is delivered at the end count b of the oldest open epoch, in the
+first cycle in which either core stands at b while neither core's ``retired``
+nor ``limit`` is above b. The count is b, or b + 1 when that end was set by a
+close in front (Q2). An end closed in front keeps this property after a
+rollback, which restores it as the limit. While the interrupt is pending it
+also requests a close with the margin, which applies once both cores are in
+the oldest open epoch. Delivery waits for a core at the boundary instead of
+following the close at once, because cores that wait in WFI end their epoch
+early below the margin limit and would never reach it. A boundary that the
+cores pass before the delivery is due is not used, and the next one is.
+
+At most one delivered interrupt of a pair is not yet committed. The next one
+is delivered only after the log entry of the previous one has been dropped,
+which also meets K12, because both cores have then passed its count.
+
+Log
+^^^
+
+Each pair has a log of one entry, the ID and count of its delivered and
+uncommitted interrupt. The entry is dropped at the commit of an epoch whose
+end count is above the logged count, or equal to it when the main core took
+the interrupt inside that epoch. The second case arises when an epoch is
+closed in front at the count after the main core took the interrupt there
+(Q6). The block tells the two apart from the main core's ``retired`` and
+``limit`` in the first cycle in which its count reaches the logged count.
+
+A rollback keeps the entry, and the restart delivers it again with the
+``restart`` pulse, before either core retires an instruction. New pending
+interrupts wait until the entry is dropped.
+
+One entry is enough, because a pending interrupt is never dropped while the
+entry is held. It waits, and it keeps closing epochs with the margin, so the
+epoch that holds the logged interrupt ends and commits soon. One entry is
+also needed. A pair has two uncommitted epochs and K12 allows one untaken
+delivery at a time, so two entries could be live. Replaying two entries would
+require the second to be delivered after both cores passed the first count
+and before either core reaches the second. The replay's epoch ends do not
+stop the main core there when it runs ahead of the checker, so that window
+can be empty.
+
+Each entry is held as two words under SECDED (72,64). The count word is the
+64-bit count with its 8 check bits. The ID word is the 6-bit ID with the 8
+check bits of the 64-bit word that carries the ID in its low bits and zeros
+above. The entry is checked every cycle while it is held. A single-bit error
+in a word is corrected in place and recorded once as a corrected error. An
+uncorrectable error loses the entry and is fatal for the pair, which is fenced.
+The error is recorded with kind ``ErrIoLogEcc`` in the I/O log ECC source of
+the pair, with bit 39 of ERR_ADDR set and bit 0 naming the word (0 count,
+1 ID). One interrupt log error is recorded per cycle, lowest pair first, and
+the others are held until recorded.
+
+ERR_INJECT target 7 flips bit_pos, and with double_bit also the next bit, of
+the next entry written for the target pair. Bits 0 to 71 are the count word
+(data, then check bits), 72 to 77 the ID and 78 to 85 the ID's check bits.
+Positions from 86 upwards are taken modulo 86, and the core field is ignored.
+
+Disabled and fenced pairs
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A disabled pair (PAIR_CTRL.enable clear) takes no new interrupt. Its pending
+interrupts and its log entry are kept, and delivery continues once it is
+enabled and running. A rollback that ends while the pair is disabled still
+delivers the logged interrupt with the restart, because the cores resume. A fenced pair takes no interrupt either. Its log entry
+is dropped at the fence, because its uncommitted history is never restored.
+Its pending interrupts are kept until fence_clear restarts it and it runs
+again.
+
+Reset
+^^^^^
+
+Reset clears every pending interrupt, every log entry and the routing
+registers. While reset is asserted ``irq_valid`` is low and no close is
+requested. The inputs count as low during reset, so an input that is high in
+the first cycle after the release makes a rising edge in that cycle, which is
+taken when its IRQ_ROUTE enables it. After a reset of the whole block every
+IRQ_ROUTE.en is clear, so that edge is dropped and the input must rise again
+once it is enabled.
 
 Manager port
 ============
@@ -781,6 +1000,10 @@ Shared atomic against another pair's commit         The commit is deferred until
 Interrupt against a presented request               Delivered at the boundary count plus one (Q2).
 Interrupt against a close in front at its count     The close waits for the checker's take (Q6).
 Interrupt arriving during a restore                 Pending until the next boundary (Q5).
+Interrupt pending while the pair's log is occupied  Waits until the logged interrupt commits, then is delivered.
+Second edge of an input that is still pending       Merged into the pending interrupt.
+Edge of an input in the cycle of its delivery       A new pending interrupt.
+RAS interrupt and input 63 pending for one pair     The RAS interrupt first, both with ID 63.
 Replay reaching a pending I/O log entry             Waits for the data.
 Marker against a write between lookup and merge     Cannot occur. The write is offered only below the limit, and a
                                                     refused write has no line.
