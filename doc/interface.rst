@@ -839,7 +839,8 @@ firewall, manager               address of the access or line
 checkpoint                      core number x 128 + word index (core 2p or 2p+1)
 store buffer                    byte address of the 64-bit word
 FIFO                            address of the beat or read, 0 for the replication FIFO
-I/O log, interrupt log          as the log reports it
+I/O log                         row of the log entry
+interrupt log                   word of the log entry, with address bit 39 set
 ==============================  =========================================================
 
 The cycle counter reads 0 in the first cycle after the synchronized reset
