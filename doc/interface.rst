@@ -817,7 +817,7 @@ Sources of pairs beyond the build read as zero and ignore writes. A
 corrected error is one that SECDED corrected. An uncorrectable store buffer
 word is uncorrected in an open line, where the pair rolls back, and fatal in a
 committed line. An uncorrectable checkpoint, I/O log or interrupt log word is
-fatal. Every other error is uncorrected, except fences, which are fatal.
+fatal, and so is a fence. Every other error is uncorrected.
 
 A record keeps the first error until software clears valid, and a later error
 only sets overflow. When several errors reach one empty record in the same
@@ -825,7 +825,8 @@ cycle, the record takes the first in this order of reports and sets overflow:
 for each pair in turn the main core port, the checker port, the compare unit,
 corrected compare FIFO words, epoch control and the I/O unit, then the store
 buffer, the checkpoint store, the drain and the interrupt unit. Every
-corrected error is counted, also while the record is held. A cleared record
+corrected error that reaches the RAS unit is counted, also while the record is
+held. A unit reports at most one ECC error per cycle. A cleared record
 keeps its last contents until the next error.
 
 ==============================  =========================================================
