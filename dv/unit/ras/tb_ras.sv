@@ -930,7 +930,7 @@ module tb_ras;
       logic     [31:0] addr_lo;
       p = rnd(NumPairs);
       q = rnd(NumPairs);
-      case (n % 6)
+      case ((NumPairs == 1 && n % 6 == 4) ? 0 : n % 6)
         0: begin
           first = 6 * p;
           second = 6 * p + 1;
