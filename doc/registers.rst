@@ -179,5 +179,7 @@ RAS window
 
 Offsets 0xC00 to 0xFFF are passed to the RAS unit with the low 10 address
 bits and the byte strobes. The access takes one wait state, and its read data
-and PSLVERR come from the RAS unit. Its registers are listed under RAS
-registers.
+and PSLVERR come from the RAS unit. A read takes its value in the first access
+cycle, and a write takes effect at the end of that cycle, the cycle before
+PREADY. Its registers are
+listed under RAS registers.
