@@ -642,10 +642,11 @@ Delivery
 ^^^^^^^^
 
 A pending interrupt of an active pair that is running (not halted, restoring
-or fenced) is delivered at the end count b of the oldest open epoch, in the
-first cycle in which either core stands at b while neither core's ``retired``
-nor ``limit`` is above b. The count is b, or b + 1 when that end was set by a
-close in front (Q2). An end closed in front keeps this property after a
+or fenced) is delivered at the end count b of the oldest open epoch. The
+block decides in the first cycle in which either core stands at b while
+neither core's ``retired`` nor ``limit`` is above b, and ``irq_valid``
+follows in the next cycle. The count is b, or b + 1 when that end was set by
+a close in front (Q2). An end closed in front keeps this property after a
 rollback, which restores it as the limit. While the interrupt is pending it
 also requests a close with the margin, which applies once both cores are in
 the oldest open epoch. Delivery waits for a core at the boundary instead of
