@@ -553,8 +553,9 @@ log.
 
 The I/O log has two entries, one per uncommitted epoch (I5). An entry holds the
 count of its access and up to four beats of data and response, each beat
-stored as three SECDED words behind the RAM wrapper. The response to the core
-is always read back from the log, on the first run as on a replay. A manager
+stored as three SECDED words behind the RAM wrapper. The answer to a device
+read is always read back from the log, on the first run as on a replay, and a
+replayed shared access takes its old value or outcome from the log. A manager
 error response is logged as SLVERR and replayed like data. A corrected error
 in a read beat writes an ErrIoLogEcc record marked corrected. An uncorrectable
 error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.

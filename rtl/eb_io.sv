@@ -162,10 +162,11 @@ module eb_io
   assign rsp_push_dw = dw_accept && io_req_i.last;
 
   eb_io_hold u_hold (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .push_i         (dw_accept),
-      .push_beat_i    ('{
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(dw_accept),
+      .push_beat_i(
+      '{
           addr: io_req_i.addr,
           len: io_req_i.len,
           size: io_req_i.size,
@@ -174,23 +175,24 @@ module eb_io
           strb: io_req_i.strb,
           last: io_req_i.last,
           epoch: io_req_i.epoch
-      }),
-      .free_o         (hold_free),
-      .view_i         (view_i),
-      .discard_i      (discard_i),
-      .epoch_i        (epoch_i),
-      .oldest_i       (oldest_q),
-      .has_open_o     (hold_has_open),
-      .undrained_i    (undrained_i),
-      .dwr_valid_o    (dwr_valid_o),
-      .dwr_o          (dwr_o),
-      .dwr_ready_i    (dwr_ready_i),
+      }
+      ),
+      .free_o(hold_free),
+      .view_i(view_i),
+      .discard_i(discard_i),
+      .epoch_i(epoch_i),
+      .oldest_i(oldest_q),
+      .has_open_o(hold_has_open),
+      .undrained_i(undrained_i),
+      .dwr_valid_o(dwr_valid_o),
+      .dwr_o(dwr_o),
+      .dwr_ready_i(dwr_ready_i),
       .dwr_rsp_valid_i(dwr_rsp_valid_i),
-      .dwr_rsp_i      (dwr_rsp_i),
-      .idle_o         (hold_idle),
-      .store_i        (store_i),
-      .store_epoch_i  (store_epoch_i),
-      .commit_defer_o (commit_defer_o)
+      .dwr_rsp_i(dwr_rsp_i),
+      .idle_o(hold_idle),
+      .store_i(store_i),
+      .store_epoch_i(store_epoch_i),
+      .commit_defer_o(commit_defer_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,7 +444,7 @@ module eb_io
           end
         end else if (issue_ok) begin
           log_alloc = 1'b1;
-          state_d = HWait;
+          state_d   = HWait;
         end
       end
       HWait: begin
@@ -452,7 +454,7 @@ module eb_io
       end
       HOut: begin
         if (rsp_room) begin
-          log_rd = 1'b1;
+          log_rd  = 1'b1;
           state_d = HOutWait;
         end
       end
@@ -490,7 +492,7 @@ module eb_io
         end
       end
       HShLog: begin
-        log_rd = 1'b1;
+        log_rd  = 1'b1;
         state_d = HShLogWait;
       end
       HShLogWait: begin
@@ -519,7 +521,7 @@ module eb_io
       end
       HShReadWait: begin
         if (amo_rsp_take_o) begin
-          state_d = (kind_q == IoExclRead) ? HRsp : HShCalc;
+          state_d   = (kind_q == IoExclRead) ? HRsp : HShCalc;
           log_alloc = (kind_q == IoExclRead);
         end
       end
@@ -662,8 +664,7 @@ module eb_io
       end
       if ((state_q == HShLock) && lock_held_i && !replay_q && (kind_q == IoExclWrite)) begin
         sc_ok_q <= res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW]);
-        resp_q  <= (res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW])) ? RespExOkay :
-                   RespOkay;
+        resp_q <= (res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW])) ? RespExOkay : RespOkay;
       end
       if (state_q == HShCalc) begin
         b_owed_q <= 1'b1;
@@ -680,7 +681,7 @@ module eb_io
 
       // old value of a private atomic or exclusive
       if (amo_rsp_take_o) begin
-        old_q <= rd_rsp_i.data;
+        old_q  <= rd_rsp_i.data;
         resp_q <= (rd_rsp_i.resp == RespOkay) ? RespOkay : RespSlvErr;
         if (kind_q == IoExclRead) begin
           r_owed_q <= 1'b1;
@@ -808,14 +809,9 @@ module eb_io
   end
 
   // responses
-  assign rsp_in = rsp_push_dw ? io_rsp_t'{
-          is_b: 1'b1,
-          id: io_req_i.id,
-          data: '0,
-          resp: RespOkay,
-          last: 1'b1,
-          gen: io_req_i.gen
-      } : rsp_head;
+  assign rsp_in = rsp_push_dw ? io_rsp_t
+'{is_b: 1'b1, id: io_req_i.id, data: '0, resp: RespOkay, last: 1'b1, gen: io_req_i.gen}
+      : rsp_head;
 
   eb_fifo #(
       .Width($bits(io_rsp_t)),
@@ -879,9 +875,9 @@ module eb_io
   assign unused = ^{cmp_i, excl_err_unused, excl_resp_unused, log_hit_len, log_busy_unused,
                     rd_rsp_i.id, rd_rsp_i.gen, rd_rsp_i.last, idx_q};
 
-  `EB_ASSERT(CountStableWhileWaiting,
-             ((state_q == HLook) || (state_q == HWait)) && !halt_i && !view_i.restart |->
-             retired_i == count_q)
+  `EB_ASSERT(
+      CountStableWhileWaiting,
+      ((state_q == HLook) || (state_q == HWait)) && !halt_i && !view_i.restart |-> retired_i == count_q)
   `EB_ASSERT(AmoWriteWithAccept,
              amo_wr_valid_o && amo_wr_ready_i && (state_q == HWrite) |-> io_req_ready_o)
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)

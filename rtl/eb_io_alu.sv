@@ -1,38 +1,38 @@
 module eb_io_alu
   import eb_pkg::*;
 (
-    input  logic [AtopW-1:0]    atop_i,
-    input  logic [        2:0]  size_i,
-    input  logic [BeatOffW-1:0] offset_i,
-    input  data_t               old_i,
-    input  data_t               operand_i,
-    output data_t               new_o,
-    output strb_t               strb_o,
-    output logic                write_o,
-    output logic                returns_o
+    input  logic  [   AtopW-1:0] atop_i,
+    input  logic  [         2:0] size_i,
+    input  logic  [BeatOffW-1:0] offset_i,
+    input  data_t                old_i,
+    input  data_t                operand_i,
+    output data_t                new_o,
+    output strb_t                strb_o,
+    output logic                 write_o,
+    output logic                 returns_o
 );
 
   localparam int unsigned WordW = 64;
 
   typedef logic [WordW-1:0] word_t;
 
-  atop_class_e       atop_class;
-  amo_op_e           op;
-  logic              compare;
-  logic              swap;
-  logic        [2:0] elem_size;
-  logic [BeatOffW:0] elem_bytes;
-  logic [BeatOffW-1:0] swap_offset;
-  word_t             mask;
-  word_t             sign;
-  word_t             old_word;
-  word_t             opnd_word;
-  word_t             swap_word;
-  word_t             old_sx;
-  word_t             opnd_sx;
-  word_t             result;
-  logic              signed_less;
-  logic              unsigned_less;
+  atop_class_e                atop_class;
+  amo_op_e                    op;
+  logic                       compare;
+  logic                       swap;
+  logic        [         2:0] elem_size;
+  logic        [  BeatOffW:0] elem_bytes;
+  logic        [BeatOffW-1:0] swap_offset;
+  word_t                      mask;
+  word_t                      sign;
+  word_t                      old_word;
+  word_t                      opnd_word;
+  word_t                      swap_word;
+  word_t                      old_sx;
+  word_t                      opnd_sx;
+  word_t                      result;
+  logic                       signed_less;
+  logic                       unsigned_less;
 
   assign atop_class = atop_class_e'(atop_i[5:4]);
   assign op = amo_op_e'(atop_i[2:0]);
@@ -102,7 +102,7 @@ module eb_io_alu
     end
   end
 
-  assign write_o = !compare || (old_word == opnd_word);
+  assign write_o   = !compare || (old_word == opnd_word);
   assign returns_o = (atop_class == AtopLoad) || (atop_class == AtopOther);
 
 endmodule

@@ -7,16 +7,16 @@ module eb_io_hold
     input logic rst_ni,
 
     // accepted device write beats
-    input  logic        push_i,
-    input  io_hold_t    push_beat_i,
-    output logic [IoHoldCntW-1:0] free_o,
+    input  logic                      push_i,
+    input  io_hold_t                  push_beat_i,
+    output logic     [IoHoldCntW-1:0] free_o,
 
     // epoch events
-    input epoch_view_t view_i,
-    input logic        discard_i,
-    input epoch_t      epoch_i,
-    input epoch_t      oldest_i,
-    output logic       has_open_o,
+    input  epoch_view_t view_i,
+    input  logic        discard_i,
+    input  epoch_t      epoch_i,
+    input  epoch_t      oldest_i,
+    output logic        has_open_o,
 
     // release towards the manager port
     input  line_cnt_t undrained_i,
@@ -147,7 +147,7 @@ module eb_io_hold
       // a discard keeps the released head and drops the unreleased tail
       if (discard_i) begin
         valid_n = valid_n & ~drop;
-        cnt_n = rel_cnt_n;
+        cnt_n   = rel_cnt_n;
         tail_q <= (fire ? head_q + 1'b1 : head_q) + ptr_t'(rel_cnt_n);
       end else if (push_i) begin
         valid_n[tail_q] = 1'b1;
@@ -182,10 +182,10 @@ module eb_io_hold
   end
 
   // commit deferral, one slot per uncommitted epoch, chosen by the low epoch bit
-  logic [1:0] slot_valid_q;
+  logic   [1:0] slot_valid_q;
   epoch_t [1:0] slot_epoch_q;
-  mask_t [1:0] slot_mask_q;
-  logic [1:0] slot_b_q;
+  mask_t  [1:0] slot_mask_q;
+  logic   [1:0] slot_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

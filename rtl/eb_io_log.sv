@@ -16,12 +16,12 @@ module eb_io_log
     output logic   [          7:0] hit_len_o,
 
     // new entry, issued to the manager port unless filled locally
-    output logic                   free_o,
-    input  logic                   alloc_i,
-    input  logic                   alloc_issue_i,
-    input  count_t                 alloc_count_i,
-    input  mrd_req_t               alloc_req_i,
-    output logic   [IoLogIdxW-1:0] alloc_idx_o,
+    output logic                     free_o,
+    input  logic                     alloc_i,
+    input  logic                     alloc_issue_i,
+    input  count_t                   alloc_count_i,
+    input  mrd_req_t                 alloc_req_i,
+    output logic     [IoLogIdxW-1:0] alloc_idx_o,
 
     // device reads
     output logic     ird_valid_o,
@@ -31,24 +31,24 @@ module eb_io_log
     input  mrd_rsp_t ird_rsp_i,
 
     // local result of a shared atomic or exclusive, one beat
-    input logic                 put_i,
-    input logic [IoLogIdxW-1:0] put_idx_i,
-    input data_t                put_data_i,
-    input axi_resp_e            put_resp_i,
+    input logic                      put_i,
+    input logic      [IoLogIdxW-1:0] put_idx_i,
+    input data_t                     put_data_i,
+    input axi_resp_e                 put_resp_i,
 
     // read of a logged beat, answered in the next cycle
-    input  logic                   rd_i,
-    input  logic   [IoLogIdxW-1:0] rd_idx_i,
-    input  beat_idx_t              rd_beat_i,
-    output logic                   rd_valid_o,
-    output data_t                  rd_data_o,
-    output axi_resp_e              rd_resp_o,
-    output logic                   rd_fatal_o,
+    input  logic                      rd_i,
+    input  logic      [IoLogIdxW-1:0] rd_idx_i,
+    input  beat_idx_t                 rd_beat_i,
+    output logic                      rd_valid_o,
+    output data_t                     rd_data_o,
+    output axi_resp_e                 rd_resp_o,
+    output logic                      rd_fatal_o,
 
     // entry life
-    input epoch_view_t view_i,
-    input logic        fenced_i,
-    output logic       busy_o,
+    input  epoch_view_t view_i,
+    input  logic        fenced_i,
+    output logic        busy_o,
 
     // errors
     input  inj_cfg_t inj_i,
@@ -68,17 +68,17 @@ module eb_io_log
   typedef logic [EccCodeW-1:0] code_t;
 
   // entry state
-  logic   [IoLogEntries-1:0] valid_q;
-  logic   [IoLogEntries-1:0] dead_q;
-  logic   [IoLogEntries-1:0] done_q;
-  logic   [IoLogEntries-1:0] issue_q;
-  count_t [IoLogEntries-1:0] count_q;
+  logic      [IoLogEntries-1:0] valid_q;
+  logic      [IoLogEntries-1:0] dead_q;
+  logic      [IoLogEntries-1:0] done_q;
+  logic      [IoLogEntries-1:0] issue_q;
+  count_t    [IoLogEntries-1:0] count_q;
   beat_idx_t [IoLogEntries-1:0] recv_q;
-  mrd_req_t [IoLogEntries-1:0] req_q;
+  mrd_req_t  [IoLogEntries-1:0] req_q;
 
-  logic [IoLogEntries-1:0] busy;
-  logic                    free_any;
-  idx_t                    free_idx;
+  logic      [IoLogEntries-1:0] busy;
+  logic                         free_any;
+  idx_t                         free_idx;
 
   assign busy = valid_q | dead_q;
 
@@ -108,7 +108,7 @@ module eb_io_log
       end
     end
     hit_done_o = done_q[hit_idx_o];
-    hit_len_o = req_q[hit_idx_o].len;
+    hit_len_o  = req_q[hit_idx_o].len;
   end
 
   // one issue at a time, the oldest pending entry first
@@ -208,20 +208,19 @@ module eb_io_log
   end
 
   // injection into the next row written for this pair
-  logic [BitPosW-1:0] inj_pos;
-  logic [BitPosW-1:0] inj_pos_next;
-  code_t              inj_mask;
-  logic               inj_hit;
-  logic               inj_used_q;
-  logic               inj_done_q;
+  logic  [BitPosW-1:0] inj_pos;
+  logic  [BitPosW-1:0] inj_pos_next;
+  code_t               inj_mask;
+  logic                inj_hit;
+  logic                inj_used_q;
+  logic                inj_done_q;
 
   always_comb begin
     inj_pos = (inj_i.bit_pos >= BitPosW'(EccCodeW)) ? inj_i.bit_pos - BitPosW'(EccCodeW)
                                                    : inj_i.bit_pos;
     inj_pos_next = (inj_pos == BitPosW'(EccCodeW - 1)) ? '0 : inj_pos + 1'b1;
     for (int b = 0; b < EccCodeW; b++) begin
-      inj_mask[b] = (inj_pos == BitPosW'(b)) ||
-                    (inj_i.double_bit && (inj_pos_next == BitPosW'(b)));
+      inj_mask[b] = (inj_pos == BitPosW'(b)) || (inj_i.double_bit && (inj_pos_next == BitPosW'(b)));
     end
   end
 
@@ -261,7 +260,9 @@ module eb_io_log
     );
   end
 
-  assign wr_row_data = {wr_codes[2], wr_codes[1], (inj_hit ? (wr_codes[0] ^ inj_mask) : wr_codes[0])};
+  assign wr_row_data = {
+    wr_codes[2], wr_codes[1], (inj_hit ? (wr_codes[0] ^ inj_mask) : wr_codes[0])
+  };
 
   eb_ram_1r1w #(
       .Depth(Rows),
@@ -307,8 +308,8 @@ module eb_io_log
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_data_o = {rd_words[1], rd_words[0]};
-  assign rd_resp_o = axi_resp_e'(rd_words[2][RespW-1:0]);
+  assign rd_data_o  = {rd_words[1], rd_words[0]};
+  assign rd_resp_o  = axi_resp_e'(rd_words[2][RespW-1:0]);
   assign rd_fatal_o = rd_valid_q && (|rd_double);
 
   // ecc record, the uncorrectable word first
@@ -333,9 +334,9 @@ module eb_io_log
       end
     end
     err_d.valid = found;
-    err_d.kind = found ? ErrIoLogEcc : ErrNone;
-    err_d.pair = Pair;
-    err_d.addr = addr_t'(rd_row_q);
+    err_d.kind  = found ? ErrIoLogEcc : ErrNone;
+    err_d.pair  = Pair;
+    err_d.addr  = addr_t'(rd_row_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -358,7 +359,8 @@ module eb_io_log
   assign unused = ^{view_i, inj_i};
 
   `EB_ASSERT(AllocFree, alloc_i |-> free_any)
-  `EB_ASSERT(RspForIssued, ird_rsp_valid_i |-> busy[rsp_idx] && !done_q[rsp_idx] && !issue_q[rsp_idx])
+  `EB_ASSERT(RspForIssued,
+             ird_rsp_valid_i |-> busy[rsp_idx] && !done_q[rsp_idx] && !issue_q[rsp_idx])
   `EB_ASSERT(OneWriteSource, !(ird_rsp_valid_i && put_i))
   `EB_ASSERT(PutWithAlloc, put_i |-> alloc_i && !alloc_issue_i && (put_idx_i == free_idx))
   `EB_ASSERT(ReadOfDone, rd_i |-> done_q[rd_idx_i])

@@ -42,8 +42,8 @@ module eb_sbuf_atom
     set_t set;
     tag_t tag;
     found = 1'b0;
-    set = line[SetW-1:0];
-    tag = line[LineAddrW-1:SetW];
+    set   = line[SetW-1:0];
+    tag   = line[LineAddrW-1:SetW];
     for (int w = 0; w < NumWays; w++) begin
       line_idx_t idx;
       idx = line_index(set, way_t'(w));
@@ -108,8 +108,9 @@ module eb_sbuf_atom
           clear = 1'b1;
         end
         for (int q = 0; q < NumPairs; q++) begin
-          if ((q != p) && commit_i[q] &&
-              holds_open(lines_i, res_line_q[p], pair_t'(q), 1'b1, commit_epoch_i[q])) begin
+          if ((q != p) && commit_i[q] && holds_open(
+                  lines_i, res_line_q[p], pair_t'(q), 1'b1, commit_epoch_i[q]
+              )) begin
             clear = 1'b1;
           end
         end

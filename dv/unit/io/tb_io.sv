@@ -269,6 +269,8 @@ module tb_io;
   bit after_pending;
   int shared_done;
   int shared_replays;
+  int full_closes;
+  bit dwr_stall;
 
   // run state
   bit abort;
@@ -661,7 +663,7 @@ module tb_io;
   int dwr_b_tag;
 
   always @(negedge clk) begin
-    dwr_ready <= ($urandom_range(0, 2) != 0);
+    dwr_ready <= !dwr_stall && ($urandom_range(0, 2) != 0);
     dwr_rsp_valid <= 1'b0;
     if (dwr_b_due > 0 && dwr_b_due <= cycle) begin
       dwr_rsp_valid <= 1'b1;
@@ -846,7 +848,10 @@ module tb_io;
       if (io_req_ready) break;
       @(negedge clk);
       // a device write that finds the hold queue full closes the epoch in front of it
-      if (close_front && retired != start_cur && closed_q.size() == 0) close_epoch();
+      if (close_front && retired != start_cur && closed_q.size() == 0) begin
+        full_closes++;
+        close_epoch();
+      end
       io_req.epoch = epoch_t'(ep_cur);
     end
     @(negedge clk);
@@ -1223,7 +1228,29 @@ module tb_io;
     rst_n = 1'b1;
 
     // random program with upsets, backpressure and manager errors
-    run_prog(ProgLen / 2);
+    dwr_stall = 1'b0;
+    run_prog(ProgLen / 2 - 12);
+
+    // a run of four-beat device writes against a stalled manager port fills the hold queue
+    begin
+      int c0;
+      c0 = int'(retired);
+      for (int k = 0; k < 12; k++) begin
+        prog[c0+k].kind = OpDevWrite;
+        prog[c0+k].len = 3;
+        prog[c0+k].addr = DevBase + 64'(k) * 64;
+      end
+      dwr_stall = 1'b1;
+      fork
+        begin
+          repeat (400) @(negedge clk);
+          dwr_stall = 1'b0;
+        end
+      join_none
+      run_prog(c0 + 12);
+      dwr_stall = 1'b0;
+      if (full_closes == 0) fail("the hold queue never filled");
+    end
 
     // reset in the middle of device traffic, then a device read in the first cycle after it
     begin
@@ -1339,8 +1366,8 @@ module tb_io;
     if (err_mgr_seen == 0) fail("no manager error record seen");
     if (dr_checked == 0 || dw_checked == 0 || amo_done == 0) fail("some access kind never ran");
     if (shared_done == 0) fail("no shared access ran");
-    $display("tb_io: %0d device reads, %0d device writes, %0d atomics, %0d shared (%0d replayed), %0d rollbacks, %0d manager error records",
-             dr_checked, dw_checked, amo_done, shared_done, shared_replays, rollbacks, err_mgr_seen);
+    $display("tb_io: %0d device reads, %0d device writes, %0d atomics, %0d shared (%0d replayed), %0d rollbacks, %0d manager error records, %0d closes at a full hold queue",
+             dr_checked, dw_checked, amo_done, shared_done, shared_replays, rollbacks, err_mgr_seen, full_closes);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
