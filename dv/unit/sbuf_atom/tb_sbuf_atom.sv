@@ -1,0 +1,241 @@
+`timescale 1ns / 1ps
+
+module tb_sbuf_atom;
+  import eb_pkg::*;
+  import eb_sbuf_pkg::*;
+
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned NumAddrs = 4;
+  localparam int unsigned WaitLimit = 200;
+
+  logic clk;
+  logic rst_n;
+  logic [NumPairs-1:0] lock_req;
+  line_addr_t [NumPairs-1:0] lock_line;
+  logic [NumPairs-1:0] lock_release;
+  logic [NumPairs-1:0] lock_held;
+  logic [NumPairs-1:0] res_set;
+  line_addr_t [NumPairs-1:0] res_line;
+  logic [NumPairs-1:0] res_clear;
+  logic [NumPairs-1:0] res_valid;
+  line_addr_t [NumPairs-1:0] res_held_line;
+  line_t [NumLines-1:0] lines;
+  logic [NumPairs-1:0] commit;
+  epoch_t [NumPairs-1:0] commit_epoch;
+  logic [NumPairs-1:0] defer;
+
+  eb_sbuf_atom dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .lock_req_i    (lock_req),
+      .lock_line_i   (lock_line),
+      .lock_release_i(lock_release),
+      .lock_held_o   (lock_held),
+      .res_set_i     (res_set),
+      .res_line_i    (res_line),
+      .res_clear_i   (res_clear),
+      .res_valid_o   (res_valid),
+      .res_line_o    (res_held_line),
+      .lines_i       (lines),
+      .commit_i      (commit),
+      .commit_epoch_i(commit_epoch),
+      .commit_defer_o(defer)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int seed;
+  int errors;
+  int cycle;
+  int grants;
+  int defers;
+  int res_clears_by_commit;
+  int res_clears_by_lock;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  // two line addresses share set 1, two more sit in sets 2 and 3
+  line_addr_t addrs[NumAddrs];
+
+  function automatic line_addr_t make_addr(int set, int tag);
+    return line_addr_t'({tag_t'(tag), set_t'(set)});
+  endfunction
+
+  // reference state
+  bit model_res[NumPairs];
+  line_addr_t model_res_line[NumPairs];
+  bit model_held[NumPairs];
+  line_addr_t model_line[NumPairs];
+  int model_ptr;
+  int waited[NumPairs];
+
+  function automatic bit open_copy(line_addr_t a, int owner, bit any_epoch, epoch_t epoch);
+    for (int w = 0; w < NumWays; w++) begin
+      line_t ln;
+      ln = lines[{a[SetW-1:0], way_t'(w)}];
+      if (ln.state == LnOpen && int'(ln.owner) == owner && ln.tag == a[LineAddrW-1:SetW] &&
+          (any_epoch || ln.epoch == epoch))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // at each edge: compare the registered outputs with the reference, then step the reference
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        model_res[p] = 1'b0;
+        model_held[p] = 1'b0;
+        waited[p] = 0;
+      end
+      model_ptr = 0;
+    end else begin
+      bit want[NumPairs];
+      int grant;
+      bit clear[NumPairs];
+
+      for (int p = 0; p < NumPairs; p++) begin
+        bit want_defer;
+        if (lock_held[p] !== model_held[p]) fail($sformatf("pair %0d lock %0d, expected %0d", p, lock_held[p], model_held[p]));
+        if (res_valid[p] !== model_res[p]) fail($sformatf("pair %0d reservation %0d, expected %0d", p, res_valid[p], model_res[p]));
+        else if (res_valid[p] && res_held_line[p] != model_res_line[p]) fail("reservation line differs");
+        want_defer = 1'b0;
+        for (int q = 0; q < NumPairs; q++) begin
+          if (q != p && model_held[q] && open_copy(model_line[q], p, 1'b1, '0)) want_defer = 1'b1;
+        end
+        if (defer[p] !== want_defer) fail($sformatf("pair %0d deferral %0d, expected %0d", p, defer[p], want_defer));
+        if (defer[p]) defers++;
+        for (int q = p + 1; q < NumPairs; q++) begin
+          if (model_held[p] && model_held[q] && model_line[p] == model_line[q]) fail("two pairs hold the lock of one line");
+        end
+      end
+
+      // one new lock a cycle, round robin from the pair after the last grant
+      grant = -1;
+      for (int p = 0; p < NumPairs; p++) begin
+        want[p] = lock_req[p] && !model_held[p];
+        for (int q = 0; q < NumPairs; q++) begin
+          if (q != p && model_held[q] && model_line[q] == lock_line[p]) want[p] = 1'b0;
+        end
+      end
+      for (int k = 0; k < NumPairs; k++) begin
+        int p;
+        p = (model_ptr + k) % NumPairs;
+        if (grant < 0 && want[p]) grant = p;
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (want[p] && grant != p) waited[p]++;
+        else waited[p] = 0;
+        if (waited[p] > WaitLimit) fail($sformatf("pair %0d waits for a free lock", p));
+      end
+
+      // reservations
+      for (int p = 0; p < NumPairs; p++) begin
+        clear[p] = res_clear[p];
+        if (grant >= 0 && grant != p && lock_line[grant] == model_res_line[p]) begin
+          if (model_res[p] && !res_set[p]) res_clears_by_lock++;
+          clear[p] = 1'b1;
+        end
+        for (int q = 0; q < NumPairs; q++) begin
+          if (q != p && commit[q] && open_copy(model_res_line[p], q, 1'b0, commit_epoch[q])) begin
+            if (model_res[p] && !res_set[p]) res_clears_by_commit++;
+            clear[p] = 1'b1;
+          end
+        end
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (res_set[p]) begin
+          model_res[p] = 1'b1;
+          model_res_line[p] = res_line[p];
+        end else if (clear[p]) begin
+          model_res[p] = 1'b0;
+        end
+        if (lock_release[p]) model_held[p] = 1'b0;
+      end
+      if (grant >= 0) begin
+        model_held[grant] = 1'b1;
+        model_line[grant] = lock_line[grant];
+        model_ptr = (grant + 1) % NumPairs;
+        grants++;
+      end
+    end
+  end
+
+  // stimulus, driven at the falling edge
+  task automatic drive();
+    for (int p = 0; p < NumPairs; p++) begin
+      lock_release[p] = model_held[p] && ($urandom_range(0, 7) == 0);
+      if (!lock_req[p] || lock_held[p]) begin
+        lock_req[p] = !model_held[p] && ($urandom_range(0, 3) == 0);
+        lock_line[p] = addrs[$urandom_range(0, NumAddrs - 1)];
+      end
+      if (model_held[p]) lock_req[p] = 1'b0;
+      res_set[p] = ($urandom_range(0, 15) == 0);
+      res_line[p] = addrs[$urandom_range(0, NumAddrs - 1)];
+      res_clear[p] = !res_set[p] && ($urandom_range(0, 31) == 0);
+      commit[p] = ($urandom_range(0, 5) == 0);
+      commit_epoch[p] = epoch_t'($urandom_range(0, 1));
+    end
+    // reshape the ways of the sets in use
+    for (int s = 1; s <= 3; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        if ($urandom_range(0, 7) == 0) begin
+          line_t ln;
+          ln = '0;
+          ln.state = ($urandom_range(0, 2) == 0) ? LnFree : ($urandom_range(0, 1) == 0) ? LnOpen : LnCommitted;
+          ln.owner = pair_t'($urandom_range(0, NumPairs - 1));
+          ln.epoch = epoch_t'($urandom_range(0, 1));
+          ln.tag = tag_t'($urandom_range(1, 2));
+          lines[{set_t'(s), way_t'(w)}] = ln;
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_sbuf_atom: seed %0d, %0d pairs", seed, NumPairs);
+    errors = 0;
+    cycle = 0;
+    addrs[0] = make_addr(1, 1);
+    addrs[1] = make_addr(1, 2);
+    addrs[2] = make_addr(2, 1);
+    addrs[3] = make_addr(3, 2);
+    lines = '0;
+    lock_req = '0;
+    lock_line = '0;
+    lock_release = '0;
+    res_set = '0;
+    res_line = '0;
+    res_clear = '0;
+    commit = '0;
+    commit_epoch = '0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (Cycles) begin
+      @(negedge clk);
+      cycle++;
+      drive();
+    end
+    @(negedge clk);
+    lock_req = '0;
+    if (grants == 0 || defers == 0 || res_clears_by_commit == 0 || res_clears_by_lock == 0)
+      fail($sformatf("too little happened: %0d grants, %0d deferred cycles, %0d and %0d reservation clears",
+                     grants, defers, res_clears_by_commit, res_clears_by_lock));
+    $display("tb_sbuf_atom: %0d grants, %0d deferred cycles, %0d reservations cleared by commits, %0d by locks",
+             grants, defers, res_clears_by_commit, res_clears_by_lock);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  end
+
+endmodule
