@@ -161,8 +161,9 @@ moves into the next epoch. Cacheable reads are not gated by the limit. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
 cycle for all pairs in round robin. The first beat of a cacheable write can be
-accepted in the cycle its AW is accepted. The first beat of a device write or
-atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
+accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
+as the core's previous AW, and one cycle later otherwise. The first beat of a
+device write or atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests are accepted
 when they can be compared with the main core's (see Checker).

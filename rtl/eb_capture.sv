@@ -125,6 +125,8 @@ module eb_capture
   req_class_e       aw_cls;
   err_kind_e        aw_err;
   axi_resp_e        aw_resp;
+  logic             aw_burst_ok;
+  logic             aw_atomic;
   logic             aw_push_ready;
   logic             aw_fire;
   logic             aw_head_valid;
@@ -132,29 +134,87 @@ module eb_capture
   logic             aw_pop;
   logic       [1:0] aw_cnt;
 
+  assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
+
   eb_capture_class u_aw_class (
-      .addr_i  (axi_req_i.aw.addr),
-      .len_i   (axi_req_i.aw.len),
-      .size_i  (axi_req_i.aw.size),
-      .burst_i (axi_req_i.aw.burst),
-      .atomic_i(axi_req_i.aw.lock || (axi_req_i.aw.user != '0)),
-      .fw_i    (fw_i),
-      .domain_i(domain_i),
-      .cls_o   (aw_cls),
-      .err_o   (aw_err),
-      .resp_o  (aw_resp)
+      .addr_i    (axi_req_i.aw.addr),
+      .len_i     (axi_req_i.aw.len),
+      .size_i    (axi_req_i.aw.size),
+      .burst_i   (axi_req_i.aw.burst),
+      .atomic_i  (aw_atomic),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (aw_cls),
+      .err_o     (aw_err),
+      .resp_o    (aw_resp),
+      .burst_ok_o(aw_burst_ok)
   );
+
+  // page of the last aw
+  // a write beat is taken with its aw only when the aw stays in the page of the core's previous
+  // aw, whose region is looked up from the register; the lookup of a new page is too slow for
+  // the beat's own cycle, so such a write waits one cycle in the fifo
+  localparam logic [2:0] FullSize = 3'($clog2(StrbW));
+
+  logic       [AddrW-1:RegionGranW] page_q;
+  logic                             page_valid_q;
+  logic                             page_hit;
+  req_class_e                       page_cls;
+  err_kind_e                        page_err;
+  axi_resp_e                        page_resp;
+  err_kind_e                        bypass_err;
+  axi_resp_e                        bypass_resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_q       <= '0;
+      page_valid_q <= 1'b0;
+    end else if (aw_fire) begin
+      page_q       <= axi_req_i.aw.addr[AddrW-1:RegionGranW];
+      page_valid_q <= 1'b1;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  // the page lookup takes a legal shape, the burst check is the incoming aw's own
+  eb_capture_class u_page_class (
+      .addr_i    ({page_q, RegionGranW'(0)}),
+      .len_i     (8'd0),
+      .size_i    (FullSize),
+      .burst_i   (BurstIncr),
+      .atomic_i  (aw_atomic),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (page_cls),
+      .err_o     (page_err),
+      .resp_o    (page_resp),
+      .burst_ok_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign page_hit = page_valid_q && (axi_req_i.aw.addr[AddrW-1:RegionGranW] == page_q);
+
+  always_comb begin
+    bypass_err  = page_err;
+    bypass_resp = page_resp;
+    if ((page_err == ErrNone) && !aw_burst_ok) begin
+      bypass_err  = ErrBurst;
+      bypass_resp = RespSlvErr;
+    end
+  end
 
   assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok_i || halt_i);
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   logic aw_fifo_valid;
   aw_entry_t aw_fifo_head;
+  logic w_head_valid;
   assign aw_head_valid = aw_fifo_valid || aw_fire;
+  assign w_head_valid = aw_fifo_valid || (aw_fire && page_hit);
   assign aw_head = aw_fifo_valid ? aw_fifo_head : aw_entry_t'{
           aw: axi_req_i.aw,
-          cls: aw_cls,
-          err: aw_err,
-          resp: aw_resp
+          cls: page_cls,
+          err: bypass_err,
+          resp: bypass_resp
       };
 
   eb_fifo #(
@@ -184,18 +244,22 @@ module eb_capture
   logic             ar_pop;
   logic       [1:0] ar_cnt;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // a read is always classified in full before it is dispatched
   eb_capture_class u_ar_class (
-      .addr_i  (axi_req_i.ar.addr),
-      .len_i   (axi_req_i.ar.len),
-      .size_i  (axi_req_i.ar.size),
-      .burst_i (axi_req_i.ar.burst),
-      .atomic_i(axi_req_i.ar.lock),
-      .fw_i    (fw_i),
-      .domain_i(domain_i),
-      .cls_o   (ar_cls),
-      .err_o   (ar_err),
-      .resp_o  (ar_resp)
+      .addr_i    (axi_req_i.ar.addr),
+      .len_i     (axi_req_i.ar.len),
+      .size_i    (axi_req_i.ar.size),
+      .burst_i   (axi_req_i.ar.burst),
+      .atomic_i  (axi_req_i.ar.lock),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (ar_cls),
+      .err_o     (ar_err),
+      .resp_o    (ar_resp),
+      .burst_ok_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign axi_rsp_o.ar_ready = ar_push_ready && !err_hold_q.valid;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
@@ -293,7 +357,7 @@ module eb_capture
   assign w_err = (aw_head.err != ErrNone);
   assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
   assign w_room = !w_last || wr_room;
-  assign w_live = aw_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
+  assign w_live = w_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
 
   assign w_io_head = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
                      (aw_fifo_head.cls != ClsCache);
@@ -303,7 +367,7 @@ module eb_capture
 
   always_comb begin
     axi_rsp_o.w_ready = 1'b0;
-    if (aw_head_valid && w_room) begin
+    if (w_head_valid && w_room) begin
       if (halt_i) begin
         axi_rsp_o.w_ready = 1'b1;
       end else if (w_err) begin
@@ -640,7 +704,10 @@ module eb_capture
   `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear_i)
   `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear_i)
   `EB_ASSERT(a_front_no_close, front_clear_i |-> !close_front_o)
-  `EB_ASSERT(a_w_after_aw, w_fire |-> aw_head_valid)
+  `EB_ASSERT(a_w_after_aw, w_fire |-> w_head_valid)
+  `EB_ASSERT(
+      a_page_class,
+      aw_fire && page_hit |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))
   `EB_ASSERT(
       a_halt_no_dispatch,
       halt_i |-> !sb_wr_valid_o && !cmp_wr_valid_o && !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)

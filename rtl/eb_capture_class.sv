@@ -12,7 +12,8 @@ module eb_capture_class
     input  domain_t          domain_i,
     output req_class_e       cls_o,
     output err_kind_e        err_o,
-    output axi_resp_e        resp_o
+    output axi_resp_e        resp_o,
+    output logic             burst_ok_o
 );
 
   localparam logic [2:0] FullSize = 3'($clog2(StrbW));
@@ -47,6 +48,7 @@ module eb_capture_class
   end
 
   assign any_hit = |hit;
+  assign burst_ok_o = burst_ok;
 
   // bursts of up to four full beats inside one line, or one narrow beat
   always_comb begin

@@ -1050,16 +1050,22 @@ module tb_capture_env
     store_close_pct = 0;
   endtask
 
-  // writes presented as a core presents them, the next aw with its first beat once the previous
-  // write is accepted: cacheable beats are taken one a cycle, device beats from the next cycle on
+  // writes to one line presented as a core presents them, the next aw with its first beat once
+  // the previous write is accepted: cacheable beats are taken one a cycle (the first write may
+  // wait a cycle for the lookup of its page), device beats one cycle after their aw
   task automatic stream_case(string what, bit device);
     int n;
     int first;
     int last;
     int beats;
     int bypassed;
+    addr_t line;
     single_region(device, 0);
-    for (int i = 0; i < 40; i++) add_write(1, 0, 0);
+    line = {$urandom, $urandom};
+    for (int i = 0; i < 40; i++) begin
+      add_write(1, 0, 0);
+      aw_list[$].aw.addr[AddrW-1:LineOffW] = line[AddrW-1:LineOffW];
+    end
     in_order = 1;
     set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 0, 100);
     first = -1;
@@ -1083,7 +1089,7 @@ module tb_capture_env
     end
     in_order = 0;
     if (!device || Checker) begin
-      if (last - first + 1 != beats || bypassed != 40) begin
+      if (last - first + 1 != beats || bypassed < 39) begin
         fail($sformatf(
              "%s: %0d beats took %0d cycles, %0d first beats with their aw",
              what,
