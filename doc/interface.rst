@@ -188,7 +188,8 @@ checker write beat is compared with the oldest main-core beat in the skew FIFO
 with the oldest main-core read record (ID, address and attributes, not the
 epoch). The checker gets exactly the R beats and B responses that the main
 core got, in the same order, R beats of read k only after its read request k
-compared equal and B of write k only after its write k compared equal.
+compared equal and B of write k only after its write k compared equal. The R
+beat of an atomic that returns a value follows the rule of its write.
 
 Control port
 ============

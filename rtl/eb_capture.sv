@@ -312,31 +312,38 @@ module eb_capture
   assign err_o = err_q;
 
   // requests waiting for a response
-  logic            rd_alloc;
-  rsp_dest_e       rd_alloc_dest;
-  logic            rd_room;
-  logic            wr_alloc;
-  logic            wr_room;
-  logic            rsp_idle;
+  logic                  rd_alloc;
+  rsp_dest_e             rd_alloc_dest;
+  core_id_t              rd_alloc_id;
+  seq_t                  rd_alloc_seq;
+  logic                  rd_alloc_by_write;
+  logic      [BeatW-1:0] rd_alloc_beats;
+  axi_resp_e             rd_alloc_resp;
+  logic                  rd_room;
+  logic                  wr_alloc;
+  logic                  wr_room;
+  logic                  rsp_idle;
 
   // write beats
   // a write for the i/o unit leaves from the registered head alone, which keeps the aw input and
   // its classification off the request path; a cacheable write still takes its first beat in the
   // cycle its aw is accepted
-  logic      [7:0] beat_q;
-  logic            w_last;
-  logic            w_err;
-  logic            w_to_sb;
-  logic            w_room;
-  logic            w_live;
-  logic            w_fire;
-  logic            w_front_wait;
-  logic            w_io_head;
-  logic            w_io_last;
-  logic            w_io_front_wait;
-  logic            w_io_want;
-  addr_t           beat_addr;
-  addr_t           io_beat_addr;
+  logic      [      7:0] beat_q;
+  logic                  w_last;
+  logic                  w_err;
+  logic                  w_to_sb;
+  logic                  w_room;
+  logic                  w_returns;
+  logic                  w_rd_alloc;
+  logic                  w_live;
+  logic                  w_fire;
+  logic                  w_front_wait;
+  logic                  w_io_head;
+  logic                  w_io_last;
+  logic                  w_io_front_wait;
+  logic                  w_io_want;
+  addr_t                 beat_addr;
+  addr_t                 io_beat_addr;
 
   function automatic addr_t beat_address(addr_t start_addr, axi_burst_e burst,
                                          logic [BeatIdxW-1:0] len, logic [7:0] beat);
@@ -353,17 +360,20 @@ module eb_capture
     return addr;
   endfunction
 
+  // an atomic that returns a value (AWATOP[5] set) also owes an r beat
+  assign w_returns = aw_head.aw.user[AtopW-1];
   assign w_last = (beat_q == aw_head.aw.len);
   assign w_err = (aw_head.err != ErrNone);
   assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
-  assign w_room = !w_last || wr_room;
+  assign w_room = (!w_last || wr_room) && (!w_returns || rd_room);
   assign w_live = w_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
 
   assign w_io_head = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
                      (aw_fifo_head.cls != ClsCache);
   assign w_io_last = (beat_q == aw_fifo_head.aw.len);
   assign w_io_want = w_io_head && axi_req_i.w_valid && !halt_i && retire_ok_i &&
-                     (!w_io_last || wr_room) && !w_io_front_wait;
+                     (!w_io_last || wr_room) &&
+                     (!aw_fifo_head.aw.user[AtopW-1] || rd_room) && !w_io_front_wait;
 
   always_comb begin
     axi_rsp_o.w_ready = 1'b0;
@@ -473,10 +483,12 @@ module eb_capture
   logic ar_cache;
   logic ar_live;
   logic ar_front_wait;
+  logic ar_yield;
 
   assign ar_err_head = (ar_head.err != ErrNone);
   assign ar_cache = (ar_head.cls == ClsCache);
   assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room && !ar_front_wait &&
+                   !ar_yield &&
                    (ar_cache || (retire_ok_i && !w_io_want));
 
   assign fwd_req_valid_o = !Checker && ar_live && ar_cache && cmp_rd_ready_i;
@@ -523,13 +535,32 @@ module eb_capture
 
   assign ar_io_valid = !Checker && ar_live && !ar_cache && cmp_rd_ready_i;
   assign ar_sent = cmp_rd_valid_o && cmp_rd_ready_i;
-  assign ar_drop = ar_head_valid && rd_room && (halt_i || ar_err_head);
+  assign ar_drop = ar_head_valid && rd_room && !ar_yield && (halt_i || ar_err_head);
   assign ar_pop = ar_sent || ar_drop;
-  assign rd_alloc = ar_pop;
+
+  // the read tracker takes one entry a cycle, so reads wait while an atomic that returns a value
+  // stands at the write head
+  assign ar_yield = w_head_valid && w_returns;
+  assign w_rd_alloc = w_fire && w_last && w_returns;
+  assign rd_alloc = ar_pop || w_rd_alloc;
 
   always_comb begin
     rd_alloc_dest = DestLocal;
-    if (ar_sent) begin
+    rd_alloc_id = ar_head.ar.id;
+    rd_alloc_seq = rd_seq_q;
+    rd_alloc_by_write = 1'b0;
+    rd_alloc_beats = BeatW'(ar_head.ar.len) + BeatW'(1);
+    rd_alloc_resp = halt_i ? RespOkay : ar_head.resp;
+    if (w_rd_alloc) begin
+      rd_alloc_id = aw_head.aw.id;
+      rd_alloc_seq = wr_seq_q;
+      rd_alloc_by_write = 1'b1;
+      rd_alloc_beats = BeatW'(1);
+      rd_alloc_resp = halt_i ? RespOkay : aw_head.resp;
+      if (!halt_i && !w_err) begin
+        rd_alloc_dest = Checker ? DestCmp : DestIo;
+      end
+    end else if (ar_sent) begin
       if (Checker) begin
         rd_alloc_dest = DestCmp;
       end else if (ar_cache) begin
@@ -634,46 +665,47 @@ module eb_capture
       .WrEntries(WrEntries),
       .BeatW    (BeatW)
   ) u_rsp (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .halt_i          (halt_i),
-      .gen_i           (gen_q),
-      .rd_alloc_i      (rd_alloc),
-      .rd_alloc_id_i   (ar_head.ar.id),
-      .rd_alloc_dest_i (rd_alloc_dest),
-      .rd_alloc_seq_i  (rd_seq_q),
-      .rd_alloc_beats_i(BeatW'(ar_head.ar.len) + BeatW'(1)),
-      .rd_alloc_resp_i (halt_i ? RespOkay : ar_head.resp),
-      .rd_room_o       (rd_room),
-      .wr_alloc_i      (wr_alloc),
-      .wr_alloc_id_i   (aw_head.aw.id),
-      .wr_alloc_dest_i (wr_alloc_dest),
-      .wr_alloc_seq_i  (wr_seq_q),
-      .wr_alloc_resp_i (wr_alloc_resp),
-      .wr_room_o       (wr_room),
-      .idle_o          (rsp_idle),
-      .r_valid_o       (axi_rsp_o.r_valid),
-      .r_o             (axi_rsp_o.r),
-      .r_ready_i       (axi_req_i.r_ready),
-      .b_valid_o       (axi_rsp_o.b_valid),
-      .b_o             (axi_rsp_o.b),
-      .b_ready_i       (axi_req_i.b_ready),
-      .repl_r_valid_o  (repl_r_valid_o),
-      .repl_r_o        (repl_r_o),
-      .repl_b_valid_o  (repl_b_valid_o),
-      .repl_b_o        (repl_b_o),
-      .chk_r_valid_i   (chk_r_valid_i),
-      .chk_r_i         (chk_r_i),
-      .chk_r_ready_o   (chk_r_ready_o),
-      .chk_b_valid_i   (chk_b_valid_i),
-      .chk_b_i         (chk_b_i),
-      .chk_b_ready_o   (chk_b_ready_o),
-      .fwd_rsp_valid_i (fwd_rsp_valid_i),
-      .fwd_rsp_i       (fwd_rsp_i),
-      .fwd_rsp_ready_o (fwd_rsp_ready_o),
-      .io_rsp_valid_i  (io_rsp_valid_i),
-      .io_rsp_i        (io_rsp_i),
-      .io_rsp_ready_o  (io_rsp_ready_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .halt_i             (halt_i),
+      .gen_i              (gen_q),
+      .rd_alloc_i         (rd_alloc),
+      .rd_alloc_id_i      (rd_alloc_id),
+      .rd_alloc_dest_i    (rd_alloc_dest),
+      .rd_alloc_seq_i     (rd_alloc_seq),
+      .rd_alloc_by_write_i(rd_alloc_by_write),
+      .rd_alloc_beats_i   (rd_alloc_beats),
+      .rd_alloc_resp_i    (rd_alloc_resp),
+      .rd_room_o          (rd_room),
+      .wr_alloc_i         (wr_alloc),
+      .wr_alloc_id_i      (aw_head.aw.id),
+      .wr_alloc_dest_i    (wr_alloc_dest),
+      .wr_alloc_seq_i     (wr_seq_q),
+      .wr_alloc_resp_i    (wr_alloc_resp),
+      .wr_room_o          (wr_room),
+      .idle_o             (rsp_idle),
+      .r_valid_o          (axi_rsp_o.r_valid),
+      .r_o                (axi_rsp_o.r),
+      .r_ready_i          (axi_req_i.r_ready),
+      .b_valid_o          (axi_rsp_o.b_valid),
+      .b_o                (axi_rsp_o.b),
+      .b_ready_i          (axi_req_i.b_ready),
+      .repl_r_valid_o     (repl_r_valid_o),
+      .repl_r_o           (repl_r_o),
+      .repl_b_valid_o     (repl_b_valid_o),
+      .repl_b_o           (repl_b_o),
+      .chk_r_valid_i      (chk_r_valid_i),
+      .chk_r_i            (chk_r_i),
+      .chk_r_ready_o      (chk_r_ready_o),
+      .chk_b_valid_i      (chk_b_valid_i),
+      .chk_b_i            (chk_b_i),
+      .chk_b_ready_o      (chk_b_ready_o),
+      .fwd_rsp_valid_i    (fwd_rsp_valid_i),
+      .fwd_rsp_i          (fwd_rsp_i),
+      .fwd_rsp_ready_o    (fwd_rsp_ready_o),
+      .io_rsp_valid_i     (io_rsp_valid_i),
+      .io_rsp_i           (io_rsp_i),
+      .io_rsp_ready_o     (io_rsp_ready_o)
   );
 
   assign idle_o = !aw_head_valid && !ar_head_valid && rsp_idle;
@@ -699,6 +731,7 @@ module eb_capture
       a_one_accept,
       sb_wr_valid_o && sb_wr_ready_i |-> cmp_wr_valid_o && cmp_wr_ready_i && axi_rsp_o.w_ready)
   `EB_ASSERT(a_io_one_user, !(w_io_want && ar_io_valid))
+  `EB_ASSERT(a_one_read_alloc, !(ar_pop && w_rd_alloc))
   `EB_ASSERT(a_io_write_registered,
              io_req_valid_o && io_req_ready_i && w_io_want |-> aw_fifo_valid && w_fire)
   `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear_i)

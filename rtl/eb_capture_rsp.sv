@@ -19,6 +19,7 @@ module eb_capture_rsp
     input  core_id_t              rd_alloc_id_i,
     input  rsp_dest_e             rd_alloc_dest_i,
     input  seq_t                  rd_alloc_seq_i,
+    input  logic                  rd_alloc_by_write_i,
     input  logic      [BeatW-1:0] rd_alloc_beats_i,
     input  axi_resp_e             rd_alloc_resp_i,
     output logic                  rd_room_o,
@@ -86,6 +87,7 @@ module eb_capture_rsp
   core_id_t  [RdPorts-1:0]      rd_found_id;
   core_id_t                     rd_sel_id;
   seq_t                         rd_sel_seq;
+  logic                         rd_sel_by_write;
   logic                         rd_sel_last;
   axi_resp_e                    rd_sel_resp;
   logic                         rd_consume;
@@ -109,29 +111,31 @@ module eb_capture_rsp
       .BeatW  (BeatW),
       .Ports  (RdPorts)
   ) u_rd_track (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_i       (rd_alloc_i),
-      .alloc_id_i    (rd_alloc_id_i),
-      .alloc_dest_i  (rd_alloc_dest_i),
-      .alloc_seq_i   (rd_alloc_seq_i),
-      .alloc_beats_i (rd_alloc_beats_i),
-      .alloc_resp_i  (rd_alloc_resp_i),
-      .room_o        (rd_room_o),
-      .empty_o       (rd_empty),
-      .match_any_i   (rd_any),
-      .match_dest_i  (rd_dest),
-      .match_use_id_i(rd_use_id),
-      .match_id_i    (rd_id),
-      .found_o       (rd_found),
-      .exists_o      (rd_exists),
-      .found_id_o    (rd_found_id),
-      .consume_port_i(rd_port),
-      .consume_i     (rd_consume),
-      .sel_id_o      (rd_sel_id),
-      .sel_seq_o     (rd_sel_seq),
-      .sel_last_o    (rd_sel_last),
-      .sel_resp_o    (rd_sel_resp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (rd_alloc_i),
+      .alloc_id_i      (rd_alloc_id_i),
+      .alloc_dest_i    (rd_alloc_dest_i),
+      .alloc_seq_i     (rd_alloc_seq_i),
+      .alloc_by_write_i(rd_alloc_by_write_i),
+      .alloc_beats_i   (rd_alloc_beats_i),
+      .alloc_resp_i    (rd_alloc_resp_i),
+      .room_o          (rd_room_o),
+      .empty_o         (rd_empty),
+      .match_any_i     (rd_any),
+      .match_dest_i    (rd_dest),
+      .match_use_id_i  (rd_use_id),
+      .match_id_i      (rd_id),
+      .found_o         (rd_found),
+      .exists_o        (rd_exists),
+      .found_id_o      (rd_found_id),
+      .consume_port_i  (rd_port),
+      .consume_i       (rd_consume),
+      .sel_id_o        (rd_sel_id),
+      .sel_seq_o       (rd_sel_seq),
+      .sel_by_write_o  (rd_sel_by_write),
+      .sel_last_o      (rd_sel_last),
+      .sel_resp_o      (rd_sel_resp)
   );
 
   // verilator lint_off PINCONNECTEMPTY
@@ -141,29 +145,31 @@ module eb_capture_rsp
       .BeatW  (1),
       .Ports  (WrPorts)
   ) u_wr_track (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_i       (wr_alloc_i),
-      .alloc_id_i    (wr_alloc_id_i),
-      .alloc_dest_i  (wr_alloc_dest_i),
-      .alloc_seq_i   (wr_alloc_seq_i),
-      .alloc_beats_i (1'b1),
-      .alloc_resp_i  (wr_alloc_resp_i),
-      .room_o        (wr_room_o),
-      .empty_o       (wr_empty),
-      .match_any_i   (wr_any),
-      .match_dest_i  (wr_dest),
-      .match_use_id_i(wr_use_id),
-      .match_id_i    (wr_id),
-      .found_o       (wr_found),
-      .exists_o      (wr_exists),
-      .found_id_o    (),
-      .consume_port_i(wr_port),
-      .consume_i     (wr_consume),
-      .sel_id_o      (wr_sel_id),
-      .sel_seq_o     (wr_sel_seq),
-      .sel_last_o    (),
-      .sel_resp_o    (wr_sel_resp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (wr_alloc_i),
+      .alloc_id_i      (wr_alloc_id_i),
+      .alloc_dest_i    (wr_alloc_dest_i),
+      .alloc_seq_i     (wr_alloc_seq_i),
+      .alloc_by_write_i(1'b1),
+      .alloc_beats_i   (1'b1),
+      .alloc_resp_i    (wr_alloc_resp_i),
+      .room_o          (wr_room_o),
+      .empty_o         (wr_empty),
+      .match_any_i     (wr_any),
+      .match_dest_i    (wr_dest),
+      .match_use_id_i  (wr_use_id),
+      .match_id_i      (wr_id),
+      .found_o         (wr_found),
+      .exists_o        (wr_exists),
+      .found_id_o      (),
+      .consume_port_i  (wr_port),
+      .consume_i       (wr_consume),
+      .sel_id_o        (wr_sel_id),
+      .sel_seq_o       (wr_sel_seq),
+      .sel_by_write_o  (),
+      .sel_last_o      (),
+      .sel_resp_o      (wr_sel_resp)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -180,6 +186,7 @@ module eb_capture_rsp
   logic    r_valid_q;
   core_r_t r_q;
   seq_t    r_seq_q;
+  logic    r_by_write_q;
   logic    r_repl_q;
   logic    r_free;
   logic    fwd_stale;
@@ -252,7 +259,8 @@ module eb_capture_rsp
   always_ff @(posedge clk_i) begin
     if (r_load) begin
       r_seq_q <= rd_sel_seq;
-      r_q.id  <= rd_sel_id;
+      r_by_write_q <= rd_sel_by_write;
+      r_q.id <= rd_sel_id;
       case (r_src)
         RSrcFwd: begin
           r_q.data <= fwd_rsp_i.data;
@@ -282,7 +290,7 @@ module eb_capture_rsp
   assign r_valid_o = r_valid_q;
   assign r_o = r_q;
   assign repl_r_valid_o = r_valid_q && r_repl_q && r_ready_i;
-  assign repl_r_o = '{r: r_q, seq: r_seq_q};
+  assign repl_r_o = '{r: r_q, seq: r_seq_q, by_write: r_by_write_q};
 
   // b channel
   typedef enum logic [2:0] {

@@ -18,6 +18,7 @@ module eb_capture_track
     input  core_id_t              alloc_id_i,
     input  logic      [      1:0] alloc_dest_i,
     input  seq_t                  alloc_seq_i,
+    input  logic                  alloc_by_write_i,
     input  logic      [BeatW-1:0] alloc_beats_i,
     input  axi_resp_e             alloc_resp_i,
     output logic                  room_o,
@@ -37,6 +38,7 @@ module eb_capture_track
     input  logic                  consume_i,
     output core_id_t              sel_id_o,
     output seq_t                  sel_seq_o,
+    output logic                  sel_by_write_o,
     output logic                  sel_last_o,
     output axi_resp_e             sel_resp_o
 );
@@ -47,6 +49,7 @@ module eb_capture_track
     core_id_t         id;
     logic [1:0]       dest;
     seq_t             seq;
+    logic             by_write;
     logic [BeatW-1:0] beats;
     axi_resp_e        resp;
   } entry_t;
@@ -120,17 +123,18 @@ module eb_capture_track
     assign found_last[p] = 1'b0;
   end
 
-  assign consume_idx  = found_idx[consume_port_i];
-  assign consume_last = found_last[consume_port_i];
-  assign sel_id_o     = entry_q[consume_idx].id;
-  assign sel_seq_o    = entry_q[consume_idx].seq;
-  assign sel_last_o   = consume_last;
-  assign sel_resp_o   = entry_q[consume_idx].resp;
+  assign consume_idx    = found_idx[consume_port_i];
+  assign consume_last   = found_last[consume_port_i];
+  assign sel_id_o       = entry_q[consume_idx].id;
+  assign sel_seq_o      = entry_q[consume_idx].seq;
+  assign sel_by_write_o = entry_q[consume_idx].by_write;
+  assign sel_last_o     = consume_last;
+  assign sel_resp_o     = entry_q[consume_idx].resp;
 
   // the head moves past answered entries, holes wait for it
-  assign retire_head  = (used_q != '0) && !valid_q[head_q];
-  assign room_o       = rst_ni && (used_q != CntW'(Entries));
-  assign empty_o      = (valid_q == '0);
+  assign retire_head    = (used_q != '0) && !valid_q[head_q];
+  assign room_o         = rst_ni && (used_q != CntW'(Entries));
+  assign empty_o        = (valid_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,6 +163,7 @@ module eb_capture_track
           id: alloc_id_i,
           dest: alloc_dest_i,
           seq: alloc_seq_i,
+          by_write: alloc_by_write_i,
           beats: alloc_beats_i,
           resp: alloc_resp_i
       };

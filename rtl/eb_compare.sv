@@ -143,9 +143,11 @@ module eb_compare
   epoch_t                 skew_pend_epoch;
 
   logic    [   BCntW-1:0] b_owed_q;
+  logic    [   ResvW-1:0] resv_q;
 
   assign main_wr_ready_o = rst_ni && (skew_unmatched < SkewCntW'(SkewDepth)) &&
-                           (b_owed_q < BCntW'(BDepth));
+                           (b_owed_q < BCntW'(BDepth)) &&
+                           (!main_wr_i.attr.atop[AtopW-1] || (resv_q < ResvW'(ReplDepth)));
   assign main_wr_push = main_wr_valid_i && main_wr_ready_o;
 
   eb_compare_fifo #(
@@ -264,13 +266,21 @@ module eb_compare
   logic                  rd_match;
   logic                  rec_pend_valid;
   epoch_t                rec_pend_epoch;
-  logic    [  ResvW-1:0] resv_q;
   logic    [  ResvW-1:0] resv_need;
   logic                  r_pop;
 
   assign resv_need = ResvW'(main_rd_i.attr.len) + ResvW'(1);
+
+  // an atomic that returns a value reserves its one r beat with its write; a read record leaves
+  // room for it while such a beat is presented, which is judged from the data alone to keep the
+  // read ready free of the write valid
+  logic atom_want;
+  logic atom_push;
+
+  assign atom_want = main_wr_i.last && main_wr_i.attr.atop[AtopW-1];
+  assign atom_push = main_wr_push && atom_want;
   assign main_rd_ready_o = rst_ni && (rec_unmatched < RecCntW'(RecDepth)) &&
-                           (resv_q + resv_need <= ResvW'(ReplDepth));
+                           (resv_q + resv_need + ResvW'(atom_want) <= ResvW'(ReplDepth));
   assign main_rd_push = main_rd_valid_i && main_rd_ready_o;
 
   eb_compare_fifo #(
@@ -316,7 +326,7 @@ module eb_compare
     end else if (flush) begin
       resv_q <= '0;
     end else begin
-      resv_q <= resv_q + (main_rd_push ? resv_need : '0) - ResvW'(r_pop);
+      resv_q <= resv_q + (main_rd_push ? resv_need : '0) + ResvW'(atom_push) - ResvW'(r_pop);
     end
   end
 
@@ -418,8 +428,9 @@ module eb_compare
       .ecc_data_o    (r_ecc_data)
   );
 
-  // released once the checker's read of that ordinal compared equal
-  assign r_dist = rd_done_q - r_head.seq - 1'b1;
+  // released once the checker's read of that ordinal compared equal, or its write for the r
+  // beat of an atomic
+  assign r_dist = (r_head.by_write ? wr_done_q : rd_done_q) - r_head.seq - 1'b1;
   assign r_released = !r_dist[SeqW-1];
   assign chk_r_valid_o = r_head_valid && r_released && !stop;
   assign chk_r_o = r_head.r;

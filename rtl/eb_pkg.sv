@@ -331,10 +331,12 @@ package eb_pkg;
     epoch_t    epoch;
   } cmp_rd_t;
 
-  // responses replicated to the checker, seq is the request's ordinal
+  // responses replicated to the checker, seq is the request's ordinal; the r beat of an atomic
+  // carries the ordinal of its write
   typedef struct packed {
     core_r_t r;
     seq_t    seq;
+    logic    by_write;
   } repl_r_t;
 
   typedef struct packed {

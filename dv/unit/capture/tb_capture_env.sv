@@ -322,6 +322,7 @@ module tb_capture_env
     bit        local_rsp;
     bit        halted;
     int        ordinal;
+    bit        by_write;
     core_r_t   data[$];
   } rexp_t;
 
@@ -584,11 +585,37 @@ module tb_capture_env
               ))) begin
             fail("io write beat differs");
           end
-          if (io_f && e.w.last) io_jobs.push_back(io_req);
+          if (io_f && e.w.last) begin
+            // the r beat of an atomic that returns a value is answered first, as a one-beat read
+            if (q.aw.user[AtopW-1]) begin
+              io_req_t rj;
+              rj = io_req;
+              rj.kind = IoDevRead;
+              rj.len = '0;
+              io_jobs.push_back(rj);
+            end
+            io_jobs.push_back(io_req);
+          end
         end
-        if (Checker && cw_f && e_last(w_burst, w_beat)) chk_b_jobs.push_back(q.aw.id);
+        if (Checker && cw_f && e_last(w_burst, w_beat)) begin
+          chk_b_jobs.push_back(q.aw.id);
+          if (q.aw.user[AtopW-1]) chk_r_jobs.push_back('{id: q.aw.id, beats: 1, gen: 0});
+        end
       end else if (sb_f || cw_f) begin
         fail("a dropped or failing write beat reached sbuf or compare");
+      end
+      if (e_last(w_burst, w_beat) && q.aw.user[AtopW-1]) begin
+        rexp_t e;
+        bit dropped;
+        dropped = halt || b_exp_halted(w_burst);
+        e.beats = 1;
+        e.got = 0;
+        e.resp = dropped ? RespOkay : q.v.resp;
+        e.local_rsp = dropped || q.v.err != ErrNone;
+        e.halted = dropped;
+        e.ordinal = aw_ordinal(w_burst);
+        e.by_write = 1;
+        r_exp[q.aw.id].push_back(e);
       end
       w_beat++;
       if (w_beat > int'(q.aw.len)) begin
@@ -611,6 +638,7 @@ module tb_capture_env
       e.local_rsp = halt || q.v.err != ErrNone;
       e.halted = halt;
       e.ordinal = -1;
+      e.by_write = 0;
       r_exp[q.ar.id].push_back(e);
       if (!halt && q.v.err != ErrNone) begin
         err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.ar.addr, default: '0});
@@ -746,7 +774,8 @@ module tb_capture_env
         e = r_exp[id][0].data.pop_front();
         if (rsp.r.data != e.data || rsp.r.resp != e.resp) fail("r data differs from fwd data");
         if (!Checker && !halt) begin
-          if (!repl_r_valid || repl_r.r != rsp.r || int'(repl_r.seq) != r_exp[id][0].ordinal % 256) begin
+          if (!repl_r_valid || repl_r.r != rsp.r || int'(repl_r.seq) != r_exp[id][0].ordinal % 256 ||
+              repl_r.by_write != r_exp[id][0].by_write) begin
             fail($sformatf(
                  "repl r missing or wrong (seq %0d, expected %0d)", repl_r.seq, r_exp[id][0].ordinal
                  ));
@@ -1109,6 +1138,20 @@ module tb_capture_env
     stream_case("device stream", 1);
   endtask
 
+  // atomics that return a value get an r beat and a b, the r carrying the write's ordinal
+  task automatic test_atomic_return();
+    logic [AtopW-1:0] atop[5] = '{6'h20, 6'h30, 6'h00, 6'h10, 6'h31};
+    single_region(0, 0);
+    // an atomic never shares its id with another outstanding request
+    foreach (atop[i]) begin
+      add_write(1, 0, atop[i] != '0, atop[i]);
+      if (atop[i] != '0) aw_list[$].aw.id = core_id_t'(8 + i);
+    end
+    add_read(1, 0);
+    set_policy(100, 100, 100, 100, 80, 100, 100, 100, 100, 100, 100);
+    drain("atomics that return a value", 1000);
+  endtask
+
   // cacheable reads go on while retire_ok is low, writes wait
   task automatic test_loads_ungated();
     int reads_before;
@@ -1208,6 +1251,7 @@ module tb_capture_env
     test_io();
     test_front();
     test_stream();
+    test_atomic_return();
     test_loads_ungated();
     test_reset();
     epoch = epoch + 3;

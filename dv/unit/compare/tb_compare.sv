@@ -138,6 +138,7 @@ module tb_compare;
   typedef struct {
     core_r_t r;
     seq_t    seq;
+    bit      by_write;
     int      read;
   } rbeat_t;
 
@@ -233,6 +234,10 @@ module tb_compare;
     req_attr_t a;
     base = {$urandom, $urandom} & {{(AddrW - 6) {1'b1}}, 6'h0};
     a = make_attr(beats - 1, 1);
+    if (beats == 1 && chance(15)) begin
+      a.cls  = ClsAtomPriv;
+      a.atop = AtopW'(6'h20 + rnd(0, 31));
+    end
     for (int i = 0; i < beats; i++) begin
       cmp_wr_t w;
       w.addr  = base + addr_t'(16 * i);
@@ -320,7 +325,12 @@ module tb_compare;
     end
     r_pick = chance(repl_pct) ? pick_r() : -1;
     repl_r_valid = (r_pick >= 0);
-    if (repl_r_valid) repl_r = '{r: r_todo[r_pick].r, seq: r_todo[r_pick].seq};
+    if (repl_r_valid)
+      repl_r = '{
+          r: r_todo[r_pick].r,
+          seq: r_todo[r_pick].seq,
+          by_write: r_todo[r_pick].by_write
+      };
     b_pick = chance(repl_pct) ? pick_b() : -1;
     repl_b_valid = (b_pick >= 0);
     if (repl_b_valid) repl_b = '{b: b_todo[b_pick].b, seq: b_todo[b_pick].seq};
@@ -359,6 +369,22 @@ module tb_compare;
       if (main_wr.last) begin
         b_todo.push_back('{b: '{id: core_id_t'(rnd(0, 3)), resp: RespOkay},
                          seq: seq_t'(main_wr_bursts)});
+        if (main_wr.attr.atop[AtopW-1]) begin
+          rbeat_t rb;
+          rb.r.id = core_id_t'(rnd(4, 7));
+          rb.r.data = {$urandom, $urandom, $urandom, $urandom};
+          rb.r.resp = RespOkay;
+          rb.r.last = 1'b1;
+          rb.seq = seq_t'(main_wr_bursts);
+          rb.by_write = 1'b1;
+          rb.read = -1;
+          r_todo.push_back(rb);
+          resv++;
+          if (resv > ReplDepth) begin
+            $error("read reservation %0d exceeds %0d beats", resv, ReplDepth);
+            errors++;
+          end
+        end
         main_wr_bursts++;
       end
       main_wi++;
@@ -399,6 +425,7 @@ module tb_compare;
         rb.r.resp = chance(5) ? RespSlvErr : RespOkay;
         rb.r.last = (i == int'(main_rd.attr.len));
         rb.seq = seq_t'(main_ri);
+        rb.by_write = 1'b0;
         rb.read = main_ri;
         r_todo.push_back(rb);
       end
@@ -445,7 +472,11 @@ module tb_compare;
           $error("checker r beat %0d: got %p, expected %p", chk_r_seen, chk_r, e.r);
           errors++;
         end
-        if (int'(e.seq) >= chk_reads) begin
+        if (e.by_write && int'(e.seq) >= chk_wr_bursts) begin
+          $error("checker r beat of atomic write %0d given before that write compared", e.seq);
+          errors++;
+        end
+        if (!e.by_write && int'(e.seq) >= chk_reads) begin
           $error("checker r beat of read %0d given before that read compared (%0d compared)",
                  e.seq, chk_reads);
           errors++;
