@@ -4,6 +4,7 @@
 # mutant for the candidate, and eqcheck compares them with free registers after the reset
 # usage: tools/mutant_eq.sh ID [BUDGET_SECONDS]
 set -euo pipefail
+trap 'echo "stopped with exit $? at line $LINENO; see the logs in build/mutant_eq/$id"' ERR
 
 id=$1
 budget=${2:-900}
@@ -57,7 +58,7 @@ for lib in $libs; do
 done
 
 cd "$work/in/golden"
-gatesyn ref --top "$top" -D SYNTHESIS -f rtl/eb_large.f -o ref.v > ref.log 2>&1
+gatesyn ref --top "$top" $lib_flags -D SYNTHESIS -f rtl/eb_large.f -o ref.v > ref.log 2>&1
 cd "$work/in/mutant"
 gatesyn --top "$top" $lib_flags --same-polarity -D SYNTHESIS --stages st \
   -o net.v -f rtl/eb_large.f > synth.log 2>&1
