@@ -102,6 +102,8 @@ otherwise                                  ``ClsCache``         store buffer (wr
 
 An atomic in a device region is classified as an atomic. The domain is the
 pair's PAIR_CTRL.domain, stamped by the block and never taken from the core.
+A change of the region table or of the domain applies to every request
+accepted from the second cycle after the register write on.
 
 Bursts and response codes
 -------------------------

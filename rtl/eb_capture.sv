@@ -151,57 +151,25 @@ module eb_capture
   );
 
   // page of the last aw
-  // a write beat is taken with its aw only when the aw stays in the page of the core's previous
-  // aw, whose region is looked up from the register; the lookup of a new page is too slow for
-  // the beat's own cycle, so such a write waits one cycle in the fifo
-  localparam logic [2:0] FullSize = 3'($clog2(StrbW));
+  logic       page_hit;
+  req_class_e page_cls;
+  err_kind_e  bypass_err;
+  axi_resp_e  bypass_resp;
 
-  logic       [AddrW-1:RegionGranW] page_q;
-  logic                             page_valid_q;
-  logic                             page_hit;
-  req_class_e                       page_cls;
-  err_kind_e                        page_err;
-  axi_resp_e                        page_resp;
-  err_kind_e                        bypass_err;
-  axi_resp_e                        bypass_resp;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_q       <= '0;
-      page_valid_q <= 1'b0;
-    end else if (aw_fire) begin
-      page_q       <= axi_req_i.aw.addr[AddrW-1:RegionGranW];
-      page_valid_q <= 1'b1;
-    end
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  // the page lookup takes a legal shape, the burst check is the incoming aw's own
-  eb_capture_class u_page_class (
-      .addr_i    ({page_q, RegionGranW'(0)}),
-      .len_i     (8'd0),
-      .size_i    (FullSize),
-      .burst_i   (BurstIncr),
+  eb_capture_page u_page (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .take_i    (aw_fire),
+      .addr_i    (axi_req_i.aw.addr),
       .atomic_i  (aw_atomic),
+      .burst_ok_i(aw_burst_ok),
       .fw_i      (fw_i),
       .domain_i  (domain_i),
+      .hit_o     (page_hit),
       .cls_o     (page_cls),
-      .err_o     (page_err),
-      .resp_o    (page_resp),
-      .burst_ok_o()
+      .err_o     (bypass_err),
+      .resp_o    (bypass_resp)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign page_hit = page_valid_q && (axi_req_i.aw.addr[AddrW-1:RegionGranW] == page_q);
-
-  always_comb begin
-    bypass_err  = page_err;
-    bypass_resp = page_resp;
-    if ((page_err == ErrNone) && !aw_burst_ok) begin
-      bypass_err  = ErrBurst;
-      bypass_resp = RespSlvErr;
-    end
-  end
 
   assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok_i || halt_i);
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
@@ -738,9 +706,9 @@ module eb_capture
   `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear_i)
   `EB_ASSERT(a_front_no_close, front_clear_i |-> !close_front_o)
   `EB_ASSERT(a_w_after_aw, w_fire |-> w_head_valid)
-  `EB_ASSERT(
-      a_page_class,
-      aw_fire && page_hit |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))
+  `EB_ASSERT(a_page_class,
+             aw_fire && page_hit && $stable(fw_i) && $stable(domain_i)
+             |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))
   `EB_ASSERT(
       a_halt_no_dispatch,
       halt_i |-> !sb_wr_valid_o && !cmp_wr_valid_o && !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)

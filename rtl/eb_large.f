@@ -13,6 +13,7 @@ rtl/lib/eb_ram_1rw.sv
 rtl/lib/eb_ram_1r1w.sv
 rtl/eb_capture.sv
 rtl/eb_capture_class.sv
+rtl/eb_capture_page.sv
 rtl/eb_capture_rsp.sv
 rtl/eb_capture_track.sv
 rtl/eb_ckpt.sv

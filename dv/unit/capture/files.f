@@ -2,6 +2,7 @@
 rtl/eb_pkg.sv
 rtl/lib/eb_fifo.sv
 rtl/eb_capture_class.sv
+rtl/eb_capture_page.sv
 rtl/eb_capture_rsp.sv
 rtl/eb_capture_track.sv
 rtl/eb_capture.sv
