@@ -102,6 +102,8 @@ otherwise                                  ``ClsCache``         store buffer (wr
 
 An atomic in a device region is classified as an atomic. The domain is the
 pair's PAIR_CTRL.domain, stamped by the block and never taken from the core.
+A change of the region table or of the domain applies to every request
+accepted from the second cycle after the register write on.
 
 Bursts and response codes
 -------------------------
@@ -161,8 +163,9 @@ moves into the next epoch. Cacheable reads are not gated by the limit. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
 cycle for all pairs in round robin. The first beat of a cacheable write can be
-accepted in the cycle its AW is accepted. The first beat of a device write or
-atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
+accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
+as the core's previous AW, and one cycle later otherwise. The first beat of a
+device write or atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests are accepted
 when they can be compared with the main core's (see Checker).
@@ -187,7 +190,8 @@ checker write beat is compared with the oldest main-core beat in the skew FIFO
 with the oldest main-core read record (ID, address and attributes, not the
 epoch). The checker gets exactly the R beats and B responses that the main
 core got, in the same order, R beats of read k only after its read request k
-compared equal and B of write k only after its write k compared equal.
+compared equal and B of write k only after its write k compared equal. The R
+beat of an atomic that returns a value follows the rule of its write.
 
 Control port
 ============
