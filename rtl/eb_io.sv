@@ -118,18 +118,22 @@ module eb_io
   err_kind_e excl_err_unused;
   axi_resp_e excl_resp_unused;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // only the class of an exclusive access is needed, capture has already checked its shape
   eb_capture_class u_excl_class (
-      .addr_i  (io_req_i.addr),
-      .len_i   (io_req_i.len),
-      .size_i  (io_req_i.size),
-      .burst_i (io_req_i.burst),
-      .atomic_i(1'b1),
-      .fw_i    (fw_i),
-      .domain_i(domain_i),
-      .cls_o   (excl_cls),
-      .err_o   (excl_err_unused),
-      .resp_o  (excl_resp_unused)
+      .addr_i    (io_req_i.addr),
+      .len_i     (io_req_i.len),
+      .size_i    (io_req_i.size),
+      .burst_i   (io_req_i.burst),
+      .atomic_i  (1'b1),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (excl_cls),
+      .err_o     (excl_err_unused),
+      .resp_o    (excl_resp_unused),
+      .burst_ok_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign excl_shared = (excl_cls == ClsAtomShared);
   assign req_dw = io_req_valid_i && (io_req_i.kind == IoDevWrite);
