@@ -257,6 +257,7 @@ module eb_io
   logic lock_logged_q;
   count_t lock_count_q;
   logic log_put;
+  addr_t ird_rsp_addr;
   logic sh_write_need;
   data_t put_data;
   axi_resp_e put_resp;
@@ -747,6 +748,7 @@ module eb_io
       .ird_ready_i    (ird_ready_i),
       .ird_rsp_valid_i(ird_rsp_valid_i),
       .ird_rsp_i      (ird_rsp_i),
+      .ird_rsp_addr_o (ird_rsp_addr),
       .put_i          (log_put),
       .put_idx_i      (log_alloc_idx),
       .put_data_i     (put_data),
@@ -833,24 +835,17 @@ module eb_io
       .count_o     (rsp_count)
   );
 
-  // error events: log ecc and manager errors of device reads, then refused shared accesses
+  // error events: log ecc first, a manager error of a device read waits one cycle behind it
   err_evt_t err_q;
   err_evt_t err_hold_q;
   err_evt_t mgr_evt;
-  err_evt_t refuse_evt;
 
   always_comb begin
     mgr_evt = '0;
     mgr_evt.valid = ird_rsp_valid_i && (ird_rsp_i.resp != RespOkay);
     mgr_evt.kind = ErrMgrResp;
     mgr_evt.pair = Pair;
-    mgr_evt.addr = ird_o.addr;
-    refuse_evt = '0;
-    refuse_evt.valid = head_take && ((io_req_i.kind == IoAtomShared) ||
-        (((io_req_i.kind == IoExclRead) || (io_req_i.kind == IoExclWrite)) && excl_shared));
-    refuse_evt.kind = ErrMgrResp;
-    refuse_evt.pair = Pair;
-    refuse_evt.addr = io_req_i.addr;
+    mgr_evt.addr = ird_rsp_addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -859,15 +854,13 @@ module eb_io
       err_hold_q <= '0;
     end else if (log_err.valid) begin
       err_q      <= log_err;
-      err_hold_q <= mgr_evt.valid ? mgr_evt : refuse_evt;
+      err_hold_q <= mgr_evt;
     end else if (err_hold_q.valid) begin
       err_q      <= err_hold_q;
-      err_hold_q <= mgr_evt.valid ? mgr_evt : refuse_evt;
-    end else if (mgr_evt.valid) begin
-      err_q      <= mgr_evt;
-      err_hold_q <= refuse_evt;
+      err_hold_q <= mgr_evt;
     end else begin
-      err_q <= refuse_evt;
+      err_q      <= mgr_evt;
+      err_hold_q <= '0;
     end
   end
 
@@ -889,6 +882,7 @@ module eb_io
              amo_rsp_take_o |-> rd_wait_q && ((state_q == HReadWait) || (state_q == HShReadWait)))
   `EB_ASSERT(LockOwnHeld, lock_own_q |-> lock_held_i)
   `EB_ASSERT(SharedWriteLocked, sh_write |-> lock_held_i)
+  `EB_ASSERT(ErrHoldNotLost, log_err.valid |-> !err_hold_q.valid)
   `EB_ASSERT(AheadNoWrap, !(ahead_q == '1 && cap_rd_fire_i))
 
 endmodule

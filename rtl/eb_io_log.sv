@@ -29,6 +29,7 @@ module eb_io_log
     input  logic     ird_ready_i,
     input  logic     ird_rsp_valid_i,
     input  mrd_rsp_t ird_rsp_i,
+    output addr_t    ird_rsp_addr_o,
 
     // local result of a shared atomic or exclusive, one beat
     input logic                      put_i,
@@ -138,6 +139,7 @@ module eb_io_log
   logic      wr_last;
 
   assign rsp_idx = idx_t'(ird_rsp_i.tag);
+  assign ird_rsp_addr_o = req_q[rsp_idx].addr;
 
   always_comb begin
     wr_en = ird_rsp_valid_i || put_i;

@@ -281,6 +281,7 @@ module tb_io;
   int dw_checked;
   int dr_checked;
   int err_mgr_seen;
+  bit mgr_err_addr[longint unsigned];
   int err_mgr_expected;
   bit inj_phase;
 
@@ -548,7 +549,10 @@ module tb_io;
       ird_rsp.data <= dev_data(p.addr, p.beat, ird_serial);
       ird_rsp.resp <= resp;
       ird_rsp.last <= (p.beat == p.len);
-      if (resp != RespOkay) err_mgr_expected++;
+      if (resp != RespOkay) begin
+        err_mgr_expected++;
+        mgr_err_addr[p.addr] = 1'b1;
+      end
       log_data[p.key][p.beat] = dev_data(p.addr, p.beat, ird_serial);
       log_resp[p.key][p.beat] = (resp == RespOkay) ? RespOkay : RespSlvErr;
       if (p.beat == p.len) void'(ird_q.pop_front());
@@ -824,7 +828,11 @@ module tb_io;
       if (io_rsp.gen == gen) rsp_q.push_back(io_rsp);
     end
     if (rst_n && err.valid) begin
-      if (err.kind == ErrMgrResp) err_mgr_seen++;
+      if (err.kind == ErrMgrResp) begin
+        err_mgr_seen++;
+        if (err.pair != Pair || !mgr_err_addr.exists(longint'(err.addr)))
+          fail($sformatf("manager error record at 0x%0h names no failed device read", err.addr));
+      end
     end
   end
 
