@@ -59,6 +59,7 @@ module eb_sbuf_atom
   logic [NumPairs-1:0] want;
   logic grant_valid;
   pair_t grant;
+  logic [NumPairs-1:0] granted;
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
@@ -71,6 +72,9 @@ module eb_sbuf_atom
     end
     grant_valid = |want;
     grant = rr_pair(want, ptr_q);
+    for (int p = 0; p < NumPairs; p++) begin
+      granted[p] = grant_valid && (grant == pair_t'(p));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,9 +88,13 @@ module eb_sbuf_atom
           held_q[p] <= 1'b0;
         end
       end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (granted[p]) begin
+          held_q[p] <= 1'b1;
+          line_q[p] <= lock_line_i[p];
+        end
+      end
       if (grant_valid) begin
-        held_q[grant] <= 1'b1;
-        line_q[grant] <= lock_line_i[grant];
         ptr_q <= next_pair(grant);
       end
     end
@@ -104,8 +112,10 @@ module eb_sbuf_atom
       for (int p = 0; p < NumPairs; p++) begin
         logic clear;
         clear = res_clear_i[p];
-        if (grant_valid && (grant != pair_t'(p)) && (lock_line_i[grant] == res_line_q[p])) begin
-          clear = 1'b1;
+        for (int q = 0; q < NumPairs; q++) begin
+          if ((q != p) && granted[q] && (lock_line_i[q] == res_line_q[p])) begin
+            clear = 1'b1;
+          end
         end
         for (int q = 0; q < NumPairs; q++) begin
           if ((q != p) && commit_i[q] && holds_open(
