@@ -564,7 +564,9 @@ error response is logged as SLVERR and replayed like data. A corrected error
 in a read beat writes an ErrIoLogEcc record marked corrected. An uncorrectable
 error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
 An entry is dropped at the commit that takes the committed count past its
-access, and every entry is dropped when the pair is fenced. A device read is
+access, and every entry is dropped when the pair is fenced. ERR_INJECT with
+target 5 flips the chosen bits (bit_pos modulo 72) of the first SECDED word of
+the next beat written into the target pair's log. A device read is
 issued when its entry is allocated, and the entry takes its data even if the
 pair rolls back in between. A shared atomic, load-reserved or
 store-conditional fills its entry with one beat in the cycle after its read
