@@ -37,6 +37,7 @@ module eb_epoch
     input refuse_e refuse_reason_i,
     input logic    close_front_i,
     input logic    close_after_i,
+    input count_t  after_count_i,
     input logic    close_margin_i,
     input logic    wm_close_i,
     input logic    reclaim_close_i,
@@ -236,7 +237,8 @@ module eb_epoch
       && (count[Main] > start_a_q) && (count[Chk] <= count[Main]) && (count[Main] < lim_a_q);
   // a shared atomic ends its epoch right behind itself, so the epoch holds only its write
   assign after_ok = closable && close_after_i && !front_hold_i && (count[Main] >= start_a_q)
-      && (count[Chk] <= count[Main]) && ((count[Main] + 1'b1) < lim_a_q);
+      && (count[Chk] <= count[Main]) && (count[Main] < after_count_i)
+      && (after_count_i < lim_a_q);
   assign margin_ok = closable && margin_pend_q && (margin_q < lim_a_q);
 
   // marker view after a commit in the same cycle
@@ -408,7 +410,7 @@ module eb_epoch
     margin_pend_d = (closable ? 1'b0 : margin_pend_q)
         | close_margin_i | wm_close_i | reclaim_close_i | irq_close_i;
     if (front_ok || after_ok || margin_ok) begin
-      lim_a_d = front_ok ? count[Main] : after_ok ? count[Main] + 1'b1 : margin_q;
+      lim_a_d = front_ok ? count[Main] : after_ok ? after_count_i : margin_q;
       lim_a_we = 1'b1;
       limit_d[Main] = lim_a_d;
       limit_d[Chk] = lim_a_d;

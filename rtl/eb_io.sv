@@ -77,6 +77,7 @@ module eb_io
     input  logic       res_valid_i,
     input  line_addr_t res_line_i,
     output logic       close_after_o,
+    output count_t     after_count_o,
 
     // errors
     input  inj_cfg_t inj_i,
@@ -793,7 +794,16 @@ module eb_io
                      (rd_rsp_i.resp == RespOkay);
   assign res_line_o = addr_q[AddrW-1:LineOffW];
   assign res_clear_o = (state_q == HShCalc) && !replay_q && (kind_q == IoExclWrite);
+  // the count behind the access is formed ahead of the close, off the epoch decision path
   assign close_after_o = (state_q == HShClose) && !halt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_count_o <= '0;
+    end else begin
+      after_count_o <= count_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -142,6 +142,7 @@ module eb_pair
   logic io_rsp_ready;
   logic io_close_front;
   logic io_close_after;
+  count_t io_close_after_count;
   logic io_commit_defer;
   logic io_fatal;
   logic io_inj_done;
@@ -367,6 +368,7 @@ module eb_pair
       .refuse_reason_i (refuse_reason_i),
       .close_front_i   (close_front || io_close_front),
       .close_after_i   (io_close_after),
+      .after_count_i   (io_close_after_count),
       .close_margin_i  (close_margin),
       .wm_close_i      (wm_close_i),
       .reclaim_close_i (reclaim_close_i),
@@ -458,6 +460,7 @@ module eb_pair
       .res_valid_i    (res_valid_i),
       .res_line_i     (res_line_i),
       .close_after_o  (io_close_after),
+      .after_count_o  (io_close_after_count),
       .inj_i          (inj_i),
       .inj_done_o     (io_inj_done),
       .err_o          (io_err_o),

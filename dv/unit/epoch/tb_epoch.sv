@@ -90,6 +90,7 @@ module tb_epoch;
       .refuse_reason_i (refuse ? RefuseSetFull : RefuseNone),
       .close_front_i   (close_front),
       .close_after_i   (1'b0),
+      .after_count_i   ('0),
       .close_margin_i  (close_margin),
       .wm_close_i      (wm_close),
       .reclaim_close_i (reclaim_close),

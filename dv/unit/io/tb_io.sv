@@ -127,6 +127,7 @@ module tb_io;
   logic        sh_res_valid;
   line_addr_t  sh_res_line;
   logic        close_after;
+  count_t      close_after_count;
 
   eb_io #(
       .Pair(Pair)
@@ -185,6 +186,7 @@ module tb_io;
       .res_valid_i    (sh_res_valid),
       .res_line_i     (sh_res_line),
       .close_after_o  (close_after),
+      .after_count_o  (close_after_count),
       .inj_i          (inj),
       .inj_done_o     (inj_done),
       .err_o          (err),
@@ -656,6 +658,7 @@ module tb_io;
 
   // close behind a shared write
   always @(negedge clk) begin
+    if (rst_n && close_after && close_after_count != retired + 1'b1) fail("close behind the access at another count");
     if (rst_n && close_after && !after_pending) begin
       after_pending = 1'b1;
       view.boundary <= retired + 1'b1;
