@@ -77,6 +77,7 @@ module eb_io
     input  logic       res_valid_i,
     input  line_addr_t res_line_i,
     output logic       close_after_o,
+    output count_t     after_count_o,
 
     // errors
     input  inj_cfg_t inj_i,
@@ -118,18 +119,22 @@ module eb_io
   err_kind_e excl_err_unused;
   axi_resp_e excl_resp_unused;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // only the class of an exclusive access is needed, capture has already checked its shape
   eb_capture_class u_excl_class (
-      .addr_i  (io_req_i.addr),
-      .len_i   (io_req_i.len),
-      .size_i  (io_req_i.size),
-      .burst_i (io_req_i.burst),
-      .atomic_i(1'b1),
-      .fw_i    (fw_i),
-      .domain_i(domain_i),
-      .cls_o   (excl_cls),
-      .err_o   (excl_err_unused),
-      .resp_o  (excl_resp_unused)
+      .addr_i    (io_req_i.addr),
+      .len_i     (io_req_i.len),
+      .size_i    (io_req_i.size),
+      .burst_i   (io_req_i.burst),
+      .atomic_i  (1'b1),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (excl_cls),
+      .err_o     (excl_err_unused),
+      .resp_o    (excl_resp_unused),
+      .burst_ok_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign excl_shared = (excl_cls == ClsAtomShared);
   assign req_dw = io_req_valid_i && (io_req_i.kind == IoDevWrite);
@@ -162,10 +167,11 @@ module eb_io
   assign rsp_push_dw = dw_accept && io_req_i.last;
 
   eb_io_hold u_hold (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .push_i         (dw_accept),
-      .push_beat_i    ('{
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(dw_accept),
+      .push_beat_i(
+      '{
           addr: io_req_i.addr,
           len: io_req_i.len,
           size: io_req_i.size,
@@ -174,23 +180,24 @@ module eb_io
           strb: io_req_i.strb,
           last: io_req_i.last,
           epoch: io_req_i.epoch
-      }),
-      .free_o         (hold_free),
-      .view_i         (view_i),
-      .discard_i      (discard_i),
-      .epoch_i        (epoch_i),
-      .oldest_i       (oldest_q),
-      .has_open_o     (hold_has_open),
-      .undrained_i    (undrained_i),
-      .dwr_valid_o    (dwr_valid_o),
-      .dwr_o          (dwr_o),
-      .dwr_ready_i    (dwr_ready_i),
+      }
+      ),
+      .free_o(hold_free),
+      .view_i(view_i),
+      .discard_i(discard_i),
+      .epoch_i(epoch_i),
+      .oldest_i(oldest_q),
+      .has_open_o(hold_has_open),
+      .undrained_i(undrained_i),
+      .dwr_valid_o(dwr_valid_o),
+      .dwr_o(dwr_o),
+      .dwr_ready_i(dwr_ready_i),
       .dwr_rsp_valid_i(dwr_rsp_valid_i),
-      .dwr_rsp_i      (dwr_rsp_i),
-      .idle_o         (hold_idle),
-      .store_i        (store_i),
-      .store_epoch_i  (store_epoch_i),
-      .commit_defer_o (commit_defer_o)
+      .dwr_rsp_i(dwr_rsp_i),
+      .idle_o(hold_idle),
+      .store_i(store_i),
+      .store_epoch_i(store_epoch_i),
+      .commit_defer_o(commit_defer_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,6 +258,7 @@ module eb_io
   logic lock_logged_q;
   count_t lock_count_q;
   logic log_put;
+  addr_t ird_rsp_addr;
   logic sh_write_need;
   data_t put_data;
   axi_resp_e put_resp;
@@ -442,7 +450,7 @@ module eb_io
           end
         end else if (issue_ok) begin
           log_alloc = 1'b1;
-          state_d = HWait;
+          state_d   = HWait;
         end
       end
       HWait: begin
@@ -452,7 +460,7 @@ module eb_io
       end
       HOut: begin
         if (rsp_room) begin
-          log_rd = 1'b1;
+          log_rd  = 1'b1;
           state_d = HOutWait;
         end
       end
@@ -490,7 +498,7 @@ module eb_io
         end
       end
       HShLog: begin
-        log_rd = 1'b1;
+        log_rd  = 1'b1;
         state_d = HShLogWait;
       end
       HShLogWait: begin
@@ -519,7 +527,7 @@ module eb_io
       end
       HShReadWait: begin
         if (amo_rsp_take_o) begin
-          state_d = (kind_q == IoExclRead) ? HRsp : HShCalc;
+          state_d   = (kind_q == IoExclRead) ? HRsp : HShCalc;
           log_alloc = (kind_q == IoExclRead);
         end
       end
@@ -662,8 +670,7 @@ module eb_io
       end
       if ((state_q == HShLock) && lock_held_i && !replay_q && (kind_q == IoExclWrite)) begin
         sc_ok_q <= res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW]);
-        resp_q  <= (res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW])) ? RespExOkay :
-                   RespOkay;
+        resp_q <= (res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW])) ? RespExOkay : RespOkay;
       end
       if (state_q == HShCalc) begin
         b_owed_q <= 1'b1;
@@ -680,7 +687,7 @@ module eb_io
 
       // old value of a private atomic or exclusive
       if (amo_rsp_take_o) begin
-        old_q <= rd_rsp_i.data;
+        old_q  <= rd_rsp_i.data;
         resp_q <= (rd_rsp_i.resp == RespOkay) ? RespOkay : RespSlvErr;
         if (kind_q == IoExclRead) begin
           r_owed_q <= 1'b1;
@@ -742,6 +749,7 @@ module eb_io
       .ird_ready_i    (ird_ready_i),
       .ird_rsp_valid_i(ird_rsp_valid_i),
       .ird_rsp_i      (ird_rsp_i),
+      .ird_rsp_addr_o (ird_rsp_addr),
       .put_i          (log_put),
       .put_idx_i      (log_alloc_idx),
       .put_data_i     (put_data),
@@ -786,7 +794,16 @@ module eb_io
                      (rd_rsp_i.resp == RespOkay);
   assign res_line_o = addr_q[AddrW-1:LineOffW];
   assign res_clear_o = (state_q == HShCalc) && !replay_q && (kind_q == IoExclWrite);
+  // the count behind the access is formed ahead of the close, off the epoch decision path
   assign close_after_o = (state_q == HShClose) && !halt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_count_o <= '0;
+    end else begin
+      after_count_o <= count_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -808,14 +825,9 @@ module eb_io
   end
 
   // responses
-  assign rsp_in = rsp_push_dw ? io_rsp_t'{
-          is_b: 1'b1,
-          id: io_req_i.id,
-          data: '0,
-          resp: RespOkay,
-          last: 1'b1,
-          gen: io_req_i.gen
-      } : rsp_head;
+  assign rsp_in = rsp_push_dw ? io_rsp_t
+'{is_b: 1'b1, id: io_req_i.id, data: '0, resp: RespOkay, last: 1'b1, gen: io_req_i.gen}
+      : rsp_head;
 
   eb_fifo #(
       .Width($bits(io_rsp_t)),
@@ -833,24 +845,17 @@ module eb_io
       .count_o     (rsp_count)
   );
 
-  // error events: log ecc and manager errors of device reads, then refused shared accesses
+  // error events: log ecc first, a manager error of a device read waits one cycle behind it
   err_evt_t err_q;
   err_evt_t err_hold_q;
   err_evt_t mgr_evt;
-  err_evt_t refuse_evt;
 
   always_comb begin
     mgr_evt = '0;
     mgr_evt.valid = ird_rsp_valid_i && (ird_rsp_i.resp != RespOkay);
     mgr_evt.kind = ErrMgrResp;
     mgr_evt.pair = Pair;
-    mgr_evt.addr = ird_o.addr;
-    refuse_evt = '0;
-    refuse_evt.valid = head_take && ((io_req_i.kind == IoAtomShared) ||
-        (((io_req_i.kind == IoExclRead) || (io_req_i.kind == IoExclWrite)) && excl_shared));
-    refuse_evt.kind = ErrMgrResp;
-    refuse_evt.pair = Pair;
-    refuse_evt.addr = io_req_i.addr;
+    mgr_evt.addr = ird_rsp_addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -859,15 +864,13 @@ module eb_io
       err_hold_q <= '0;
     end else if (log_err.valid) begin
       err_q      <= log_err;
-      err_hold_q <= mgr_evt.valid ? mgr_evt : refuse_evt;
+      err_hold_q <= mgr_evt;
     end else if (err_hold_q.valid) begin
       err_q      <= err_hold_q;
-      err_hold_q <= mgr_evt.valid ? mgr_evt : refuse_evt;
-    end else if (mgr_evt.valid) begin
-      err_q      <= mgr_evt;
-      err_hold_q <= refuse_evt;
+      err_hold_q <= mgr_evt;
     end else begin
-      err_q <= refuse_evt;
+      err_q      <= mgr_evt;
+      err_hold_q <= '0;
     end
   end
 
@@ -879,9 +882,9 @@ module eb_io
   assign unused = ^{cmp_i, excl_err_unused, excl_resp_unused, log_hit_len, log_busy_unused,
                     rd_rsp_i.id, rd_rsp_i.gen, rd_rsp_i.last, idx_q};
 
-  `EB_ASSERT(CountStableWhileWaiting,
-             ((state_q == HLook) || (state_q == HWait)) && !halt_i && !view_i.restart |->
-             retired_i == count_q)
+  `EB_ASSERT(
+      CountStableWhileWaiting,
+      ((state_q == HLook) || (state_q == HWait)) && !halt_i && !view_i.restart |-> retired_i == count_q)
   `EB_ASSERT(AmoWriteWithAccept,
              amo_wr_valid_o && amo_wr_ready_i && (state_q == HWrite) |-> io_req_ready_o)
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)
@@ -889,6 +892,7 @@ module eb_io
              amo_rsp_take_o |-> rd_wait_q && ((state_q == HReadWait) || (state_q == HShReadWait)))
   `EB_ASSERT(LockOwnHeld, lock_own_q |-> lock_held_i)
   `EB_ASSERT(SharedWriteLocked, sh_write |-> lock_held_i)
+  `EB_ASSERT(ErrHoldNotLost, log_err.valid |-> !err_hold_q.valid)
   `EB_ASSERT(AheadNoWrap, !(ahead_q == '1 && cap_rd_fire_i))
 
 endmodule

@@ -44,18 +44,18 @@ module eb_pair
     output logic    rd_rsp_ready_o,
 
     // device accesses and atomics
-    input  line_cnt_t undrained_i,
-    output logic      dwr_valid_o,
-    output mwr_req_t  dwr_o,
-    input  logic      dwr_ready_i,
-    input  logic      dwr_rsp_valid_i,
-    input  mwr_rsp_t  dwr_rsp_i,
-    output logic      ird_valid_o,
-    output mrd_req_t  ird_o,
-    input  logic      ird_ready_i,
-    input  logic      ird_rsp_valid_i,
-    input  mrd_rsp_t  ird_rsp_i,
-    input  logic      commit_defer_i,
+    input  line_cnt_t  undrained_i,
+    output logic       dwr_valid_o,
+    output mwr_req_t   dwr_o,
+    input  logic       dwr_ready_i,
+    input  logic       dwr_rsp_valid_i,
+    input  mwr_rsp_t   dwr_rsp_i,
+    output logic       ird_valid_o,
+    output mrd_req_t   ird_o,
+    input  logic       ird_ready_i,
+    input  logic       ird_rsp_valid_i,
+    input  mrd_rsp_t   ird_rsp_i,
+    input  logic       commit_defer_i,
     output logic       lock_req_o,
     output line_addr_t lock_line_o,
     output logic       lock_release_o,
@@ -142,6 +142,7 @@ module eb_pair
   logic io_rsp_ready;
   logic io_close_front;
   logic io_close_after;
+  count_t io_close_after_count;
   logic io_commit_defer;
   logic io_fatal;
   logic io_inj_done;
@@ -367,6 +368,7 @@ module eb_pair
       .refuse_reason_i (refuse_reason_i),
       .close_front_i   (close_front || io_close_front),
       .close_after_i   (io_close_after),
+      .after_count_i   (io_close_after_count),
       .close_margin_i  (close_margin),
       .wm_close_i      (wm_close_i),
       .reclaim_close_i (reclaim_close_i),
@@ -458,6 +460,7 @@ module eb_pair
       .res_valid_i    (res_valid_i),
       .res_line_i     (res_line_i),
       .close_after_o  (io_close_after),
+      .after_count_o  (io_close_after_count),
       .inj_i          (inj_i),
       .inj_done_o     (io_inj_done),
       .err_o          (io_err_o),
