@@ -670,8 +670,10 @@ closed in front at the count after the main core took the interrupt there
 ``limit`` in the first cycle in which its count reaches the logged count.
 
 A rollback keeps the entry, and the restart delivers it again with the
-``restart`` pulse, before either core retires an instruction. New pending
-interrupts wait until the entry is dropped.
+``restart`` pulse, before either core retires an instruction. A delivery
+decided in the cycle before a halt comes in the first cycle of the halt. The
+cores drop it with any other untaken interrupt (K7), and it comes again with
+the restart. New pending interrupts wait until the entry is dropped.
 
 One entry is enough, because a pending interrupt is never dropped while the
 entry is held. It waits, and it keeps closing epochs with the margin, so the

@@ -78,6 +78,7 @@ module tb_irq;
   logic        [NumPairs-1:0] restore_start;
   logic        [NumPairs-1:0] restore_done;
   logic        [NumPairs-1:0] close_req;
+  err_evt_t    [NumPairs-1:0] mm;
   epoch_t      [NumCores-1:0] core_epoch;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -111,7 +112,7 @@ module tb_irq;
         .reclaim_close_i (1'b0),
         .irq_close_i     (irq_close[p]),
         .cmp_i           (cmp[p]),
-        .mismatch_i      ('0),
+        .mismatch_i      (mm[p]),
         .gather_valid_i  (1'b0),
         .gather_epoch_i  ('0),
         .flush_o         (),
@@ -200,7 +201,8 @@ module tb_irq;
   longint front_at        [NumPairs];
   bit     front_closed    [NumPairs];
   int     front_wait      [NumPairs];
-  bit     front_bnd       [NumPairs] [longint];
+  longint front_bnd       [NumPairs];
+  longint front_bnd_prev  [NumPairs];
   int     ep_a            [NumPairs];
   longint sig_at          [NumPairs];
   bit     sig_told        [NumPairs];
@@ -252,6 +254,7 @@ module tb_irq;
   int     n_fence;
   int     n_resets;
   int     n_first_cycle;
+  int     n_halt_deliveries;
 
   // control inputs of the epoch units, registered from the core models at each edge
   count_t [NumCores-1:0] cnt_q;
@@ -318,7 +321,8 @@ module tb_irq;
       front_at[p] = -1;
       front_closed[p] = 0;
       front_wait[p] = 0;
-      front_bnd[p].delete();
+      front_bnd[p] = -1;
+      front_bnd_prev[p] = -1;
       wfi_at[p] = -1;
       wfi_wait[p] = 0;
       wake[p] = 0;
@@ -332,6 +336,7 @@ module tb_irq;
       log_inst[p] = -1;
       pend_ras[p] = -1;
       cmp[p] = '0;
+      mm[p] = '0;
       refuse[p] = 0;
       wm_close[p] = 0;
       restore_done[p] = 0;
@@ -485,7 +490,7 @@ module tb_irq;
           prev_retired[2*p+1] != longint'(prev_view[p].boundary))
         fail($sformatf("pair %0d: delivery before either core reached boundary %0d", p,
                        prev_view[p].boundary));
-      if (prev_view[p].front || front_bnd[p].exists(longint'(prev_view[p].boundary))) begin
+      if (prev_view[p].front || front_bnd_prev[p] == longint'(prev_view[p].boundary)) begin
         if (dcount != longint'(prev_view[p].boundary) + 1) begin
           fail($sformatf("pair %0d: front-closed boundary %0d, delivered at %0d", p,
                          prev_view[p].boundary, dcount));
@@ -671,6 +676,7 @@ module tb_irq;
           if (log_inst[p] >= 0 && !irq_valid[p])
             fail($sformatf("pair %0d: restart without the logged interrupt", p));
         end
+        if (irq_valid[p] && halt[p]) n_halt_deliveries++;
         if (irq_valid[p]) check_delivery(p);
         if (commit[p]) on_commit(p, int'(commit_epoch[p]));
         if (discard[p]) begin
@@ -701,16 +707,22 @@ module tb_irq;
         end
       end
 
-      // checker take before a close in front at a delivered count
+      // closes in front as the epoch unit reports them; the end keeps that property until it
+      // moves or commits, also across a rollback (Q2), and the checker must have taken an
+      // interrupt delivered at that count (Q6)
       for (int p = 0; p < NumPairs; p++) begin
-        if (front_at[p] >= 0 && !front_closed[p] && lim_of(2 * p) == front_at[p] &&
-            prev_limit[2*p] > front_at[p] && front_wait[p] > 0) begin
-          front_closed[p] = 1;
-          front_bnd[p][front_at[p]] = 1;
-          if (held[2*p+1] >= 0 && insts[held[2*p+1]].count == front_at[p] &&
-              cnt[2*p] == front_at[p])
+        bit front_event;
+        front_event = view[p].front && view[p].running &&
+            !(prev_view[p].front && prev_view[p].boundary == view[p].boundary);
+        front_bnd_prev[p] = front_bnd[p];
+        if (commit[p] || fenced[p] || view[p].boundary != prev_view[p].boundary) front_bnd[p] = -1;
+        if (view[p].front) front_bnd[p] = longint'(view[p].boundary);
+        if (front_event) begin
+          if (front_at[p] == longint'(view[p].boundary)) front_closed[p] = 1;
+          if (held[2*p+1] >= 0 && insts[held[2*p+1]].count == longint'(view[p].boundary) &&
+              cnt[2*p] == longint'(view[p].boundary))
             fail($sformatf("pair %0d: closed in front at %0d before the checker's take", p,
-                           front_at[p]));
+                           view[p].boundary));
         end
         if (front_hold[p] && refuse[p]) n_holds++;
       end
@@ -747,6 +759,14 @@ module tb_irq;
         ack_q[c] <= ack[c];
       end
       for (int p = 0; p < NumPairs; p++) begin
+        // a mismatch in the cycle a core reaches the boundary meets a delivery decided there
+        mm[p] <= '0;
+        if (!directed && traffic && upset_rate > 0 && !halt[p] &&
+            (cnt[2*p] == longint'(view[p].boundary) || cnt[2*p+1] == longint'(view[p].boundary))
+            && chance(20)) begin
+          mm[p].valid <= 1'b1;
+          mm[p].kind  <= ErrMmData;
+        end
         prev_view[p] = view[p];
         drive_sig(p);
         restore_done[p] <= 1'b0;
@@ -761,7 +781,6 @@ module tb_irq;
           if (fence_left[p] == 0) begin
             fence_clear[p] <= 1'b1;
             after_fence[p] = 1;
-            front_bnd[p].delete();
             ep_a[p] = 0;
           end
         end
@@ -1063,7 +1082,8 @@ module tb_irq;
              n_deliveries, n_front_deliveries, n_replays, n_commit_drops);
     $display("rollbacks %0d, fences %0d, hold cycles %0d, corrected %0d, fatal %0d, resets %0d",
              n_rollbacks, n_fence, n_holds, n_corrected, n_fatal, n_resets);
-    $display("early ends at wfi %0d, wakes %0d", n_wfi_ends, n_wfi_wakes);
+    $display("early ends at wfi %0d, wakes %0d, deliveries in a halt's first cycle %0d",
+             n_wfi_ends, n_wfi_wakes, n_halt_deliveries);
     if (n_deliveries < 50 || n_replays == 0 || n_front_deliveries == 0 || n_holds == 0 ||
         n_first_cycle != 2 || n_wfi_ends == 0 || n_wfi_wakes == 0)
       fail("scenario coverage too low");
