@@ -47,6 +47,7 @@ module eb_compare_sig
   ckpt_word_t                crc_q;
   ckpt_word_t                crc_next;
   logic                      last_word;
+  logic                      word_take;
 
   logic                      mark_valid;
   logic       [   MarkW-1:0] mark_data;
@@ -62,8 +63,10 @@ module eb_compare_sig
   logic       [         1:0] res_cnt;
   logic       [    ResW-1:0] res_data;
 
+  // words that arrive with no marker waiting are the rest of a stream that a discard cut off
+  assign word_take = word_valid_i && (mark_valid || marker_i) && !flush_i;
   assign crc_next  = crc_step(crc_q, word_i);
-  assign last_word = word_valid_i && (word_cnt_q == WordCntW'(CkptWords - 1));
+  assign last_word = word_take && (word_cnt_q == WordCntW'(CkptWords - 1));
 
   // markers waiting for their stream
   eb_fifo #(
@@ -78,7 +81,7 @@ module eb_compare_sig
       .push_ready_o(mark_push_ready),
       .pop_valid_o (mark_valid),
       .pop_data_o  (mark_data),
-      .pop_ready_i (last_word && !flush_i),
+      .pop_ready_i (last_word),
       .count_o     (mark_cnt)
   );
 
@@ -90,7 +93,7 @@ module eb_compare_sig
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
-      .push_valid_i(last_word && mark_valid && !flush_i),
+      .push_valid_i(last_word && mark_valid),
       .push_data_i ({mark_data, crc_next}),
       .push_ready_o(res_push_ready),
       .pop_valid_o (res_valid_o),
@@ -108,7 +111,7 @@ module eb_compare_sig
     end else if (flush_i) begin
       word_cnt_q <= '0;
       crc_q      <= '0;
-    end else if (word_valid_i) begin
+    end else if (word_take) begin
       word_cnt_q <= last_word ? '0 : word_cnt_q + 1'b1;
       crc_q      <= last_word ? '0 : crc_next;
     end
@@ -116,7 +119,7 @@ module eb_compare_sig
 
   assign busy_o = (word_cnt_q != '0) || (mark_cnt != '0) || (res_cnt != '0);
 
-  `EB_ASSERT(a_mark_room, marker_i |-> mark_push_ready)
+  `EB_ASSERT(a_mark_room, marker_i && !flush_i |-> mark_push_ready)
   `EB_ASSERT(a_res_room, last_word |-> res_push_ready)
   `EB_ASSERT(a_stream_has_marker, last_word |-> mark_valid)
 

@@ -1006,6 +1006,45 @@ module tb_compare;
     end
   endtask
 
+  // a rollback in the middle of both checkpoint streams, whose rest arrives after the discard
+  // with no marker: those words are no stream, and the next epochs compare as usual
+  task automatic test_stream_cut();
+    logic [63:0] main_rest[$];
+    logic [63:0] chk_rest[$];
+    int n;
+    do_discard();
+    for (int i = 0; i < CkptWords; i++) ck_main_words.push_back({$urandom, $urandom});
+    ck_chk_words = ck_main_words;
+    ck_main_idx  = 0;
+    ck_chk_idx   = 0;
+    set_policy(0, 0, 0, 0, 0, 100, 100, -1);
+    @(negedge clk);
+    ctrl_main.marker = 1'b1;
+    ctrl_chk.marker  = 1'b1;
+    #1;
+    n = rnd(20, CkptWords - 4);
+    while (ck_main_idx < n || ck_chk_idx < n - 3) cycle();
+    main_rest = ck_main_words[ck_main_idx:$];
+    chk_rest  = ck_chk_words[ck_chk_idx:$];
+    do_discard();
+    ck_main_words = main_rest;
+    ck_chk_words = chk_rest;
+    ck_main_idx = 0;
+    ck_chk_idx = 0;
+    while (ck_main_idx < ck_main_words.size() || ck_chk_idx < ck_chk_words.size()) cycle();
+    repeat (4) cycle();
+    if (status.sig_valid) begin
+      $error("stream cut: the rest of a discarded stream gave a signature result");
+      errors++;
+    end
+    expect_no_mismatch("stream cut");
+    for (int e = 0; e < 3; e++) begin
+      send_ckpt(0, 0, epoch_t'(e));
+      expect_no_mismatch("after a cut stream");
+    end
+    do_discard();
+  endtask
+
   task automatic test_discard_mid();
     do_discard();
     for (int i = 0; i < 40; i++) add_write(rnd(1, 4), 4'd2);
@@ -1156,6 +1195,7 @@ module tb_compare;
     test_signatures();
     test_force();
     test_discard_mid();
+    test_stream_cut();
     test_reset_mid();
     test_reset_marker(1);
     test_reset_marker(0);
