@@ -102,8 +102,6 @@ otherwise                                  ``ClsCache``         store buffer (wr
 
 An atomic in a device region is classified as an atomic. The domain is the
 pair's PAIR_CTRL.domain, stamped by the block and never taken from the core.
-A change of the region table or of the domain applies to every request
-accepted from the second cycle after the register write on.
 
 Bursts and response codes
 -------------------------
@@ -165,10 +163,13 @@ for another line waits for the buffer lookup, which serves one new line per
 cycle for all pairs in round robin. The first beat of a cacheable write can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
 as the core's previous AW, and one cycle later otherwise. The first beat of a
-device write or atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
-outstanding R beats (accepted reads whose last beat has not been returned),
-including its own, stay at or below 64. The checker's requests are accepted
-when they can be compared with the main core's (see Checker).
+device write or atomic is accepted one cycle after its AW at the earliest. A
+read is accepted only while the core's outstanding R beats (accepted reads
+whose last beat has not been returned), including its own, stay at or below
+64. The checker's requests are accepted when they can be compared with the
+main core's (see Checker). A change of the region table or of the domain
+applies to every request accepted from the second cycle after the register
+write on.
 
 Three kinds of main-core request must be the first instruction of their epoch:
 a device read, a shared atomic (including a shared load-reserved and
