@@ -136,6 +136,8 @@ module eb_capture
 
   assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
 
+  // verilator lint_off PINCONNECTEMPTY
+  // the region attributes are folded into the class
   eb_capture_class u_aw_class (
       .addr_i    (axi_req_i.aw.addr),
       .len_i     (axi_req_i.aw.len),
@@ -147,8 +149,11 @@ module eb_capture
       .cls_o     (aw_cls),
       .err_o     (aw_err),
       .resp_o    (aw_resp),
-      .burst_ok_o(aw_burst_ok)
+      .burst_ok_o(aw_burst_ok),
+      .device_o  (),
+      .shared_o  ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // page of the last aw
   logic       page_hit;
@@ -225,7 +230,9 @@ module eb_capture
       .cls_o     (ar_cls),
       .err_o     (ar_err),
       .resp_o    (ar_resp),
-      .burst_ok_o()
+      .burst_ok_o(),
+      .device_o  (),
+      .shared_o  ()
   );
   // verilator lint_on PINCONNECTEMPTY
 

@@ -13,7 +13,9 @@ module eb_capture_class
     output req_class_e       cls_o,
     output err_kind_e        err_o,
     output axi_resp_e        resp_o,
-    output logic             burst_ok_o
+    output logic             burst_ok_o,
+    output logic             device_o,
+    output logic             shared_o
 );
 
   localparam logic [2:0] FullSize = 3'($clog2(StrbW));
@@ -80,14 +82,18 @@ module eb_capture_class
     end
   end
 
+  // an atomic in a device region is still an atomic
   always_comb begin
-    if (region.device) begin
-      cls_o = ClsDevice;
-    end else if (atomic_i) begin
+    if (atomic_i) begin
       cls_o = region.shared ? ClsAtomShared : ClsAtomPriv;
+    end else if (region.device) begin
+      cls_o = ClsDevice;
     end else begin
       cls_o = ClsCache;
     end
   end
+
+  assign device_o = region.device;
+  assign shared_o = region.shared;
 
 endmodule

@@ -28,16 +28,18 @@ module eb_capture_page
   // one cycle late
   localparam logic [2:0] FullSize = 3'($clog2(StrbW));
 
-  logic       [AddrW-1:RegionGranW] page_q;
-  logic                             page_valid_q;
-  logic                             ready_q;
-  logic                             same_page;
-  req_class_e                       lookup_cls;
-  err_kind_e                        lookup_err;
-  axi_resp_e                        lookup_resp;
-  req_class_e                       region_cls_q;
-  err_kind_e                        region_err_q;
-  axi_resp_e                        region_resp_q;
+  logic      [AddrW-1:RegionGranW] page_q;
+  logic                            page_valid_q;
+  logic                            ready_q;
+  logic                            same_page;
+  logic                            lookup_device;
+  logic                            lookup_shared;
+  err_kind_e                       lookup_err;
+  axi_resp_e                       lookup_resp;
+  logic                            device_q;
+  logic                            shared_q;
+  err_kind_e                       region_err_q;
+  axi_resp_e                       region_resp_q;
 
   assign same_page = page_valid_q && (addr_i[AddrW-1:RegionGranW] == page_q);
 
@@ -56,30 +58,34 @@ module eb_capture_page
   end
 
   // verilator lint_off PINCONNECTEMPTY
-  // the lookup takes a legal shape and an atomic, so its class tells device and shared apart; the
-  // burst check and the atomic flag are the incoming aw's own
+  // the lookup takes a legal shape and gives the region's attributes; the burst check and the
+  // atomic flag are the incoming aw's own
   eb_capture_class u_page_class (
       .addr_i    ({page_q, RegionGranW'(0)}),
       .len_i     (8'd0),
       .size_i    (FullSize),
       .burst_i   (BurstIncr),
-      .atomic_i  (1'b1),
+      .atomic_i  (1'b0),
       .fw_i      (fw_i),
       .domain_i  (domain_i),
-      .cls_o     (lookup_cls),
+      .cls_o     (),
       .err_o     (lookup_err),
       .resp_o    (lookup_resp),
-      .burst_ok_o()
+      .burst_ok_o(),
+      .device_o  (lookup_device),
+      .shared_o  (lookup_shared)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_cls_q  <= ClsCache;
+      device_q      <= 1'b0;
+      shared_q      <= 1'b0;
       region_err_q  <= ErrNone;
       region_resp_q <= RespOkay;
     end else begin
-      region_cls_q  <= lookup_cls;
+      device_q      <= lookup_device;
+      shared_q      <= lookup_shared;
       region_err_q  <= lookup_err;
       region_resp_q <= lookup_resp;
     end
@@ -88,8 +94,11 @@ module eb_capture_page
   assign hit_o = ready_q && same_page;
 
   always_comb begin
-    cls_o = region_cls_q;
-    if ((region_cls_q != ClsDevice) && !atomic_i) begin
+    if (atomic_i) begin
+      cls_o = shared_q ? ClsAtomShared : ClsAtomPriv;
+    end else if (device_q) begin
+      cls_o = ClsDevice;
+    end else begin
       cls_o = ClsCache;
     end
     err_o  = region_err_q;

@@ -155,8 +155,8 @@ module tb_capture_env
       v.err  = ErrBurst;
     end
     if (hit >= 0) begin
-      if (fw[hit].device) v.cls = ClsDevice;
-      else if (atomic) v.cls = fw[hit].shared ? ClsAtomShared : ClsAtomPriv;
+      if (atomic) v.cls = fw[hit].shared ? ClsAtomShared : ClsAtomPriv;
+      else if (fw[hit].device) v.cls = ClsDevice;
     end
     return v;
   endfunction
@@ -1045,6 +1045,8 @@ module tb_capture_env
     front_pct = 100;
     repeat (2) cycle();
     if (close_front) fail($sformatf("%s: close_front stays at the front", what));
+    // a held write of up to four beats is taken one beat a cycle
+    for (int i = 0; i < 4 && !is_read && w_burst == wr_before; i++) cycle();
     if (is_read && rd_seq == rd_before)
       fail($sformatf("%s: read not dispatched at the front", what));
     if (!is_read && w_burst == wr_before) fail($sformatf("%s: write not taken at the front", what));
@@ -1064,6 +1066,10 @@ module tb_capture_env
     single_region(0, 0);
     add_write(1, 0, 1, 6'h10);
     front_case("private atomic", 0, 0);
+
+    single_region(1, 1);
+    add_write(1, 1, 1, 6'h10);
+    front_case("shared atomic in a device region", 0, 1);
 
     single_region(0, 0);
     add_write(1, 0, 0);
