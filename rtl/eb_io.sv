@@ -132,7 +132,9 @@ module eb_io
       .cls_o     (excl_cls),
       .err_o     (excl_err_unused),
       .resp_o    (excl_resp_unused),
-      .burst_ok_o()
+      .burst_ok_o(),
+      .device_o  (),
+      .shared_o  ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
