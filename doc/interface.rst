@@ -730,6 +730,41 @@ line fails the firewall at drain   none        firewall (ErrFirewall)  continues
 forced mismatch (ERR_INJECT)       none        mismatch (ErrForced)    rolls back
 =================================  ==========  ======================  ================================================
 
+Store buffer lookup
+===================
+
+A write beat for a line that is not in the pair's gather register needs a
+lookup of its set. The lookup takes three cycles after the beat is presented
+and serves one new line per cycle for all pairs, in round robin among the
+beats that wait. Its result is one of these:
+
+==========  ==============================================================
+Result      Condition
+==========  ==============================================================
+hit         the pair's own open line of the beat's epoch is in the set
+allocate    a free way exists, the set rule holds and quota permits
+refuse      set full, set rule or quota (the epoch closes in front)
+==========  ==============================================================
+
+A lookup whose set sees an allocation, a free, a commit or a discard while it
+is in flight is repeated.
+
+While a pair writes a line, the lookup also looks up the next line (the
+following 64-byte address, in the same epoch) in a cycle that no waiting beat
+wants, and holds the result for that pair. When the first beat of that line
+arrives, it is accepted in its first cycle from the held result. A held result
+is dropped, and the beat then waits for the normal lookup, when any of these
+occurs before the beat is accepted:
+
+* an allocation, a free or a refused allocation in its set,
+* a commit or a discard of any pair,
+* a change of the set of active pairs.
+
+A held result that would allocate waits one cycle when a waiting beat
+allocates in the same cycle, so the block allocates at most one line per
+cycle. A result of refuse is not held. A pair that stores to consecutive lines
+is therefore accepted at one beat per cycle across line boundaries.
+
 Performance
 ===========
 
@@ -741,6 +776,7 @@ Drain port use while committed data waits                90% of write beats
 Healthy pair's drained bytes per 10,000 cycles           within 5% of weight share
 Fatal error to NMI / fault_n                             24 / 48 cycles
 Write acceptance, one pair, within a line                1 beat per cycle
+Write acceptance, one pair, consecutive lines            1 beat per cycle
 New-line lookups, all pairs                              1 per cycle
 =======================================================  ==========================
 

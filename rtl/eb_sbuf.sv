@@ -137,7 +137,7 @@ module eb_sbuf
   eb_sbuf_lookup u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .wr_valid_i     (wr_valid_i),
+      .wr_valid_i     (PairSlots'(wr_valid_i)),
       .wr_i           (wr_i),
       .need_i         (need),
       .inflight_o     (inflight),

@@ -176,8 +176,18 @@ module eb_sbuf_lines
 
   assign lines_o = lines_q;
 
+  // a new line links to every held copy of its tag in the set
+  way_mask_t alloc_same_now;
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      alloc_same_now[w] = (lines_q[line_index(alloc_i.set, way_t'(w))].state != LnFree) &&
+          (lines_q[line_index(alloc_i.set, way_t'(w))].tag == alloc_i.tag);
+    end
+  end
+
   `EB_ASSERT(AllocIntoFree, alloc_i.valid |-> lines_q[line_index(alloc_i.set, alloc_i.way
                             )].state == LnFree)
+  `EB_ASSERT(AllocSameCurrent, alloc_i.valid |-> alloc_i.same == alloc_same_now)
   `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)
   `EB_ASSERT(DrainFreeOfDraining,
              drain_free_valid_i |-> lines_q[drain_free_line_i].state == LnDrain)

@@ -7,8 +7,8 @@ module eb_sbuf_lookup
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic    [NumPairs-1:0] wr_valid_i,
-    input  sb_wr_t  [NumPairs-1:0] wr_i,
+    input  logic    [PairSlots-1:0] wr_valid_i,
+    input  sb_wr_t  [ NumPairs-1:0] wr_i,
     input  logic    [NumPairs-1:0] need_i,
     output logic    [NumPairs-1:0] inflight_o,
     output gather_t [NumPairs-1:0] swap_o,
@@ -39,6 +39,7 @@ module eb_sbuf_lookup
 
   typedef struct packed {
     logic   valid;
+    logic   ahead;
     logic   dirty;
     pair_t  pair;
     set_t   set;
@@ -48,6 +49,7 @@ module eb_sbuf_lookup
 
   typedef struct packed {
     logic                valid;
+    logic                ahead;
     logic                dirty;
     pair_t               pair;
     set_t                set;
@@ -63,6 +65,7 @@ module eb_sbuf_lookup
 
   typedef struct packed {
     logic      valid;
+    logic      ahead;
     logic      dirty;
     pair_t     pair;
     set_t      set;
@@ -74,6 +77,18 @@ module eb_sbuf_lookup
     way_mask_t same;
     way_mask_t blocking;
   } dec_t;
+
+  // lookahead result held for the pair's next line
+  typedef struct packed {
+    logic       valid;
+    logic       alloc;
+    set_t       set;
+    tag_t       tag;
+    epoch_t     epoch;
+    way_t       way;
+    way_mask_t  same;
+    line_addr_t next;
+  } hold_t;
 
   req_t l1_q;
   view_t l2_q;
@@ -90,18 +105,37 @@ module eb_sbuf_lookup
   logic [NumPairs-1:0] may_alloc_q;
   logic [NumPairs-1:0] active_q;
 
+  hold_t [NumPairs-1:0] hold_q;
+  hold_t [NumPairs-1:0] hold_d;
+  logic [NumPairs-1:0] ahead_pend_q;
+  logic [NumPairs-1:0] ahead_pend_d;
+  logic [NumPairs-1:0] ahead_fly_q;
+  logic [NumPairs-1:0] ahead_fly_d;
+  line_addr_t [NumPairs-1:0] ahead_line_q;
+  line_addr_t [NumPairs-1:0] ahead_line_d;
+  epoch_t [NumPairs-1:0] ahead_epoch_q;
+  epoch_t [NumPairs-1:0] ahead_epoch_d;
+
   pair_t rr_ptr_q;
+  pair_t ahead_ptr_q;
+  pair_t take_ptr_q;
   way_t way_ptr_q;
 
   logic any_epoch_event;
+  logic active_change;
+  logic global_change;
   set_t free_set;
   logic [NumPairs-1:0] presented_match;
+  line_addr_t [NumPairs-1:0] wr_line;
 
   assign any_epoch_event = (|commit_i) || (|discard_i);
+  assign active_change = active_i != active_q;
+  assign global_change = any_epoch_event || active_change;
   assign free_set = free_pend_set_i;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_match
-    assign presented_match[p] = wr_valid_i[p] && (wr_i[p].addr[AddrW-1:LineOffW] == ref_line_q[p]) &&
+    assign wr_line[p] = wr_i[p].addr[AddrW-1:LineOffW];
+    assign presented_match[p] = wr_valid_i[p] && (wr_line[p] == ref_line_q[p]) &&
                                 (wr_i[p].epoch == ref_epoch_q[p]);
   end
 
@@ -111,21 +145,53 @@ module eb_sbuf_lookup
            (free_valid && (free_set_v == set));
   endfunction
 
-  // arbitration, one new line per cycle
-  logic [NumPairs-1:0] l0_req;
-  logic l0_valid;
-  pair_t l0_pair;
+  // anything that can change a held result: allocation, free or refusal in its set
+  function automatic logic held_set_event(set_t set, logic alloc_valid, set_t alloc_set,
+                                          logic free_valid, set_t free_set_v, logic front_valid,
+                                          set_t front_set);
+    return (alloc_valid && (alloc_set == set)) || (free_valid && (free_set_v == set)) ||
+           (front_valid && (front_set == set));
+  endfunction
 
-  assign l0_req   = need_i & ~inflight_q & ~refused_q & ~discard_i;
+  // demand lookups: a presented beat for a line the pair does not hold
+  logic [NumPairs-1:0] hold_match;
+  logic [NumPairs-1:0] ahead_match;
+  logic [NumPairs-1:0] demand_req;
+  logic demand_valid;
+  pair_t demand_pair;
+  line_addr_t demand_line;
+  epoch_t demand_epoch;
 
-  assign l0_valid = |l0_req;
-  assign l0_pair  = rr_pair(l0_req, rr_ptr_q);
+  for (genvar p = 0; p < NumPairs; p++) begin : g_demand
+    assign hold_match[p] = hold_q[p].valid && wr_valid_i[p] &&
+                           (wr_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
+                           (wr_i[p].epoch == hold_q[p].epoch);
+    // the lookahead for this line is already in the pipeline
+    assign ahead_match[p] = ahead_fly_q[p] && wr_valid_i[p] && (wr_line[p] == ahead_line_q[p]) &&
+                            (wr_i[p].epoch == ahead_epoch_q[p]);
+  end
+
+  assign demand_req   = need_i & ~inflight_q & ~refused_q & ~discard_i & ~hold_match & ~ahead_match;
+  assign demand_valid = |demand_req;
+  assign demand_pair  = rr_pair(demand_req, rr_ptr_q);
+
+  always_comb begin
+    demand_line  = '0;
+    demand_epoch = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == demand_pair) begin
+        demand_line  = wr_line[p];
+        demand_epoch = wr_i[p].epoch;
+      end
+    end
+  end
 
   // set view
   view_t l2_d;
   always_comb begin
     l2_d = '0;
     l2_d.valid = l1_q.valid;
+    l2_d.ahead = l1_q.ahead;
     l2_d.dirty = set_event(
       l1_q.dirty,
       l1_q.set,
@@ -192,6 +258,7 @@ module eb_sbuf_lookup
 
     l3_d = '0;
     l3_d.valid = l2_q.valid;
+    l3_d.ahead = l2_q.ahead;
     l3_d.dirty = set_event(
       l2_q.dirty,
       l2_q.set,
@@ -217,7 +284,7 @@ module eb_sbuf_lookup
     end else if (!rule_ok) begin
       l3_d.dec = DecRefuse;
       l3_d.reason = RefuseSetRule;
-    end else if (!may_alloc_i[l2_q.pair]) begin
+    end else if (!pair_bit(may_alloc_i, l2_q.pair)) begin
       l3_d.dec = DecRefuse;
       l3_d.reason = RefuseQuota;
     end else begin
@@ -227,26 +294,100 @@ module eb_sbuf_lookup
   end
 
   // apply, unless the set changed under the request or the beat moved on
+  line_addr_t l3_wr_line;
+  beat_idx_t l3_wr_beat;
+  epoch_t l3_wr_epoch;
+  logic l3_may_alloc;
+  logic l3_may_alloc_q;
   logic l3_live;
   logic l3_apply;
-  beat_idx_t l3_beat;
+  logic l3_alloc;
+  line_addr_t l3_next;
 
-  assign l3_live = l3_q.valid && !l3_q.dirty && !any_epoch_event &&
+  always_comb begin
+    l3_wr_line  = '0;
+    l3_wr_beat  = '0;
+    l3_wr_epoch = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == l3_q.pair) begin
+        l3_wr_line  = wr_line[p];
+        l3_wr_beat  = wr_i[p].addr[LineOffW-1:BeatOffW];
+        l3_wr_epoch = wr_i[p].epoch;
+      end
+    end
+  end
+  assign l3_may_alloc = pair_bit(may_alloc_i, l3_q.pair);
+  assign l3_may_alloc_q = pair_bit(may_alloc_q, l3_q.pair);
+  assign l3_next = {l3_q.tag, l3_q.set} + 1'b1;
+
+  assign l3_live = l3_q.valid && !l3_q.ahead && !l3_q.dirty && !any_epoch_event &&
                    !(free_pend_i && (free_set == l3_q.set)) && wr_valid_i[l3_q.pair] &&
-                   (wr_i[l3_q.pair].addr[AddrW-1:LineOffW] == {l3_q.tag, l3_q.set}) &&
-                   (wr_i[l3_q.pair].epoch == l3_q.epoch);
+                   (l3_wr_line == {l3_q.tag, l3_q.set}) && (l3_wr_epoch == l3_q.epoch);
   // quota is checked again where alloc_o is raised, because the stage-two check cannot see an
   // allocation made by the request one stage ahead
   assign l3_apply = l3_live && (l3_q.dec != DecRefuse) &&
-                    !((l3_q.dec == DecAlloc) && !may_alloc_i[l3_q.pair]);
-  assign l3_beat = wr_i[l3_q.pair].addr[LineOffW-1:BeatOffW];
+                    !((l3_q.dec == DecAlloc) && !l3_may_alloc);
+  assign l3_alloc = l3_apply && (l3_q.dec == DecAlloc);
+
+  // take a held result when the first beat of its line arrives; a demand allocation goes first
+  logic [NumPairs-1:0] take_ok;
+  logic take_valid;
+  pair_t take_pair;
+  logic take_alloc;
+  gather_t take_swap;
+  alloc_req_t take_req;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_take
+    assign take_ok[p] = hold_match[p] && need_i[p] && !inflight_q[p] && !refused_q[p] &&
+                        !discard_i[p] && !global_change &&
+                        !(free_pend_i && (free_set == hold_q[p].set)) &&
+                        !(l3_alloc && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
+                        !(front_o.valid && (front_o.set == hold_q[p].set)) &&
+                        (!hold_q[p].alloc || may_alloc_i[p]);
+  end
+
+  assign take_valid = |take_ok;
+  assign take_pair  = rr_pair(take_ok, take_ptr_q);
+
+  always_comb begin
+    take_alloc = 1'b0;
+    take_swap  = '0;
+    take_req   = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == take_pair) begin
+        take_alloc = hold_q[p].alloc;
+        take_swap.valid = 1'b1;
+        take_swap.set = hold_q[p].set;
+        take_swap.way = hold_q[p].way;
+        take_swap.tag = hold_q[p].tag;
+        take_swap.epoch = hold_q[p].epoch;
+        take_swap.rmw = !hold_q[p].alloc;
+        take_req = '{
+            valid: 1'b1,
+            pair: take_pair,
+            set: hold_q[p].set,
+            way: hold_q[p].way,
+            tag: hold_q[p].tag,
+            epoch: hold_q[p].epoch,
+            same: hold_q[p].same,
+            beat: wr_i[p].addr[LineOffW-1:BeatOffW]
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    front_o = '0;
+    if (l3_live && (l3_q.dec == DecRefuse) && (l3_q.reason != RefuseQuota)) begin
+      front_o = '{valid: 1'b1, set: l3_q.set, ways: l3_q.blocking};
+    end
+  end
 
   always_comb begin
     alloc_req_o = '0;
     alloc_o = '0;
-    front_o = '0;
     swap_o = '0;
-    if (l3_apply && (l3_q.dec == DecAlloc)) begin
+    if (l3_alloc) begin
       alloc_req_o = '{
           valid: 1'b1,
           pair: l3_q.pair,
@@ -255,20 +396,136 @@ module eb_sbuf_lookup
           tag: l3_q.tag,
           epoch: l3_q.epoch,
           same: l3_q.same,
-          beat: l3_beat
+          beat: l3_wr_beat
       };
       alloc_o = '{valid: 1'b1, pair: l3_q.pair, epoch: l3_q.epoch};
+    end else if (take_valid && take_alloc) begin
+      alloc_req_o = take_req;
+      alloc_o = '{valid: 1'b1, pair: take_pair, epoch: take_req.epoch};
     end
-    if (l3_apply) begin
-      swap_o[l3_q.pair].valid = 1'b1;
-      swap_o[l3_q.pair].set   = l3_q.set;
-      swap_o[l3_q.pair].way   = l3_q.way;
-      swap_o[l3_q.pair].tag   = l3_q.tag;
-      swap_o[l3_q.pair].epoch = l3_q.epoch;
-      swap_o[l3_q.pair].rmw   = l3_q.dec == DecHit;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (l3_apply && (l3_q.pair == pair_t'(p))) begin
+        swap_o[p].valid = 1'b1;
+        swap_o[p].set   = l3_q.set;
+        swap_o[p].way   = l3_q.way;
+        swap_o[p].tag   = l3_q.tag;
+        swap_o[p].epoch = l3_q.epoch;
+        swap_o[p].rmw   = l3_q.dec == DecHit;
+      end
+      if (take_valid && (take_pair == pair_t'(p))) swap_o[p] = take_swap;
     end
-    if (l3_live && (l3_q.dec == DecRefuse) && (l3_q.reason != RefuseQuota)) begin
-      front_o = '{valid: 1'b1, set: l3_q.set, ways: l3_q.blocking};
+  end
+
+  // lookahead: a pair that starts a line asks for the next one, in slots no demand wants
+  logic [NumPairs-1:0] ahead_cand;
+  line_addr_t [NumPairs-1:0] ahead_target;
+  epoch_t [NumPairs-1:0] ahead_target_epoch;
+  logic ahead_valid;
+  pair_t ahead_pair;
+  line_addr_t ahead_line;
+  epoch_t ahead_epoch;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      ahead_cand[p] = ahead_pend_q[p];
+      ahead_target[p] = ahead_line_q[p];
+      ahead_target_epoch[p] = ahead_epoch_q[p];
+      if (l3_apply && (l3_q.pair == pair_t'(p))) begin
+        ahead_cand[p] = 1'b1;
+        ahead_target[p] = l3_next;
+        ahead_target_epoch[p] = l3_q.epoch;
+      end
+      if (take_valid && (take_pair == pair_t'(p))) begin
+        ahead_cand[p] = 1'b1;
+        ahead_target[p] = hold_q[p].next;
+        ahead_target_epoch[p] = hold_q[p].epoch;
+      end
+      if (discard_i[p]) ahead_cand[p] = 1'b0;
+    end
+  end
+
+  assign ahead_valid = !demand_valid && (|ahead_cand);
+  assign ahead_pair  = rr_pair(ahead_cand, ahead_ptr_q);
+
+  always_comb begin
+    ahead_line  = '0;
+    ahead_epoch = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == ahead_pair) begin
+        ahead_line  = ahead_target[p];
+        ahead_epoch = ahead_target_epoch[p];
+      end
+    end
+  end
+
+  // lookahead state and held results
+  logic l3_hold;
+  assign l3_hold = l3_q.valid && l3_q.ahead && !l3_q.dirty && (l3_q.dec != DecRefuse) &&
+                   !global_change &&
+                   !held_set_event(
+      l3_q.set,
+      alloc_req_o.valid,
+      alloc_req_o.set,
+      free_pend_i,
+      free_set,
+      front_o.valid,
+      front_o.set
+  );
+
+  always_comb begin
+    hold_d = hold_q;
+    ahead_pend_d = ahead_pend_q;
+    ahead_fly_d = ahead_fly_q;
+    ahead_line_d = ahead_line_q;
+    ahead_epoch_d = ahead_epoch_q;
+    for (int p = 0; p < NumPairs; p++) begin
+      logic current;
+      current = (l3_q.pair == pair_t'(p)) && (ahead_line_q[p] == {l3_q.tag, l3_q.set}) &&
+                (ahead_epoch_q[p] == l3_q.epoch);
+      if (global_change || held_set_event(
+              hold_q[p].set,
+              alloc_req_o.valid,
+              alloc_req_o.set,
+              free_pend_i,
+              free_set,
+              front_o.valid,
+              front_o.set
+          ) || (take_valid && (take_pair == pair_t'(p)))) begin
+        hold_d[p].valid = 1'b0;
+      end
+      if (l3_q.valid && l3_q.ahead && current) begin
+        ahead_fly_d[p] = 1'b0;
+        if (l3_hold && ahead_fly_q[p]) begin
+          hold_d[p] = '{
+              valid: 1'b1,
+              alloc: l3_q.dec == DecAlloc,
+              set: l3_q.set,
+              tag: l3_q.tag,
+              epoch: l3_q.epoch,
+              way: l3_q.way,
+              same: l3_q.same,
+              next: l3_next
+          };
+        end
+      end
+      // a new target makes an older lookahead of the pair stale
+      if (ahead_cand[p]) begin
+        ahead_fly_d[p]   = 1'b0;
+        ahead_pend_d[p]  = 1'b1;
+        ahead_line_d[p]  = ahead_target[p];
+        ahead_epoch_d[p] = ahead_target_epoch[p];
+      end
+      if (ahead_valid && (ahead_pair == pair_t'(p))) begin
+        ahead_pend_d[p] = 1'b0;
+        ahead_fly_d[p]  = 1'b1;
+      end
+      if ((demand_valid && (demand_pair == pair_t'(p))) || discard_i[p]) begin
+        ahead_pend_d[p] = 1'b0;
+      end
+      if (discard_i[p]) begin
+        ahead_fly_d[p]  = 1'b0;
+        hold_d[p].valid = 1'b0;
+      end
     end
   end
 
@@ -276,16 +533,15 @@ module eb_sbuf_lookup
   always_comb begin
     refused_d  = refused_q;
     inflight_d = inflight_q;
-    if (l0_valid) inflight_d[l0_pair] = 1'b1;
-    if (l3_q.valid) inflight_d[l3_q.pair] = 1'b0;
+    if (demand_valid) inflight_d[demand_pair] = 1'b1;
+    if (l3_q.valid && !l3_q.ahead) inflight_d[l3_q.pair] = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       if (!presented_match[p] || any_epoch_event || (may_alloc_i[p] != may_alloc_q[p]) ||
-          (active_i != active_q) || (free_pend_i && (free_set == ref_set_q[p]))) begin
+          active_change || (free_pend_i && (free_set == ref_set_q[p]))) begin
         refused_d[p] = 1'b0;
       end
     end
-    if (l3_live && (l3_q.dec == DecRefuse) && (may_alloc_i[l3_q.pair] == may_alloc_q[l3_q.pair]) &&
-        (active_i == active_q)) begin
+    if (l3_live && (l3_q.dec == DecRefuse) && (l3_may_alloc == l3_may_alloc_q) && !active_change) begin
       refused_d[l3_q.pair] = 1'b1;
     end
   end
@@ -309,37 +565,74 @@ module eb_sbuf_lookup
       ref_epoch_q <= '0;
       may_alloc_q <= '0;
       active_q <= '0;
+      hold_q <= '0;
+      ahead_pend_q <= '0;
+      ahead_fly_q <= '0;
+      ahead_line_q <= '0;
+      ahead_epoch_q <= '0;
       rr_ptr_q <= '0;
+      ahead_ptr_q <= '0;
+      take_ptr_q <= '0;
       way_ptr_q <= '0;
     end else begin
-      l1_q <= '{
-          valid: l0_valid,
-          dirty: 1'b0,
-          pair: l0_pair,
-          set: wr_i[l0_pair].addr[LineOffW+:SetW],
-          tag: wr_i[l0_pair].addr[AddrW-1-:TagW],
-          epoch: wr_i[l0_pair].epoch
-      };
+      if (demand_valid) begin
+        l1_q <= '{
+            valid: 1'b1,
+            ahead: 1'b0,
+            dirty: 1'b0,
+            pair: demand_pair,
+            set: demand_line[SetW-1:0],
+            tag: demand_line[LineAddrW-1-:TagW],
+            epoch: demand_epoch
+        };
+      end else begin
+        l1_q <= '{
+            valid: ahead_valid,
+            ahead: 1'b1,
+            dirty: 1'b0,
+            pair: ahead_pair,
+            set: ahead_line[SetW-1:0],
+            tag: ahead_line[LineAddrW-1-:TagW],
+            epoch: ahead_epoch
+        };
+      end
       l2_q <= l2_d;
       l3_q <= l3_d;
       inflight_q <= inflight_d;
       refused_q <= refused_d;
-      if (l3_live && (l3_q.dec == DecRefuse)) begin
-        reason_q[l3_q.pair] <= l3_q.reason;
-        ref_set_q[l3_q.pair] <= l3_q.set;
-        ref_line_q[l3_q.pair] <= {l3_q.tag, l3_q.set};
-        ref_epoch_q[l3_q.pair] <= l3_q.epoch;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (l3_live && (l3_q.dec == DecRefuse) && (l3_q.pair == pair_t'(p))) begin
+          reason_q[p] <= l3_q.reason;
+          ref_set_q[p] <= l3_q.set;
+          ref_line_q[p] <= {l3_q.tag, l3_q.set};
+          ref_epoch_q[p] <= l3_q.epoch;
+        end
       end
       may_alloc_q <= may_alloc_i;
       active_q <= active_i;
-      if (l0_valid) rr_ptr_q <= next_pair(l0_pair);
+      hold_q <= hold_d;
+      ahead_pend_q <= ahead_pend_d;
+      ahead_fly_q <= ahead_fly_d;
+      ahead_line_q <= ahead_line_d;
+      ahead_epoch_q <= ahead_epoch_d;
+      if (demand_valid) rr_ptr_q <= next_pair(demand_pair);
+      if (ahead_valid) ahead_ptr_q <= next_pair(ahead_pair);
+      if (take_valid) take_ptr_q <= next_pair(take_pair);
       if (alloc_req_o.valid) way_ptr_q <= way_ptr_q + 1'b1;
     end
   end
 
-  `EB_ASSERT(OneLookupPerPair, l0_valid |-> !inflight_q[l0_pair])
+  `EB_ASSERT(OneLookupPerPair, demand_valid |-> !inflight_q[demand_pair])
   `EB_ASSERT(AllocWayFree, alloc_req_o.valid |-> lines_i[line_index(
                            alloc_req_o.set, alloc_req_o.way)].state == LnFree)
   `EB_ASSERT(RefuseHasReason, |refuse_o |-> |refused_q)
+  `EB_ASSERT(TakeWithoutDemand, take_valid |-> !inflight_q[take_pair] && !demand_req[take_pair])
+  `EB_ASSERT(OneSwapPerPair, !(l3_apply && take_valid && (l3_q.pair == take_pair)))
+  `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_valid && take_alloc))
+  `EB_ASSERT(HeldWayFree, take_valid && take_alloc |-> lines_i[line_index(
+                          take_req.set, take_req.way)].state == LnFree)
+  `EB_ASSERT(HeldHitOpen, take_valid && !take_alloc |-> lines_i[line_index(
+                          take_swap.set, take_swap.way)].state == LnOpen)
+  `EB_COVER(HeldTaken, take_valid)
 
 endmodule

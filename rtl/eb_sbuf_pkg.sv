@@ -21,6 +21,8 @@ package eb_sbuf_pkg;
   localparam int unsigned WordsPerLine = LineW / EccDataW + 1;
   localparam int unsigned WordIdxW = $clog2(WordsPerLine);
   localparam int unsigned BankW = WordsPerLine * EccCodeW;
+  // every value of pair_t, so that a vector read by a pair number has no missing entry
+  localparam int unsigned PairSlots = 2 ** PairW;
 
   typedef logic [NumWays-1:0] way_mask_t;
   typedef logic [BatchW-1:0] batch_t;
@@ -122,6 +124,16 @@ package eb_sbuf_pkg;
       if (req[i] && (pair_t'(i) >= ptr)) pick = pair_t'(i);
     end
     return pick;
+  endfunction
+
+  // bit of a per-pair vector, zero for a pair number beyond the build
+  function automatic logic pair_bit(logic [NumPairs-1:0] vec, pair_t pair);
+    logic val;
+    val = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == pair) val = vec[p];
+    end
+    return val;
   endfunction
 
   function automatic pair_t next_pair(pair_t pair);

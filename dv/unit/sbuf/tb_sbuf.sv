@@ -156,6 +156,8 @@ module tb_sbuf;
   int drain_ready_rate;
   int free_delay;
   bit hot_sets;
+  int stream_pct;
+  longint last_laddr[NumPairs];
 
   // drain engine
   typedef struct {
@@ -706,8 +708,11 @@ module tb_sbuf;
           if ((ml.size() > 0) && ($urandom_range(0, 2) == 0))
             laddr = ml[$urandom_range(0, ml.size()-1)].laddr;
           else laddr = random_laddr();
+          // runs of consecutive lines for the lookahead
+          if ($urandom_range(0, 99) < stream_pct) laddr = (last_laddr[p] + 1) % (longint'(1) << 20);
+          last_laddr[p] = laddr;
           nbeats = $urandom_range(1, 4);
-          first  = $urandom_range(0, 4 - nbeats);
+          first = $urandom_range(0, 4 - nbeats);
           for (int k = 0; k < nbeats; k++) beat_q[p].push_back(random_beat(p, laddr, first + k));
         end
         if (beat_q[p].size() > 0) begin
@@ -1060,6 +1065,173 @@ module tb_sbuf;
     quiesce(20000);
   endtask
 
+
+  // cycles that a presented beat of the pair waits, until it is accepted
+  task automatic wait_accept(int p, output int waited);
+    waited = 0;
+    while ((beat_q[p].size() != 0) || wr_valid[p]) begin
+      @(posedge clk_i);
+      if (wr_valid[p] && !wr_ready[p]) waited++;
+      @(negedge clk_i);
+    end
+  endtask
+
+  // consecutive lines at one beat per cycle, one pair and then every pair
+  task automatic stream_targets();
+    int stalls[NumPairs];
+    int beats;
+    int cycles;
+    int total;
+    longint base[NumPairs];
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      int pairs;
+      pairs = (pass == 0) ? 1 : NumPairs;
+      for (int p = 0; p < pairs; p++) begin
+        base[p]   = (longint'(p + 2) << (SetW + 4)) + longint'(p * 40);
+        stalls[p] = 0;
+        for (int l = 0; l < 32; l++) begin
+          for (int k = 0; k < 4; k++) beat_q[p].push_back(random_beat(p, base[p] + l, k));
+        end
+      end
+      beats  = 0;
+      cycles = 0;
+      @(negedge clk_i);
+      while (1) begin
+        bit busy;
+        busy = 0;
+        @(posedge clk_i);
+        for (int p = 0; p < pairs; p++) begin
+          // the first line of each pair takes the normal lookup
+          if (wr_valid[p] && !wr_ready[p] && (longint'(wr[p].addr[AddrW-1:LineOffW]) != base[p]))
+            stalls[p]++;
+          if (wr_valid[p] && wr_ready[p]) beats++;
+          if ((beat_q[p].size() != 0) || wr_valid[p]) busy = 1;
+        end
+        cycles++;
+        @(negedge clk_i);
+        if (!busy) break;
+      end
+      total = 0;
+      for (int p = 0; p < pairs; p++) total += stalls[p];
+      $display(
+          "target: %0d pairs stream %0d consecutive lines each, %0d stalled cycles after the first line",
+          pairs, 32, total);
+      if ((pass == 0) && (total != 0)) fail("one pair streaming consecutive lines stalled");
+      // four pairs need one new line per cycle between them, which the lookup serves exactly
+      if ((pass == 1) && (total * 20 > beats)) begin
+        fail($sformatf("pairs streaming together stalled %0d cycles for %0d beats", total, beats));
+      end
+      for (int p = 0; p < pairs; p++) req_marker[p] = 1;
+      quiesce(20000);
+    end
+  endtask
+
+  // an event in the set of a held lookahead result, then the line's first beat
+  typedef enum int {
+    EvNone,
+    EvAlloc,
+    EvFree,
+    EvCommit,
+    EvDiscard,
+    EvRefusal
+  } set_ev_e;
+
+  task automatic lookahead_event(set_ev_e ev, int round);
+    longint line0;
+    longint next;
+    longint other;
+    int set_next;
+    int waited;
+    line0 = (longint'(round + 40) << SetW) + longint'(round * 7 + 30);
+    next = line0 + 1;
+    set_next = set_of(next);
+
+    // a committed line of pair 1 in the set, held back from the drain
+    if (ev == EvFree) begin
+      drain_enable = 0;
+      beat_q[1].push_back(random_beat(1, (longint'(round + 90) << SetW) | set_next, 0));
+      wait_accept(1, waited);
+      req_marker[1] = 1;
+      while (committed_cnt[1] == 0) wait_cycles(1);
+    end
+    // pair 1 holds one open line there, so a second one is refused by the set rule
+    if (ev == EvRefusal) begin
+      beat_q[1].push_back(random_beat(1, (longint'(round + 90) << SetW) | set_next, 0));
+      wait_accept(1, waited);
+    end
+    // an open line of pair 1 elsewhere, for its commit or discard
+    if (NumPairs > 1) begin
+      other = (longint'(round + 200) << SetW) | longint'(set_next ^ 1);
+      beat_q[1].push_back(random_beat(1, other, 0));
+      wait_accept(1, waited);
+    end
+
+    for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, line0, k));
+    wait_accept(0, waited);
+    wait_cycles(8);
+
+    unique case (ev)
+      EvAlloc: begin
+        beat_q[1].push_back(random_beat(1, (longint'(round + 120) << SetW) | set_next, 2));
+        wait_accept(1, waited);
+      end
+      EvFree: begin
+        int freed;
+        freed = n_freed;
+        drain_enable = 1;
+        while (n_freed == freed) wait_cycles(1);
+      end
+      EvCommit: begin
+        req_marker[1] = 1;
+        wait_cycles(1);
+        while (closing[1]) wait_cycles(1);
+      end
+      EvDiscard: begin
+        req_discard[1] = 1;
+        wait_cycles(2);
+      end
+      EvRefusal: begin
+        beat_q[1].push_back(random_beat(1, (longint'(round + 150) << SetW) | set_next, 1));
+        while (!refuse[1]) wait_cycles(1);
+      end
+      default: ;
+    endcase
+    wait_cycles(2);
+
+    beat_q[0].push_back(random_beat(0, next, 0));
+    wait_accept(0, waited);
+    $display("lookahead: %s in the next line's set, its first beat waited %0d cycles", ev.name(),
+             waited);
+    if ((ev == EvNone) && (waited != 0)) fail("held lookahead result not taken");
+    if ((ev != EvNone) && (waited < 3)) fail($sformatf("held result taken after %s", ev.name()));
+    for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
+    quiesce(20000);
+    drain_enable = 1;
+  endtask
+
+  task automatic lookahead_directed();
+    gen_random = 0;
+    drain_enable = 1;
+    fwd_enable = 0;
+    quota_limit = 2000;
+    active = '1;
+    for (int round = 0; round < 2; round++) begin
+      lookahead_event(EvNone, round);
+      lookahead_event(EvFree, round);
+      lookahead_event(EvCommit, round);
+      if (NumPairs > 1) begin
+        lookahead_event(EvAlloc, round);
+        lookahead_event(EvDiscard, round);
+        lookahead_event(EvRefusal, round);
+      end
+    end
+  endtask
+
   // ecc: corrected and uncorrectable, committed and open
   task automatic ecc_directed();
     longint la;
@@ -1150,6 +1322,7 @@ module tb_sbuf;
     drain_ready_rate = 30 + $urandom_range(0, 70);
     free_delay = 1 + $urandom_range(0, 30);
     quota_limit = hot ? 120 : 200;
+    stream_pct = $urandom_range(0, 60);
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk_i);
       if ($urandom_range(0, 1500) == 0) begin
@@ -1199,9 +1372,13 @@ module tb_sbuf;
     free_delay = 4;
     quota_limit = 200;
     hot_sets = 0;
+    stream_pct = 0;
+    for (int p = 0; p < NumPairs; p++) last_laddr[p] = 0;
     do_reset(4);
 
     measure_targets();
+    stream_targets();
+    lookahead_directed();
     ecc_directed();
     discard_directed();
 
