@@ -238,6 +238,14 @@ module eb_sbuf
   logic out_push;
 
   assign drain_pick_ready_o = rst_ni && pick_cnt_q < ($clog2(PickDepth + 1))'(PickDepth);
+
+  drain_cand_t pick_cand;
+  always_comb begin
+    pick_cand = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == drain_pick_i) pick_cand = drain_cand_o[p];
+    end
+  end
   assign drain_pop = drain_pick_valid_i && drain_pick_ready_o;
   assign drain_set = pick_q[0].cand.line[LineIdxW-1:WayW];
   assign drain_issue = |drain_gnt;
@@ -271,7 +279,7 @@ module eb_sbuf
         pick_cnt_n = pick_cnt_n - 1'b1;
       end
       if (drain_pop) begin
-        pick_n[pick_cnt_n] = '{pair: drain_pick_i, cand: drain_cand_o[drain_pick_i]};
+        pick_n[pick_cnt_n] = '{pair: drain_pick_i, cand: pick_cand};
         pick_cnt_n = pick_cnt_n + 1'b1;
       end
       pick_q <= pick_n;

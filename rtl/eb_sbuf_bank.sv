@@ -71,6 +71,30 @@ module eb_sbuf_bank
   logic rmw_pending;
   assign rmw_pending = op_q.valid && op_q.rmw;
 
+  // entries and discards of the granted and the merging pair
+  set_t flush_set;
+  logic flush_rmw;
+  line_img_t flush_img;
+  line_img_t merge_ent;
+  logic wb_discard;
+  logic op_discard;
+  always_comb begin
+    flush_set = '0;
+    flush_rmw = 1'b0;
+    flush_img = '0;
+    merge_ent = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == flush_pair) begin
+        flush_set = flush_ent_i[p].set;
+        flush_rmw = flush_ent_i[p].rmw;
+        flush_img = flush_ent_i[p].img;
+      end
+      if (pair_t'(p) == op_q.pair) merge_ent = flush_ent_i[p].img;
+    end
+  end
+  assign wb_discard = pair_bit(discard_i, wb_q.pair);
+  assign op_discard = pair_bit(discard_i, op_q.pair);
+
   function automatic logic set_blocked(set_t set, logic pending, set_t pending_set);
     return pending && (pending_set == set);
   endfunction
@@ -123,10 +147,10 @@ module eb_sbuf_bank
     ram_addr = '0;
     ram_img = wb_q.img;
     if (wb_q.valid) begin
-      ram_req = !discard_i[wb_q.pair];
+      ram_req = !wb_discard;
       ram_we = 1'b1;
       ram_addr = wb_q.set;
-      flush_pop_o[wb_q.pair] = !discard_i[wb_q.pair];
+      flush_pop_o[wb_q.pair] = !wb_discard;
     end else if (drain_gnt_o) begin
       ram_req = 1'b1;
       ram_addr = drain_set_i;
@@ -137,18 +161,12 @@ module eb_sbuf_bank
       op_d = '{valid: 1'b1, src: SrcFwd, rmw: 1'b0, pair: '0, set: fwd_set_i};
     end else if (flush_gnt) begin
       ram_req  = 1'b1;
-      ram_addr = flush_ent_i[flush_pair].set;
-      if (flush_ent_i[flush_pair].rmw) begin
-        op_d = '{
-            valid: 1'b1,
-            src: SrcFlush,
-            rmw: 1'b1,
-            pair: flush_pair,
-            set: flush_ent_i[flush_pair].set
-        };
+      ram_addr = flush_set;
+      if (flush_rmw) begin
+        op_d = '{valid: 1'b1, src: SrcFlush, rmw: 1'b1, pair: flush_pair, set: flush_set};
       end else begin
         ram_we = 1'b1;
-        ram_img = flush_ent_i[flush_pair].img;
+        ram_img = flush_img;
         flush_pop_o[flush_pair] = 1'b1;
       end
     end
@@ -233,7 +251,7 @@ module eb_sbuf_bank
   // merge the flush entry over the stored line
   always_comb begin
     line_img_t ent;
-    ent = flush_ent_i[op_q.pair].img;
+    ent = merge_ent;
     wb_d = '0;
     wb_d.pair = op_q.pair;
     wb_d.set = op_q.set;
@@ -241,7 +259,7 @@ module eb_sbuf_bank
       wb_d.img.data[b*8+:8] = ent.mask[b] ? ent.data[b*8+:8] : rd_img.data[b*8+:8];
     end
     wb_d.img.mask = ent.mask | rd_img.mask;
-    wb_d.valid = op_q.valid && (op_q.src == SrcFlush) && !discard_i[op_q.pair];
+    wb_d.valid = op_q.valid && (op_q.src == SrcFlush) && !op_discard;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

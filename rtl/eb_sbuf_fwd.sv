@@ -67,11 +67,35 @@ module eb_sbuf_fwd
 
   logic f1_stall;
   logic f1_adv;
+  logic f1_gather_hit;
+  logic f1_gather_rmw;
+  way_t f1_gather_way;
+  line_img_t f1_gather_img;
+  gather_t [FlushDepth-1:0] f1_queue;
   way_mask_t contrib;
   logic f2_done;
 
   assign f2_done = f2_q.valid && (pend_q == '0) && (wait_q == '0);
   assign fwd_lk_ready_o = rst_ni && (!f1_q.valid || f1_adv);
+
+  // the reader's own gather register and flush queue
+  always_comb begin
+    f1_gather_hit = 1'b0;
+    f1_gather_rmw = 1'b0;
+    f1_gather_way = '0;
+    f1_gather_img = '0;
+    f1_queue = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == f1_q.pair) begin
+        f1_gather_hit = gather_i[p].valid && (gather_i[p].set == f1_q.set) &&
+                        (gather_i[p].tag == f1_q.tag);
+        f1_gather_rmw = gather_i[p].rmw;
+        f1_gather_way = gather_i[p].way;
+        f1_gather_img = gather_i[p].img;
+        f1_queue = queue_i[p];
+      end
+    end
+  end
 
   function automatic logic epoch_newer(epoch_t a, epoch_t b);
     epoch_t diff;
@@ -87,13 +111,11 @@ module eb_sbuf_fwd
     f2_d.trk = f1_q.trk;
     f1_stall = 1'b0;
     for (int i = 0; i < FlushDepth; i++) begin
-      if (queue_i[f1_q.pair][i].valid && (queue_i[f1_q.pair][i].set == f1_q.set) &&
-          (queue_i[f1_q.pair][i].tag == f1_q.tag)) begin
+      if (f1_queue[i].valid && (f1_queue[i].set == f1_q.set) && (f1_queue[i].tag == f1_q.tag)) begin
         f1_stall = 1'b1;
       end
     end
-    f2_d.gather_hit = gather_i[f1_q.pair].valid && (gather_i[f1_q.pair].set == f1_q.set) &&
-                      (gather_i[f1_q.pair].tag == f1_q.tag);
+    f2_d.gather_hit = f1_gather_hit;
     for (int w = 0; w < NumWays; w++) begin
       line_state_e state;
       pair_t owner;
@@ -106,7 +128,7 @@ module eb_sbuf_fwd
     end
     // a new line has no bank image before its first flush
     f2_d.rd = contrib;
-    if (f2_d.gather_hit && !gather_i[f1_q.pair].rmw) f2_d.rd[gather_i[f1_q.pair].way] = 1'b0;
+    if (f2_d.gather_hit && !f1_gather_rmw) f2_d.rd[f1_gather_way] = 1'b0;
     for (int i = 0; i < NumWays; i++) begin
       for (int j = 0; j < NumWays; j++) begin
         if (f2_d.settled[i] && f2_d.settled[j]) begin
@@ -183,7 +205,7 @@ module eb_sbuf_fwd
         f2_q <= f2_d;
         pend_q <= f2_d.rd;
         wait_q <= '0;
-        img_q[GatherSrc] <= gather_i[f1_q.pair].img;
+        img_q[GatherSrc] <= f1_gather_img;
       end else begin
         if (f2_done) f2_q.valid <= 1'b0;
         pend_q <= pend_q & ~bank_gnt_i;

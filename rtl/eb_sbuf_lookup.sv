@@ -156,11 +156,16 @@ module eb_sbuf_lookup
   // demand lookups: a presented beat for a line the pair does not hold
   logic [NumPairs-1:0] hold_match;
   logic [NumPairs-1:0] ahead_match;
+  logic [NumPairs-1:0] l0_req;
+  logic [NumPairs-1:0] l0_ahead;
   logic [NumPairs-1:0] demand_req;
   logic demand_valid;
   pair_t demand_pair;
   line_addr_t demand_line;
   epoch_t demand_epoch;
+
+  assign l0_req   = need_i & ~inflight_q & ~refused_q & ~discard_i;
+  assign l0_ahead = hold_match | ahead_match;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_demand
     assign hold_match[p] = hold_q[p].valid && wr_valid_i[p] &&
@@ -171,7 +176,8 @@ module eb_sbuf_lookup
                             (wr_i[p].epoch == ahead_epoch_q[p]);
   end
 
-  assign demand_req   = need_i & ~inflight_q & ~refused_q & ~discard_i & ~hold_match & ~ahead_match;
+  // beats that no held or coming lookahead result serves
+  assign demand_req   = l0_req & ~l0_ahead;
   assign demand_valid = |demand_req;
   assign demand_pair  = rr_pair(demand_req, rr_ptr_q);
 

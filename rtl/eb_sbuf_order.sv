@@ -167,12 +167,25 @@ module eb_sbuf_order
 
   assign s1_pair = rr_pair(s1_req, search_ptr_q);
 
+  set_t s1_pick_set;
+  logic s1_pick_front;
+  always_comb begin
+    s1_pick_set   = '0;
+    s1_pick_front = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == s1_pair) begin
+        s1_pick_set   = s1_set[p];
+        s1_pick_front = s1_front[p];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_q <= '0;
       search_ptr_q <= '0;
     end else begin
-      s2_q <= '{valid: |s1_req, pair: s1_pair, set: s1_set[s1_pair], front: s1_front[s1_pair]};
+      s2_q <= '{valid: |s1_req, pair: s1_pair, set: s1_pick_set, front: s1_pick_front};
       if (|s1_req) search_ptr_q <= next_pair(s1_pair);
     end
   end
@@ -180,6 +193,19 @@ module eb_sbuf_order
   // second stage picks the way from the live state
   logic pick_valid;
   line_idx_t pick_line;
+  batch_t s2_head;
+  logic s2_batches;
+  always_comb begin
+    s2_head    = '0;
+    s2_batches = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == s2_q.pair) begin
+        s2_head    = head_q[p];
+        s2_batches = nbatch_q[p] != '0;
+      end
+    end
+  end
+
   always_comb begin
     pick_valid = 1'b0;
     pick_line  = '0;
@@ -188,8 +214,8 @@ module eb_sbuf_order
       idx = line_index(s2_q.set, way_t'(w));
       if (s2_q.valid && drain_ready(
               lines_i[idx].state, lines_i[idx].older, lines_i[idx].owner, s2_q.pair
-          ) && (s2_q.front ? lines_i[idx].front :
-                ((lines_i[idx].batch == head_q[s2_q.pair]) && (nbatch_q[s2_q.pair] != '0)))) begin
+          ) && (s2_q.front ?
+                lines_i[idx].front : ((lines_i[idx].batch == s2_head) && s2_batches))) begin
         pick_valid = 1'b1;
         pick_line  = idx;
       end
