@@ -805,8 +805,8 @@ Model                    Scope                                      States      
 =======================  =========================================  ============  ========  =======
 commit and replay        two pairs, messages of commit, rollback,   3,875,890     48 s      passed
                          drain, I/O log and interrupt log
-store buffer pipeline    one set of 4 ways, two pairs, two tags,    2,382,902     86 s      passed
-                         cycle by cycle
+store buffer pipeline    one set of 4 ways, two pairs, two tags,    3,373,807     188 s     passed
+                         cycle by cycle, lookahead
 =======================  =========================================  ============  ========  =======
 
 Times are wall-clock times of the multi-threaded verifier, measured while
@@ -827,17 +827,27 @@ fence after three retries and cycle timing.
 
 The store buffer model has the line state, owner, epoch, tag, same-tag and
 older-copy masks, pins and a written flag for each way, a gather register per
-pair, the two-stage flush, the drain and one fwd read. Each step is one clock:
+pair, a held lookahead result for pair 0, the two-stage flush, the drain and
+one fwd read. Each step is one clock:
 the pipeline stages advance in hardware order and at most one outside event
 (a write, a marker, a commit, a mismatch, a drain pick or response, a fwd
-lookup or return) occurs. It checks the owner and epoch of every open line,
-the same-tag masks, that memory equals the committed image once the buffer is
+lookup or return, a lookahead) occurs. A lookahead runs only in a cycle in
+which no presented write needs the lookup, for the other tag in the epoch of
+the pair's gather register, and a held result is dropped by every allocation,
+free, refusal, commit and discard. It checks the owner and epoch of every open
+line, the same-tag masks (each names every live copy and only live copies),
+that a held result when taken still names a free way that keeps the set rule
+or the pair's own open line, that memory equals the committed image once the buffer is
 empty, that every fwd read returns its own bytes and one committed image, and
 that the model never stops short of an empty buffer. Pair 0 writes three
 times and pair 1 once, and the byte written alternates with each write of a
 pair while the line is chosen freely. It leaves out quotas, more than one
-read in flight, bank port conflicts other than flush against flush, and two
-outside events in one cycle.
+read in flight, bank port conflicts other than flush against flush, two
+outside events in one cycle, the three cycles of the lookup (a lookup and a
+lookahead each take one step), lookahead by pair 1, and a held result taken in
+the same cycle as a lookup of another pair. With the drop on allocation left
+out, the model stops in the first second at a held way that is no longer free,
+and with the drop on free left out, at a same-tag mask that names a freed way.
 
 These rules were settled with the models and are stated above: K10 and Q6
 (an interrupt at a close in front), Q3 and Q4 (the interrupt log keyed by count), the fwd overlay covering

@@ -12,6 +12,10 @@ const
   FirstFlushMarks: true;
   DiscardCancelsFlush: true;
   CommitWaitsAllFlushes: true;
+  HeldDropsOnAlloc: true;
+  HeldDropsOnFree: true;
+  -- pairs that look ahead
+  AheadPairs: 1;
 
 type
   pair_t: 0..NumPairs-1;
@@ -67,12 +71,23 @@ type
     ep: ep_t;
   end;
 
+  -- lookahead result held for one line
+  hold_s: record
+    valid: boolean;
+    tag: tag_t;
+    ep: ep_t;
+    hit: boolean;
+    way: way_t;
+    same: array [way_t] of boolean;
+  end;
+
   pstate_s: record
     oe: ep_t;
     closing: boolean;
     pw: pw_s;
     refused: boolean;
     g: gather_s;
+    h: hold_s;
     writes: 0..MaxWrites;
     shadow: array [slot_t] of array [tag_t] of array [byte_t] of val_t;
   end;
@@ -189,6 +204,28 @@ begin
   way[w].written := false;
 end;
 
+procedure clear_hold(p: pair_t);
+begin
+  ps[p].h.valid := false;
+  undefine ps[p].h.tag;
+  undefine ps[p].h.ep;
+  ps[p].h.hit := false;
+  undefine ps[p].h.way;
+  for v: way_t do ps[p].h.same[v] := false; endfor;
+end;
+
+-- anything that changes the set drops every held result
+procedure drop_holds();
+begin
+  for q: pair_t do clear_hold(q); endfor;
+end;
+
+procedure free_way(w: way_t);
+begin
+  clear_way(w);
+  if HeldDropsOnFree then drop_holds(); endif;
+end;
+
 procedure clear_slot(p: pair_t; s: slot_t);
 begin
   for t: tag_t do for b: byte_t do undefine ps[p].shadow[s][t][b]; endfor; endfor;
@@ -274,7 +311,55 @@ begin
     endif;
   endfor;
 
-  -- lookup and allocate, one pair per cycle in round robin
+  -- lookup and allocate, one pair per cycle in round robin; a held result needs no lookup
+  for q: pair_t do
+    if !done & ps[q].pw.valid & ps[q].h.valid & ps[q].h.tag = ps[q].pw.tag &
+       ps[q].h.ep = ps[q].pw.ep &
+       !(ps[q].g.valid & ps[q].g.tag = ps[q].pw.tag & ps[q].g.ep = ps[q].pw.ep) &
+       !f_rd.valid then
+      done := true;
+      pick := ps[q].h.way;
+      if ps[q].h.hit then
+        if !(way[pick].st = WayOpen & way[pick].owner = q & way[pick].tag = ps[q].pw.tag &
+             way[pick].ep = ps[q].pw.ep) then
+          error "held hit names no open line of the pair";
+        endif;
+      else
+        if way[pick].st != WayFree then error "held way no longer free"; endif;
+        if !set_rule_ok(q) then error "held allocation breaks the set rule"; endif;
+        way[pick].st := WayOpen;
+        way[pick].owner := q;
+        way[pick].ep := ps[q].pw.ep;
+        way[pick].tag := ps[q].pw.tag;
+        way[pick].written := false;
+        for v: way_t do
+          if ps[q].h.same[v] then
+            way[pick].same[v] := true;
+            way[v].same[pick] := true;
+          endif;
+        endfor;
+      endif;
+      if ps[q].g.valid then
+        f_rd.valid := true;
+        f_rd.pair := q;
+        f_rd.way := ps[q].g.way;
+        f_rd.tag := ps[q].g.tag;
+        f_rd.ep := ps[q].g.ep;
+        f_rd.fresh := ps[q].g.fresh;
+        f_rd.line := ps[q].g.line;
+      endif;
+      clear_gather(q);
+      ps[q].g.valid := true;
+      ps[q].g.way := pick;
+      ps[q].g.tag := ps[q].pw.tag;
+      ps[q].g.ep := ps[q].pw.ep;
+      ps[q].g.fresh := !ps[q].h.hit;
+      ps[q].refused := false;
+      if !ps[q].h.hit & HeldDropsOnAlloc then drop_holds(); endif;
+      clear_hold(q);
+    endif;
+  endfor;
+
   for i: pair_t do
     p := (rr + i) % NumPairs;
     if !done & ps[p].pw.valid &
@@ -298,9 +383,11 @@ begin
       endif;
       if isundefined(pick) then
         ps[p].refused := true;
+        drop_holds();
       else
         ps[p].refused := false;
         if !hit then
+          if HeldDropsOnAlloc then drop_holds(); endif;
           way[pick].st := WayOpen;
           way[pick].owner := p;
           way[pick].ep := ps[p].pw.ep;
@@ -339,6 +426,7 @@ var
   e: ep_t;
 begin
   e := (ps[p].oe + 3) % 4;
+  drop_holds();
   for w: way_t do
     if way[w].st = WayOpen & way[w].owner = p & way[w].ep = e then
       way[w].st := WayCommitted;
@@ -366,6 +454,7 @@ end;
 
 procedure discard(p: pair_t);
 begin
+  drop_holds();
   for w: way_t do
     if way[w].st = WayOpen & way[w].owner = p then clear_way(w); endif;
   endfor;
@@ -394,7 +483,7 @@ begin
   if way[w].pin then
     way[w].st := WayFreeWait;
   else
-    clear_way(w);
+    free_way(w);
   endif;
 end;
 
@@ -475,6 +564,47 @@ ruleset p: pair_t do
       dr_way := w;
       dr_tag := way[w].tag;
       dr_line := bank[w];
+      clock();
+    end;
+  endruleset;
+
+  -- lookahead for another line of the gather's epoch, in a cycle that no presented write needs
+  ruleset t: tag_t do
+    rule "lookahead"
+      p < AheadPairs & ps[p].g.valid & !ps[p].h.valid & t != ps[p].g.tag &
+      !(exists q: pair_t do
+          ps[q].pw.valid & !(ps[q].g.valid & ps[q].g.tag = ps[q].pw.tag & ps[q].g.ep = ps[q].pw.ep)
+        endexists)
+    ==>
+    var
+      hit: boolean;
+      pick: way_t;
+    begin
+      hit := false;
+      undefine pick;
+      for w: way_t do
+        if !hit & way[w].st = WayOpen & way[w].owner = p & way[w].tag = t &
+           way[w].ep = ps[p].g.ep then
+          hit := true;
+          pick := w;
+        endif;
+      endfor;
+      if !hit & set_rule_ok(p) then
+        for w: way_t do
+          if isundefined(pick) & way[w].st = WayFree then pick := w; endif;
+        endfor;
+      endif;
+      -- a refusal is not held
+      if !isundefined(pick) then
+        ps[p].h.valid := true;
+        ps[p].h.tag := t;
+        ps[p].h.ep := ps[p].g.ep;
+        ps[p].h.hit := hit;
+        ps[p].h.way := pick;
+        for v: way_t do
+          ps[p].h.same[v] := !hit & v != pick & way[v].st != WayFree & way[v].tag = t;
+        endfor;
+      endif;
       clock();
     end;
   endruleset;
@@ -598,7 +728,7 @@ begin
   for w: way_t do
     if way[w].pin then
       way[w].pin := false;
-      if way[w].st = WayFreeWait then clear_way(w); endif;
+      if way[w].st = WayFreeWait then free_way(w); endif;
     endif;
   endfor;
   fw_valid := false;
@@ -631,6 +761,7 @@ begin
     ps[p].pw.valid := false;
     ps[p].refused := false;
     clear_gather(p);
+    clear_hold(p);
     ps[p].writes := 0;
   endfor;
   clear_flush(f_rd);
@@ -664,6 +795,11 @@ invariant "same-tag masks are symmetric and name live ways"
   forall w: way_t do forall v: way_t do
     (way[w].same[v] = way[v].same[w]) &
     (!way[w].same[v] | (way[w].st != WayFree & way[v].st != WayFree & way[w].tag = way[v].tag))
+  endforall endforall;
+
+invariant "same-tag masks name every live copy"
+  forall w: way_t do forall v: way_t do
+    w = v | way[w].st = WayFree | way[v].st = WayFree | way[w].tag != way[v].tag | way[w].same[v]
   endforall endforall;
 
 invariant "a gather register names an open line of its pair"
