@@ -1003,6 +1003,7 @@ module tb_sbuf;
     int first_alloc;
     int last_alloc;
     int count;
+    int freed0;
     longint last_line;
     gen_random = 0;
     drain_enable = 1;
@@ -1035,6 +1036,17 @@ module tb_sbuf;
     req_marker[0] = 1;
     quiesce(20000);
 
+    // committed lines in the sets the next phase leaves alone, freed while it runs
+    drain_enable = 0;
+    for (int set = NumPairs * 48; set < NumSets; set++) begin
+      beat_q[0].push_back(random_beat(0, (longint'(300) << SetW) | longint'(set), 0));
+    end
+    wait_accept(0, stalls);
+    req_marker[0] = 1;
+    while (committed_cnt[0] < NumSets - NumPairs * 48) wait_cycles(1);
+    freed0 = n_freed;
+    drain_enable = 1;
+
     // every pair, one beat per new line
     for (int p = 0; p < NumPairs; p++) begin
       for (int l = 0; l < 48; l++) begin
@@ -1057,7 +1069,9 @@ module tb_sbuf;
       @(negedge clk_i);
       if (cycle - first_alloc > 5000 && first_alloc >= 0) break;
     end
-    $display("target: %0d new-line lookups in %0d cycles", count, last_alloc - first_alloc + 1);
+    $display("target: %0d new-line lookups in %0d cycles, %0d lines freed in other sets meanwhile",
+             count, last_alloc - first_alloc + 1, n_freed - freed0);
+    if (n_freed == freed0) fail("no line freed during the lookup measurement");
     if (count * 100 < (last_alloc - first_alloc + 1) * 95) begin
       fail("new-line lookups below one per cycle");
     end
@@ -1284,6 +1298,48 @@ module tb_sbuf;
     drain_enable = 1;
   endtask
 
+  // an armed injection waits for a bank write, whatever the drain reads meanwhile
+  task automatic inj_read_directed();
+    longint lx;
+    int events_before;
+    int waited;
+    gen_random   = 0;
+    drain_enable = 0;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int l = 0; l < 8; l++) begin
+      for (int k = 0; k < 4; k++) begin
+        beat_q[0].push_back(random_beat(0, (longint'(l + 50) << SetW) | longint'(l + 40), k));
+      end
+    end
+    wait_accept(0, waited);
+    req_marker[0] = 1;
+    while (committed_cnt[0] < 8) wait_cycles(1);
+    wait_cycles(10);
+
+    n_inj = 0;
+    inj_double = 0;
+    inj_bitpos = $urandom_range(0, 60);
+    inj_req = 1;
+    wait_cycles(3);
+    drain_enable = 1;
+    while (committed_cnt[0] != 0) wait_cycles(1);
+    wait_cycles(10);
+    if (n_inj != 0) fail("injection taken by a bank read");
+
+    events_before = ecc_events;
+    lx = (longint'(61) << SetW) | 70;
+    for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, lx, k));
+    req_marker[0] = 1;
+    quiesce(5000);
+    if (n_inj != 1) fail("injection not taken by the next bank write");
+    else if ((ecc_events == events_before) || !last_ecc_corr ||
+             (last_ecc_addr[AddrW-1:LineOffW] != lx[LineAddrW-1:0])) begin
+      fail("injected flip not reported on the written line");
+    end
+    n_inj = 0;
+  endtask
+
   // discard swept across a merge flush of the same pair
   task automatic discard_directed();
     longint la;
@@ -1380,6 +1436,7 @@ module tb_sbuf;
     stream_targets();
     lookahead_directed();
     ecc_directed();
+    inj_read_directed();
     discard_directed();
 
     random_phase(6000, 1, 60);
