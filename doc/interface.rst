@@ -758,7 +758,8 @@ occurs before the beat is accepted:
 
 * an allocation, a free or a refused allocation in its set,
 * a commit or a discard of any pair,
-* a change of the set of active pairs.
+* a change of the set of active pairs,
+* for a held allocation, the pair's quota no longer permitting one.
 
 A held result that would allocate waits one cycle when a waiting beat
 allocates in the same cycle, so the block allocates at most one line per

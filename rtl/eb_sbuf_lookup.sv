@@ -168,9 +168,11 @@ module eb_sbuf_lookup
   assign l0_ahead = hold_match | ahead_match;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_demand
+    // a held allocation without quota leaves the beat to the lookup, which refuses it
     assign hold_match[p] = hold_q[p].valid && wr_valid_i[p] &&
                            (wr_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
-                           (wr_i[p].epoch == hold_q[p].epoch);
+                           (wr_i[p].epoch == hold_q[p].epoch) &&
+                           (!hold_q[p].alloc || may_alloc_i[p]);
     // the lookahead for this line is already in the pipeline
     assign ahead_match[p] = ahead_fly_q[p] && wr_valid_i[p] && (wr_line[p] == ahead_line_q[p]) &&
                             (wr_i[p].epoch == ahead_epoch_q[p]);
@@ -348,8 +350,7 @@ module eb_sbuf_lookup
                         !discard_i[p] && !global_change &&
                         !(free_pend_i && (free_set == hold_q[p].set)) &&
                         !(l3_alloc && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
-                        !(front_o.valid && (front_o.set == hold_q[p].set)) &&
-                        (!hold_q[p].alloc || may_alloc_i[p]);
+                        !(front_o.valid && (front_o.set == hold_q[p].set));
   end
 
   assign take_valid = |take_ok;
@@ -496,7 +497,8 @@ module eb_sbuf_lookup
               free_set,
               front_o.valid,
               front_o.set
-          ) || (take_valid && (take_pair == pair_t'(p)))) begin
+          ) || (take_valid && (take_pair == pair_t'(p))) ||
+              (hold_q[p].alloc && !may_alloc_i[p])) begin
         hold_d[p].valid = 1'b0;
       end
       if (l3_q.valid && l3_q.ahead && current) begin

@@ -1152,7 +1152,8 @@ module tb_sbuf;
     EvFree,
     EvCommit,
     EvDiscard,
-    EvRefusal
+    EvRefusal,
+    EvQuota
   } set_ev_e;
 
   task automatic lookahead_event(set_ev_e ev, int round);
@@ -1213,9 +1214,27 @@ module tb_sbuf;
         beat_q[1].push_back(random_beat(1, (longint'(round + 150) << SetW) | set_next, 1));
         while (!refuse[1]) wait_cycles(1);
       end
+      EvQuota: quota_block[0] = 1;
       default: ;
     endcase
     wait_cycles(2);
+
+    // without quota the beat must be refused, so that its epoch can close in front of it
+    if (ev == EvQuota) begin
+      int t;
+      beat_q[0].push_back(random_beat(0, next, 0));
+      t = 0;
+      while (!refuse[0] && (t < 100)) begin
+        wait_cycles(1);
+        t++;
+      end
+      if (!refuse[0]) fail("held allocation without quota neither taken nor refused");
+      quota_block[0] = 0;
+      wait_accept(0, waited);
+      for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
+      quiesce(20000);
+      return;
+    end
 
     beat_q[0].push_back(random_beat(0, next, 0));
     wait_accept(0, waited);
@@ -1238,6 +1257,7 @@ module tb_sbuf;
       lookahead_event(EvNone, round);
       lookahead_event(EvFree, round);
       lookahead_event(EvCommit, round);
+      lookahead_event(EvQuota, round);
       if (NumPairs > 1) begin
         lookahead_event(EvAlloc, round);
         lookahead_event(EvDiscard, round);
