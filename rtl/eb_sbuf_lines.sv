@@ -80,7 +80,8 @@ module eb_sbuf_lines
         settled[w] = is_committed(state);
         committing[w] = (state == LnOpen) && pair_sel(commit_i, owner) &&
             (epoch_sel(commit_epoch_i, owner) == lines_q[s*NumWays+w].epoch);
-        if ((state == LnOpen) && pair_sel(discard_i, owner)) cleared[w] = 1'b1;
+        // a discard in the cycle of a commit drops only the epochs that stay uncommitted
+        if ((state == LnOpen) && pair_sel(discard_i, owner) && !committing[w]) cleared[w] = 1'b1;
         if (free_valid_i && (free_line_i == line_index(set_t'(s), way_t'(w)))) cleared[w] = 1'b1;
       end
 
@@ -155,7 +156,9 @@ module eb_sbuf_lines
           nxt.older = cur.same & older_src;
         end
 
-        if ((cur.state == LnOpen) && pair_sel(discard_i, cur.owner)) nxt.state = LnFree;
+        if ((cur.state == LnOpen) && pair_sel(discard_i, cur.owner) && !committing[w]) begin
+          nxt.state = LnFree;
+        end
 
         nxt.same = nxt.same & ~cleared;
         nxt.older = nxt.older & ~cleared;

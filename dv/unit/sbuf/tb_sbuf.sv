@@ -142,6 +142,7 @@ module tb_sbuf;
   beat_t beat_q[NumPairs][$];
   bit req_marker[NumPairs];
   bit req_discard[NumPairs];
+  bit req_both[NumPairs];
   int quota_limit;
   bit quota_block[NumPairs];
 
@@ -245,8 +246,9 @@ module tb_sbuf;
       last_commit[p] = 15;
       closing[p] = 0;
       beat_q[p].delete();
-      req_marker[p]  = 0;
+      req_marker[p] = 0;
       req_discard[p] = 0;
+      req_both[p] = 0;
       quota_block[p] = 0;
     end
     refuse_prev = '0;
@@ -690,6 +692,15 @@ module tb_sbuf;
           commit_epoch_n[p] = epoch_t'(closing_epoch[p]);
           last_commit[p] = closing_epoch[p];
           closing[p] = 0;
+          // a mismatch in the commit cycle discards the open epoch only
+          if (req_both[p]) begin
+            req_both[p]   = 0;
+            discard_n[p]  = 1'b1;
+            cur_epoch[p]  = (last_commit[p] + 1) % 16;
+            req_marker[p] = 0;
+            wr_valid_n[p] = 1'b0;
+            beat_q[p].delete();
+          end
         end
       end
       if (gen_random && (discard_rate > 0) && ($urandom_range(0, discard_rate) == 0)) begin
@@ -1360,6 +1371,34 @@ module tb_sbuf;
     n_inj = 0;
   endtask
 
+  // commit and discard of one pair in one cycle: the closing epoch commits, the open one goes
+  task automatic commit_discard_directed();
+    int waited;
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int round = 0; round < 4; round++) begin
+      for (int l = 0; l < 4; l++) begin
+        for (int k = 0; k < 4; k++) begin
+          beat_q[0].push_back(random_beat(
+                              0, (longint'(round * 8 + l + 20) << SetW) | longint'(l + 90), k));
+        end
+      end
+      wait_accept(0, waited);
+      req_both[0]   = 1;
+      req_marker[0] = 1;
+      wait_cycles(2);
+      for (int l = 0; l < 2 + round; l++) begin
+        beat_q[0].push_back(random_beat(
+                            0, (longint'(round * 8 + l + 24) << SetW) | longint'(l + 90), 0));
+      end
+      while (req_both[0]) wait_cycles(1);
+      quiesce(20000);
+      if (line_cnt[0] != 0) fail("lines left after a commit and discard in one cycle");
+    end
+  endtask
+
   // discard swept across a merge flush of the same pair
   task automatic discard_directed();
     longint la;
@@ -1458,6 +1497,7 @@ module tb_sbuf;
     ecc_directed();
     inj_read_directed();
     discard_directed();
+    commit_discard_directed();
 
     random_phase(6000, 1, 60);
     quiesce(40000);
