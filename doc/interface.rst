@@ -766,6 +766,45 @@ allocates in the same cycle, so the block allocates at most one line per
 cycle. A result of refuse is not held. A pair that stores to consecutive lines
 is therefore accepted at one beat per cycle across line boundaries.
 
+Quota
+=====
+
+A pair's line count covers its open, committed and draining lines. An
+allocation is permitted when any of these grants holds, counting an
+allocation made in the same cycle:
+
+===========  ===================================================================
+Grant        Condition
+===========  ===================================================================
+reserved     count below the 128 reserved lines, and a line of the buffer is free
+pool         count below PAIR_LINE_LIMIT, and the lines held by all pairs stay
+             below the buffer size when every active pair's reservation is
+             counted as held in full
+borrowed     PAIR_BORROW.borrow_en set, borrowed lines below borrow_limit, no
+             pair starved, and a line of the buffer is free
+===========  ===================================================================
+
+A reservation is idle while its pair is inactive (disabled or fenced). Only the
+lines that an inactive pair still holds count against the pool, so its unused
+reservation serves the pool and borrowing. An active pair's reservation counts
+in full even while the pair holds fewer lines.
+
+A pair is starved when it holds fewer than its reserved lines and no line of
+the buffer is free. It stays starved until 128 lines are not held by the other
+pairs, or it holds its reservation. While any pair is starved no pair borrows,
+and each pair that holds borrowed lines closes its epoch with the margin. The
+borrowed lines return as they drain, so their return has no bound in cycles
+that does not depend on the manager port's response time.
+
+The watermark closes the epoch with the margin when cap minus count is at most
+PAIR_HEADROOM.headroom, where cap is the larger of these two:
+
+* the reserved lines, or fewer if fewer lines are not held by other pairs,
+* PAIR_LINE_LIMIT, or fewer if fewer lines are not held by other pairs with
+  every active reservation counted in full.
+
+Borrowable lines are not part of cap.
+
 Performance
 ===========
 
@@ -791,9 +830,17 @@ lines per cycle, and less while the lines of its closing epoch still hold
 their sets. A pair with half the drain weight is owed 0.5 beats per cycle, so
 for single-beat scattered stores with four active pairs the weight share is
 not reached. With three active pairs an epoch holds about 65 lines before a
-third line meets a set, which covers the largest share of use case 2 (4/7 of
-the port). Stores that fill lines, or
-that walk through consecutive lines, are not limited by the rule.
+third line meets a set, so the rule alone allows about 0.8 lines per cycle.
+
+A second bound holds whatever the number of active pairs. A core presents its
+next request only after the previous one is accepted (rule K1), and a beat for
+a line that the pair does not hold and that no held lookahead result serves
+waits three cycles for the lookup. One pair therefore gets at most one such
+line every four cycles, 0.25 beats per cycle for single-beat stores. A pair
+whose weight share is above that, such as 4/7 of the port in use case 2, does
+not reach its share with single-beat stores to scattered lines. Stores that
+fill lines, or that walk through consecutive lines, are limited by neither
+bound.
 
 Protocol models
 ===============
