@@ -217,6 +217,7 @@ module tb_sbuf;
   function automatic void fail(string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
+    if (errors >= 50) $fatal(1, "TEST FAILED, stopped after %0d errors", errors);
   endfunction
 
   function automatic longint open_key(int pair, int epoch, longint laddr);
