@@ -102,6 +102,8 @@ otherwise                                  ``ClsCache``         store buffer (wr
 
 An atomic in a device region is classified as an atomic. The domain is the
 pair's PAIR_CTRL.domain, stamped by the block and never taken from the core.
+A change of the region table or of the domain applies to every request
+accepted from the second cycle after the register write on.
 
 Bursts and response codes
 -------------------------
@@ -160,10 +162,24 @@ same condition, so a line is never allocated for a beat that a marker then
 moves into the next epoch. Cacheable reads are not gated by the limit. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
-cycle for all pairs in round robin. A read is accepted only while the core's
+cycle for all pairs in round robin. The first beat of a cacheable write can be
+accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
+as the core's previous AW, and one cycle later otherwise. The first beat of a
+device write or atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests are accepted
 when they can be compared with the main core's (see Checker).
+
+Three kinds of main-core request must be the first instruction of their epoch:
+a device read, a shared atomic (including a shared load-reserved and
+store-conditional), and the first cacheable store after a device write that
+the same epoch accepted. Such a request is offered to the I/O unit or the
+store buffer only while the main core stands at the first instruction of its
+epoch, that is, while its retired count equals the start count of its epoch
+and is below its limit. Otherwise the block holds the request and closes the
+epoch in front of it (see Closes). The request is never taken by the epoch
+that is closing, not even in the cycle in which the close is requested.
+Private atomics, device writes and other stores are not held.
 
 Checker
 -------
@@ -174,7 +190,8 @@ checker write beat is compared with the oldest main-core beat in the skew FIFO
 with the oldest main-core read record (ID, address and attributes, not the
 epoch). The checker gets exactly the R beats and B responses that the main
 core got, in the same order, R beats of read k only after its read request k
-compared equal and B of write k only after its write k compared equal.
+compared equal and B of write k only after its write k compared equal. The R
+beat of an atomic that returns a value follows the rule of its write.
 
 Control port
 ============
@@ -348,6 +365,7 @@ instruction budget (PAIR_BUDGET)               start count + budget (the normal 
 refused allocation of a presented write        main core's count (in front of the write)
 device read or shared atomic presented         main core's count (in front of the access)
 device write accepted                          max(main, checker count) + 16
+shared atomic or SC that writes                main core's count + 1 (behind the access)
 first ordinary store after a device write      main core's count (in front of the store)
 watermark                                      max(main, checker count) + 16
 reclaim request from a line owner              max(main, checker count) + 16
@@ -358,6 +376,13 @@ WFI with a close requested                     the count at the WFI
 The margin of 16 instructions is ``CloseMargin``. A limit is never raised by a
 close and the end of an epoch is never brought forward while its predecessor
 is still closing. A close in front can also wait for an interrupt (rule Q6).
+
+A close in front is requested for as long as the held request waits away from
+the first instruction of its epoch (see Acceptance). The core then ends the
+epoch at its current count, the held request is offered once the next limit
+lets the core retire again, and it becomes the first instruction of the new
+epoch. A request that already stands at the first instruction of its epoch
+requests no close.
 
 Commit
 ------
@@ -447,26 +472,121 @@ Atomics
 
 In a private region the I/O unit executes an atomic inside the epoch as a
 fwd read, the AMO unit and a normal write, and a replay repeats it. In a
-shared region the atomic closes the epoch in front of it and executes once
-over committed state in this order:
+shared region the atomic closes the epoch in front of it and, once I1, I2 and
+W4 hold, executes once over committed state in this order:
 
-1. allocate the way and quota of its committed line,
+1. allocate the way and quota of its line with a write that enables no byte,
 2. take the line lock,
-3. read the line through fwd (committed lines over memory),
-4. write the new value into the allocated line as committed data,
-5. release the lock.
+3. read the beat through fwd (committed lines over memory),
+4. log the old value and response, write the new value into the allocated
+   line and close the epoch right behind the atomic, so that the epoch holds
+   the atomic alone,
+5. release the lock when that epoch commits and the line becomes committed.
 
 The lock excludes every other pair's shared atomic on the same line and defers
 the commit of every other pair's epoch that holds that line, until step 5.
 Taking the lock after the read would let two pairs read the same old value and
 lose one update. Allocating before the lock avoids the deadlock in which the
-lock defers the commits that would free a way. The committed line is ordered
-after older copies, and the result is logged as in I3 and I4.
+lock defers the commits that would free a way or return borrowed quota. The
+atomic's epoch holds no other line, so its commit is never deferred by another
+pair's lock and a lock is never held across a wait for another lock. The
+committed line is ordered after older copies like every committed line. A
+rollback of the atomic's epoch keeps the lock. The replay finds the logged old
+value (I4), does not read again, writes the same new value and closes behind
+the atomic again. An atomic that writes nothing (a compare that fails or a read
+that returns an error) releases the lock at once, and its empty line drains
+with no strobe set.
 
-A shared load-reserved sets a reservation for the pair and line. Another
-pair's commit of a line with that address, or its shared atomic on it, clears
-the reservation. A shared store-conditional succeeds only while the
-reservation holds.
+A shared load-reserved executes once over committed state like a device read.
+It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
+the pair and line. Another pair's commit of an epoch that holds a line with
+that address, or another pair's lock on it, clears the reservation. A shared
+store-conditional takes the lock like an atomic and succeeds only if the
+reservation holds when the lock is taken. It clears the reservation, and its
+outcome is logged as in I3 and I4, so a replay that reaches it gets the first
+outcome and writes the same data again only if it succeeded.
+
+Atomic operations
+-----------------
+
+The element of an atomic is 4 or 8 bytes at the address of the AW and is
+taken little-endian (AWATOP bit 3 must be 0). AtomicCompare carries the
+compare value at the address of the AW and the swap value in the other half
+of its outbound data, so its AWSIZE is 8 or 16 bytes.
+
+=================  ===========  ===========================================  ======  =========
+Operation          AWATOP       New value                                    R       Written
+=================  ===========  ===========================================  ======  =========
+AtomicStore        01 0 ooo     old ooo data                                 none    always
+AtomicLoad         10 0 ooo     old ooo data                                 old     always
+AtomicSwap         110000       data                                         old     always
+AtomicCompare      110001       swap value                                   old     if equal
+=================  ===========  ===========================================  ======  =========
+
+The operation ooo is ADD (000), CLR (001, old and not data), EOR (010), SET
+(011), SMAX (100), SMIN (101), UMAX (110) or UMIN (111), signed operations
+taking the sign of the element. R returns the whole 16-byte beat that holds the
+old element. Every atomic also gets a B. An atomic or exclusive access in a
+device region is executed by the shared bit of its region like one in any
+other region, so the device attribute does not change it.
+
+A private atomic reads its beat through fwd before the block accepts its W
+beat, and the new value is offered to the store buffer together with the
+acceptance. A write that the buffer refuses therefore leaves the atomic
+unaccepted, and the close in front of it moves the atomic into the next epoch
+exactly as it moves an ordinary store, so the compare records of both cores
+carry the same epoch. When the read returns an error, nothing is written and R
+and B carry SLVERR.
+
+Private exclusive accesses use one reservation per pair with a granule of one
+64-byte line. A private load-reserved reads through fwd, answers EXOKAY and
+sets the reservation. A private store-conditional succeeds while the
+reservation holds for its line, is written like an ordinary store in the
+cycle it is accepted and answers EXOKAY. Otherwise it answers OKAY and writes
+nothing. Every store-conditional and every rollback clears the reservation. A
+replay can therefore fail a private store-conditional that succeeded in the
+discarded run, which changes no committed state because that run's write was
+discarded with its epoch.
+
+I/O unit
+--------
+
+Each pair has its own I/O unit. It holds one device read, atomic or exclusive
+access at a time (the head), the pair's device write hold queue and the I/O
+log.
+
+The I/O log has two entries, one per uncommitted epoch (I5). An entry holds the
+count of its access and up to four beats of data and response, each beat
+stored as three SECDED words behind the RAM wrapper. The answer to a device
+read is always read back from the log, on the first run as on a replay, and a
+replayed shared access takes its old value or outcome from the log. A manager
+error response is logged as SLVERR and replayed like data. A corrected error
+in a read beat writes an ErrIoLogEcc record marked corrected. An uncorrectable
+error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
+An entry is dropped at the commit that takes the committed count past its
+access, and every entry is dropped when the pair is fenced. ERR_INJECT with
+target 5 flips the chosen bits (bit_pos modulo 72) of the first SECDED word of
+the next beat written into the target pair's log. A device read is
+issued when its entry is allocated, and the entry takes its data even if the
+pair rolls back in between. A shared atomic, load-reserved or
+store-conditional fills its entry with one beat in the cycle after its read
+(or, for a store-conditional, its lock) completes, and a halt in that cycle
+leaves it without an entry, so its replay runs as a first run.
+
+The hold queue holds 16 device write beats. A device write closes its epoch
+with the margin of 16 instructions (W1), so an epoch of single-beat register
+writes, the common case, fits the queue while the previous epoch commits. A
+write is accepted only when the queue has room for all of its beats, so its
+compare records never straddle a boundary. A write that finds no room waits,
+and when the queue holds writes of the open epoch the I/O unit closes the
+epoch in front of the waiting write, so those writes can commit, issue and
+make room. The queue never drops or overwrites a beat.
+
+A device write of one epoch closes the epoch in front of the next ordinary
+store (W3), and the commit of every later epoch that holds a store accepted
+while device writes were still waiting is deferred until those writes have
+their B. The manager error of a device write is recorded by the drain, the I/O
+unit records the manager errors of device reads.
 
 Interrupts
 ----------

@@ -119,6 +119,30 @@ module eb_top
   logic [NumPairs-1:0] restore_err;
   logic ckpt_inj_done;
 
+  // device accesses
+  line_cnt_t [NumPairs-1:0] undrained;
+  logic [NumPairs-1:0] dwr_valid;
+  mwr_req_t [NumPairs-1:0] dwr;
+  logic [NumPairs-1:0] dwr_ready;
+  logic [NumPairs-1:0] dwr_rsp_valid;
+  mwr_rsp_t dwr_rsp;
+  logic [NumPairs-1:0] ird_valid;
+  mrd_req_t [NumPairs-1:0] ird;
+  logic [NumPairs-1:0] ird_ready;
+  logic ird_rsp_valid;
+  pair_t ird_rsp_pair;
+  mrd_rsp_t ird_rsp;
+  logic [NumPairs-1:0] lock_req;
+  line_addr_t [NumPairs-1:0] lock_line;
+  logic [NumPairs-1:0] lock_release;
+  logic [NumPairs-1:0] lock_held;
+  logic [NumPairs-1:0] res_set;
+  line_addr_t [NumPairs-1:0] res_line;
+  logic [NumPairs-1:0] res_clear;
+  logic [NumPairs-1:0] res_valid;
+  line_addr_t [NumPairs-1:0] res_held_line;
+  logic [NumPairs-1:0] lock_defer;
+
   // per-pair state
   logic [NumPairs-1:0] halt;
   logic [NumPairs-1:0] fenced;
@@ -137,17 +161,7 @@ module eb_top
   err_evt_t sbuf_ecc;
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
-  logic [NumPairs-1:0] io_req_valid;
-  io_req_t [NumPairs-1:0] io_req;
-  logic [NumPairs-1:0] io_rsp_ready;
-  line_cnt_t [NumPairs-1:0] undrained;
-  logic [NumPairs-1:0] dwr_ready;
-  logic [NumPairs-1:0] dwr_rsp_valid;
-  mwr_rsp_t dwr_rsp;
-  logic [NumPairs-1:0] ird_ready;
-  logic ird_rsp_valid;
-  pair_t ird_rsp_pair;
-  mrd_rsp_t ird_rsp;
+  err_evt_t [NumPairs-1:0] io_err;
   irq_route_t [NumIrqs-1:0] irq_route;
   epoch_view_t [NumPairs-1:0] view;
   logic locked;
@@ -172,33 +186,19 @@ module eb_top
       .pair_stat_i  (pair_stat)
   );
 
-  // forced mismatch from error injection, once per arming
-  logic [NumPairs-1:0] force_mismatch;
-  logic force_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      force_sent_q <= 1'b0;
-    end else begin
-      force_sent_q <= inj.arm && (inj.target == InjMismatch);
-    end
-  end
-
   // store buffer ecc: uncorrectable in an open line rolls the owner back, in a committed line it
   // is fatal for the owner
   logic [NumPairs-1:0] sbuf_uncorr;
   logic [NumPairs-1:0] sbuf_fatal;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair_err
-    assign force_mismatch[p] = inj.arm && (inj.target == InjMismatch) &&
-                               (inj.pair == pair_t'(p)) && !force_sent_q;
     assign sbuf_uncorr[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
                             (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrMmData);
     assign sbuf_fatal[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
                            (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrSbufEcc);
   end
 
-  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch);
+  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done);
 
   // pairs
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -234,14 +234,27 @@ module eb_top
         .rd_rsp_valid_i      (rd_rsp_valid[p]),
         .rd_rsp_i            (rd_rsp[p]),
         .rd_rsp_ready_o      (rd_rsp_ready[p]),
-        // device accesses wait: the i/o unit is not part of this build
-        .io_req_valid_o      (io_req_valid[p]),
-        .io_req_o            (io_req[p]),
-        .io_req_ready_i      (1'b0),
-        .io_rsp_valid_i      (1'b0),
-        .io_rsp_i            ('0),
-        .io_rsp_ready_o      (io_rsp_ready[p]),
-        .commit_defer_i      (1'b0),
+        .undrained_i         (undrained[p]),
+        .dwr_valid_o         (dwr_valid[p]),
+        .dwr_o               (dwr[p]),
+        .dwr_ready_i         (dwr_ready[p]),
+        .dwr_rsp_valid_i     (dwr_rsp_valid[p]),
+        .dwr_rsp_i           (dwr_rsp),
+        .ird_valid_o         (ird_valid[p]),
+        .ird_o               (ird[p]),
+        .ird_ready_i         (ird_ready[p]),
+        .ird_rsp_valid_i     (ird_rsp_valid && (ird_rsp_pair == pair_t'(p))),
+        .ird_rsp_i           (ird_rsp),
+        .commit_defer_i      (lock_defer[p]),
+        .lock_req_o          (lock_req[p]),
+        .lock_line_o         (lock_line[p]),
+        .lock_release_o      (lock_release[p]),
+        .lock_held_i         (lock_held[p]),
+        .res_set_o           (res_set[p]),
+        .res_line_o          (res_line[p]),
+        .res_clear_o         (res_clear[p]),
+        .res_valid_i         (res_valid[p]),
+        .res_line_i          (res_held_line[p]),
         // no interrupt delivery: the interrupt unit is not part of this build
         .irq_valid_i         (1'b0),
         .irq_id_i            ('0),
@@ -262,7 +275,6 @@ module eb_top
         .restore_data_chk_i  (restore_data[2*p+1]),
         .restore_done_i      (restore_done[p]),
         .restore_err_i       (restore_err[p]),
-        .force_mismatch_i    (force_mismatch[p]),
         .uncorr_i            (sbuf_uncorr[p]),
         .fatal_i             (sbuf_fatal[p]),
         .commit_o            (commit[p]),
@@ -279,7 +291,8 @@ module eb_top
         .chk_err_o           (chk_err[p]),
         .mismatch_o          (mismatch[p]),
         .cmp_ecc_o           (cmp_ecc[p]),
-        .epoch_err_o         (epoch_err[p])
+        .epoch_err_o         (epoch_err[p]),
+        .io_err_o            (io_err[p])
     );
 
     // checkpoint streams of both cores
@@ -341,6 +354,16 @@ module eb_top
       .drain_free_valid_i(drain_free_valid),
       .drain_free_i      (drain_free),
       .undrained_o       (undrained),
+      .lock_req_i        (lock_req),
+      .lock_line_i       (lock_line),
+      .lock_release_i    (lock_release),
+      .lock_held_o       (lock_held),
+      .res_set_i         (res_set),
+      .res_line_i        (res_line),
+      .res_clear_i       (res_clear),
+      .res_valid_o       (res_valid),
+      .res_line_o        (res_held_line),
+      .lock_defer_o      (lock_defer),
       .inj_i             (inj),
       .inj_done_o        (sbuf_inj_done),
       .ecc_o             (sbuf_ecc)
@@ -407,9 +430,8 @@ module eb_top
       .line_ready_o   (drain_line_ready),
       .free_valid_o   (drain_free_valid),
       .free_o         (drain_free),
-      // no released device writes or device reads without the i/o unit
-      .dwr_valid_i    ('0),
-      .dwr_i          ('0),
+      .dwr_valid_i    (dwr_valid),
+      .dwr_i          (dwr),
       .dwr_ready_o    (dwr_ready),
       .dwr_rsp_valid_o(dwr_rsp_valid),
       .dwr_rsp_o      (dwr_rsp),
@@ -419,8 +441,8 @@ module eb_top
       .frd_rsp_valid_o(frd_rsp_valid),
       .frd_rsp_pair_o (frd_rsp_pair),
       .frd_rsp_o      (frd_rsp),
-      .ird_valid_i    ('0),
-      .ird_i          ('0),
+      .ird_valid_i    (ird_valid),
+      .ird_i          (ird),
       .ird_ready_o    (ird_ready),
       .ird_rsp_valid_o(ird_rsp_valid),
       .ird_rsp_pair_o (ird_rsp_pair),
