@@ -1049,6 +1049,81 @@ line fails the firewall at drain   none        firewall (ErrFirewall)  continues
 forced mismatch (ERR_INJECT)       none        mismatch (ErrForced)    rolls back
 =================================  ==========  ======================  ================================================
 
+Store buffer lookup
+===================
+
+A write beat for a line that is not in the pair's gather register needs a
+lookup of its set. The lookup takes three cycles after the beat is presented
+and serves one new line per cycle for all pairs, in round robin among the
+beats that wait. Its result is one of these:
+
+==========  ==============================================================
+Result      Condition
+==========  ==============================================================
+hit         the pair's own open line of the beat's epoch is in the set
+allocate    a free way exists, the set rule holds and quota permits
+refuse      set full, set rule or quota (the epoch closes in front)
+==========  ==============================================================
+
+A lookup whose set sees an allocation, a free, a commit or a discard while it
+is in flight is repeated.
+
+While a pair writes a line, the lookup also looks up the next line (the
+following 64-byte address, in the same epoch) in a cycle that no waiting beat
+wants, and holds the result for that pair. When the first beat of that line
+arrives, it is accepted in its first cycle from the held result. A held result
+is dropped, and the beat then waits for the normal lookup, when any of these
+occurs before the beat is accepted:
+
+* an allocation, a free or a refused allocation in its set,
+* a commit or a discard of any pair,
+* a change of the set of active pairs,
+* for a held allocation, the pair's quota no longer permitting one.
+
+A held result that would allocate waits one cycle when a waiting beat
+allocates in the same cycle, so the block allocates at most one line per
+cycle. A result of refuse is not held. A pair that stores to consecutive lines
+is therefore accepted at one beat per cycle across line boundaries.
+
+Quota
+=====
+
+A pair's line count covers its open, committed and draining lines. An
+allocation is permitted when any of these grants holds, counting an
+allocation made in the same cycle:
+
+===========  ===================================================================
+Grant        Condition
+===========  ===================================================================
+reserved     count below the 128 reserved lines, and a line of the buffer is free
+pool         count below PAIR_LINE_LIMIT, and the lines held by all pairs stay
+             below the buffer size when every active pair's reservation is
+             counted as held in full
+borrowed     PAIR_BORROW.borrow_en set, borrowed lines below borrow_limit, no
+             pair starved, and a line of the buffer is free
+===========  ===================================================================
+
+A reservation is idle while its pair is inactive (disabled or fenced). Only the
+lines that an inactive pair still holds count against the pool, so its unused
+reservation serves the pool and borrowing. An active pair's reservation counts
+in full even while the pair holds fewer lines.
+
+A pair is starved when it holds fewer than its reserved lines and no line of
+the buffer is free. It stays starved until 128 lines are not held by the other
+pairs, or it holds its reservation. While any pair is starved no pair borrows,
+and each pair that holds borrowed lines closes its epoch with the margin. The
+borrowed lines return as they drain, so their return has no bound in cycles
+that does not depend on the manager port's response time.
+
+The watermark closes the epoch with the margin when cap minus count is at most
+PAIR_HEADROOM.headroom, where cap is the larger of these two:
+
+* the reserved lines, or fewer if fewer lines are not held by other pairs,
+* PAIR_LINE_LIMIT, or fewer if fewer lines are not held by other pairs with
+  every active reservation counted in full.
+
+Borrowable lines are not part of cap.
+
 Performance
 ===========
 
@@ -1060,6 +1135,7 @@ Drain port use while committed data waits                90% of write beats
 Healthy pair's drained bytes per 10,000 cycles           within 5% of weight share
 Fatal error to NMI / fault_n                             24 / 48 cycles
 Write acceptance, one pair, within a line                1 beat per cycle
+Write acceptance, one pair, consecutive lines            1 beat per cycle
 New-line lookups, all pairs                              1 per cycle
 =======================================================  ==========================
 
@@ -1073,9 +1149,17 @@ lines per cycle, and less while the lines of its closing epoch still hold
 their sets. A pair with half the drain weight is owed 0.5 beats per cycle, so
 for single-beat scattered stores with four active pairs the weight share is
 not reached. With three active pairs an epoch holds about 65 lines before a
-third line meets a set, which covers the largest share of use case 2 (4/7 of
-the port). Stores that fill lines, or
-that walk through consecutive lines, are not limited by the rule.
+third line meets a set, so the rule alone allows about 0.8 lines per cycle.
+
+A second bound holds whatever the number of active pairs. A core presents its
+next request only after the previous one is accepted (rule K1), and a beat for
+a line that the pair does not hold and that no held lookahead result serves
+waits three cycles for the lookup. One pair therefore gets at most one such
+line every four cycles, 0.25 beats per cycle for single-beat stores. A pair
+whose weight share is above that, such as 4/7 of the port in use case 2, does
+not reach its share with single-beat stores to scattered lines. Stores that
+fill lines, or that walk through consecutive lines, are limited by neither
+bound.
 
 Protocol models
 ===============
@@ -1088,8 +1172,8 @@ Model                    Scope                                      States      
 =======================  =========================================  ============  ========  =======
 commit and replay        two pairs, messages of commit, rollback,   3,875,890     48 s      passed
                          drain, I/O log and interrupt log
-store buffer pipeline    one set of 4 ways, two pairs, two tags,    2,382,902     86 s      passed
-                         cycle by cycle
+store buffer pipeline    one set of 4 ways, two pairs, two tags,    3,373,807     188 s     passed
+                         cycle by cycle, lookahead
 =======================  =========================================  ============  ========  =======
 
 Times are wall-clock times of the multi-threaded verifier, measured while
@@ -1110,17 +1194,27 @@ fence after three retries and cycle timing.
 
 The store buffer model has the line state, owner, epoch, tag, same-tag and
 older-copy masks, pins and a written flag for each way, a gather register per
-pair, the two-stage flush, the drain and one fwd read. Each step is one clock:
+pair, a held lookahead result for pair 0, the two-stage flush, the drain and
+one fwd read. Each step is one clock:
 the pipeline stages advance in hardware order and at most one outside event
 (a write, a marker, a commit, a mismatch, a drain pick or response, a fwd
-lookup or return) occurs. It checks the owner and epoch of every open line,
-the same-tag masks, that memory equals the committed image once the buffer is
+lookup or return, a lookahead) occurs. A lookahead runs only in a cycle in
+which no presented write needs the lookup, for the other tag in the epoch of
+the pair's gather register, and a held result is dropped by every allocation,
+free, refusal, commit and discard. It checks the owner and epoch of every open
+line, the same-tag masks (each names every live copy and only live copies),
+that a held result when taken still names a free way that keeps the set rule
+or the pair's own open line, that memory equals the committed image once the buffer is
 empty, that every fwd read returns its own bytes and one committed image, and
 that the model never stops short of an empty buffer. Pair 0 writes three
 times and pair 1 once, and the byte written alternates with each write of a
 pair while the line is chosen freely. It leaves out quotas, more than one
-read in flight, bank port conflicts other than flush against flush, and two
-outside events in one cycle.
+read in flight, bank port conflicts other than flush against flush, two
+outside events in one cycle, the three cycles of the lookup (a lookup and a
+lookahead each take one step), lookahead by pair 1, and a held result taken in
+the same cycle as a lookup of another pair. With the drop on allocation left
+out, the model stops in the first second at a held way that is no longer free,
+and with the drop on free left out, at a same-tag mask that names a freed way.
 
 These rules were settled with the models and are stated above: K10 and Q6
 (an interrupt at a close in front), Q3 and Q4 (the interrupt log keyed by count), the fwd overlay covering
