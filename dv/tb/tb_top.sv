@@ -525,6 +525,9 @@ module tb_top;
     check_memory();
   endtask
 
+`include "tests_ras.svh"
+`include "tests_perf.svh"
+
   initial begin
     init_env();
     // a real falling edge, so the asynchronous reset acts from any start state
@@ -677,6 +680,7 @@ module tb_top;
                MaxRetries
                ));
         if (refs[0].drained_bytes != 0) fail("fenced pair 0 drained bytes");
+        check_fence_record(0, release_cycle);
       end
       "uc4_drain": begin
         if (NumPairs < 4) fail("use case 4 needs four pairs");
@@ -690,6 +694,15 @@ module tb_top;
         if (wait_cycles == 0) fail("committed data never waited");
         else if (busy_cycles * 10 < wait_cycles * 9) fail("drain below 90% of write beats");
       end
+      "uc5_escalation": uc5_escalation_test();
+      "ras_corrected": ras_corrected_test();
+      "ras_storm": ras_storm_test();
+      "ras_escalation": ras_escalation_test();
+      "ras_reset_mid": ras_reset_mid_test();
+      "ras_lock": ras_lock_test();
+      "reg_reset": reg_reset_test();
+      "uc2_scatter": uc2_scatter_test();
+      "reclaim": reclaim_test();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -9,12 +9,14 @@ CASES_CFLAGS := -march=rv64im -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles
 
 # name, source, extra flags
-CASES_PROGRAMS := basic sameline conflict stream stream_long
+CASES_PROGRAMS := basic sameline conflict stream stream_long scatter devread
 CASES_SRC_basic := basic.c
 CASES_SRC_sameline := sameline.c
 CASES_SRC_conflict := conflict.c
 CASES_SRC_stream := stream.c
 CASES_SRC_stream_long := stream.c
+CASES_SRC_scatter := scatter.c
+CASES_SRC_devread := devread.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
 # every pair runs from its own 16 MB window

@@ -1,0 +1,213 @@
+  localparam int unsigned Uc2FencedAfter = MaxRetries + 1;
+  localparam real ScatterLinesFour = 20.0;
+  localparam real ScatterLinesThree = 65.0;
+
+  // new lines per epoch at the main core's write port
+  bit              count_lines;
+  bit              epoch_lines    [NumPairs][longint unsigned];
+  longint unsigned lines_sum      [NumPairs][2];
+  longint unsigned lines_epochs   [NumPairs][2];
+
+  initial count_lines = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && count_lines) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        int unsigned phase;
+        // phase 1 once pair 0 has failed its replays and is fenced
+        phase = (halts_seen[0] >= Uc2FencedAfter) ? 1 : 0;
+        if (ctrl_out[2*p].halt) epoch_lines[p].delete();
+        else if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready)
+          epoch_lines[p][longint'(core_req[2*p].aw.addr) >> LineOffW] = 1;
+        if (ctrl_in[2*p].marker) begin
+          lines_sum[p][phase] += epoch_lines[p].num();
+          lines_epochs[p][phase]++;
+          epoch_lines[p].delete();
+        end
+      end
+    end
+  end
+
+  function automatic real mean_lines(int unsigned p, int unsigned phase);
+    return lines_epochs[p][phase] == 0 ? 0.0 :
+        real'(lines_sum[p][phase]) / real'(lines_epochs[p][phase]);
+  endfunction
+
+  // use case 2 with single-beat stores to scattered lines (design review DR-19)
+  task automatic uc2_scatter_test();
+    logic [31:0] status;
+    if (NumPairs < 4) begin
+      fail("use case 2 needs four pairs");
+      return;
+    end
+    select_pairs("scatter", NumPairs);
+    program_of[0] = "sameline";
+    weight_of[1] = 4;
+    weight_of[2] = 2;
+    weight_of[3] = 1;
+    line_limit_of[0] = 64;
+    line_limit_of[1] = 256;
+    line_limit_of[2] = 128;
+    line_limit_of[3] = 64;
+    fault_kind[0] = FaultCkpt;
+    fault_point[0] = 1;
+    fault_bit[0] = 5;
+    fault_every[0] = 1;
+    for (int p = 0; p < NumPairs; p++)
+      for (int phase = 0; phase < 2; phase++) begin
+        lines_sum[p][phase] = 0;
+        lines_epochs[p][phase] = 0;
+      end
+    load_programs();
+    do_reset(5);
+    @(posedge clk);
+    configure();
+    clear_marks();
+    count_lines = 1;
+    start_cores();
+    check_fairness();
+    pair_on[0] = 0;
+    wait_done();
+    pair_on[0] = 1;
+    count_lines = 0;
+    for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
+    u_apb.read(pair_reg(0, OffStatus), status);
+    if (!status[1]) fail($sformatf("pair 0 not fenced, status 0x%08h", status));
+
+    // the set rule's figures of the Performance section
+    for (int p = 1; p < NumPairs; p++) begin
+      $display(
+          "pair %0d: %.1f new lines per epoch over %0d epochs with four active pairs (about %.0f), %.1f over %0d epochs with three (about %.0f), early closes %0d",
+          p, mean_lines(p, 0), lines_epochs[p][0], ScatterLinesFour, mean_lines(p, 1),
+          lines_epochs[p][1], ScatterLinesThree, refs[p].early_closes);
+      $display("pair %0d: commit bound %.2f lines per cycle at one %0d-word checkpoint per epoch, weight share %.3f beats per cycle",
+               p, mean_lines(p, 1) / real'(CkptWords), CkptWords,
+               real'(weight_of[p]) / real'(weight_of[1] + weight_of[2] + weight_of[3]));
+      if (refs[p].early_closes == 0)
+        fail($sformatf("pair %0d: no epoch closed before its budget, the set rule was not met", p));
+    end
+  endtask
+
+  // quota: the borrower runs alone and borrows from the idle reservations, then the owners'
+  // demand reclaims them; with +fence the borrower is fenced while it holds borrowed lines
+  task automatic reclaim_test();
+    int unsigned borrower, lines, lines_max, own_limit;
+    longint unsigned start, demand_at, back_at, fence_at;
+    longint unsigned served_at[NumPairs];
+    logic [31:0] status;
+    bit fence;
+    fence = $test$plusargs("fence");
+    if (NumPairs < 4) begin
+      fail("the reclaim run needs four pairs");
+      return;
+    end
+    borrower = 1;
+    select_pairs("stream", NumPairs);
+    program_of[borrower] = "stream_long";
+    budget[borrower] = 16384;
+    line_limit_of[borrower] = 16;
+    own_limit = ResvLines + line_limit_of[borrower];
+    halt_hold = 1;
+    start_run();
+    u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(ResvLines));
+    clear_marks();
+    core_run[2*borrower] = 1;
+    core_run[2*borrower+1] = 1;
+
+    // borrowing: more lines than the reservation and the pool limit give
+    start = cycle;
+    lines_max = 0;
+    do begin
+      repeat (16) @(posedge clk);
+      u_apb.read(pair_reg(borrower, OffStatus), status);
+      lines = status[26:16];
+      if (lines > lines_max) lines_max = lines;
+    end while (lines <= own_limit + 8 && cycle - start < 40000);
+    $display("[%0d] borrower holds %0d lines, its reservation and pool limit give %0d", cycle,
+             lines, own_limit);
+    if (lines <= own_limit + 8) begin
+      fail($sformatf("pair %0d never borrowed: at most %0d lines against %0d of its own",
+                     borrower, lines_max, own_limit));
+      finish_test();
+    end
+
+    if (fence) begin
+      // every checkpoint of the borrower now fails, the third replay fences it
+      fault_kind[2*borrower] = FaultCkpt;
+      fault_point[2*borrower] = ctrl_in[2*borrower].retired + 1;
+      fault_bit[2*borrower] = 11;
+      fault_every[2*borrower] = 1;
+      lines_max = 0;
+      start = cycle;
+      do begin
+        repeat (16) @(posedge clk);
+        u_apb.read(pair_reg(borrower, OffStatus), status);
+        if (!status[1] && status[26:16] > lines_max) lines_max = status[26:16];
+      end while (!status[1] && cycle - start < 100000);
+      fence_at = cycle;
+      if (!status[1]) begin
+        fail($sformatf("pair %0d not fenced", borrower));
+        finish_test();
+      end
+      $display("[%0d] borrower fenced, it held up to %0d lines while failing", cycle, lines_max);
+      if (lines_max <= own_limit)
+        fail($sformatf("test setup: the borrower held at most %0d lines while failing, none borrowed",
+                       lines_max));
+
+      // its uncommitted lines are dropped and its committed lines drain
+      do begin
+        repeat (16) @(posedge clk);
+        u_apb.read(pair_reg(borrower, OffStatus), status);
+      end while (status[26:16] != 0 && cycle - fence_at < 20000);
+      if (status[26:16] != 0)
+        fail($sformatf("fenced borrower still holds %0d lines %0d cycles after the fence",
+                       status[26:16], cycle - fence_at));
+      else $display("fenced borrower held no line %0d cycles after the fence", cycle - fence_at);
+      pair_on[borrower] = 0;
+    end
+
+    // the owners' demand
+    demand_at = cycle;
+    for (int p = 0; p < NumPairs; p++) begin
+      served_at[p] = 0;
+      if (p == borrower) continue;
+      core_run[2*p]   = 1;
+      core_run[2*p+1] = 1;
+    end
+    back_at = 0;
+    while (cycle - demand_at < 40000 && (back_at == 0 || served_at[0] == 0 || served_at[2] == 0 ||
+                                         served_at[3] == 0)) begin
+      repeat (8) @(posedge clk);
+      for (int p = 0; p < NumPairs; p++)
+      if (p != borrower && served_at[p] == 0 && ctrl_in[2*p].retired > 0) begin
+        u_apb.read(pair_reg(p, OffStatus), status);
+        if (status[26:16] != 0) served_at[p] = cycle;
+      end
+      if (back_at == 0) begin
+        u_apb.read(pair_reg(borrower, OffStatus), status);
+        if (status[26:16] <= own_limit) back_at = cycle;
+      end
+    end
+    if (back_at == 0)
+      fail($sformatf("borrowed lines not returned %0d cycles after the owners' demand",
+                     cycle - demand_at));
+    else
+      $display("borrowed lines returned %0d cycles after the owners' demand (no bound stated)",
+               back_at - demand_at);
+    for (int p = 0; p < NumPairs; p++) begin
+      if (p == borrower) continue;
+      if (served_at[p] == 0) fail($sformatf("owner pair %0d held no line after its demand", p));
+      else $display("owner pair %0d held its first line %0d cycles after the demand", p,
+                    served_at[p] - demand_at);
+    end
+
+    wait_done();
+    pair_on[borrower] = 1;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (fence && p == borrower) continue;
+      void'(refs[p].compare_image(memory));
+    end
+    if (fence && restarts_seen[borrower] != MaxRetries)
+      fail($sformatf("borrower restarted %0d times before its fence, expected %0d",
+                     restarts_seen[borrower], MaxRetries));
+  endtask

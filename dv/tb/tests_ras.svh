@@ -1,0 +1,862 @@
+  // ras register map
+  localparam logic [ApbAddrW-1:0] RegLock = 16'h008;
+  localparam logic [ApbAddrW-1:0] RegErrInject = 16'hA00;
+  localparam logic [ApbAddrW-1:0] RegIrqRoute = 16'h800;
+  localparam logic [ApbAddrW-1:0] RegRasWindow = 16'hC00;
+  localparam logic [ApbAddrW-1:0] RegRasCtrl = 16'hFC0;
+  localparam logic [ApbAddrW-1:0] RegRasEscal = 16'hFC4;
+  localparam logic [ApbAddrW-1:0] RegRasAck = 16'hFC8;
+  localparam logic [ApbAddrW-1:0] RegRasStatus = 16'hFCC;
+  localparam int unsigned RasStride = 'h20;
+  localparam int unsigned OffErrStatus = 'h00;
+  localparam int unsigned OffErrAddrLo = 'h04;
+  localparam int unsigned OffErrAddrHi = 'h08;
+  localparam int unsigned OffErrSyndrome = 'h0C;
+  localparam int unsigned OffErrTimeLo = 'h10;
+  localparam int unsigned OffErrTimeHi = 'h14;
+  localparam int unsigned OffErrCount = 'h18;
+  localparam int unsigned OffErrBucket = 'h1C;
+  localparam int unsigned OffCredits = 16'h0C;
+  localparam int unsigned OffBorrow = 16'h14;
+  localparam int unsigned OffHeadroom = 16'h18;
+  localparam int unsigned OffTimeout = 16'h1C;
+  localparam longint unsigned DevicePageOffset = 64'h00F0_0000;
+
+  // record sources
+  localparam int unsigned SrcMismatch = 0;
+  localparam int unsigned SrcTimeout = 1;
+  localparam int unsigned SrcFence = 2;
+  localparam int unsigned SrcFirewall = 3;
+  localparam int unsigned SrcCkpt = 4;
+  localparam int unsigned SrcIoLog = 5;
+  localparam int unsigned SrcMgr = 6;
+  localparam int unsigned SrcSbuf = 28;
+  localparam int unsigned SrcFifo = 29;
+
+  localparam int unsigned SevCorrected = 0;
+  localparam int unsigned SevUncorrected = 1;
+  localparam int unsigned SevFatal = 2;
+
+  typedef struct {
+    logic [31:0]     status;
+    longint unsigned addr;
+    logic [7:0]      syndrome;
+    longint unsigned stamp;
+    logic [31:0]     count;
+    logic [31:0]     bucket;
+  } ras_rec_t;
+
+  // reset release and port events, cycle 0 means not seen since the last mark
+  longint unsigned release_cycle;
+  bit              rst_q;
+  logic [NumPairs-1:0] nmi_q;
+  logic            fault_q;
+  logic            halt_q        [NumPairs];
+  longint unsigned nmi_rise      [NumPairs];
+  longint unsigned nmi_fall      [NumPairs];
+  longint unsigned fault_fall;
+  longint unsigned halt_rise     [NumPairs];
+  int unsigned     halts_seen    [NumPairs];
+  int unsigned     restarts_seen [NumPairs];
+  int unsigned     irq_pulses    [NumCores];
+  longint unsigned irq_first     [NumCores];
+  irq_id_t         irq_last_id   [NumCores];
+  longint unsigned ckpt_taken    [NumCores];
+  longint unsigned markers_seen  [NumCores];
+
+  initial release_cycle = 0;
+
+  always @(posedge clk) begin
+    rst_q <= rst_n;
+    if (rst_n && !rst_q) release_cycle = cycle + 1;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (rst_n && nmi[p] && !nmi_q[p] && nmi_rise[p] == 0) nmi_rise[p] = cycle;
+      if (rst_n && !nmi[p] && nmi_q[p] && nmi_fall[p] == 0) nmi_fall[p] = cycle;
+      if (ctrl_out[2*p].halt && !halt_q[p]) begin
+        halts_seen[p]++;
+        halt_rise[p] = cycle;
+      end
+      halt_q[p] = ctrl_out[2*p].halt;
+      if (ctrl_out[2*p].restart || ctrl_out[2*p+1].restart) restarts_seen[p]++;
+    end
+    if (rst_n && !fault_n && fault_q && fault_fall == 0) fault_fall = cycle;
+    nmi_q <= nmi;
+    fault_q <= fault_n;
+    for (int c = 0; c < NumCores; c++) begin
+      if (ctrl_out[c].irq_valid) begin
+        irq_pulses[c]++;
+        irq_last_id[c] = ctrl_out[c].irq_id;
+        if (irq_first[c] == 0) irq_first[c] = cycle;
+      end
+      if (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready) ckpt_taken[c]++;
+      if (ctrl_in[c].marker) markers_seen[c]++;
+    end
+  end
+
+  task automatic clear_marks();
+    for (int p = 0; p < NumPairs; p++) begin
+      nmi_rise[p] = 0;
+      nmi_fall[p] = 0;
+      halts_seen[p] = 0;
+      restarts_seen[p] = 0;
+      halt_rise[p] = 0;
+    end
+    fault_fall = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      irq_pulses[c] = 0;
+      irq_first[c]  = 0;
+    end
+  endtask
+
+  initial begin
+    for (int p = 0; p < NumPairs; p++) halt_q[p] = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      ckpt_taken[c]   = 0;
+      markers_seen[c] = 0;
+    end
+    clear_marks();
+  end
+
+  // the block's cycle counter is 0 in the first cycle after the synchronized release, which
+  // comes at the second rising edge after rst_ni rises; an event at the edge that ends the
+  // cycle with count t is taken to be detected at tb cycle release_cycle + t + 1
+  function automatic longint unsigned stamp_cycle(longint unsigned stamp);
+    return release_cycle + stamp + 1;
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] rec_reg(int unsigned source, int unsigned off);
+    return RegRasWindow + ApbAddrW'(RasStride * source + off);
+  endfunction
+
+  task automatic read_record(int unsigned source, output ras_rec_t rec);
+    logic [31:0] lo, hi;
+    u_apb.read(rec_reg(source, OffErrStatus), rec.status);
+    u_apb.read(rec_reg(source, OffErrAddrLo), lo);
+    u_apb.read(rec_reg(source, OffErrAddrHi), hi);
+    rec.addr = {24'(0), hi[7:0], lo};
+    u_apb.read(rec_reg(source, OffErrSyndrome), hi);
+    rec.syndrome = hi[7:0];
+    u_apb.read(rec_reg(source, OffErrTimeLo), lo);
+    u_apb.read(rec_reg(source, OffErrTimeHi), hi);
+    rec.stamp = {hi, lo};
+    u_apb.read(rec_reg(source, OffErrCount), rec.count);
+    u_apb.read(rec_reg(source, OffErrBucket), rec.bucket);
+    $display("[%0d] record %0d: status 0x%03h (valid %0b overflow %0b severity %0d kind %0d) addr 0x%0h syndrome 0x%02h stamp %0d (cycle %0d) count %0d threshold %0d bucket %0d/%0d/%0d",
+             cycle, source, rec.status, rec.status[0], rec.status[1], rec.status[3:2],
+             rec.status[8:4], rec.addr, rec.syndrome, rec.stamp, stamp_cycle(rec.stamp),
+             rec.count[15:0], rec.count[31:16], rec.bucket[15:0], rec.bucket[23:16],
+             rec.bucket[31:24]);
+  endtask
+
+  function automatic string kind_name(logic [4:0] kind);
+    err_kind_e value;
+    value = err_kind_e'(kind);
+    return value.name();
+  endfunction
+
+  // valid record of one kind and severity
+  function automatic void expect_record(ras_rec_t rec, int unsigned source, err_kind_e kind,
+                                        int unsigned severity);
+    if (!rec.status[0]) begin
+      fail($sformatf("record %0d holds no error, expected %s", source, kind.name()));
+      return;
+    end
+    if (rec.status[8:4] != kind)
+      fail($sformatf(
+           "record %0d kind %0d (%s), expected %0d (%s)",
+           source,
+           rec.status[8:4],
+           kind_name(
+               rec.status[8:4]
+           ),
+           kind,
+           kind.name()
+           ));
+    if (rec.status[3:2] != severity)
+      fail($sformatf(
+           "record %0d severity %0d, expected %0d", source, rec.status[3:2], severity));
+  endfunction
+
+  function automatic logic [31:0] inject_word(inj_target_e target, int unsigned pair,
+                                              bit on_checker, bit double_bit, int unsigned bit_pos);
+    return 32'h1 | (32'(target) << 4) | (32'(pair) << 8) | (32'(on_checker) << 12) |
+        (32'(double_bit) << 13) | (32'(bit_pos & 'h7f) << 16);
+  endfunction
+
+  task automatic inject(inj_target_e target, int unsigned pair, bit on_checker, bit double_bit,
+                        int unsigned bit_pos);
+    $display("[%0d] ERR_INJECT %s pair %0d core %0d %s bit %0d", cycle, target.name(), pair,
+             on_checker, double_bit ? "double" : "single", bit_pos);
+    u_apb.write(RegErrInject, inject_word(target, pair, on_checker, double_bit, bit_pos));
+  endtask
+
+  // arm clears once the flip is placed
+  task automatic wait_injected(int unsigned limit, output bit done);
+    logic [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    done  = 0;
+    while (cycle - start < limit) begin
+      u_apb.read(RegErrInject, value);
+      if (!value[0]) begin
+        done = 1;
+        $display("[%0d] ERR_INJECT arm cleared after %0d cycles", cycle, cycle - start);
+        return;
+      end
+      repeat (4) @(posedge clk);
+    end
+    fail($sformatf("ERR_INJECT still armed %0d cycles after the write", limit));
+  endtask
+
+  // poll a record until it holds an error
+  task automatic wait_record(int unsigned source, int unsigned limit, output ras_rec_t rec);
+    logic [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    value = '0;
+    while (cycle - start < limit && !value[0]) begin
+      u_apb.read(rec_reg(source, OffErrStatus), value);
+      if (!value[0]) repeat (4) @(posedge clk);
+    end
+    if (!value[0]) fail($sformatf("record %0d still empty after %0d cycles", source, limit));
+    read_record(source, rec);
+  endtask
+
+  task automatic set_ras_policy(int unsigned irq_pair, bit irq_en, int unsigned nmi_delay,
+                                int unsigned fault_delay);
+    u_apb.write(RegRasCtrl, (32'(irq_en) << 8) | 32'(irq_pair));
+    u_apb.write(RegRasEscal, (32'(fault_delay) << 16) | 32'(nmi_delay & 'hffff));
+  endtask
+
+  // the run begins as run_programs does, without waiting for the end
+  task automatic start_run();
+    load_programs();
+    do_reset(5);
+    @(posedge clk);
+    configure();
+  endtask
+
+  // the committed checkpoint of a pair's main core gets a flip, then an upset in the open
+  // epoch rolls the pair back onto it; returns the halt cycle of that rollback
+  task automatic place_ckpt_error(int unsigned pair, bit double_bit, int unsigned bit_pos,
+                                  output longint unsigned halt_cycle, output bit placed);
+    longint unsigned stream_at, taken_at;
+    logic [31:0] commits_k, commits_now;
+    bit done;
+    int unsigned core;
+    core = 2 * pair;
+    placed = 0;
+    halt_cycle = 0;
+
+    // arm while no checkpoint stream of the core is in flight and its next marker is far,
+    // so the next checkpoint write is word 0 of the next epoch's checkpoint
+    forever begin
+      @(posedge clk);
+      if (ckpt_taken[core] == longint'(CkptWords) * markers_seen[core] &&
+          !ctrl_in[core].ckpt_valid && ctrl_out[core].limit > ctrl_in[core].retired + 96)
+        break;
+    end
+    stream_at = markers_seen[core];
+    taken_at  = ckpt_taken[core];
+    inject(InjCkpt, pair, 1'b0, double_bit, bit_pos);
+    if (markers_seen[core] != stream_at || ckpt_taken[core] != taken_at)
+      fail("test setup: a checkpoint stream began while ERR_INJECT was written");
+
+    // the flip goes into the checkpoint of the next marker; read the commit count during
+    // that stream, when every older epoch has committed and this one cannot yet
+    while (markers_seen[core] == stream_at) @(posedge clk);
+    $display("[%0d] pair %0d marker at count %0d takes the flipped checkpoint", cycle, pair,
+             ctrl_in[core].retired);
+    u_apb.read(pair_reg(pair, OffCommits), commits_k);
+    wait_injected(20000, done);
+    if (!done) return;
+    do begin
+      repeat (4) @(posedge clk);
+      u_apb.read(pair_reg(pair, OffCommits), commits_now);
+    end while (commits_now == commits_k && ctrl_in[core].retired < traces[pair].n);
+    if (commits_now != commits_k + 1) begin
+      fail($sformatf(
+           "test setup: pair %0d commits went from %0d to %0d", pair, commits_k, commits_now));
+      return;
+    end
+    $display("[%0d] pair %0d committed the flipped checkpoint (commits %0d)", cycle, pair,
+             commits_now);
+
+    // an upset in the next store of the main core
+    fault_kind[core] = FaultData;
+    fault_point[core] = ctrl_in[core].retired;
+    fault_bit[core] = 3;
+    fault_armed[core] = 1;
+    begin
+      int unsigned halts_before;
+      longint unsigned start;
+      halts_before = halts_seen[pair];
+      start  = cycle;
+      while (halts_seen[pair] == halts_before && cycle - start < 20000) @(posedge clk);
+      if (halts_seen[pair] == halts_before) begin
+        fail($sformatf("pair %0d: the upset never rolled the pair back", pair));
+        return;
+      end
+      halt_cycle = halt_rise[pair];
+    end
+    u_apb.read(pair_reg(pair, OffCommits), commits_now);
+    if (commits_now != commits_k + 1) begin
+      fail($sformatf(
+           "test setup: pair %0d committed again (%0d) before the upset was detected",
+           pair,
+           commits_now
+           ));
+      return;
+    end
+    placed = 1;
+  endtask
+
+  // use case 5: fatal checkpoint error, NMI and fault_n deadlines, fence
+  task automatic uc5_escalation_test();
+    int unsigned pair;
+    longint unsigned halt_cycle, detect_cycle;
+    bit placed;
+    ras_rec_t rec, fence_rec;
+    logic [31:0] value;
+    if (!$value$plusargs("pair=%d", pair)) pair = 0;
+    if (pair >= NumPairs) begin
+      fail($sformatf("pair %0d is not in the build", pair));
+      return;
+    end
+    select_pairs("stream", NumPairs);
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    start_run();
+    clear_marks();
+    start_cores();
+    while (ctrl_in[2*pair].retired < 1500) @(posedge clk);
+    place_ckpt_error(pair, 1'b1, 9, halt_cycle, placed);
+    if (!placed) finish_test();
+
+    // deadlines against the detection cycle given by the record's timestamp
+    repeat (200) @(posedge clk);
+    read_record(pair * 7 + SrcCkpt, rec);
+    expect_record(rec, pair * 7 + SrcCkpt, ErrCkptEcc, SevFatal);
+    if (rec.syndrome == 0) fail("fatal checkpoint record has a zero syndrome");
+    if (rec.addr != 0)
+      fail($sformatf("checkpoint record index %0d, expected word 0 (first word written after arming)",
+                     rec.addr));
+    detect_cycle = stamp_cycle(rec.stamp);
+    $display("halt at %0d, detection at %0d by the timestamp, NMI at %0d, fault_n at %0d",
+             halt_cycle, detect_cycle, nmi_rise[pair], fault_fall);
+    if (detect_cycle + 2 < halt_cycle || detect_cycle > halt_cycle + 16)
+      fail($sformatf(
+           "timestamp gives detection at cycle %0d, outside the restore read after the halt at %0d",
+           detect_cycle,
+           halt_cycle
+           ));
+    if (nmi_rise[pair] == 0) fail($sformatf("nmi_o[%0d] never rose", pair));
+    else if (nmi_rise[pair] > detect_cycle + FatalNmiCycles)
+      fail($sformatf("nmi_o[%0d] rose %0d cycles after detection, limit %0d", pair,
+                     nmi_rise[pair] - detect_cycle, FatalNmiCycles));
+    else $display("NMI %0d cycles after detection", nmi_rise[pair] - detect_cycle);
+    if (fault_fall == 0) fail("fault_no never fell");
+    else if (fault_fall > detect_cycle + FatalFaultCycles)
+      fail($sformatf("fault_no fell %0d cycles after detection, limit %0d",
+                     fault_fall - detect_cycle, FatalFaultCycles));
+    else $display("fault_n %0d cycles after detection", fault_fall - detect_cycle);
+    for (int p = 0; p < NumPairs; p++)
+    if (p != pair && nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose for pair %0d's error", p,
+                                                      pair));
+
+    u_apb.read(RegRasStatus, value);
+    if (value[3:0] != 4'(1 << pair) || !value[8])
+      fail($sformatf("RAS_STATUS 0x%08h, expected nmi bit %0d and fault", value, pair));
+    u_apb.read(pair_reg(pair, OffStatus), value);
+    if (!value[1] || !value[2])
+      fail($sformatf("pair %0d status 0x%08h, expected fenced and halted", pair, value));
+    read_record(pair * 7 + SrcFence, fence_rec);
+    if (!fence_rec.status[0]) fail($sformatf("pair %0d fence record is empty", pair));
+
+    // the other pairs run to their end, the fenced pair never restarts
+    pair_on[pair] = 0;
+    wait_done();
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) void'(refs[p].compare_image(memory));
+    pair_on[pair] = 1;
+    if (restarts_seen[pair] != 0)
+      fail($sformatf("pair %0d restarted %0d times after the fatal error", pair,
+                     restarts_seen[pair]));
+    if (fault_n !== 1'b0) fail("fault_no rose again before reset");
+  endtask
+
+  // corrected error in one storage: count, threshold interrupt, data intact
+  task automatic ras_corrected_test();
+    int unsigned pair, target_value, source;
+    inj_target_e target;
+    err_kind_e kind;
+    bit done;
+    ras_rec_t rec;
+    longint unsigned armed_at;
+    if (!$value$plusargs("pair=%d", pair)) pair = 0;
+    if (!$value$plusargs("target=%d", target_value)) target_value = 1;
+    target = inj_target_e'(target_value);
+    case (target)
+      InjSbuf: begin
+        source = SrcSbuf;
+        kind   = ErrSbufEcc;
+      end
+      InjCkpt: begin
+        source = pair * 7 + SrcCkpt;
+        kind   = ErrCkptEcc;
+      end
+      InjSkew, InjRepl: begin
+        source = SrcFifo;
+        kind   = ErrFifoEcc;
+      end
+      InjIoLog: begin
+        source = pair * 7 + SrcIoLog;
+        kind   = ErrIoLogEcc;
+      end
+      default: begin
+        fail($sformatf("the specification names no record source for target %s", target.name()));
+        finish_test();
+      end
+    endcase
+    select_pairs("basic", NumPairs);
+    if (target == InjIoLog) select_pairs("devread", NumPairs);
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    halt_hold = 1;
+    start_run();
+    if (target == InjIoLog) configure_device_pages();
+    u_apb.write(rec_reg(source, OffErrCount), 32'h1 << 16);
+    set_ras_policy(pair, 1'b1, 16'hffff, 16'hffff);
+    clear_marks();
+    start_cores();
+    while (ctrl_in[2*pair].retired < 600) @(posedge clk);
+    armed_at = cycle;
+    if (target == InjCkpt) begin
+      longint unsigned halt_cycle;
+      bit placed;
+      place_ckpt_error(pair, 1'b0, 9, halt_cycle, placed);
+      if (!placed) finish_test();
+    end else begin
+      inject(target, pair, 1'b0, 1'b0, 9);
+      wait_injected(20000, done);
+      if (!done) finish_test();
+      // log entries are read only by a replay
+      if (target == InjIoLog) begin
+        fault_kind[2*pair] = FaultData;
+        fault_point[2*pair] = ctrl_in[2*pair].retired;
+        fault_bit[2*pair] = 3;
+        fault_armed[2*pair] = 1;
+      end
+    end
+    wait_record(source, 40000, rec);
+    expect_record(rec, source, kind, SevCorrected);
+    if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors, expected 1",
+                                             source, rec.count[15:0]));
+    if (rec.syndrome == 0) fail($sformatf("record %0d has a zero syndrome", source));
+    if (target == InjSbuf && (rec.addr < WindowBase + WindowSize * pair ||
+                              rec.addr >= WindowBase + WindowSize * (pair + 1)))
+      fail($sformatf("store buffer record address 0x%0h outside pair %0d's window", rec.addr, pair));
+    if (stamp_cycle(rec.stamp) + 2 < armed_at || stamp_cycle(rec.stamp) > cycle)
+      fail($sformatf("record %0d timestamp %0d outside the test window", source, rec.stamp));
+
+    // the threshold of 1 raises the ras interrupt at pair's cores, both in one cycle
+    repeat (3000) @(posedge clk);
+    if (irq_pulses[2*pair] == 0) fail($sformatf("no interrupt delivered to pair %0d", pair));
+    else if (irq_first[2*pair] != irq_first[2*pair+1] || irq_last_id[2*pair] != irq_last_id[2*pair+1])
+      fail($sformatf("interrupt to pair %0d differs between its cores", pair));
+    else
+      $display("ras interrupt id %0d delivered at %0d, %0d cycles after the record's timestamp",
+               irq_last_id[2*pair], irq_first[2*pair], irq_first[2*pair] - stamp_cycle(rec.stamp));
+    for (int p = 0; p < NumPairs; p++)
+    if (p != pair && irq_pulses[2*p] != 0)
+      fail($sformatf("pair %0d got an interrupt routed to pair %0d", p, pair));
+
+    wait_done();
+    check_memory();
+    for (int p = 0; p < NumPairs; p++)
+    if (nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose for a corrected error", p));
+    if (fault_fall != 0) fail("fault_no fell for a corrected error");
+    read_record(source, rec);
+    if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors at the end",
+                                             source, rec.count[15:0]));
+  endtask
+
+  // a device page at the top of each pair's window takes the lower region number, so it
+  // decides ahead of the window that holds it
+  task automatic configure_device_pages();
+    for (int p = 0; p < NumPairs; p++) begin
+      longint unsigned base, page;
+      int unsigned window_region;
+      if (!pair_on[p]) continue;
+      base = WindowBase + WindowSize * p;
+      page = (base + DevicePageOffset) >> 12;
+      window_region = NumPairs + p;
+      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region), 32'(base >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region + 4), 32'((base + WindowSize - 1) >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region + 8), 32'(1) << p);
+      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region + 12), 32'h1);
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'(page));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'(page));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h3);
+    end
+  endtask
+
+  // corrected-error storm on the compare fifos: bucket climbs to its limit, then leaks
+  task automatic ras_storm_test();
+    int unsigned pair, errors_made, limit, leak;
+    ras_rec_t rec;
+    logic [31:0] value;
+    longint unsigned storm_end, period;
+    int unsigned level_end;
+    bit done;
+    pair  = NumPairs > 1 ? 1 : 0;
+    limit = 8;
+    leak  = 2;
+    period = 256 * leak;
+    select_pairs("stream", NumPairs);
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    halt_hold = 1;
+    start_run();
+    u_apb.write(rec_reg(SrcFifo, OffErrBucket), (32'(leak) << 24) | (32'(limit) << 16));
+    set_ras_policy(pair, 1'b1, 16'hffff, 16'hffff);
+    clear_marks();
+    start_cores();
+    while (ctrl_in[2*pair].retired < 600) @(posedge clk);
+
+    // errors come faster than one leak period
+    errors_made = 0;
+    while (errors_made < 12) begin
+      inject(InjSkew, pair, 1'b0, 1'b0, 5 + errors_made);
+      wait_injected(2000, done);
+      if (!done) finish_test();
+      errors_made++;
+      do begin
+        repeat (2) @(posedge clk);
+        u_apb.read(rec_reg(SrcFifo, OffErrCount), value);
+      end while (value[15:0] < errors_made && ctrl_in[2*pair].retired < traces[pair].n);
+    end
+    storm_end = cycle;
+    read_record(SrcFifo, rec);
+    expect_record(rec, SrcFifo, ErrFifoEcc, SevCorrected);
+    if (rec.count[15:0] != errors_made)
+      fail($sformatf("fifo record counts %0d corrected errors, %0d were injected",
+                     rec.count[15:0], errors_made));
+    if (!rec.status[1]) fail("fifo record shows no overflow after several errors");
+    level_end = rec.bucket[15:0];
+    $display("storm of %0d errors in %0d cycles, bucket level %0d, limit %0d",
+             errors_made, storm_end - stamp_cycle(rec.stamp), level_end, limit);
+    if (level_end < limit || level_end > errors_made)
+      fail($sformatf("bucket level %0d after %0d errors with a leak period of %0d cycles",
+                     level_end, errors_made, period));
+    if (irq_pulses[2*pair] == 0) begin
+      repeat (500) @(posedge clk);
+      if (irq_pulses[2*pair] == 0) fail("bucket reached its limit and no interrupt came");
+    end
+
+    // the level drops by one every leak x 256 cycles
+    begin
+      longint unsigned start;
+      int unsigned level_before;
+      start = cycle;
+      level_before = level_end;
+      while (level_before > 0 && cycle - start < period * (level_end + 2)) begin
+        repeat (period / 2) @(posedge clk);
+        u_apb.read(rec_reg(SrcFifo, OffErrBucket), value);
+        if (value[15:0] > level_before) fail("bucket level rose with no new error");
+        level_before = value[15:0];
+      end
+      if (level_before != 0)
+        fail($sformatf("bucket still at %0d after %0d cycles of leaking", level_before,
+                       cycle - start));
+      else if (cycle - start + period < period * level_end)
+        fail($sformatf("bucket of %0d drained in %0d cycles, leak period %0d", level_end,
+                       cycle - start, period));
+      else $display("bucket of %0d drained in %0d cycles", level_end, cycle - start);
+    end
+    wait_done();
+    check_memory();
+    if (fault_fall != 0) fail("fault_no fell for corrected errors");
+  endtask
+
+  // uncorrected error: interrupt, NMI after nmi_delay, fault_n after fault_delay; an
+  // acknowledge at +stage=0 (before NMI) or 1 (before fault_n) stops it, 2 lets it run
+  task automatic ras_escalation_test();
+    int unsigned pair, stage;
+    int unsigned nmi_delay, fault_delay;
+    ras_rec_t rec;
+    longint unsigned detect_cycle, ack_cycle;
+    logic [31:0] value;
+    bit done;
+    if (!$value$plusargs("stage=%d", stage)) stage = 2;
+    pair = NumPairs > 1 ? 1 : 0;
+    nmi_delay = 100;
+    fault_delay = 120;
+    select_pairs("stream", NumPairs);
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    halt_hold = 1;
+    start_run();
+    set_ras_policy(pair, 1'b1, nmi_delay, fault_delay);
+    clear_marks();
+    start_cores();
+    while (ctrl_in[2*pair].retired < 600) @(posedge clk);
+    inject(InjSkew, pair, 1'b0, 1'b1, 7);
+    wait_injected(2000, done);
+    if (!done) finish_test();
+    wait_record(SrcFifo, 2000, rec);
+    expect_record(rec, SrcFifo, ErrFifoEcc, SevUncorrected);
+    detect_cycle = stamp_cycle(rec.stamp);
+    if (halts_seen[pair] == 0) begin
+      repeat (20) @(posedge clk);
+      if (halts_seen[pair] == 0) fail("uncorrectable fifo error did not roll the pair back");
+    end
+
+    if (stage == 0) begin
+      u_apb.write(RegRasAck, 32'(1) << pair);
+      ack_cycle = cycle;
+      $display("acknowledged %0d cycles after detection", ack_cycle - detect_cycle);
+      if (ack_cycle >= detect_cycle + nmi_delay) fail("test setup: acknowledge came too late");
+    end else begin
+      while (nmi_rise[pair] == 0 && cycle < detect_cycle + nmi_delay + 40) @(posedge clk);
+      if (nmi_rise[pair] == 0) fail($sformatf("nmi_o[%0d] not raised after nmi_delay", pair));
+      else begin
+        $display("NMI %0d cycles after detection, nmi_delay %0d", nmi_rise[pair] - detect_cycle,
+                 nmi_delay);
+        if (nmi_rise[pair] + 2 < detect_cycle + nmi_delay ||
+            nmi_rise[pair] > detect_cycle + nmi_delay + 4)
+          fail($sformatf("NMI %0d cycles after detection, nmi_delay %0d",
+                         nmi_rise[pair] - detect_cycle, nmi_delay));
+        u_apb.read(RegRasStatus, value);
+        if (value[3:0] != 4'(1 << pair)) fail($sformatf("RAS_STATUS 0x%08h during NMI", value));
+      end
+      if (stage == 1) begin
+        u_apb.write(RegRasAck, 32'(1) << pair);
+        ack_cycle = cycle;
+        repeat (3) @(posedge clk);
+        if (nmi[pair] !== 1'b0) fail("NMI still asserted after RAS_ACK");
+      end else begin
+        while (fault_fall == 0 && cycle < nmi_rise[pair] + fault_delay + 40) @(posedge clk);
+        if (fault_fall == 0) fail("fault_no not asserted after fault_delay");
+        else begin
+          $display("fault_n %0d cycles after NMI, fault_delay %0d", fault_fall - nmi_rise[pair],
+                   fault_delay);
+          if (fault_fall + 2 < nmi_rise[pair] + fault_delay ||
+              fault_fall > nmi_rise[pair] + fault_delay + 4)
+            fail($sformatf("fault_n %0d cycles after NMI, fault_delay %0d",
+                           fault_fall - nmi_rise[pair], fault_delay));
+        end
+        u_apb.write(RegRasAck, 32'(1) << pair);
+        repeat (3) @(posedge clk);
+        if (nmi[pair] !== 1'b0) fail("NMI still asserted after RAS_ACK");
+      end
+    end
+
+    // nothing escalates past the stage that was acknowledged
+    repeat (nmi_delay + fault_delay + 200) @(posedge clk);
+    if (stage == 0 && nmi_rise[pair] != 0) fail("NMI raised after an acknowledge in time");
+    if (stage < 2 && fault_fall != 0) fail("fault_n asserted after an acknowledge in time");
+    if (stage == 2 && fault_n !== 1'b0) fail("fault_n released before reset");
+    u_apb.read(RegRasStatus, value);
+    if (value[8] != (stage == 2)) fail($sformatf("RAS_STATUS 0x%08h at the end", value));
+    if (value[3:0] != 0) fail($sformatf("RAS_STATUS 0x%08h shows NMI after RAS_ACK", value));
+    for (int p = 0; p < NumPairs; p++)
+    if (p != pair && nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose", p));
+    wait_done();
+    check_memory();
+  endtask
+
+  // reset while an NMI waits for its fault delay, then an APB access in the first cycle
+  task automatic ras_reset_mid_test();
+    int unsigned pair;
+    ras_rec_t rec;
+    logic [31:0] value;
+    bit err, done;
+    longint unsigned start;
+    pair = NumPairs > 1 ? 1 : 0;
+    select_pairs("stream", NumPairs);
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    halt_hold = 1;
+    start_run();
+    set_ras_policy(pair, 1'b1, 30, 400);
+    clear_marks();
+    start_cores();
+    while (ctrl_in[2*pair].retired < 600) @(posedge clk);
+    inject(InjSkew, pair, 1'b0, 1'b1, 7);
+    wait_injected(2000, done);
+    if (!done) finish_test();
+    start = cycle;
+    while (nmi_rise[pair] == 0 && cycle - start < 400) @(posedge clk);
+    if (nmi_rise[pair] == 0) fail("test setup: no NMI to interrupt with a reset");
+    repeat (50) @(posedge clk);
+
+    stop_cores();
+    $display("[%0d] reset with NMI asserted", cycle);
+    do_reset(3);
+    // the setup phase falls in the first cycle after the synchronized release
+    @(posedge clk);
+    @(posedge clk);
+    start = cycle;
+    u_apb.access(RegRasStatus, 1'b0, '0, value, err);
+    $display("first-cycle RAS_STATUS read took %0d cycles, 0x%08h, PSLVERR %0b", cycle - start,
+             value, err);
+    if (err || value != 0) fail($sformatf("first-cycle RAS_STATUS 0x%08h PSLVERR %0b", value, err));
+    if (nmi !== '0 || fault_n !== 1'b1) fail("NMI or fault_n active after reset");
+    read_record(SrcFifo, rec);
+    if (rec.status != 0 || rec.stamp != 0) fail("record survived the reset");
+    clear_marks();
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
+    reload_memory();
+    configure();
+    start_cores();
+    wait_done();
+    check_memory();
+    if (nmi_rise[pair] != 0 || fault_fall != 0) fail("escalation resumed after reset");
+  endtask
+
+  // every locked field refuses a change after LOCK, unlocked fields still take writes
+  task automatic check_locked_write(logic [ApbAddrW-1:0] addr, logic [31:0] flip, string name);
+    logic [31:0] old_value, new_value;
+    u_apb.read(addr, old_value);
+    u_apb.write(addr, old_value ^ flip, 1'b1);
+    u_apb.read(addr, new_value);
+    if (new_value != old_value)
+      fail($sformatf("locked %s changed from 0x%08h to 0x%08h", name, old_value, new_value));
+  endtask
+
+  task automatic check_open_write(logic [ApbAddrW-1:0] addr, logic [31:0] value, logic [31:0] mask,
+                                  string name);
+    logic [31:0] after;
+    u_apb.write(addr, value);
+    u_apb.read(addr, after);
+    if ((after & mask) != (value & mask))
+      fail($sformatf("%s reads 0x%08h after writing 0x%08h", name, after, value));
+  endtask
+
+  task automatic ras_lock_test();
+    logic [31:0] value;
+    select_pairs("basic", NumPairs);
+    start_run();
+    for (int p = 0; p < NumPairs; p++) begin
+      u_apb.write(pair_reg(p, OffBorrow), 32'h0001_0020);
+      u_apb.write(pair_reg(p, OffCredits), 32'd6);
+    end
+    u_apb.write(RegLock, 32'h1);
+    u_apb.read(RegLock, value);
+    if (!value[0]) fail("LOCK does not read back as set");
+    u_apb.write(RegLock, 32'h0);
+    u_apb.read(RegLock, value);
+    if (!value[0]) fail("writing 0 cleared LOCK");
+
+    for (int p = 0; p < NumPairs; p++) begin
+      check_locked_write(pair_reg(p, OffCtrl), 32'h0000_0010, $sformatf("PAIR_CTRL[%0d].domain", p));
+      check_locked_write(pair_reg(p, OffWeight), 32'h0000_0003, $sformatf("PAIR_WEIGHT[%0d]", p));
+      check_locked_write(pair_reg(p, OffCredits), 32'h0000_0001, $sformatf("PAIR_CREDITS[%0d]", p));
+      check_locked_write(pair_reg(p, OffLineLimit), 32'h0000_0040,
+                         $sformatf("PAIR_LINE_LIMIT[%0d]", p));
+      check_locked_write(pair_reg(p, OffBorrow), 32'h0000_0001, $sformatf("PAIR_BORROW[%0d].limit",
+                                                                          p));
+      check_locked_write(pair_reg(p, OffBorrow), 32'h0001_0000, $sformatf("PAIR_BORROW[%0d].en", p));
+
+      // a write that keeps the locked fields, and the unlocked fields
+      u_apb.read(pair_reg(p, OffCtrl), value);
+      u_apb.write(pair_reg(p, OffCtrl), value & ~32'h1);
+      u_apb.read(pair_reg(p, OffCtrl), value);
+      if (value[0]) fail($sformatf("PAIR_CTRL[%0d].enable did not clear under LOCK", p));
+      u_apb.write(pair_reg(p, OffCtrl), value | 32'h1);
+      u_apb.read(pair_reg(p, OffCtrl), value);
+      if (!value[0] || value[7:4] != 4'(p))
+        fail($sformatf("PAIR_CTRL[%0d] 0x%08h after re-enabling under LOCK", p, value));
+      check_open_write(pair_reg(p, OffBudget), 32'h0000_0300, 32'h00ff_ffff,
+                       $sformatf("PAIR_BUDGET[%0d]", p));
+      check_open_write(pair_reg(p, OffHeadroom), 32'h0000_0020, 32'hff, $sformatf(
+                       "PAIR_HEADROOM[%0d]", p));
+      check_open_write(pair_reg(p, OffTimeout), 32'h0000_2000, 32'hffff, $sformatf(
+                       "PAIR_TIMEOUT[%0d]", p));
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      check_locked_write(RegFwBase + ApbAddrW'(16 * r), 32'h0000_0100, $sformatf("FW_BASE[%0d]", r));
+      check_locked_write(RegFwBase + ApbAddrW'(16 * r + 4), 32'h0000_0100, $sformatf("FW_LIMIT[%0d]",
+                                                                                     r));
+      check_locked_write(RegFwBase + ApbAddrW'(16 * r + 8), 32'h0000_8000, $sformatf("FW_ALLOW[%0d]",
+                                                                                     r));
+      for (int b = 0; b < 3; b++)
+      check_locked_write(RegFwBase + ApbAddrW'(16 * r + 12), 32'(1) << b, $sformatf(
+                         "FW_ATTR[%0d] bit %0d", r, b));
+    end
+    check_open_write(RegIrqRoute + 16'd4 * 16'd9, 32'h0000_0001 | (32'(NumPairs - 1) << 8), 32'h301,
+                     "IRQ_ROUTE[9]");
+    check_open_write(RegErrInject, 32'h0000_3120 & ~32'(NumPairs > 1 ? 0 : 32'h100), 32'h007f_3370,
+                     "ERR_INJECT without arm");
+    check_open_write(RegRasCtrl, 32'h0000_0100, 32'h0000_0103, "RAS_CTRL");
+    check_open_write(RegRasEscal, 32'h0030_0020, 32'hffff_ffff, "RAS_ESCAL");
+    check_open_write(rec_reg(SrcFifo, OffErrCount), 32'h0005_0000, 32'hffff_0000, "ERR_COUNT[29]");
+    check_open_write(rec_reg(SrcSbuf, OffErrBucket), 32'h0304_0000, 32'hffff_0000,
+                     "ERR_BUCKET[28]");
+
+    // the locked configuration still runs, and reset opens the lock again
+    start_cores();
+    wait_done();
+    check_memory();
+    stop_cores();
+    do_reset(4);
+    repeat (2) @(posedge clk);
+    u_apb.read(RegLock, value);
+    if (value[0]) fail("LOCK survived reset");
+    check_open_write(pair_reg(0, OffWeight), 32'h0000_0005, 32'hff, "PAIR_WEIGHT[0] after reset");
+  endtask
+
+  // every register's reset value, from the register tables and the C header
+  task automatic reg_reset_test();
+    string build, path, command, line, name;
+    int fd, rc, got;
+    int unsigned count, checked;
+    logic [31:0] addr, reset, mask, value;
+    bit err;
+    build = NumPairs > 1 ? "large" : "small";
+    path = $sformatf("build/regs/%s.txt", build);
+    command = $sformatf("python3 dv/env/reg_table.py --build %s --out %s", build, path);
+    rc = $system(command);
+    if (rc != 0) fail($sformatf("%s exited %0d: the register tables and the header disagree",
+                                command, rc));
+    do_reset(5);
+    repeat (2) @(posedge clk);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    got = $fscanf(fd, "%d", count);
+    checked = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      got = $fscanf(fd, "%h %h %h %s", addr, reset, mask, name);
+      if (got != 4) begin
+        fail($sformatf("%s: line %0d unparsed", path, i + 2));
+        break;
+      end
+      u_apb.access(ApbAddrW'(addr), 1'b0, '0, value, err);
+      if (name == "unmapped") begin
+        if (!err) fail($sformatf("read of unmapped 0x%03h got no PSLVERR", addr));
+      end else if (err) begin
+        fail($sformatf("read of %s at 0x%03h got PSLVERR", name, addr));
+      end else if (value != reset) begin
+        fail($sformatf("%s at 0x%03h reads 0x%08h after reset, expected 0x%08h", name, addr,
+                       value, reset));
+      end
+      checked++;
+    end
+    $fclose(fd);
+    $display("%0d register addresses read after reset", checked);
+    if (checked == 0) fail("no register checked");
+  endtask
+
+  // fence record of a pair fenced by failed replays, stamped within the run
+  task automatic check_fence_record(int unsigned pair, longint unsigned run_start);
+    ras_rec_t rec;
+    read_record(pair * 7 + SrcFence, rec);
+    expect_record(rec, pair * 7 + SrcFence, ErrFence, rec.status[3:2]);
+    if (stamp_cycle(rec.stamp) < run_start || stamp_cycle(rec.stamp) > cycle)
+      fail($sformatf("fence record stamped at cycle %0d, outside the run (%0d to %0d)",
+                     stamp_cycle(rec.stamp), run_start, cycle));
+    else if (halt_rise[pair] != 0 && stamp_cycle(rec.stamp) + 2 < halt_rise[pair])
+      fail($sformatf("fence record stamped at cycle %0d, before the last halt at %0d",
+                     stamp_cycle(rec.stamp), halt_rise[pair]));
+    read_record(pair * 7 + SrcMismatch, rec);
+    expect_record(rec, pair * 7 + SrcMismatch, ErrMmSig, SevUncorrected);
+    if (!rec.status[1]) fail("mismatch record of the fenced pair shows no overflow");
+  endtask
