@@ -287,12 +287,7 @@ module eb_core_model
         $display("[%0d] core %0d halt: presented ar %0b aw %0b w %0b", cycle, CoreIdx,
                  req.ar_valid, req.aw_valid, req.w_valid);
 
-        // a presented request is withdrawn unless the knob keeps it until accepted
-        if (!halt_hold) begin
-          req.ar_valid = 1'b0;
-          req.aw_valid = 1'b0;
-          req.w_valid  = 1'b0;
-        end
+        // a presented request stays presented until it is accepted (K6)
         ctl.ckpt_valid = 1'b0;
         st_active = 0;
         ck_active = 0;
@@ -323,6 +318,13 @@ module eb_core_model
           stores_done = rs_words[CkptStoresWord];
           loads_done = rs_words[CkptLoadsWord];
           ctl.halt_ack = 1'b0;
+          if (req.ar_valid || req.aw_valid || req.w_valid)
+            fail($sformatf("core %0d restarted with a request presented at halt not accepted",
+                           CoreIdx));
+
+          // every owed response came before restart
+          for (int s = 0; s < LoadSlots; s++) slots[s].busy = 0;
+          sink_b = 0;
           clear_port(req, ctl);
           state = StOpen;
           if (!IsChecker) begin

@@ -301,7 +301,6 @@ package eb_env_pkg;
   int unsigned ckpt_gap_pct;
   bit merge_stores;
   bit wfi_end;
-  bit halt_hold;
   int unsigned budget[NumPairs];
   bit core_run[NumCores];
   bit probe_first[NumCores];
@@ -331,7 +330,6 @@ package eb_env_pkg;
     ckpt_gap_pct = 0;
     merge_stores = 0;
     wfi_end = 0;
-    halt_hold = 0;
     stall_len = 0;
     memory = new();
     for (int c = 0; c < NumCores; c++) begin

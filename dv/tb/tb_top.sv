@@ -534,7 +534,6 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/cases";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
-    halt_hold = $test$plusargs("halt_hold");
     void'($urandom(seed));
     for (int p = 0; p < NumPairs; p++) begin
       weight_of[p] = 1;
