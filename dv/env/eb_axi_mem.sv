@@ -9,9 +9,10 @@ module eb_axi_mem
 );
 
   typedef struct {
-    mgr_ax_t         ax;
-    int unsigned     beat;
-    longint unsigned due;
+    mgr_ax_t          ax;
+    int unsigned      beat;
+    longint unsigned  due;
+    logic [DataW-1:0] dev_data;
   } burst_t;
 
   typedef struct {
@@ -120,6 +121,14 @@ module eb_axi_mem
         entry.ax   = mgr_req_i.ar;
         entry.beat = 0;
         entry.due  = cycle + $urandom_range(mgr_lat_max, 1);
+
+        // a device read is served in the order it is issued
+        if (is_device(longint'(mgr_req_i.ar.addr))) begin
+          if (mgr_req_i.ar.len != 0)
+            fail($sformatf("manager device read at 0x%0h has %0d beats", mgr_req_i.ar.addr,
+                           mgr_req_i.ar.len + 1));
+          entry.dev_data = devices.read(longint'(mgr_req_i.ar.addr), mgr_req_i.ar.size);
+        end
         ar_q.push_back(entry);
         reads_out++;
         if (reads_out > MgrReads) fail($sformatf("%0d manager reads outstanding", reads_out));
@@ -139,13 +148,15 @@ module eb_axi_mem
           for (int b = 0; b < StrbW; b++) begin
             if (beat.strb[b]) begin
               bytes_pair[pair]++;
-              if (refs[pair] != null) refs[pair].drained(addr + b, beat.data[8*b+:8]);
+              if (refs[pair] != null && !is_device(addr))
+                refs[pair].drained(addr + b, beat.data[8*b+:8]);
             end
           end
         end else begin
           fail($sformatf("manager write id 0x%0h names no pair", aw_q[0].ax.id));
         end
-        memory.write_beat(addr, beat.data, beat.strb);
+        if (is_device(addr)) devices.write(addr, beat.data, beat.strb);
+        else memory.write_beat(addr, beat.data, beat.strb);
         if (beat.last != (aw_q[0].beat == aw_q[0].ax.len))
           fail($sformatf(
                "manager write last %0d on beat %0d of %0d",
@@ -190,7 +201,8 @@ module eb_axi_mem
           longint unsigned addr;
           addr = beat_addr(ar_q[r_cur].ax, ar_q[r_cur].beat);
           rsp.r.id = ar_q[r_cur].ax.id;
-          rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
+          if (is_device(addr)) rsp.r.data = ar_q[r_cur].dev_data;
+          else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
           rsp.r.resp = RespOkay;
           rsp.r.last = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
           rsp.r_valid = 1'b1;

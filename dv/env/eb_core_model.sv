@@ -22,6 +22,19 @@ module eb_core_model
     StHalted
   } state_e;
 
+  typedef enum int {
+    OpStore,
+    OpAmo,
+    OpSc,
+    OpIrq
+  } op_e;
+
+  typedef enum int {
+    BStore,
+    BAmo,
+    BSc
+  } b_kind_e;
+
   typedef struct {
     bit               busy;
     bit               sink;
@@ -35,19 +48,29 @@ module eb_core_model
   eb_trace         trace;
   eb_pair_ref      ref_model;
   longint unsigned count;
+  longint unsigned pos;
   longint unsigned regs        [  NumRegs];
   longint unsigned stores_done;
   longint unsigned loads_done;
   slot_t           slots       [LoadSlots];
   longint unsigned issue_next;
   int unsigned     sink_b;
-  int unsigned     owed_b;
+  b_kind_e         owed_b      [        $];
 
-  // store in flight
-  bit              st_active;
-  bit              st_aw_done;
-  bit              st_w_done;
-  int unsigned     st_retire;
+  // write, atomic or handler store in flight
+  bit              op_active;
+  op_e             op_kind;
+  bit              op_aw_done;
+  bit              op_w_done;
+  int unsigned     op_retire;
+  int unsigned     op_slot;
+  bit              sc_done;
+  axi_resp_e       sc_resp;
+
+  // delivered interrupt not yet taken
+  bit              irq_pend;
+  int unsigned     irq_pend_id;
+  longint unsigned irq_pend_count;
 
   // checkpoint out
   bit              ck_active;
@@ -82,7 +105,7 @@ module eb_core_model
     raw   = data[8*lane+:64];
     if (bytes < 8) begin
       raw &= (64'd1 << (8 * bytes)) - 1;
-      if (rec.kind == KindLoad && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
+      if (rec.kind != KindLoadU && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
     end
     return raw;
   endfunction
@@ -90,17 +113,22 @@ module eb_core_model
   function automatic void snapshot(ref ckpt_words_t words);
     for (int w = 0; w < CkptWords; w++) words[w] = 0;
     for (int r = 1; r < NumRegs; r++) words[r-1] = regs[r];
-    words[CkptPcWord] = (count < trace.n) ? trace.recs[count].pc : trace.end_pc;
+    words[CkptPcWord] = (pos < trace.n) ? trace.recs[pos].pc : trace.end_pc;
     words[CkptCountWord] = count;
     words[CkptStoresWord] = stores_done;
     words[CkptLoadsWord] = loads_done;
+    words[CkptPosWord] = pos;
+    words[CkptIrqWord] = irq_taken[CoreIdx].size();
   endfunction
 
   function automatic void start_program();
     for (int r = 0; r < NumRegs; r++) regs[r] = trace.init_regs[r];
     count = 0;
+    pos = 0;
     stores_done = 0;
     loads_done = 0;
+    irq_pend = 0;
+    irq_taken[CoreIdx].delete();
   endfunction
 
   function automatic void clear_port(ref core_req_t req, ref ctrl_in_t ctl);
@@ -108,16 +136,88 @@ module eb_core_model
     req.aw_valid = 0;
     req.w_valid = 0;
     ctl.ckpt_valid = 0;
-    st_active = 0;
-    st_aw_done = 0;
-    st_w_done = 0;
+    op_active = 0;
+    op_aw_done = 0;
+    op_w_done = 0;
     ck_active = 0;
-    issue_next = count;
+    issue_next = pos;
   endfunction
 
   function automatic void apply(rec_t rec);
     if (rec.rd != 0) regs[rec.rd] = rec.rdval;
     count++;
+    pos++;
+  endfunction
+
+  // count at which the instruction at trace position q retires, with no
+  // interrupt taken in between
+  function automatic longint unsigned count_at(longint unsigned q);
+    return count + (q - pos);
+  endfunction
+
+  function automatic bit is_read(rec_t rec);
+    return rec.kind inside {KindLoad, KindLoadU, KindLr};
+  endfunction
+
+  // presented only as the oldest unretired instruction (K2)
+  function automatic bit in_order(rec_t rec);
+    return rec.kind inside {KindStore, KindAmo, KindLr, KindSc} || is_device(rec.addr);
+  endfunction
+
+  function automatic bit slots_idle();
+    for (int s = 0; s < LoadSlots; s++) if (slots[s].busy) return 0;
+    return 1;
+  endfunction
+
+  function automatic int free_slot();
+    for (int s = 0; s < LoadSlots; s++) if (!slots[s].busy) return s;
+    return -1;
+  endfunction
+
+  // one write beat of up to 8 bytes at its lane
+  function automatic void put_write(ref core_req_t req, input int unsigned id,
+                                    input longint unsigned addr, input int unsigned size,
+                                    input longint unsigned value, input bit lock,
+                                    input int unsigned atop);
+    int unsigned lane;
+    lane = int'(addr & 15);
+    req.aw.id = core_id_t'(id);
+    req.aw.addr = addr_t'(addr);
+    req.aw.len = 8'd0;
+    req.aw.size = 3'(size);
+    req.aw.burst = BurstIncr;
+    req.aw.lock = lock;
+    req.aw.cache = 4'b0011;
+    req.aw.prot = 3'b000;
+    req.aw.user = AtopW'(atop);
+    req.w.data = {StrbW{8'hc3}};
+    req.w.strb = '0;
+    for (int b = 0; b < (1 << size); b++) begin
+      req.w.data[8*(lane+b)+:8] = value[8*b+:8];
+      req.w.strb[lane+b] = 1'b1;
+    end
+    req.w.last = 1'b1;
+  endfunction
+
+  function automatic void put_read(ref core_req_t req, input int unsigned id, input rec_t rec);
+    req.ar.id = core_id_t'(id);
+    req.ar.addr = addr_t'(rec.addr);
+    req.ar.len = 8'd0;
+    req.ar.size = 3'(rec.size);
+    req.ar.burst = BurstIncr;
+    req.ar.lock = rec.kind == KindLr;
+    req.ar.cache = 4'b0011;
+    req.ar.prot = 3'b000;
+    req.ar_valid = 1'b1;
+  endfunction
+
+  function automatic void start_op(op_e kind, int unsigned retire);
+    op_active = 1;
+    op_kind = kind;
+    op_aw_done = 0;
+    op_w_done = 0;
+    op_retire = retire;
+    sc_done = 0;
   endfunction
 
   // one beat of a store, unwritten lanes carry a fixed filler
@@ -171,7 +271,7 @@ module eb_core_model
         default:   req.w.strb[fault_bit[CoreIdx]%StrbW] ^= 1'b1;
       endcase
       fault_armed[CoreIdx] = 0;
-      ref_model.injected(count);
+      ref_model.injected(index);
       $display("[%0d] core %0d: %s flip in store %0d (count %0d)", cycle, CoreIdx,
                fault_kind[CoreIdx].name(), index, count);
     end
@@ -199,11 +299,11 @@ module eb_core_model
         end
       end
     end
-    if (ref_model.fault_pending && restored > ref_model.fault_bound)
+    if (ref_model.fault_pending && rs_words[CkptPosWord] > ref_model.fault_bound)
       fail($sformatf(
-           "core %0d restored count %0d, past the faulty epoch start %0d",
+           "core %0d restored position %0d, past the faulty epoch start %0d",
            CoreIdx,
-           restored,
+           rs_words[CkptPosWord],
            ref_model.fault_bound
            ));
   endfunction
@@ -212,11 +312,14 @@ module eb_core_model
     if (!rst_ni) begin
       state = StIdle;
       count = 0;
+      pos = 0;
       req_q <= '0;
       ctl_q <= '0;
       sink_b = 0;
-      owed_b = 0;
-      st_active = 0;
+      owed_b.delete();
+      op_active = 0;
+      irq_pend = 0;
+      irq_taken[CoreIdx].delete();
       ck_active = 0;
       stall_left = 0;
       stall_next = 0;
@@ -234,11 +337,11 @@ module eb_core_model
       if (req.ar_valid && core_rsp_i.ar_ready) req.ar_valid = 1'b0;
       if (req.aw_valid && core_rsp_i.aw_ready) begin
         req.aw_valid = 1'b0;
-        st_aw_done   = 1;
+        op_aw_done   = 1;
       end
       if (req.w_valid && core_rsp_i.w_ready) begin
         req.w_valid = 1'b0;
-        st_w_done   = 1;
+        op_w_done   = 1;
       end
       if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
         ctl.ckpt_valid = 1'b0;
@@ -272,12 +375,56 @@ module eb_core_model
       if (core_rsp_i.b_valid && req.b_ready) begin
         if (sink_b > 0) begin
           sink_b--;
-        end else if (owed_b > 0) begin
-          owed_b--;
-          if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending)
-            fail($sformatf("core %0d store got response %s", CoreIdx, core_rsp_i.b.resp.name()));
+        end else if (owed_b.size() > 0) begin
+          b_kind_e kind;
+          kind = owed_b.pop_front();
+          if (kind == BSc) begin
+            sc_done = 1;
+            sc_resp = core_rsp_i.b.resp;
+            if (!(core_rsp_i.b.resp inside {RespOkay, RespExOkay}) && !ref_model.fault_pending)
+              fail($sformatf("core %0d store-conditional got response %s", CoreIdx,
+                             core_rsp_i.b.resp.name()));
+          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending) begin
+            fail($sformatf("core %0d %s got response %s", CoreIdx,
+                           kind == BAmo ? "atomic" : "store", core_rsp_i.b.resp.name()));
+          end
         end else begin
           fail($sformatf("core %0d got B with no store outstanding", CoreIdx));
+        end
+      end
+
+      // interrupt delivery (K10 to K12)
+      if (ctrl_i.irq_valid) begin
+        if (state == StIdle || state == StHalted) begin
+          fail($sformatf("core %0d interrupt %0d delivered while %s", CoreIdx, ctrl_i.irq_id,
+                         state == StIdle ? "not running" : "halted"));
+        end else begin
+          longint unsigned presented;
+          presented = count;
+          for (int s = 0; s < LoadSlots; s++)
+          if (slots[s].busy && !slots[s].sink && count_at(slots[s].index) + 1 > presented)
+            presented = count_at(slots[s].index) + 1;
+          if (op_active && count + op_retire > presented) presented = count + op_retire;
+          if (irq_pend)
+            fail($sformatf(
+                 "core %0d interrupt %0d delivered while interrupt %0d at count %0d is not taken",
+                 CoreIdx,
+                 ctrl_i.irq_id,
+                 irq_pend_id,
+                 irq_pend_count
+                 ));
+          else if (ctrl_i.irq_count < presented)
+            fail($sformatf(
+                 "core %0d interrupt %0d delivered for count %0d, the core has retired %0d and presented up to %0d",
+                 CoreIdx,
+                 ctrl_i.irq_id,
+                 ctrl_i.irq_count,
+                 count,
+                 presented
+                 ));
+          irq_pend = 1;
+          irq_pend_id = int'(ctrl_i.irq_id);
+          irq_pend_count = ctrl_i.irq_count;
         end
       end
 
@@ -289,11 +436,11 @@ module eb_core_model
 
         // a presented request stays presented until it is accepted (K6)
         ctl.ckpt_valid = 1'b0;
-        st_active = 0;
+        op_active = 0;
         ck_active = 0;
         for (int s = 0; s < LoadSlots; s++) if (slots[s].busy) slots[s].sink = 1;
-        sink_b += owed_b;
-        owed_b = 0;
+        sink_b += owed_b.size();
+        owed_b.delete();
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
         if (!IsChecker) begin
@@ -315,8 +462,13 @@ module eb_core_model
           check_restore();
           for (int r = 1; r < NumRegs; r++) regs[r] = rs_words[r-1];
           count = rs_words[CkptCountWord];
+          pos = rs_words[CkptPosWord];
           stores_done = rs_words[CkptStoresWord];
           loads_done = rs_words[CkptLoadsWord];
+
+          // taken interrupts after the checkpoint are undone, a delivered one is dropped (K7)
+          while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord]) void'(irq_taken[CoreIdx].pop_back());
+          irq_pend = 0;
           ctl.halt_ack = 1'b0;
           if (req.ar_valid || req.aw_valid || req.w_valid)
             fail($sformatf("core %0d restarted with a request presented at halt not accepted",
@@ -377,38 +529,104 @@ module eb_core_model
         stalled = stall_left > 0;
         if (stall_left > 0) stall_left--;
 
-        // store retires once both channels are taken
+        // a write retires once both channels are taken, an atomic at its answer
         retired = 0;
-        if (st_active && st_aw_done && st_w_done) begin
-          count += st_retire;
-          stores_done += st_retire;
-          retired   = st_retire;
-          st_active = 0;
+        if (op_active && op_aw_done && op_w_done) begin
+          rec_t rec;
+          if (pos < trace.n) rec = trace.recs[pos];
+          case (op_kind)
+            OpStore: begin
+              count += op_retire;
+              pos += op_retire;
+              stores_done += op_retire;
+              retired   = op_retire;
+              op_active = 0;
+            end
+            OpIrq: begin
+              irq_rec_t taken;
+              taken.id = irq_pend_id;
+              taken.count = count;
+              irq_taken[CoreIdx].push_back(taken);
+              $display("[%0d] core %0d took interrupt %0d at count %0d", cycle, CoreIdx,
+                       irq_pend_id, count);
+              irq_pend = 0;
+              count++;
+              retired   = 1;
+              op_active = 0;
+            end
+            OpAmo: begin
+              if (slots[op_slot].done) begin
+                if (slots[op_slot].resp != RespOkay && !ref_model.fault_pending)
+                  fail($sformatf("core %0d atomic %0d at 0x%0h got %s", CoreIdx, pos, rec.addr,
+                                 slots[op_slot].resp.name()));
+                else if (rec.rd != 0 && load_value(slots[op_slot].data, rec) != rec.rdval &&
+                         !ref_model.fault_pending)
+                  fail($sformatf(
+                       "core %0d atomic %0d at 0x%0h returned 0x%0h, log has 0x%0h",
+                       CoreIdx,
+                       pos,
+                       rec.addr,
+                       load_value(
+                           slots[op_slot].data, rec
+                       ),
+                       rec.rdval
+                       ));
+                slots[op_slot].busy = 0;
+                stores_done++;
+                apply(rec);
+                retired   = 1;
+                op_active = 0;
+              end
+            end
+            default: begin
+              if (sc_done) begin
+                if ((sc_resp == RespExOkay) != (rec.aux != 0) && !ref_model.fault_pending)
+                  fail($sformatf(
+                       "core %0d store-conditional %0d at 0x%0h got %s, the log has it %s",
+                       CoreIdx,
+                       pos,
+                       rec.addr,
+                       sc_resp.name(),
+                       rec.aux != 0 ? "succeed" : "fail"
+                       ));
+                if (rec.aux != 0) stores_done++;
+                apply(rec);
+                retired   = 1;
+                op_active = 0;
+              end
+            end
+          endcase
         end
 
         // retire in order, two per cycle
-        while (!stalled && retired < 2 && state == StOpen && count < ctrl_i.limit && !st_active) begin
-          if (count >= trace.n) begin
+        while (!stalled && retired < 2 && state == StOpen && count < ctrl_i.limit && !op_active) begin
+          if (irq_pend && count == irq_pend_count) break;
+          if (pos >= trace.n) begin
             if (wfi_end) break;
             count++;
+            pos++;
             retired++;
           end else begin
             rec_t rec;
-            rec = trace.recs[count];
-            if (rec.kind == KindStore) break;
-            if (rec.kind == KindLoad || rec.kind == KindLoadU) begin
+            rec = trace.recs[pos];
+            if (rec.kind inside {KindStore, KindAmo, KindSc}) break;
+            if (is_read(rec)) begin
               int found;
+              axi_resp_e want;
               found = -1;
               for (int s = 0; s < LoadSlots; s++)
-              if (slots[s].busy && !slots[s].sink && slots[s].index == count) found = s;
+              if (slots[s].busy && !slots[s].sink && slots[s].index == pos) found = s;
               if (found < 0 || !slots[found].done) break;
-              if (slots[found].resp != RespOkay)
+              want = (rec.kind == KindLr) ? RespExOkay : RespOkay;
+              if (slots[found].resp != want)
                 fail($sformatf(
-                     "core %0d load %0d at 0x%0h got %s",
+                     "core %0d %s %0d at 0x%0h got %s, expected %s",
                      CoreIdx,
-                     count,
+                     rec.kind == KindLr ? "load-reserved" : "load",
+                     pos,
                      rec.addr,
-                     slots[found].resp.name()
+                     slots[found].resp.name(),
+                     want.name()
                      ));
               else if (rec.rd != 0 && load_value(
                       slots[found].data, rec
@@ -416,7 +634,7 @@ module eb_core_model
                 fail($sformatf(
                      "core %0d load %0d at 0x%0h returned 0x%0h, log has 0x%0h",
                      CoreIdx,
-                     count,
+                     pos,
                      rec.addr,
                      load_value(
                          slots[found].data, rec
@@ -438,12 +656,12 @@ module eb_core_model
           snapshot(ck_words);
           ended_at = count;
           history[ended_at] = ck_words;
-          ref_model.marker(IsChecker, count, budget[PairIdx]);
+          ref_model.marker(IsChecker, pos, budget[PairIdx]);
           if (fault_kind[CoreIdx] == FaultCkpt && (fault_armed[CoreIdx] || fault_every[CoreIdx]) &&
               count >= fault_point[CoreIdx] && count > 0) begin
             ck_words[fault_bit[CoreIdx]%CkptWords][fault_bit[CoreIdx]%64] ^= 1'b1;
             fault_armed[CoreIdx] = 0;
-            ref_model.injected(count - 1);
+            ref_model.injected(pos - 1);
             $display("[%0d] core %0d: checkpoint flip at count %0d", cycle, CoreIdx, count);
           end
           ck_active = 1;
@@ -458,50 +676,78 @@ module eb_core_model
           ctl.ckpt_data  = ck_words[ck_ptr];
         end
 
-        // present the oldest store
-        if (!stalled && !st_active && state == StOpen && count < trace.n && count < ctrl_i.limit &&
-            trace.recs[count].kind == KindStore) begin
-          bit merge;
-          merge = merge_stores && count + 1 < trace.n && count + 1 < ctrl_i.limit &&
-                  trace.recs[count+1].kind == KindStore &&
-                  (trace.recs[count+1].addr >> 4) == (trace.recs[count].addr >> 4);
-          build_store(req, count, merge);
+        // the oldest instruction: handler store, store, atomic or exclusive
+        if (!stalled && !op_active && state == StOpen && count < ctrl_i.limit &&
+            irq_pend && count == irq_pend_count) begin
+          logic [DataW-1:0] record;
+          longint unsigned slot_addr;
+          slot_addr = ref_model.win_base + IrqLogOffset +
+              IrqRecordBytes * irq_taken[CoreIdx].size();
+          record = {64'(irq_pend_id), 64'(count)};
+          put_write(req, 0, slot_addr, 4, 0, 1'b0, 0);
+          req.w.data = record;
+          req.w.strb = '1;
           req.aw_valid = 1'b1;
           req.w_valid = 1'b1;
-          st_active = 1;
-          st_aw_done = 0;
-          st_w_done = 0;
-          st_retire = merge ? 2 : 1;
-          owed_b++;
+          start_op(OpIrq, 1);
+          owed_b.push_back(BStore);
+        end else if (!stalled && !op_active && state == StOpen && pos < trace.n &&
+                     count < ctrl_i.limit && !(irq_pend && count == irq_pend_count) &&
+                     trace.recs[pos].kind inside {KindStore, KindAmo, KindSc}) begin
+          rec_t rec;
+          rec = trace.recs[pos];
+          if (rec.kind == KindStore) begin
+            bit merge;
+            merge = merge_stores && pos + 1 < trace.n && count + 1 < ctrl_i.limit &&
+                    trace.recs[pos+1].kind == KindStore && !is_device(rec.addr) &&
+                    !(irq_pend && count + 1 == irq_pend_count) &&
+                    (trace.recs[pos+1].addr >> 4) == (rec.addr >> 4);
+            build_store(req, pos, merge);
+            start_op(OpStore, merge ? 2 : 1);
+            owed_b.push_back(BStore);
+          end else if (rec.kind == KindAmo) begin
+            int s;
+            s = free_slot();
+            put_write(req, s, rec.addr, rec.size, rec.data, 1'b0, rec.op);
+            slots[s].busy = 1;
+            slots[s].sink = 0;
+            slots[s].done = 0;
+            slots[s].index = pos;
+            op_slot = s;
+            start_op(OpAmo, 1);
+            owed_b.push_back(BAmo);
+          end else begin
+            put_write(req, 0, rec.addr, rec.size, rec.data, 1'b1, 0);
+            start_op(OpSc, 1);
+            owed_b.push_back(BSc);
+          end
+          req.aw_valid = 1'b1;
+          req.w_valid  = 1'b1;
         end
 
-        // loads ahead of retirement, never past a store
-        if (!stalled && !req.ar_valid) begin
-          if (issue_next < count) issue_next = count;
-          while (issue_next < trace.n && issue_next < count + Lookahead &&
+        // reads ahead of retirement within the limit, never past a write or
+        // an interrupt; a device read or load-reserved only as the oldest
+        if (!stalled && !req.ar_valid && !op_active) begin
+          if (issue_next < pos) issue_next = pos;
+          while (issue_next < trace.n && issue_next < pos + Lookahead &&
+                 count_at(issue_next) < ctrl_i.limit &&
+                 !(irq_pend && count_at(issue_next) >= irq_pend_count) &&
                  trace.recs[issue_next].kind == KindOther)
           issue_next++;
-          if (issue_next < trace.n && issue_next < count + Lookahead &&
-              (trace.recs[issue_next].kind == KindLoad || trace.recs[issue_next].kind == KindLoadU)) begin
-            int free_slot;
-            free_slot = -1;
-            for (int s = LoadSlots - 1; s >= 0; s--) if (!slots[s].busy) free_slot = s;
-            if (free_slot >= 0) begin
-              rec_t rec;
-              rec = trace.recs[issue_next];
-              slots[free_slot].busy = 1;
-              slots[free_slot].sink = 0;
-              slots[free_slot].done = 0;
-              slots[free_slot].index = issue_next;
-              req.ar.id = core_id_t'(free_slot);
-              req.ar.addr = addr_t'(rec.addr);
-              req.ar.len = 8'd0;
-              req.ar.size = 3'(rec.size);
-              req.ar.burst = BurstIncr;
-              req.ar.lock = 1'b0;
-              req.ar.cache = 4'b0011;
-              req.ar.prot = 3'b000;
-              req.ar_valid = 1'b1;
+          if (issue_next < trace.n && issue_next < pos + Lookahead &&
+              count_at(issue_next) < ctrl_i.limit &&
+              !(irq_pend && count_at(issue_next) >= irq_pend_count) &&
+              is_read(trace.recs[issue_next])) begin
+            rec_t rec;
+            int s;
+            rec = trace.recs[issue_next];
+            s   = free_slot();
+            if (s >= 0 && (!in_order(rec) || (issue_next == pos && slots_idle()))) begin
+              slots[s].busy = 1;
+              slots[s].sink = 0;
+              slots[s].done = 0;
+              slots[s].index = issue_next;
+              put_read(req, s, rec);
               issue_next++;
             end
           end

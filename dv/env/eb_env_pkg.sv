@@ -10,12 +10,27 @@ package eb_env_pkg;
   localparam int unsigned CkptCountWord = 32;
   localparam int unsigned CkptStoresWord = 33;
   localparam int unsigned CkptLoadsWord = 34;
+  localparam int unsigned CkptPosWord = 35;
+  localparam int unsigned CkptIrqWord = 36;
+
+  // every pair runs in its own 16 MB window, with a device window and an
+  // interrupt handler log at the top of it
+  localparam longint unsigned PairWindowBase = 64'h8000_0000;
+  localparam longint unsigned PairWindowSize = 64'h0100_0000;
+  localparam longint unsigned DevOffset = 64'h00ff_0000;
+  localparam longint unsigned DevSize = 64'h0001_0000;
+  localparam longint unsigned IrqLogOffset = 64'h00fe_0000;
+  localparam longint unsigned IrqLogSize = 64'h0001_0000;
+  localparam int unsigned IrqRecordBytes = 16;
 
   typedef enum int {
     KindOther = 0,
     KindLoad  = 1,
     KindStore = 2,
-    KindLoadU = 3
+    KindLoadU = 3,
+    KindAmo   = 4,
+    KindLr    = 5,
+    KindSc    = 6
   } rec_kind_e;
 
   typedef enum int {
@@ -34,7 +49,22 @@ package eb_env_pkg;
     longint unsigned data;
     longint unsigned rdval;
     longint unsigned pc;
+    int unsigned     op;
+    longint unsigned aux;
   } rec_t;
+
+  // an interrupt taken by a core: its id and the count at which it was taken
+  typedef struct {
+    int unsigned     id;
+    longint unsigned count;
+  } irq_rec_t;
+
+  // a device access of a program, in program order
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     size;
+    longint unsigned data;
+  } dev_rec_t;
 
   typedef longint unsigned word_q_t[$];
   typedef longint unsigned ckpt_words_t[CkptWords];
@@ -45,6 +75,28 @@ package eb_env_pkg;
   function automatic void fail(string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic longint unsigned window_of(int unsigned pair);
+    return PairWindowBase + PairWindowSize * pair;
+  endfunction
+
+  // pair whose window holds the address, or -1
+  function automatic int pair_of(longint unsigned addr);
+    if (addr < PairWindowBase || addr >= PairWindowBase + PairWindowSize * NumPairs) return -1;
+    return int'((addr - PairWindowBase) / PairWindowSize);
+  endfunction
+
+  function automatic bit is_device(longint unsigned addr);
+    if (pair_of(addr) < 0) return 0;
+    return ((addr - PairWindowBase) % PairWindowSize) >= DevOffset &&
+        ((addr - PairWindowBase) % PairWindowSize) < DevOffset + DevSize;
+  endfunction
+
+  function automatic bit is_irq_log(longint unsigned addr);
+    if (pair_of(addr) < 0) return 0;
+    return ((addr - PairWindowBase) % PairWindowSize) >= IrqLogOffset &&
+        ((addr - PairWindowBase) % PairWindowSize) < IrqLogOffset + IrqLogSize;
   endfunction
 
   // one program, shared by both cores of a pair
@@ -60,7 +112,8 @@ package eb_env_pkg;
       int fd;
       int got;
       int unsigned kind, rd, size;
-      longint unsigned addr, data, rdval, pc, value;
+      int unsigned op;
+      longint unsigned addr, data, rdval, pc, value, aux;
       name = path;
       fd   = $fopen(path, "r");
       if (fd == 0) begin
@@ -76,8 +129,9 @@ package eb_env_pkg;
       got  = $fscanf(fd, "%h", entry_pc);
       recs = new[n];
       for (int unsigned i = 0; i < n; i++) begin
-        got = $fscanf(fd, "%h %h %h %h %h %h %h", kind, rd, size, addr, data, rdval, pc);
-        if (got != 7) begin
+        got = $fscanf(fd, "%h %h %h %h %h %h %h %h %h", kind, rd, size, addr, data, rdval, pc, op,
+                      aux);
+        if (got != 9) begin
           fail($sformatf("trace %s truncated at record %0d", path, i));
           $fclose(fd);
           return 0;
@@ -89,6 +143,8 @@ package eb_env_pkg;
         recs[i].data = data;
         recs[i].rdval = rdval;
         recs[i].pc = pc;
+        recs[i].op = op;
+        recs[i].aux = aux;
       end
       got = $fscanf(fd, "%h", end_pc);
       $fclose(fd);
@@ -149,6 +205,13 @@ package eb_env_pkg;
     longint unsigned last_index[longint unsigned];
     longint unsigned prefix_bytes                  [];
 
+    // device accesses in program order, and interrupt records expected in
+    // the handler log at the end of the run
+    dev_rec_t        dev_reads[$];
+    dev_rec_t        dev_writes[$];
+    irq_rec_t        irq_expected[$];
+    longint unsigned irq_log_bytes;
+
     // markers of clean passes, per core
     bit              clean_main[longint unsigned];
     bit              clean_chk[longint unsigned];
@@ -181,17 +244,32 @@ package eb_env_pkg;
       prefix_bytes = new[source.n + 1];
       bytes = 0;
       for (int unsigned i = 0; i < source.n; i++) begin
+        rec_t rec;
+        longint unsigned value;
+        bit writes;
+        rec = source.recs[i];
         prefix_bytes[i] = bytes;
-        if (source.recs[i].kind == KindStore) begin
-          for (int unsigned b = 0; b < (1 << source.recs[i].size); b++) begin
+        writes = rec.kind == KindStore || rec.kind == KindAmo || (rec.kind == KindSc && rec.aux != 0);
+        value = (rec.kind == KindAmo) ? rec.aux : rec.data;
+        if (is_device(rec.addr)) begin
+          dev_rec_t access;
+          access.addr = rec.addr;
+          access.size = rec.size;
+          access.data = (rec.kind == KindStore) ? rec.data : rec.rdval;
+          if (rec.kind == KindStore) dev_writes.push_back(access);
+          else if (rec.kind inside {KindLoad, KindLoadU}) dev_reads.push_back(access);
+          continue;
+        end
+        if (writes) begin
+          for (int unsigned b = 0; b < (1 << rec.size); b++) begin
             longint unsigned a;
             byte unsigned v;
-            a = source.recs[i].addr + b;
-            v = source.recs[i].data[8*b+:8];
+            a = rec.addr + b;
+            v = value[8*b+:8];
             hist[a].push_back((longint'(i) << 8) | v);
             final_image[a] = v;
           end
-          bytes += (1 << source.recs[i].size);
+          bytes += (1 << rec.size);
         end
       end
       prefix_bytes[source.n] = bytes;
@@ -235,6 +313,10 @@ package eb_env_pkg;
       longint unsigned from;
       bit found;
       drained_bytes++;
+      if (is_irq_log(addr) && pair_of(addr) == int'(pair)) begin
+        irq_log_bytes++;
+        return;
+      end
       if (addr < win_base || addr >= win_base + win_size) begin
         fail($sformatf("pair %0d wrote byte 0x%0h outside its window", pair, addr));
         return;
@@ -293,6 +375,38 @@ package eb_env_pkg;
       if (bad >= 8) fail($sformatf("pair %0d: %0d bytes differ in all", pair, bad));
       return bad;
     endfunction
+
+    // handler log in memory against the expected records, one 16-byte slot
+    // each ({id, count}), and nothing written past the last one
+    function int unsigned check_irq_log(eb_image image);
+      int unsigned bad;
+      longint unsigned base;
+      bad  = 0;
+      base = win_base + IrqLogOffset;
+      foreach (irq_expected[k]) begin
+        logic [DataW-1:0] seen;
+        seen = image.beats.exists((base + IrqRecordBytes * k) >> 4) ?
+            image.beats[(base+IrqRecordBytes*k)>>4] : '0;
+        if (seen[63:0] != irq_expected[k].count || seen[127:64] != 64'(irq_expected[k].id)) begin
+          fail($sformatf(
+               "pair %0d handler log slot %0d holds id %0d count %0d, expected id %0d count %0d",
+               pair,
+               k,
+               seen[127:64],
+               seen[63:0],
+               irq_expected[k].id,
+               irq_expected[k].count
+               ));
+          bad++;
+        end
+      end
+      if (image.beats.exists((base + IrqRecordBytes * irq_expected.size()) >> 4)) begin
+        fail($sformatf("pair %0d handler log has a record past slot %0d", pair,
+                       irq_expected.size()));
+        bad++;
+      end
+      return bad;
+    endfunction
   endclass
 
   // knobs shared by the testbench components
@@ -318,9 +432,21 @@ package eb_env_pkg;
   bit fault_every[NumCores];
   bit fault_armed[NumCores];
 
+  // interrupts taken by each core, cut back to the restored checkpoint
+  irq_rec_t irq_taken[NumCores][$];
+
+  // firewall set-up: a device region over every pair's device window, and
+  // the shared attribute on a pair's window (atomics and exclusives)
+  bit dev_regions;
+  bit shared_window[NumPairs];
+
   eb_trace traces[NumPairs];
   eb_pair_ref refs[NumPairs];
   eb_image memory;
+
+`include "eb_dev_model.svh"
+
+  eb_dev_model devices;
 
   function automatic void init_env();
     errors = 0;
@@ -331,7 +457,9 @@ package eb_env_pkg;
     merge_stores = 0;
     wfi_end = 0;
     stall_len = 0;
+    dev_regions = 0;
     memory = new();
+    devices = new();
     for (int c = 0; c < NumCores; c++) begin
       core_run[c] = 0;
       probe_first[c] = 0;
@@ -340,7 +468,10 @@ package eb_env_pkg;
       fault_armed[c] = 0;
       fault_every[c] = 0;
     end
-    for (int p = 0; p < NumPairs; p++) budget[p] = 1024;
+    for (int p = 0; p < NumPairs; p++) begin
+      budget[p] = 1024;
+      shared_window[p] = 0;
+    end
   endfunction
 
 endpackage

@@ -1,4 +1,6 @@
 +incdir+rtl/include
++incdir+dv/env
++incdir+dv/tb
 +define+EB_SMALL
 -f rtl/eb_small.f
 -f rtl/eb_macros.f

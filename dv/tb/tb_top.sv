@@ -4,8 +4,8 @@ module tb_top;
   import eb_pkg::*;
   import eb_env_pkg::*;
 
-  localparam longint unsigned WindowBase = 64'h8000_0000;
-  localparam longint unsigned WindowSize = 64'h0100_0000;
+  localparam longint unsigned WindowBase = PairWindowBase;
+  localparam longint unsigned WindowSize = PairWindowSize;
   localparam int unsigned FairWindow = 10000;
 
   // register map
@@ -265,7 +265,8 @@ module tb_top;
   endtask
 
   task automatic load_programs();
-    memory = new();
+    memory  = new();
+    devices = new();
     for (int p = 0; p < NumPairs; p++) begin
       if (!pair_on[p]) continue;
       traces[p] = new();
@@ -287,12 +288,22 @@ module tb_top;
     if (value != IdValue) fail($sformatf("ID reads 0x%08h, expected 0x%08h", value, IdValue));
     for (int p = 0; p < NumPairs; p++) begin
       longint unsigned base;
+      int unsigned region;
       if (!pair_on[p]) continue;
       base = WindowBase + WindowSize * p;
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'(base >> 12));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'((base + WindowSize - 1) >> 12));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 8), 32'(1) << p);
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h1);
+
+      // the device window takes region p ahead of the pair window, because the lowest region decides
+      region = dev_regions ? NumPairs + p : p;
+      if (dev_regions) begin
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'((base + DevOffset) >> 12));
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'((base + DevOffset + DevSize - 1) >> 12));
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p + 8), 32'(1) << p);
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h3);
+      end
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region), 32'(base >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region + 4), 32'((base + WindowSize - 1) >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region + 8), 32'(1) << p);
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region + 12), shared_window[p] ? 32'h5 : 32'h1);
       u_apb.write(pair_reg(p, OffBudget), budget[p]);
       u_apb.write(pair_reg(p, OffWeight), weight_of[p]);
       if (line_limit_of[p] != 0) u_apb.write(pair_reg(p, OffLineLimit), line_limit_of[p]);
@@ -345,8 +356,14 @@ module tb_top;
       @(posedge clk);
   endtask
 
+  // final memory, handler logs and device accesses against the commit logs
   task automatic check_memory();
-    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) void'(refs[p].compare_image(memory));
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      void'(refs[p].compare_image(memory));
+      void'(refs[p].check_irq_log(memory));
+      devices.check_done(p);
+    end
   endtask
 
   task automatic read_counters();
@@ -475,55 +492,9 @@ module tb_top;
     if (windows == 0) fail("no full fairness window while all healthy pairs were storing");
   endtask
 
-  // first cycle after reset: APB, a core read and the control port
-  task automatic first_cycle_test();
-    logic [31:0] value;
-    select_pairs("basic", NumPairs);
-    load_programs();
-    // with one pair the probe takes the main core, so that pair starts after configuration
-    if (NumPairs > 1) begin
-      core_run[0] = 1;
-      core_run[1] = 1;
-    end
-    probe_first[NumCores-2] = 1;
-    rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    u_apb.read(RegId, value);
-    if (value != IdValue) fail($sformatf("first-cycle ID read 0x%08h", value));
-    repeat (20) @(posedge clk);
-    if (probe_done[NumCores-2] != 2) fail("first-cycle read outside every region got no response");
-    configure();
-    start_cores();
-    wait_done();
-    check_memory();
-  endtask
 
-  // reset in mid-traffic, then the whole run again
-  task automatic reset_mid_test();
-    select_pairs("stream", NumPairs);
-    bp_pct = 20;
-    load_programs();
-    do_reset(5);
-    @(posedge clk);
-    configure();
-    start_cores();
-    repeat ($urandom_range(6000, 1500)) @(posedge clk);
-    stop_cores();
-    begin
-      int unsigned length;
-      length = $urandom_range(8, 1);
-      $display("[%0d] reset asserted for %0d cycles", cycle, length);
-      do_reset(length);
-    end
-    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
-    reload_memory();
-    @(posedge clk);
-    configure();
-    start_cores();
-    wait_done();
-    check_memory();
-  endtask
+
+  `include "tests_core.svh"
 
   initial begin
     init_env();
@@ -549,146 +520,20 @@ module tb_top;
     $display("test %s seed %0d, %0d pairs", test_name, seed, NumPairs);
 
     case (test_name)
-      "smoke": begin
-        select_pairs("basic", 1);
-        run_programs();
-      end
-      "all_pairs": begin
-        select_pairs("basic", NumPairs);
-        if (NumPairs > 2) program_of[2] = "sameline";
-        run_programs();
-      end
-      "sameline": begin
-        select_pairs("sameline", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 64;
-        run_programs();
-        for (int p = 0; p < NumPairs; p++)
-        if (refs[p].markers < 20)
-          fail($sformatf("pair %0d ended only %0d epochs", p, refs[p].markers));
-      end
-      "forward": begin
-        select_pairs("sameline", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 48;
-        bp_pct = 60;
-        mgr_lat_max = 40;
-        run_programs();
-      end
-      "conflict": begin
-        select_pairs("conflict", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 8192;
-        bp_pct = 30;
-        run_programs();
-        for (int p = 0; p < NumPairs; p++)
-        if (refs[p].early_closes == 0)
-          fail($sformatf("pair %0d: no epoch closed before its budget", p));
-      end
-      "watermark": begin
-        select_pairs("stream", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 16384;
-        bp_pct = 50;
-        mgr_lat_max = 20;
-        run_programs();
-        for (int p = 0; p < NumPairs; p++)
-        if (refs[p].early_closes == 0)
-          fail($sformatf("pair %0d: no epoch closed before its budget", p));
-      end
-      "skew": begin
-        select_pairs("basic", NumPairs);
-        stall_len = 1500;
-        for (int p = 0; p < NumPairs; p++) begin
-          stall_at[2*p+1].push_back(300);
-          stall_at[2*p+1].push_back(1800);
-          stall_at[2*p+1].push_back(4200);
-        end
-        run_programs();
-        for (int p = 0; p < NumPairs; p++) begin
-          if (skew_max[p] != SkewDepth)
-            fail($sformatf(
-                 "pair %0d skew peaked at %0d write beats, expected %0d", p, skew_max[p], SkewDepth
-                 ));
-          if (repl_max[p] != ReplDepth)
-            fail($sformatf(
-                 "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth
-                 ));
-        end
-      end
-      "backpressure": begin
-        select_pairs("basic", NumPairs);
-        if (NumPairs > 1) program_of[1] = "sameline";
-        bp_pct = 50;
-        ckpt_gap_pct = 50;
-        mgr_lat_max = 30;
-        run_programs();
-      end
-      "first_cycle": first_cycle_test();
-      "reset_mid": reset_mid_test();
-      "uc1_upset": begin
-        int unsigned points;
-        if (!$value$plusargs("points=%d", points)) points = 40;
-        select_pairs("stream", NumPairs);
-        if (NumPairs > 1) program_of[1] = "sameline";
-        if (NumPairs > 2) program_of[2] = "basic";
-        for (int p = 0; p < NumPairs; p++) budget[p] = 256;
-        load_programs();
-        do_reset(5);
-        @(posedge clk);
-        configure();
-        start_cores();
-        inject_faults(points);
-        wait_done();
-        check_memory();
-        read_counters();
-      end
-      "uc2_contain": begin
-        logic [31:0] status;
-        if (NumPairs < 4) fail("use case 2 needs four pairs");
-        select_pairs("stream_long", NumPairs);
-        program_of[0] = "sameline";
-        weight_of[1] = 4;
-        weight_of[2] = 2;
-        weight_of[3] = 1;
-        line_limit_of[0] = 64;
-        line_limit_of[1] = 256;
-        line_limit_of[2] = 128;
-        line_limit_of[3] = 64;
-        merge_stores = 1;
-        fault_kind[0] = FaultCkpt;
-        fault_point[0] = 1;
-        fault_bit[0] = 5;
-        fault_every[0] = 1;
-        load_programs();
-        do_reset(5);
-        @(posedge clk);
-        configure();
-        start_cores();
-        check_fairness();
-        pair_on[0] = 0;
-        wait_done();
-        pair_on[0] = 1;
-        for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
-        u_apb.read(pair_reg(0, OffStatus), status);
-        if (!status[1]) fail($sformatf("pair 0 not fenced, status 0x%08h", status));
-        if (refs[0].restarts != MaxRetries || !refs[0].halted)
-          fail($sformatf(
-               "pair 0 restarted %0d times and is %s halted, expected %0d replays then a fence",
-               refs[0].restarts,
-               refs[0].halted ? "" : "not",
-               MaxRetries
-               ));
-        if (refs[0].drained_bytes != 0) fail("fenced pair 0 drained bytes");
-      end
-      "uc4_drain": begin
-        if (NumPairs < 4) fail("use case 4 needs four pairs");
-        select_pairs("stream_long", NumPairs);
-        merge_stores  = 1;
-        measure_drain = 1;
-        run_programs();
-        measure_drain = 0;
-        $display("drain issued W beats in %0d of %0d cycles with committed data waiting (%.1f%%)",
-                 busy_cycles, wait_cycles, 100.0 * real'(busy_cycles) / real'(wait_cycles));
-        if (wait_cycles == 0) fail("committed data never waited");
-        else if (busy_cycles * 10 < wait_cycles * 9) fail("drain below 90% of write beats");
-      end
+      "smoke": test_smoke();
+      "all_pairs": test_all_pairs();
+      "sameline": test_sameline();
+      "forward": test_forward();
+      "conflict": test_conflict();
+      "watermark": test_watermark();
+      "skew": test_skew();
+      "backpressure": test_backpressure();
+      "first_cycle": test_first_cycle();
+      "reset_mid": test_reset_mid();
+      "uc1_upset": test_uc1_upset();
+      "uc2_contain": test_uc2_contain();
+      "uc4_drain": test_uc4_drain();
+      "io_mix": test_io_mix();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

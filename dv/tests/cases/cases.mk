@@ -5,16 +5,17 @@ CASES_DIR ?= dv/tests/cases
 CASES_OUT ?= build/cases
 CASES_CC ?= riscv64-unknown-elf-gcc
 CASES_ISS ?= spike
-CASES_CFLAGS := -march=rv64im -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
+CASES_CFLAGS := -march=rv64ima -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles
 
 # name, source, extra flags
-CASES_PROGRAMS := basic sameline conflict stream stream_long
+CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix
 CASES_SRC_basic := basic.c
 CASES_SRC_sameline := sameline.c
 CASES_SRC_conflict := conflict.c
 CASES_SRC_stream := stream.c
 CASES_SRC_stream_long := stream.c
+CASES_SRC_io_mix := io_mix.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
 # every pair runs from its own 16 MB window
@@ -31,7 +32,7 @@ $(CASES_OUT)/$(1)_p$(2).elf: $(CASES_DIR)/$(CASES_SRC_$(1)) $(CASES_DIR)/crt.S $
 	  -Wl,--defsym=eb_base=$(CASES_BASE_$(2)) -o $$@ $(CASES_DIR)/crt.S $(CASES_DIR)/$(CASES_SRC_$(1))
 
 $(CASES_OUT)/$(1)_p$(2).trace: $(CASES_OUT)/$(1)_p$(2).elf $(CASES_DIR)/../../env/commit_trace.py
-	$(CASES_ISS) --isa=rv64im --log-commits $$< 2> $(CASES_OUT)/$(1)_p$(2).log
+	$(CASES_ISS) --isa=rv64ima --log-commits $$< 2> $(CASES_OUT)/$(1)_p$(2).log
 	python3 $(CASES_DIR)/../../env/commit_trace.py $$< $(CASES_OUT)/$(1)_p$(2).log $$@ \
 	  $(CASES_OUT)/$(1)_p$(2).mem
 	@rm -f $(CASES_OUT)/$(1)_p$(2).log

@@ -4,6 +4,7 @@ ENTRY(_start)
 SECTIONS
 {
   . = DEFINED(eb_base) ? eb_base : 0x80000000;
+  eb_dev = . + 0xff0000;
   .text : { *(.text.init) *(.text*) }
   . = ALIGN(0x1000);
   .tohost : { *(.tohost) }
