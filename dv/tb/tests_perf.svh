@@ -107,7 +107,6 @@
     budget[borrower] = 16384;
     line_limit_of[borrower] = 16;
     own_limit = ResvLines + line_limit_of[borrower];
-    halt_hold = 1;
     start_run();
     u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(ResvLines));
     clear_marks();

@@ -20,7 +20,6 @@
   localparam int unsigned OffBorrow = 16'h14;
   localparam int unsigned OffHeadroom = 16'h18;
   localparam int unsigned OffTimeout = 16'h1C;
-  localparam longint unsigned DevicePageOffset = 64'h00F0_0000;
 
   // record sources
   localparam int unsigned SrcMismatch = 0;
@@ -383,6 +382,11 @@
     if (fault_n !== 1'b0) fail("fault_no rose again before reset");
   endtask
 
+  // the ras interrupts that the core models took are expected in their handler logs
+  task automatic take_irq_logs();
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].irq_expected = irq_taken[2*p];
+  endtask
+
   // corrected error in one storage: count, threshold interrupt, data intact
   task automatic ras_corrected_test();
     int unsigned pair, target_value, source;
@@ -417,11 +421,12 @@
       end
     endcase
     select_pairs("basic", NumPairs);
-    if (target == InjIoLog) select_pairs("devread", NumPairs);
+    if (target == InjIoLog) begin
+      select_pairs("io_mix", NumPairs);
+      dev_regions = 1;
+    end
     for (int p = 0; p < NumPairs; p++) budget[p] = 512;
-    halt_hold = 1;
     start_run();
-    if (target == InjIoLog) configure_device_pages();
     u_apb.write(rec_reg(source, OffErrCount), 32'h1 << 16);
     set_ras_policy(pair, 1'b1, 16'hffff, 16'hffff);
     clear_marks();
@@ -469,6 +474,7 @@
       fail($sformatf("pair %0d got an interrupt routed to pair %0d", p, pair));
 
     wait_done();
+    take_irq_logs();
     check_memory();
     for (int p = 0; p < NumPairs; p++)
     if (nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose for a corrected error", p));
@@ -476,26 +482,6 @@
     read_record(source, rec);
     if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors at the end",
                                              source, rec.count[15:0]));
-  endtask
-
-  // a device page at the top of each pair's window takes the lower region number, so it
-  // decides ahead of the window that holds it
-  task automatic configure_device_pages();
-    for (int p = 0; p < NumPairs; p++) begin
-      longint unsigned base, page;
-      int unsigned window_region;
-      if (!pair_on[p]) continue;
-      base = WindowBase + WindowSize * p;
-      page = (base + DevicePageOffset) >> 12;
-      window_region = NumPairs + p;
-      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region), 32'(base >> 12));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region + 4), 32'((base + WindowSize - 1) >> 12));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region + 8), 32'(1) << p);
-      u_apb.write(RegFwBase + ApbAddrW'(16 * window_region + 12), 32'h1);
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'(page));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'(page));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h3);
-    end
   endtask
 
   // corrected-error storm on the compare fifos: bucket climbs to its limit, then leaks
@@ -512,7 +498,6 @@
     period = 256 * leak;
     select_pairs("stream", NumPairs);
     for (int p = 0; p < NumPairs; p++) budget[p] = 512;
-    halt_hold = 1;
     start_run();
     u_apb.write(rec_reg(SrcFifo, OffErrBucket), (32'(leak) << 24) | (32'(limit) << 16));
     set_ras_policy(pair, 1'b1, 16'hffff, 16'hffff);
@@ -571,6 +556,7 @@
       else $display("bucket of %0d drained in %0d cycles", level_end, cycle - start);
     end
     wait_done();
+    take_irq_logs();
     check_memory();
     if (fault_fall != 0) fail("fault_no fell for corrected errors");
   endtask
@@ -590,7 +576,6 @@
     fault_delay = 120;
     select_pairs("stream", NumPairs);
     for (int p = 0; p < NumPairs; p++) budget[p] = 512;
-    halt_hold = 1;
     start_run();
     set_ras_policy(pair, 1'b1, nmi_delay, fault_delay);
     clear_marks();
@@ -658,6 +643,7 @@
     for (int p = 0; p < NumPairs; p++)
     if (p != pair && nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose", p));
     wait_done();
+    take_irq_logs();
     check_memory();
   endtask
 
@@ -671,7 +657,6 @@
     pair = NumPairs > 1 ? 1 : 0;
     select_pairs("stream", NumPairs);
     for (int p = 0; p < NumPairs; p++) budget[p] = 512;
-    halt_hold = 1;
     start_run();
     set_ras_policy(pair, 1'b1, 30, 400);
     clear_marks();
@@ -705,6 +690,7 @@
     configure();
     start_cores();
     wait_done();
+    take_irq_logs();
     check_memory();
     if (nmi_rise[pair] != 0 || fault_fall != 0) fail("escalation resumed after reset");
   endtask
@@ -792,6 +778,7 @@
     // the locked configuration still runs, and reset opens the lock again
     start_cores();
     wait_done();
+    take_irq_logs();
     check_memory();
     stop_cores();
     do_reset(4);
