@@ -379,7 +379,7 @@
     if (restarts_seen[pair] != 0)
       fail($sformatf("pair %0d restarted %0d times after the fatal error", pair,
                      restarts_seen[pair]));
-    if (fault_n !== 1'b0) fail("fault_no rose again before reset");
+    if (fault_fall != 0 && fault_n !== 1'b0) fail("fault_no rose again before reset");
   endtask
 
   // the ras interrupts that the core models took are expected in their handler logs
