@@ -107,8 +107,14 @@
     budget[borrower] = 16384;
     line_limit_of[borrower] = 16;
     own_limit = ResvLines + line_limit_of[borrower];
+    // a slow manager port lets committed lines pile up past the borrower's own lines
+    mgr_lat_max = 300;
     start_run();
     u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(ResvLines));
+
+    // the owners stay disabled, so their reservations are idle
+    for (int p = 0; p < NumPairs; p++)
+      if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'(p) << 4);
     clear_marks();
     core_run[2*borrower] = 1;
     core_run[2*borrower+1] = 1;
@@ -166,6 +172,9 @@
     end
 
     // the owners' demand
+    mgr_lat_max = 4;
+    for (int p = 0; p < NumPairs; p++)
+      if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'h1 | (32'(p) << 4));
     demand_at = cycle;
     for (int p = 0; p < NumPairs; p++) begin
       served_at[p] = 0;
