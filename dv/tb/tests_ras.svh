@@ -422,7 +422,7 @@
     endcase
     select_pairs("basic", NumPairs);
     if (target == InjIoLog) begin
-      select_pairs("io_mix", NumPairs);
+      select_pairs("io_loop", NumPairs);
       dev_regions = 1;
     end
     for (int p = 0; p < NumPairs; p++) budget[p] = 512;

@@ -9,7 +9,7 @@ CASES_CFLAGS := -march=rv64ima -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles
 
 # name, source, extra flags
-CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix scatter
+CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix scatter io_loop
 CASES_SRC_basic := basic.c
 CASES_SRC_sameline := sameline.c
 CASES_SRC_conflict := conflict.c
@@ -17,6 +17,7 @@ CASES_SRC_stream := stream.c
 CASES_SRC_stream_long := stream.c
 CASES_SRC_io_mix := io_mix.c
 CASES_SRC_scatter := scatter.c
+CASES_SRC_io_loop := io_loop.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
 # every pair runs from its own 16 MB window
