@@ -35,6 +35,8 @@
   localparam int unsigned SevCorrected = 0;
   localparam int unsigned SevUncorrected = 1;
   localparam int unsigned SevFatal = 2;
+  localparam int unsigned RasIrqId = 63;
+  localparam int unsigned CkptIndexStride = 128;
 
   typedef struct {
     logic [31:0]     status;
@@ -336,9 +338,10 @@
     read_record(pair * 7 + SrcCkpt, rec);
     expect_record(rec, pair * 7 + SrcCkpt, ErrCkptEcc, SevFatal);
     if (rec.syndrome == 0) fail("fatal checkpoint record has a zero syndrome");
-    if (rec.addr != 0)
-      fail($sformatf("checkpoint record index %0d, expected word 0 (first word written after arming)",
-                     rec.addr));
+    // core number x 128 + word index, word 0 being the first written after arming
+    if (rec.addr != CkptIndexStride * 2 * pair)
+      fail($sformatf("checkpoint record index %0d, expected %0d (core %0d, word 0)", rec.addr,
+                     CkptIndexStride * 2 * pair, 2 * pair));
     detect_cycle = stamp_cycle(rec.stamp);
     $display("halt at %0d, detection at %0d by the timestamp, NMI at %0d, fault_n at %0d",
              halt_cycle, detect_cycle, nmi_rise[pair], fault_fall);
@@ -369,7 +372,13 @@
     if (!value[1] || !value[2])
       fail($sformatf("pair %0d status 0x%08h, expected fenced and halted", pair, value));
     read_record(pair * 7 + SrcFence, fence_rec);
-    if (!fence_rec.status[0]) fail($sformatf("pair %0d fence record is empty", pair));
+    expect_record(fence_rec, pair * 7 + SrcFence, ErrFence, SevFatal);
+
+    // the acknowledge of a fatal error lowers NMI and leaves fault_n
+    u_apb.write(RegRasAck, 32'(1) << pair);
+    repeat (3) @(posedge clk);
+    if (nmi[pair] !== 1'b0) fail($sformatf("nmi_o[%0d] still high after RAS_ACK", pair));
+    if (fault_n !== 1'b0) fail("fault_no released by RAS_ACK");
 
     // the other pairs run to their end, the fenced pair never restarts
     pair_on[pair] = 0;
@@ -411,7 +420,7 @@
         source = SrcFifo;
         kind   = ErrFifoEcc;
       end
-      InjIoLog: begin
+      InjIoLog, InjIrqLog: begin
         source = pair * 7 + SrcIoLog;
         kind   = ErrIoLogEcc;
       end
@@ -439,11 +448,21 @@
       place_ckpt_error(pair, 1'b0, 9, halt_cycle, placed);
       if (!placed) finish_test();
     end else begin
+      // the ras interrupt of a first corrected error makes the interrupt log entry
+      if (target == InjIrqLog) begin
+        u_apb.write(rec_reg(SrcFifo, OffErrCount), 32'h1 << 16);
+        inject(InjSkew, pair, 1'b0, 1'b0, 5);
+        wait_injected(2000, done);
+        if (!done) finish_test();
+      end
       inject(target, pair, 1'b0, 1'b0, 9);
       wait_injected(20000, done);
       if (!done) finish_test();
+      if (target == InjIrqLog && irq_pulses[2*pair] == 0)
+        fail("test setup: the interrupt log took its flip before any interrupt was delivered");
+
       // log entries are read only by a replay
-      if (target == InjIoLog) begin
+      if (target == InjIoLog || target == InjIrqLog) begin
         fault_kind[2*pair] = FaultData;
         fault_point[2*pair] = ctrl_in[2*pair].retired;
         fault_bit[2*pair] = 3;
@@ -455,9 +474,11 @@
     if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors, expected 1",
                                              source, rec.count[15:0]));
     if (rec.syndrome == 0) fail($sformatf("record %0d has a zero syndrome", source));
-    if (target == InjSbuf && (rec.addr < WindowBase + WindowSize * pair ||
-                              rec.addr >= WindowBase + WindowSize * (pair + 1)))
-      fail($sformatf("store buffer record address 0x%0h outside pair %0d's window", rec.addr, pair));
+    // the store buffer flip goes into any pair's next write, the record names its word
+    if (target == InjSbuf && (pair_of(rec.addr) < 0 || refs[pair_of(rec.addr)] == null ||
+                              !refs[pair_of(rec.addr)].hist.exists(rec.addr)))
+      fail($sformatf("store buffer record address 0x%0h is no word that a program stores",
+                     rec.addr));
     if (stamp_cycle(rec.stamp) + 2 < armed_at || stamp_cycle(rec.stamp) > cycle)
       fail($sformatf("record %0d timestamp %0d outside the test window", source, rec.stamp));
 
@@ -466,6 +487,9 @@
     if (irq_pulses[2*pair] == 0) fail($sformatf("no interrupt delivered to pair %0d", pair));
     else if (irq_first[2*pair] != irq_first[2*pair+1] || irq_last_id[2*pair] != irq_last_id[2*pair+1])
       fail($sformatf("interrupt to pair %0d differs between its cores", pair));
+    else if (irq_last_id[2*pair] != RasIrqId)
+      fail($sformatf("ras interrupt delivered with id %0d, expected %0d", irq_last_id[2*pair],
+                     RasIrqId));
     else
       $display("ras interrupt id %0d delivered at %0d, %0d cycles after the record's timestamp",
                irq_last_id[2*pair], irq_first[2*pair], irq_first[2*pair] - stamp_cycle(rec.stamp));
@@ -836,7 +860,7 @@
   task automatic check_fence_record(int unsigned pair, longint unsigned run_start);
     ras_rec_t rec;
     read_record(pair * 7 + SrcFence, rec);
-    expect_record(rec, pair * 7 + SrcFence, ErrFence, rec.status[3:2]);
+    expect_record(rec, pair * 7 + SrcFence, ErrFence, SevFatal);
     if (stamp_cycle(rec.stamp) < run_start || stamp_cycle(rec.stamp) > cycle)
       fail($sformatf("fence record stamped at cycle %0d, outside the run (%0d to %0d)",
                      stamp_cycle(rec.stamp), run_start, cycle));
@@ -846,4 +870,9 @@
     read_record(pair * 7 + SrcMismatch, rec);
     expect_record(rec, pair * 7 + SrcMismatch, ErrMmSig, SevUncorrected);
     if (!rec.status[1]) fail("mismatch record of the fenced pair shows no overflow");
+
+    // a fence is fatal
+    if (nmi_rise[pair] == 0 || fault_fall == 0)
+      fail($sformatf("fence of pair %0d raised no NMI or fault_n (NMI at %0d, fault_n at %0d)",
+                     pair, nmi_rise[pair], fault_fall));
   endtask
