@@ -370,6 +370,14 @@ def main():
         elif value != members[0]["abs"]:
             problem(f"header {name} = 0x{value:x}, table 0x{members[0]['abs']:x}")
 
+    # injection targets
+    for rows in regs:
+        if rows[0][:2] == ["Value", "Target"]:
+            table = {number(cells[0]) for cells in rows[1:] if cells[0]}
+            macros = set(header.values_with_prefix("EB_INJ_").values())
+            if table != macros:
+                problem(f"injection targets {sorted(table)} in the table, {sorted(macros)} in the header")
+
     # block holes between the block registers and the pair registers
     for addr in range(0x00C, PAIR_BASE, 4):
         out.setdefault(addr, (0, 0, "unmapped"))
