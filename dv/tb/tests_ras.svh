@@ -36,6 +36,7 @@
   localparam int unsigned SevUncorrected = 1;
   localparam int unsigned SevFatal = 2;
   localparam int unsigned RasIrqId = 63;
+  localparam int unsigned RasOutputDelay = 2;
   localparam int unsigned CkptIndexStride = 128;
 
   typedef struct {
@@ -355,12 +356,22 @@
     else if (nmi_rise[pair] > detect_cycle + FatalNmiCycles)
       fail($sformatf("nmi_o[%0d] rose %0d cycles after detection, limit %0d", pair,
                      nmi_rise[pair] - detect_cycle, FatalNmiCycles));
-    else $display("NMI %0d cycles after detection", nmi_rise[pair] - detect_cycle);
+    else begin
+      $display("NMI %0d cycles after detection", nmi_rise[pair] - detect_cycle);
+      if (nmi_rise[pair] != detect_cycle + RasOutputDelay)
+        fail($sformatf("nmi_o[%0d] %0d cycles after the report, the timing table gives %0d", pair,
+                       nmi_rise[pair] - detect_cycle, RasOutputDelay));
+    end
     if (fault_fall == 0) fail("fault_no never fell");
     else if (fault_fall > detect_cycle + FatalFaultCycles)
       fail($sformatf("fault_no fell %0d cycles after detection, limit %0d",
                      fault_fall - detect_cycle, FatalFaultCycles));
-    else $display("fault_n %0d cycles after detection", fault_fall - detect_cycle);
+    else begin
+      $display("fault_n %0d cycles after detection", fault_fall - detect_cycle);
+      if (fault_fall != detect_cycle + RasOutputDelay)
+        fail($sformatf("fault_no %0d cycles after the report, the timing table gives %0d",
+                       fault_fall - detect_cycle, RasOutputDelay));
+    end
     for (int p = 0; p < NumPairs; p++)
     if (p != pair && nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose for pair %0d's error", p,
                                                       pair));
@@ -551,9 +562,13 @@
     level_end = rec.bucket[15:0];
     $display("storm of %0d errors in %0d cycles, bucket level %0d, limit %0d",
              errors_made, storm_end - stamp_cycle(rec.stamp), level_end, limit);
-    if (level_end < limit || level_end > errors_made)
-      fail($sformatf("bucket level %0d after %0d errors with a leak period of %0d cycles",
-                     level_end, errors_made, period));
+    begin
+      int unsigned leaks;
+      leaks = int'((storm_end - stamp_cycle(rec.stamp)) / period) + 1;
+      if (level_end > errors_made || level_end + leaks < errors_made || level_end < limit)
+        fail($sformatf("bucket level %0d after %0d errors in %0d cycles, leak period %0d",
+                       level_end, errors_made, storm_end - stamp_cycle(rec.stamp), period));
+    end
     if (irq_pulses[2*pair] == 0) begin
       repeat (500) @(posedge clk);
       if (irq_pulses[2*pair] == 0) fail("bucket reached its limit and no interrupt came");
@@ -574,7 +589,8 @@
       if (level_before != 0)
         fail($sformatf("bucket still at %0d after %0d cycles of leaking", level_before,
                        cycle - start));
-      else if (cycle - start + period < period * level_end)
+      else if (cycle - start + period < period * level_end ||
+               cycle - start > period * level_end + period / 2 + 16)
         fail($sformatf("bucket of %0d drained in %0d cycles, leak period %0d", level_end,
                        cycle - start, period));
       else $display("bucket of %0d drained in %0d cycles", level_end, cycle - start);
@@ -623,14 +639,14 @@
       if (ack_cycle >= detect_cycle + nmi_delay) fail("test setup: acknowledge came too late");
     end else begin
       while (nmi_rise[pair] == 0 && cycle < detect_cycle + nmi_delay + 40) @(posedge clk);
+      if (stage == 1 && fault_fall != 0) fail("fault_n asserted before the NMI");
       if (nmi_rise[pair] == 0) fail($sformatf("nmi_o[%0d] not raised after nmi_delay", pair));
       else begin
         $display("NMI %0d cycles after detection, nmi_delay %0d", nmi_rise[pair] - detect_cycle,
                  nmi_delay);
-        if (nmi_rise[pair] + 2 < detect_cycle + nmi_delay ||
-            nmi_rise[pair] > detect_cycle + nmi_delay + 4)
-          fail($sformatf("NMI %0d cycles after detection, nmi_delay %0d",
-                         nmi_rise[pair] - detect_cycle, nmi_delay));
+        if (nmi_rise[pair] != detect_cycle + RasOutputDelay + nmi_delay)
+          fail($sformatf("NMI %0d cycles after the report, the timing table gives %0d + nmi_delay %0d",
+                         nmi_rise[pair] - detect_cycle, RasOutputDelay, nmi_delay));
         u_apb.read(RegRasStatus, value);
         if (value[3:0] != 4'(1 << pair)) fail($sformatf("RAS_STATUS 0x%08h during NMI", value));
       end
@@ -645,8 +661,7 @@
         else begin
           $display("fault_n %0d cycles after NMI, fault_delay %0d", fault_fall - nmi_rise[pair],
                    fault_delay);
-          if (fault_fall + 2 < nmi_rise[pair] + fault_delay ||
-              fault_fall > nmi_rise[pair] + fault_delay + 4)
+          if (fault_fall != nmi_rise[pair] + fault_delay)
             fail($sformatf("fault_n %0d cycles after NMI, fault_delay %0d",
                            fault_fall - nmi_rise[pair], fault_delay));
         end
