@@ -241,7 +241,8 @@
   // the committed checkpoint of a pair's main core gets a flip, then an upset in the open
   // epoch rolls the pair back onto it; returns the halt cycle of that rollback
   task automatic place_ckpt_error(int unsigned pair, bit double_bit, int unsigned bit_pos,
-                                  output longint unsigned halt_cycle, output bit placed);
+                                  output longint unsigned halt_cycle, output bit placed,
+                                  output int unsigned flipped_epoch);
     longint unsigned stream_at, taken_at;
     logic [31:0] commits_k, commits_now;
     bit done;
@@ -260,6 +261,9 @@
     end
     stream_at = markers_seen[core];
     taken_at  = ckpt_taken[core];
+
+    // marker m (from 1) ends epoch m - 1, numbered modulo 16
+    flipped_epoch = int'(stream_at % 16);
     inject(InjCkpt, pair, 1'b0, double_bit, bit_pos);
     if (markers_seen[core] != stream_at || ckpt_taken[core] != taken_at)
       fail("test setup: a checkpoint stream began while ERR_INJECT was written");
@@ -318,6 +322,7 @@
     int unsigned pair;
     longint unsigned halt_cycle, detect_cycle;
     bit placed;
+    int unsigned flipped_epoch;
     ras_rec_t rec, fence_rec;
     logic [31:0] value;
     if (!$value$plusargs("pair=%d", pair)) pair = 0;
@@ -331,7 +336,7 @@
     clear_marks();
     start_cores();
     while (ctrl_in[2*pair].retired < 1500) @(posedge clk);
-    place_ckpt_error(pair, 1'b1, 9, halt_cycle, placed);
+    place_ckpt_error(pair, 1'b1, 9, halt_cycle, placed, flipped_epoch);
     if (!placed) finish_test();
 
     // deadlines against the detection cycle given by the record's timestamp
@@ -384,6 +389,9 @@
       fail($sformatf("pair %0d status 0x%08h, expected fenced and halted", pair, value));
     read_record(pair * 7 + SrcFence, fence_rec);
     expect_record(fence_rec, pair * 7 + SrcFence, ErrFence, SevFatal);
+    if (fence_rec.addr != (flipped_epoch + 1) % 16)
+      fail($sformatf("fence record names epoch %0d, the oldest uncommitted is %0d", fence_rec.addr,
+                     (flipped_epoch + 1) % 16));
 
     // the acknowledge of a fatal error lowers NMI and leaves fault_n
     u_apb.write(RegRasAck, 32'(1) << pair);
@@ -456,7 +464,8 @@
     if (target == InjCkpt) begin
       longint unsigned halt_cycle;
       bit placed;
-      place_ckpt_error(pair, 1'b0, 9, halt_cycle, placed);
+      int unsigned flipped_epoch;
+      place_ckpt_error(pair, 1'b0, 9, halt_cycle, placed, flipped_epoch);
       if (!placed) finish_test();
     end else begin
       // the ras interrupt of a first corrected error makes the interrupt log entry
