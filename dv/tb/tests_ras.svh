@@ -494,6 +494,11 @@
     if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors, expected 1",
                                              source, rec.count[15:0]));
     if (rec.syndrome == 0) fail($sformatf("record %0d has a zero syndrome", source));
+    if (target == InjSkew && pair_of(rec.addr) != int'(pair))
+      fail($sformatf("skew FIFO record address 0x%0h is not in pair %0d's window", rec.addr, pair));
+    if (target == InjRepl && rec.addr != 0)
+      fail($sformatf("replication FIFO record address 0x%0h, expected 0", rec.addr));
+
     // the store buffer flip goes into any pair's next write, the record names its word
     if (target == InjSbuf && (pair_of(rec.addr) < 0 || refs[pair_of(rec.addr)] == null ||
                               !refs[pair_of(rec.addr)].hist.exists(rec.addr)))
@@ -635,6 +640,8 @@
     if (!done) finish_test();
     wait_record(SrcFifo, 2000, rec);
     expect_record(rec, SrcFifo, ErrFifoEcc, SevUncorrected);
+    if (pair_of(rec.addr) != int'(pair))
+      fail($sformatf("skew FIFO record address 0x%0h is not in pair %0d's window", rec.addr, pair));
     detect_cycle = stamp_cycle(rec.stamp);
     if (halts_seen[pair] == 0) begin
       repeat (20) @(posedge clk);
