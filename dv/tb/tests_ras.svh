@@ -288,7 +288,10 @@
     $display("[%0d] pair %0d committed the flipped checkpoint (commits %0d)", cycle, pair,
              commits_now);
 
-    // an upset in the next store of the main core
+    // an upset in the next store of the main core, while the next epoch is still open
+    if (markers_seen[core] != stream_at + 1)
+      fail($sformatf("test setup: pair %0d ended the next epoch before its flipped one committed",
+                     pair));
     fault_kind[core] = FaultData;
     fault_point[core] = ctrl_in[core].retired;
     fault_bit[core] = 3;
@@ -449,6 +452,8 @@
       end
     endcase
     select_pairs("basic", NumPairs);
+    // the checkpoint flip needs a store right after its commit, so that pair streams
+    if (target == InjCkpt) program_of[pair] = "stream";
     if (target == InjIoLog) begin
       select_pairs("io_loop", NumPairs);
       dev_regions = 1;
@@ -496,6 +501,9 @@
     if (rec.syndrome == 0) fail($sformatf("record %0d has a zero syndrome", source));
     if (target == InjSkew && pair_of(rec.addr) != int'(pair))
       fail($sformatf("skew FIFO record address 0x%0h is not in pair %0d's window", rec.addr, pair));
+    if (target == InjCkpt && rec.addr != CkptIndexStride * 2 * pair)
+      fail($sformatf("checkpoint record index %0d, expected %0d (core %0d, word 0)", rec.addr,
+                     CkptIndexStride * 2 * pair, 2 * pair));
     if (target == InjRepl && rec.addr != 0)
       fail($sformatf("replication FIFO record address 0x%0h, expected 0", rec.addr));
 
