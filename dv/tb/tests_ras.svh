@@ -705,6 +705,11 @@
     if (value[3:0] != 0) fail($sformatf("RAS_STATUS 0x%08h shows NMI after RAS_ACK", value));
     for (int p = 0; p < NumPairs; p++)
     if (p != pair && nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose", p));
+
+    // the first step of the chain is the ras interrupt at the pair
+    if (irq_pulses[2*pair] == 0 || irq_last_id[2*pair] != RasIrqId)
+      fail($sformatf("no ras interrupt (id %0d) delivered to pair %0d for the uncorrected error",
+                     RasIrqId, pair));
     wait_done();
     take_irq_logs();
     check_memory();
