@@ -7,6 +7,8 @@
   bit              epoch_lines    [NumPairs][longint unsigned];
   longint unsigned lines_sum      [NumPairs][2];
   longint unsigned lines_epochs   [NumPairs][2];
+  longint unsigned writes_taken   [NumPairs][2];
+  longint unsigned phase_cycles   [2];
 
   initial count_lines = 0;
 
@@ -16,9 +18,12 @@
         int unsigned phase;
         // phase 1 once pair 0 has failed its replays and is fenced
         phase = (halts_seen[0] >= Uc2FencedAfter) ? 1 : 0;
+        if (p == 0) phase_cycles[phase]++;
         if (ctrl_out[2*p].halt) epoch_lines[p].delete();
-        else if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready)
+        else if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready) begin
           epoch_lines[p][longint'(core_req[2*p].aw.addr) >> LineOffW] = 1;
+          writes_taken[p][phase]++;
+        end
         if (ctrl_in[2*p].marker) begin
           lines_sum[p][phase] += epoch_lines[p].num();
           lines_epochs[p][phase]++;
@@ -57,6 +62,8 @@
       for (int phase = 0; phase < 2; phase++) begin
         lines_sum[p][phase] = 0;
         lines_epochs[p][phase] = 0;
+        writes_taken[p][phase] = 0;
+        phase_cycles[phase] = 0;
       end
     load_programs();
     do_reset(5);
@@ -80,8 +87,9 @@
           "pair %0d: %.1f new lines per epoch over %0d epochs with four active pairs (about %.0f), %.1f over %0d epochs with three (about %.0f), early closes %0d",
           p, mean_lines(p, 0), lines_epochs[p][0], ScatterLinesFour, mean_lines(p, 1),
           lines_epochs[p][1], ScatterLinesThree, refs[p].early_closes);
-      $display("pair %0d: commit bound %.2f lines per cycle at one %0d-word checkpoint per epoch, weight share %.3f beats per cycle",
+      $display("pair %0d: commit bound %.2f lines per cycle at one %0d-word checkpoint per epoch, writes taken %.3f per cycle with three active pairs, weight share %.3f beats per cycle",
                p, mean_lines(p, 1) / real'(CkptWords), CkptWords,
+               phase_cycles[1] == 0 ? 0.0 : real'(writes_taken[p][1]) / real'(phase_cycles[1]),
                real'(weight_of[p]) / real'(weight_of[1] + weight_of[2] + weight_of[3]));
       if (refs[p].early_closes == 0)
         fail($sformatf("pair %0d: no epoch closed before its budget, the set rule was not met", p));

@@ -342,7 +342,8 @@
     place_ckpt_error(pair, 1'b1, 9, halt_cycle, placed, flipped_epoch);
     if (!placed) finish_test();
 
-    // deadlines against the detection cycle given by the record's timestamp
+    // the detection cycle is derived from the record's timestamp and the reset release, and
+    // must fall in the restore read that follows the halt seen at the control port
     repeat (200) @(posedge clk);
     read_record(pair * 7 + SrcCkpt, rec);
     expect_record(rec, pair * 7 + SrcCkpt, ErrCkptEcc, SevFatal);
