@@ -1,6 +1,7 @@
   localparam int unsigned Uc2FencedAfter = MaxRetries + 1;
   localparam real ScatterLinesFour = 20.0;
   localparam real ScatterLinesThree = 65.0;
+  localparam int unsigned BorrowSeen = 32;
 
   // new lines per epoch at the main core's write port
   bit              count_lines;
@@ -113,12 +114,19 @@
     select_pairs("stream", NumPairs);
     program_of[borrower] = "stream_long";
     budget[borrower] = 16384;
-    line_limit_of[borrower] = 16;
+    if (!$value$plusargs("line_limit=%d", line_limit_of[borrower])) line_limit_of[borrower] = 16;
     own_limit = ResvLines + line_limit_of[borrower];
     // a slow manager port lets committed lines pile up past the borrower's own lines
-    mgr_lat_max = 300;
+    mgr_lat_max = 1000;
     start_run();
     u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(ResvLines));
+
+    // no watermark headroom, so the borrower runs into its own limits
+    begin
+      int unsigned headroom;
+      if (!$value$plusargs("headroom=%d", headroom)) headroom = 0;
+      u_apb.write(pair_reg(borrower, OffHeadroom), headroom);
+    end
 
     // the owners stay disabled, so their reservations are idle
     for (int p = 0; p < NumPairs; p++)
@@ -135,12 +143,12 @@
       u_apb.read(pair_reg(borrower, OffStatus), status);
       lines = status[26:16];
       if (lines > lines_max) lines_max = lines;
-    end while (lines <= own_limit + 8 && cycle - start < 40000);
+    end while (lines <= own_limit + BorrowSeen && cycle - start < 40000);
     $display("[%0d] borrower holds %0d lines, its reservation and pool limit give %0d", cycle,
              lines, own_limit);
-    if (lines <= own_limit + 8) begin
-      fail($sformatf("pair %0d never borrowed: at most %0d lines against %0d of its own",
-                     borrower, lines_max, own_limit));
+    if (lines <= own_limit + BorrowSeen) begin
+      fail($sformatf("pair %0d never borrowed %0d lines: at most %0d lines against %0d of its own",
+                     borrower, BorrowSeen, lines_max, own_limit));
       finish_test();
     end
 
@@ -223,7 +231,8 @@
       if (fence && p == borrower) continue;
       void'(refs[p].compare_image(memory));
     end
-    if (fence && restarts_seen[borrower] != MaxRetries)
-      fail($sformatf("borrower restarted %0d times before its fence, expected %0d",
+    // a replay can close below the first flipped count and commit, so only a lower bound holds
+    if (fence && restarts_seen[borrower] < MaxRetries)
+      fail($sformatf("borrower restarted %0d times before its fence, at least %0d expected",
                      restarts_seen[borrower], MaxRetries));
   endtask
