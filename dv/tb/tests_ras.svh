@@ -843,6 +843,11 @@
                      "ERR_INJECT without arm");
     check_open_write(RegRasCtrl, 32'h0000_0100, 32'h0000_0103, "RAS_CTRL");
     check_open_write(RegRasEscal, 32'h0030_0020, 32'hffff_ffff, "RAS_ESCAL");
+    if (NumPairs < 4) begin
+      u_apb.write(RegRasCtrl, 32'h0000_0100 | 32'(NumPairs), 1'b1);
+      u_apb.read(RegRasCtrl, value);
+      if (value != 32'h0000_0100) fail($sformatf("RAS_CTRL 0x%08h after a refused pair", value));
+    end
     check_open_write(rec_reg(SrcFifo, OffErrCount), 32'h0005_0000, 32'hffff_0000, "ERR_COUNT[29]");
     check_open_write(rec_reg(SrcSbuf, OffErrBucket), 32'h0304_0000, 32'hffff_0000,
                      "ERR_BUCKET[28]");
