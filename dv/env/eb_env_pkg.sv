@@ -47,6 +47,55 @@ package eb_env_pkg;
     $error("[%0d] %s", cycle, msg);
   endfunction
 
+  // device and shared regions of the i/o tests, byte addresses with an inclusive limit
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;
+    bit              device;
+    bit              shared;
+    bit              denied;
+  } io_region_t;
+
+  io_region_t io_regions[$];
+
+  function automatic int io_region_of(longint unsigned addr);
+    foreach (io_regions[r]) if (addr >= io_regions[r].base && addr <= io_regions[r].limit) return r;
+    return -1;
+  endfunction
+
+  function automatic bit is_io_addr(longint unsigned addr);
+    return io_region_of(addr) >= 0;
+  endfunction
+
+  function automatic bit is_device(longint unsigned addr);
+    int r;
+    r = io_region_of(addr);
+    return r >= 0 && io_regions[r].device;
+  endfunction
+
+  function automatic bit is_shared(longint unsigned addr);
+    int r;
+    r = io_region_of(addr);
+    return r >= 0 && io_regions[r].shared;
+  endfunction
+
+  function automatic bit is_denied(longint unsigned addr);
+    int r;
+    r = io_region_of(addr);
+    return r >= 0 && io_regions[r].denied;
+  endfunction
+
+  // manager error responses: reads and writes of these 16-byte beats get SLVERR, only the
+  // first one of each when mgr_slverr_once is set
+  longint unsigned mgr_slverr_addr[$];
+  bit mgr_slverr_once;
+
+  // trace indices of a pair whose access is expected to be answered SLVERR
+  longint unsigned expect_slverr_index[NumPairs][$];
+
+  typedef class eb_io_ref;
+  typedef class eb_irq_ref;
+
   // one program, shared by both cores of a pair
   class eb_trace;
     rec_t            recs     [];
@@ -138,6 +187,8 @@ package eb_env_pkg;
   // cores have ended its epoch in a pass without an injected fault
   class eb_pair_ref;
     int unsigned     pair;
+    eb_io_ref        io;
+    eb_irq_ref       irq;
     eb_trace         trace;
     longint unsigned win_base;
     longint unsigned win_size;
@@ -182,7 +233,7 @@ package eb_env_pkg;
       bytes = 0;
       for (int unsigned i = 0; i < source.n; i++) begin
         prefix_bytes[i] = bytes;
-        if (source.recs[i].kind == KindStore) begin
+        if (source.recs[i].kind == KindStore && !is_io_addr(source.recs[i].addr)) begin
           for (int unsigned b = 0; b < (1 << source.recs[i].size); b++) begin
             longint unsigned a;
             byte unsigned v;
@@ -205,6 +256,8 @@ package eb_env_pkg;
       fault_pending = 0;
       halted = 0;
       last_marker = 0;
+      if (io != null) io.reset();
+      if (irq != null) irq.reset();
     endfunction
 
     function void marker(bit from_checker, longint unsigned count, longint unsigned budget);
@@ -212,6 +265,7 @@ package eb_env_pkg;
         markers++;
         if (count > last_marker && count - last_marker < budget && count < trace.n) early_closes++;
         last_marker = count;
+        if (irq != null) irq.boundary(count);
       end
       if (fault_pending && count > fault_bound) return;
       if (from_checker) clean_chk[count] = 1;
@@ -235,6 +289,7 @@ package eb_env_pkg;
       longint unsigned from;
       bit found;
       drained_bytes++;
+      if (is_io_addr(addr)) return;
       if (addr < win_base || addr >= win_base + win_size) begin
         fail($sformatf("pair %0d wrote byte 0x%0h outside its window", pair, addr));
         return;
@@ -253,6 +308,7 @@ package eb_env_pkg;
         if (index >= from && index < horizon && (entry & 8'hff) == value) begin
           last_index[addr] = index;
           found = 1;
+          if (io != null) io.store_drained(index);
           break;
         end
       end
@@ -322,6 +378,427 @@ package eb_env_pkg;
   eb_trace traces[NumPairs];
   eb_pair_ref refs[NumPairs];
   eb_image memory;
+
+  // atomics and exclusive accesses of the trace
+  function automatic bit rec_is_atomic(rec_t rec);
+    return rec.kind >= 4;
+  endfunction
+
+  // value of a load or atomic from its 16-byte beat
+  function automatic longint unsigned lane_value(logic [DataW-1:0] data, longint unsigned addr,
+                                                 int unsigned size);
+    longint unsigned raw;
+    raw = data[8*(addr&15)+:64];
+    if (size < 3) raw &= (64'd1 << (8 << size)) - 1;
+    return raw;
+  endfunction
+
+  // device accesses and i/o log of one pair: each device read issues once, in program order,
+  // after the epoch in front of it committed and the pair's older lines and device writes
+  // have their B (I1, I2); device writes issue in program order after their epoch commits and
+  // after the pair's older lines are freed (W2); no store after a device write drains before
+  // that write's B (W3); a replay returns the value first returned for the same count (I4)
+  class eb_io_ref;
+    int unsigned     pair;
+    eb_pair_ref      owner;
+    longint unsigned dev_reads     [$];
+    longint unsigned dev_writes    [$];
+    int unsigned     reads_issued;
+    int unsigned     writes_issued;
+    int unsigned     writes_done;
+    int unsigned     mgr_writes_out;
+    longint unsigned first_data    [longint unsigned];
+    axi_resp_e       first_resp    [longint unsigned];
+    int unsigned     returns;
+    int unsigned     replays;
+    bit              spike_values;
+    bit              allow_error   [longint unsigned];
+    int unsigned     errors_seen;
+
+    function new(eb_pair_ref pair_ref);
+      owner = pair_ref;
+      pair = pair_ref.pair;
+      spike_values = 1;
+      for (int unsigned i = 0; i < owner.trace.n; i++) begin
+        rec_t rec;
+        rec = owner.trace.recs[i];
+        if (!is_device(rec.addr) || is_denied(rec.addr)) continue;
+        if (rec.kind == KindLoad || rec.kind == KindLoadU) dev_reads.push_back(i);
+        else if (rec.kind == KindStore) dev_writes.push_back(i);
+      end
+      reset();
+    endfunction
+
+    function void reset();
+      reads_issued = 0;
+      writes_issued = 0;
+      writes_done = 0;
+      mgr_writes_out = 0;
+      first_data.delete();
+      first_resp.delete();
+    endfunction
+
+    // the pair's cacheable bytes in memory must hold the newest store older than index
+    function void check_older_stores(longint unsigned index, string what);
+      int unsigned bad;
+      bad = 0;
+      foreach (owner.hist[a]) begin
+        longint signed newest;
+        byte unsigned value;
+        newest = -1;
+        for (int k = 0; k < owner.hist[a].size(); k++) begin
+          if ((owner.hist[a][k] >> 8) < index) begin
+            newest = longint'(owner.hist[a][k] >> 8);
+            value  = owner.hist[a][k] & 8'hff;
+          end
+        end
+        if (newest >= 0 && memory.read_byte(a) != value) begin
+          if (bad < 4)
+            fail($sformatf(
+                 "pair %0d %s at count %0d issued before store %0d reached memory (byte 0x%0h = 0x%02h, store wrote 0x%02h)",
+                 pair,
+                 what,
+                 index,
+                 newest,
+                 a,
+                 memory.read_byte(
+                     a
+                 ),
+                 value
+                 ));
+          bad++;
+        end
+      end
+    endfunction
+
+    // manager read of a device address by this pair
+    function void mgr_read(longint unsigned addr);
+      longint unsigned index;
+      if (reads_issued >= dev_reads.size()) begin
+        fail($sformatf(
+             "pair %0d device read at 0x%0h issued again: the program has %0d device reads and all were issued",
+             pair,
+             addr,
+             dev_reads.size()
+             ));
+        return;
+      end
+      index = dev_reads[reads_issued];
+      if ((addr >> 4) != (owner.trace.recs[index].addr >> 4))
+        fail($sformatf(
+             "pair %0d device read %0d at 0x%0h, program order expects count %0d at 0x%0h",
+             pair,
+             reads_issued,
+             addr,
+             index,
+             owner.trace.recs[index].addr
+             ));
+      if (owner.horizon < index)
+        fail($sformatf(
+             "pair %0d device read at count %0d issued before its epoch in front committed (clean markers reach %0d)",
+             pair,
+             index,
+             owner.horizon
+             ));
+      if (mgr_writes_out != 0)
+        fail($sformatf(
+             "pair %0d device read at count %0d issued with %0d of its manager writes awaiting B",
+             pair,
+             index,
+             mgr_writes_out
+             ));
+      check_older_stores(index, "device read");
+      reads_issued++;
+    endfunction
+
+    // manager write of a device address by this pair, with its data beat
+    function void mgr_write(longint unsigned addr, logic [DataW-1:0] data, logic [StrbW-1:0] strb);
+      longint unsigned index;
+      rec_t rec;
+      logic [StrbW-1:0] want;
+      if (writes_issued >= dev_writes.size()) begin
+        fail($sformatf("pair %0d device write at 0x%0h that the program never makes (or again)",
+                       pair, addr));
+        return;
+      end
+      index = dev_writes[writes_issued];
+      rec = owner.trace.recs[index];
+      want = '0;
+      for (int b = 0; b < (1 << rec.size); b++) want[(rec.addr&15)+b] = 1'b1;
+      if ((addr >> 4) != (rec.addr >> 4) || strb != want)
+        fail($sformatf(
+             "pair %0d device write %0d at 0x%0h strobes 0x%04h, program order expects count %0d at 0x%0h strobes 0x%04h",
+             pair,
+             writes_issued,
+             addr,
+             strb,
+             index,
+             rec.addr,
+             want
+             ));
+      else
+        for (int b = 0; b < (1 << rec.size); b++)
+        if (data[8*((rec.addr&15)+b)+:8] != rec.data[8*b+:8]) begin
+          fail($sformatf(
+               "pair %0d device write at count %0d byte %0d = 0x%02h, program stores 0x%02h",
+               pair,
+               index,
+               b,
+               data[8*((rec.addr&15)+b)+:8],
+               rec.data[8*b+:8]
+               ));
+          break;
+        end
+      if (owner.horizon <= index)
+        fail($sformatf(
+             "pair %0d device write at count %0d issued before its epoch committed (clean markers reach %0d)",
+             pair,
+             index,
+             owner.horizon
+             ));
+      if (mgr_writes_out != 0)
+        fail($sformatf(
+             "pair %0d device write at count %0d issued with %0d of its manager writes awaiting B",
+             pair,
+             index,
+             mgr_writes_out
+             ));
+      check_older_stores(index, "device write");
+      writes_issued++;
+    endfunction
+
+    function void device_b();
+      if (writes_done >= writes_issued) fail($sformatf("pair %0d device B with no device write out", pair));
+      else writes_done++;
+    endfunction
+
+    // a cacheable store drained: every device write before it has its B
+    function void store_drained(longint unsigned index);
+      int unsigned older;
+      older = 0;
+      foreach (dev_writes[k]) if (dev_writes[k] < index) older = k + 1;
+      if (older > writes_done)
+        fail($sformatf(
+             "pair %0d store at count %0d drained before the B of device write at count %0d",
+             pair,
+             index,
+             dev_writes[older-1]
+             ));
+    endfunction
+
+    // a device read, atomic or exclusive access answered to the main core at count index
+    function void returned(longint unsigned index, longint unsigned value, axi_resp_e resp);
+      returns++;
+      if (resp != RespOkay && resp != RespExOkay) errors_seen++;
+      if (resp == RespSlvErr && !allow_error.exists(index))
+        fail($sformatf("pair %0d access at count %0d got SLVERR", pair, index));
+      if (first_data.exists(index)) begin
+        replays++;
+        if (first_data[index] != value || first_resp[index] != resp)
+          fail($sformatf(
+               "pair %0d replay at count %0d returned 0x%0h %s, first returned 0x%0h %s",
+               pair,
+               index,
+               value,
+               resp.name(),
+               first_data[index],
+               first_resp[index].name()
+               ));
+        return;
+      end
+      first_data[index] = value;
+      first_resp[index] = resp;
+      if (spike_values && resp == RespOkay && index < owner.trace.n &&
+          is_device(owner.trace.recs[index].addr) && owner.trace.recs[index].rd != 0 &&
+          value != (owner.trace.recs[index].rdval &
+                    ((owner.trace.recs[index].size < 3) ?
+                         (64'd1 << (8 << owner.trace.recs[index].size)) - 1 : ~64'd0)))
+        fail($sformatf(
+             "pair %0d device read at count %0d returned 0x%0h, the ISA simulator read 0x%0h",
+             pair,
+             index,
+             value,
+             owner.trace.recs[index].rdval
+             ));
+    endfunction
+
+    function void final_check();
+      if (reads_issued != dev_reads.size())
+        fail($sformatf(
+             "pair %0d issued %0d of its %0d device reads", pair, reads_issued, dev_reads.size()));
+      if (writes_issued != dev_writes.size() || writes_done != writes_issued)
+        fail($sformatf(
+             "pair %0d issued %0d of its %0d device writes, %0d with B",
+             pair,
+             writes_issued,
+             dev_writes.size(),
+             writes_done
+             ));
+      $display("pair %0d i/o: %0d device reads, %0d device writes, %0d answers, %0d replays",
+               pair, reads_issued, writes_issued, returns, replays);
+    endfunction
+  endclass
+
+  // interrupt delivery of one pair: a first delivery lands on an epoch boundary (Q1) or one
+  // count after a boundary closed in front of a presented request (Q2); after a restart at
+  // count r every logged delivery at r or later comes again, oldest first, with its id and
+  // count (Q3, Q4); no raised interrupt is lost (Q5)
+  class eb_irq_ref;
+    int unsigned     pair;
+    eb_pair_ref      owner;
+    bit              pending      [int unsigned];
+    longint unsigned log_count    [$];
+    int unsigned     log_id       [$];
+    longint unsigned owed_count   [$];
+    int unsigned     owed_id      [$];
+    bit              boundaries   [longint unsigned];
+    longint signed   last_count;
+    int unsigned     deliveries;
+    int unsigned     redeliveries;
+    int unsigned     restarts;
+
+    function new(eb_pair_ref pair_ref);
+      owner = pair_ref;
+      pair = pair_ref.pair;
+      reset();
+    endfunction
+
+    function void reset();
+      pending.delete();
+      log_count.delete();
+      log_id.delete();
+      owed_count.delete();
+      owed_id.delete();
+      boundaries.delete();
+      last_count = -1;
+    endfunction
+
+    function void raised(int unsigned id);
+      pending[id] = 1;
+    endfunction
+
+    function void boundary(longint unsigned count);
+      boundaries[count] = 1;
+    endfunction
+
+    function void delivered(int unsigned id, longint unsigned count, longint unsigned main_count,
+                            longint unsigned chk_count);
+      deliveries++;
+      if (count < main_count || count < chk_count)
+        fail($sformatf(
+             "pair %0d interrupt %0d delivered at count %0d behind the cores (main %0d, checker %0d)",
+             pair,
+             id,
+             count,
+             main_count,
+             chk_count
+             ));
+      if (longint'(count) <= last_count)
+        fail($sformatf(
+             "pair %0d interrupt %0d delivered at count %0d, not after the previous delivery at %0d",
+             pair,
+             id,
+             count,
+             last_count
+             ));
+      last_count = longint'(count);
+      if (owed_count.size() > 0) begin
+        if (id != owed_id[0] || count != owed_count[0])
+          fail($sformatf(
+               "pair %0d delivered interrupt %0d at %0d after restart, the log owes %0d at %0d",
+               pair,
+               id,
+               count,
+               owed_id[0],
+               owed_count[0]
+               ));
+        void'(owed_count.pop_front());
+        void'(owed_id.pop_front());
+        redeliveries++;
+        return;
+      end
+      if (!pending.exists(id)) begin
+        fail($sformatf(
+             "pair %0d delivered interrupt %0d at %0d, which is not pending for it", pair, id, count
+             ));
+        return;
+      end
+      pending.delete(id);
+      log_count.push_back(count);
+      log_id.push_back(id);
+      $display("[%0d] pair %0d interrupt %0d delivered at count %0d", cycle, pair, id, count);
+    endfunction
+
+    function void restart(longint unsigned count);
+      restarts++;
+      if (owed_count.size() > 0)
+        fail($sformatf(
+             "pair %0d restarted at %0d with %0d logged interrupts not yet delivered again (next %0d at %0d)",
+             pair,
+             count,
+             owed_count.size(),
+             owed_id[0],
+             owed_count[0]
+             ));
+      owed_count.delete();
+      owed_id.delete();
+      foreach (log_count[k]) begin
+        if (log_count[k] >= count) begin
+          owed_count.push_back(log_count[k]);
+          owed_id.push_back(log_id[k]);
+        end
+      end
+      last_count = longint'(count) - 1;
+    endfunction
+
+    // a presented request at the boundary moves the delivery one count later
+    function bit presented_at(longint unsigned count);
+      rec_t rec;
+      if (count >= owner.trace.n) return 0;
+      rec = owner.trace.recs[count];
+      return rec.kind == KindStore || rec_is_atomic(rec) ||
+          ((rec.kind == KindLoad || rec.kind == KindLoadU) && is_device(rec.addr));
+    endfunction
+
+    function void final_check(bit expect_all);
+      foreach (log_count[k]) begin
+        longint unsigned c;
+        c = log_count[k];
+        if (!boundaries.exists(c) && !(c > 0 && boundaries.exists(c - 1) && presented_at(c - 1)))
+          fail($sformatf(
+               "pair %0d interrupt %0d delivered at count %0d, neither a boundary nor one after a boundary closed in front of a presented request",
+               pair,
+               log_id[k],
+               c
+               ));
+      end
+      if (owed_count.size() > 0)
+        fail($sformatf(
+             "pair %0d: %0d logged interrupts never delivered again after the last restart (first %0d at %0d)",
+             pair,
+             owed_count.size(),
+             owed_id[0],
+             owed_count[0]
+             ));
+      if (expect_all && pending.size() > 0) begin
+        int unsigned first;
+        void'(pending.first(first));
+        fail($sformatf("pair %0d: %0d raised interrupts never delivered (first %0d)", pair,
+                       pending.size(), first));
+      end
+      $display("pair %0d interrupts: %0d delivered first, %0d again after %0d restarts", pair,
+               log_count.size(), redeliveries, restarts);
+    endfunction
+  endclass
+
+  // attach the i/o and interrupt models to every enabled pair
+  function automatic void attach_io_models();
+    for (int p = 0; p < NumPairs; p++) begin
+      if (refs[p] == null) continue;
+      refs[p].io  = new(refs[p]);
+      refs[p].irq = new(refs[p]);
+    end
+  endfunction
 
   function automatic void init_env();
     errors = 0;

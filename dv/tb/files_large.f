@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 -f rtl/eb_large.f
 -f rtl/eb_macros.f
 dv/env/eb_env_pkg.sv

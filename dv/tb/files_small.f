@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 +define+EB_SMALL
 -f rtl/eb_small.f
 -f rtl/eb_macros.f

@@ -525,6 +525,9 @@ module tb_top;
     check_memory();
   endtask
 
+  `include "tests_io.svh"
+  `include "tests_irq.svh"
+
   initial begin
     init_env();
     // a real falling edge, so the asynchronous reset acts from any start state
@@ -690,6 +693,29 @@ module tb_top;
         if (wait_cycles == 0) fail("committed data never waited");
         else if (busy_cycles * 10 < wait_cycles * 9) fail("drain below 90% of write beats");
       end
+      "uc3_replay": uc3_replay_test();
+      "io_rollback_read": io_rollback_read_test();
+      "io_doorbell_order": io_doorbell_order_test();
+      "io_private_amo_order": io_private_amo_order_test();
+      "io_shared_amo": io_shared_amo_test();
+      "io_lrsc": io_lrsc_test("io_lrsc");
+      "io_lrsc_shared": io_lrsc_test("io_lrsc_shared");
+      "io_shared_atomic_full_set": io_shared_atomic_full_set_test();
+      "io_shared_atomic_race": io_shared_atomic_race_test();
+      "io_device_write_release": io_device_write_release_test();
+      "io_firewall": io_firewall_test();
+      "io_mgr_err_read": io_mgr_err_test(0);
+      "io_mgr_err_write": io_mgr_err_test(1);
+      "io_log_ecc_single": io_log_ecc_test(0);
+      "io_log_ecc_double": io_log_ecc_test(1);
+      "io_reset_mid": io_reset_mid_test();
+      "irq_all_pairs": irq_all_pairs_test();
+      "irq_restore": irq_restore_test();
+      "irq_front_device": irq_front_device_test();
+      "irq_fenced": irq_fenced_test();
+      "irq_reset_pending": irq_reset_pending_test();
+      "model_irq_front_close": model_irq_front_close_test();
+      "model_irq_log_epoch_key": model_irq_log_epoch_key_test();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

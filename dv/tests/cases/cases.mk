@@ -17,6 +17,27 @@ CASES_SRC_stream := stream.c
 CASES_SRC_stream_long := stream.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
+# device accesses and interrupts
+CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
+CASES_SRC_io_dev := io_dev.c
+CASES_SRC_io_denied := io_dev.c
+CASES_DEF_io_denied := -DIO_DENIED -DROUNDS=8
+CASES_SRC_io_doorbell := io_doorbell.c
+CASES_SRC_io_setfill := io_setfill.c
+CASES_SRC_irq_traffic := irq_traffic.c
+
+# atomics, built by cases-atomic until the trace format carries them
+CASES_ATOMIC := io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock
+CASES_SRC_io_amo := io_amo.c
+CASES_SRC_io_amo_shared := io_amo.c
+CASES_DEF_io_amo_shared := -DAMO_SHARED
+CASES_SRC_io_lrsc := io_lrsc.c
+CASES_SRC_io_lrsc_shared := io_lrsc.c
+CASES_DEF_io_lrsc_shared := -DAMO_SHARED
+CASES_SRC_io_race := io_race.c
+CASES_SRC_io_spinlock := io_spinlock.c
+$(foreach prog,$(CASES_ATOMIC),$(eval CASES_ISA_$(prog) := rv64ima))
+
 # every pair runs from its own 16 MB window
 CASES_PAIRS := 0 1 2 3
 CASES_BASE_0 := 0x80000000
@@ -25,21 +46,25 @@ CASES_BASE_2 := 0x82000000
 CASES_BASE_3 := 0x83000000
 
 define CASES_RULE
-$(CASES_OUT)/$(1)_p$(2).elf: $(CASES_DIR)/$(CASES_SRC_$(1)) $(CASES_DIR)/crt.S $(CASES_DIR)/link.ld
+$(CASES_OUT)/$(1)_p$(2).elf: $(CASES_DIR)/$(CASES_SRC_$(1)) $(CASES_DIR)/crt.S $(CASES_DIR)/link.ld $(CASES_DIR)/io.h
 	@mkdir -p $(CASES_OUT)
-	$(CASES_CC) $(CASES_CFLAGS) $(CASES_DEF_$(1)) -T $(CASES_DIR)/link.ld \
+	$(CASES_CC) $(CASES_CFLAGS) -march=$(or $(CASES_ISA_$(1)),rv64im) $(CASES_DEF_$(1)) -T $(CASES_DIR)/link.ld \
 	  -Wl,--defsym=eb_base=$(CASES_BASE_$(2)) -o $$@ $(CASES_DIR)/crt.S $(CASES_DIR)/$(CASES_SRC_$(1))
 
 $(CASES_OUT)/$(1)_p$(2).trace: $(CASES_OUT)/$(1)_p$(2).elf $(CASES_DIR)/../../env/commit_trace.py
-	$(CASES_ISS) --isa=rv64im --log-commits $$< 2> $(CASES_OUT)/$(1)_p$(2).log
+	$(CASES_ISS) --isa=$(or $(CASES_ISA_$(1)),rv64im) --log-commits $$< 2> $(CASES_OUT)/$(1)_p$(2).log
 	python3 $(CASES_DIR)/../../env/commit_trace.py $$< $(CASES_OUT)/$(1)_p$(2).log $$@ \
 	  $(CASES_OUT)/$(1)_p$(2).mem
 	@rm -f $(CASES_OUT)/$(1)_p$(2).log
 
-CASES_TRACES += $(CASES_OUT)/$(1)_p$(2).trace
+CASES_TRACES_$(3) += $(CASES_OUT)/$(1)_p$(2).trace
 endef
 
-$(foreach prog,$(CASES_PROGRAMS),$(foreach pair,$(CASES_PAIRS),$(eval $(call CASES_RULE,$(prog),$(pair)))))
+$(foreach prog,$(CASES_PROGRAMS),$(foreach pair,$(CASES_PAIRS),$(eval $(call CASES_RULE,$(prog),$(pair),main))))
+$(foreach prog,$(CASES_ATOMIC),$(foreach pair,$(CASES_PAIRS),$(eval $(call CASES_RULE,$(prog),$(pair),atomic))))
+CASES_TRACES := $(CASES_TRACES_main)
 
-.PHONY: cases
+.PHONY: cases cases-atomic
 cases: $(CASES_TRACES)
+
+cases-atomic: $(CASES_TRACES_atomic)
