@@ -1,16 +1,13 @@
-  // device pages, the shared page and a page no domain may use
-  localparam longint unsigned IoDevBase = 64'h8800_0000;
-  localparam longint unsigned IoDevCommon = IoDevBase + 64'h4000;
-  localparam longint unsigned IoDevDenied = IoDevBase + 64'h6000;
+  // the page every pair shares for atomics and a device page no domain may use
+  localparam longint unsigned IoDevDenied = 64'h8800_6000;
   localparam longint unsigned IoSharedBase = 64'h8900_0000;
   localparam logic [ApbAddrW-1:0] RegErrInject = 16'hA00;
   localparam logic [ApbAddrW-1:0] RegRasBase = 16'hC00;
   localparam int unsigned RasSrcFirewall = 3;
   localparam int unsigned RasSrcIoLog = 5;
   localparam int unsigned RasSrcMgr = 6;
-  localparam int unsigned IoRegionDevice = 4;
-  localparam int unsigned IoRegionShared = 5;
-  localparam int unsigned IoRegionDenied = 6;
+  localparam int unsigned IoRegionShared = 2 * NumPairs;
+  localparam int unsigned IoRegionDenied = 2 * NumPairs + 1;
 
   typedef struct {
     int unsigned     pair;
@@ -182,21 +179,15 @@
   function automatic void io_regions_setup();
     io_region_t region;
     io_regions.delete();
-    region.base = IoDevBase;
-    region.limit = IoDevCommon + 64'hfff;
-    region.device = 1;
-    region.shared = 0;
+    region.base = IoSharedBase;
+    region.limit = IoSharedBase + 64'hfff;
+    region.shared = 1;
     region.denied = 0;
     io_regions.push_back(region);
     region.base = IoDevDenied;
     region.limit = IoDevDenied + 64'hfff;
+    region.shared = 0;
     region.denied = 1;
-    io_regions.push_back(region);
-    region.denied = 0;
-    region.base = IoSharedBase;
-    region.limit = IoSharedBase + 64'hfff;
-    region.device = 0;
-    region.shared = 1;
     io_regions.push_back(region);
   endfunction
 
@@ -208,18 +199,19 @@
     u_apb.write(RegFwBase + ApbAddrW'(16 * r + 12), 32'(attr));
   endtask
 
-  // device pages for every domain, the shared page, and the denied page
+  // the shared page for every domain and a device page for none, after the device and pair
+  // windows of configure()
   task automatic io_configure();
     logic [15:0] all;
     all = '0;
     for (int p = 0; p < NumPairs; p++) all[p] = 1'b1;
-    io_region_write(IoRegionDevice, IoDevBase, IoDevCommon + 64'hfff, all, 3'b011);
     io_region_write(IoRegionShared, IoSharedBase, IoSharedBase + 64'hfff, all, 3'b101);
     io_region_write(IoRegionDenied, IoDevDenied, IoDevDenied + 64'hfff, 16'h0, 3'b011);
   endtask
 
   task automatic io_prepare();
     io_regions_setup();
+    dev_regions = 1;
     load_programs();
     attach_io_models();
     for (int p = 0; p < NumPairs; p++) io_dev_reads_seen[p] = 0;

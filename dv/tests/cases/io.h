@@ -1,18 +1,15 @@
 #include <stdint.h>
 
-// device pages: one per pair, and one page every pair writes
-#define IO_DEV_BASE 0x88000000ull
-#define IO_DEV_COMMON (IO_DEV_BASE + 0x4000ull)
-#define IO_DEV_DENIED (IO_DEV_BASE + 0x6000ull)
+// the pair's device window, a device page no domain may use, and the page all pairs share
+#define IO_DEV_DENIED 0x88006000ull
 #define IO_SHARED_BASE 0x89000000ull
 
 extern volatile uint64_t tohost;
+extern volatile uint64_t eb_dev[];
 
 static inline unsigned io_pair(void) { return (unsigned)(((uintptr_t)&tohost - 0x80000000ull) >> 24) & 3; }
 
-static inline volatile uint64_t *io_dev(void) {
-  return (volatile uint64_t *)(uintptr_t)(IO_DEV_BASE + 0x1000ull * io_pair());
-}
+static inline volatile uint64_t *io_dev(void) { return eb_dev; }
 
 static inline volatile uint64_t *io_shared(void) { return (volatile uint64_t *)(uintptr_t)IO_SHARED_BASE; }
 

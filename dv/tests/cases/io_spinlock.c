@@ -9,11 +9,11 @@ static volatile uint64_t result[2];
 
 int main(void) {
   volatile uint32_t *lock = (volatile uint32_t *)(io_shared() + 32);
-  volatile uint64_t *dev = (volatile uint64_t *)(uintptr_t)IO_DEV_COMMON;
+  volatile uint64_t *dev = io_dev();
   unsigned pair = io_pair();
   uint64_t sum = 0;
 
-  // the pairs take turns by distance, the lock keeps each critical section whole
+  // the pairs start apart, the lock keeps each critical section whole on the manager port
   for (int k = 0; k < 400 * (int)pair; k++) table[k & 63] += (uint64_t)k;
   for (int r = 0; r < ROUNDS; r++) {
     while (IO_AMO("amoswap", "w", uint32_t, (uint32_t *)lock, 1u) != 0) {
