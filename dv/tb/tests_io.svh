@@ -127,7 +127,8 @@
           entry.addr = longint'(core_req[2*p].ar.addr);
           entry.size = core_req[2*p].ar.size;
           entry.id = core_req[2*p].ar.id;
-          if (is_io_addr(entry.addr) || core_req[2*p].ar.lock) entry.size |= 32'h100;
+          if (is_device(entry.addr) || is_io_addr(entry.addr) || core_req[2*p].ar.lock)
+            entry.size |= 32'h100;
           io_rd_order[p].push_back(entry);
         end
         if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready &&
@@ -533,6 +534,7 @@
     do_reset(3);
     for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
     reload_memory();
+    devices = new();
     repeat (40) @(posedge clk);
     if (probe_done[NumCores-2] != 2) fail("read in the first cycle after reset got no DECERR");
     for (int p = 0; p < NumPairs; p++)

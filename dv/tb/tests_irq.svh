@@ -437,6 +437,7 @@
     irq_drive[NumPairs] = 1'b0;
     for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
     reload_memory();
+    devices = new();
     configure();
     io_configure();
     irq_configure_all();
