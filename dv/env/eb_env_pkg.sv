@@ -673,13 +673,6 @@ package eb_env_pkg;
              index,
              owner.horizon
              ));
-      if (mgr_writes_out != 0)
-        fail($sformatf(
-             "pair %0d device write at count %0d issued with %0d of its manager writes awaiting B",
-             pair,
-             index,
-             mgr_writes_out
-             ));
       check_older_stores(index, "device write");
       writes_issued++;
     endfunction

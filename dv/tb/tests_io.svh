@@ -36,6 +36,8 @@
   io_aw_t          io_aw_wait       [int unsigned][$];
   io_core_req_t    io_rd_order      [NumPairs][$];
   io_core_req_t    io_atom_order    [NumPairs][$];
+  io_core_req_t    io_wr_order      [NumPairs][$];
+  axi_resp_e       io_sc_result     [NumPairs][longint unsigned];
   io_event_t       io_atomics       [$];
   io_event_t       io_device_writes [$];
   int unsigned     io_dev_reads_seen[NumPairs];
@@ -88,9 +90,7 @@
                  entry.addr,
                  entry.outstanding
                  ));
-          refs[entry.pair].io.mgr_writes_out -= 1;
           refs[entry.pair].io.mgr_write(entry.addr, mgr_req.w.data, mgr_req.w.strb);
-          refs[entry.pair].io.mgr_writes_out += 1;
           event_rec.pair = entry.pair;
           event_rec.index = 0;
           event_rec.addr = entry.addr;
@@ -120,6 +120,7 @@
       if (!rst_n || ctrl_out[2*p].halt) begin
         io_rd_order[p].delete();
         io_atom_order[p].delete();
+        io_wr_order[p].delete();
       end else if (io_watch && refs[p] != null && refs[p].io != null) begin
         if (core_req[2*p].ar_valid && core_rsp[2*p].ar_ready) begin
           io_core_req_t entry;
@@ -131,8 +132,20 @@
             entry.size |= 32'h100;
           io_rd_order[p].push_back(entry);
         end
-        if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready &&
-            (core_req[2*p].aw.user != '0 || core_req[2*p].aw.lock)) begin
+        if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready) begin
+          io_core_req_t entry;
+          entry.index = ctrl_in[2*p].retired;
+          entry.addr = longint'(core_req[2*p].aw.addr);
+          entry.size = (core_req[2*p].aw.lock && core_req[2*p].aw.user == '0) ? 32'h100 : 0;
+          entry.id = core_req[2*p].aw.id;
+          io_wr_order[p].push_back(entry);
+        end
+        if (core_rsp[2*p].b_valid && core_req[2*p].b_ready && io_wr_order[p].size() > 0) begin
+          io_core_req_t entry;
+          entry = io_wr_order[p].pop_front();
+          if (entry.size & 32'h100) io_sc_result[p][entry.index] = core_rsp[2*p].b.resp;
+        end
+        if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready && core_req[2*p].aw.user != '0) begin
           io_core_req_t entry;
           entry.index = ctrl_in[2*p].retired;
           entry.addr = longint'(core_req[2*p].aw.addr);
@@ -218,6 +231,7 @@
     for (int p = 0; p < NumPairs; p++) io_dev_reads_seen[p] = 0;
     io_atomics.delete();
     io_device_writes.delete();
+    for (int p = 0; p < NumPairs; p++) io_sc_result[p].delete();
     io_watch = 1;
   endtask
 
@@ -230,8 +244,23 @@
     start_cores();
   endtask
 
+  // the handler log must hold every first delivery once, in count order
+  function automatic void io_expect_handler_log();
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p] || refs[p] == null || refs[p].irq == null) continue;
+      refs[p].irq_expected.delete();
+      foreach (refs[p].irq.log_count[k]) begin
+        irq_rec_t entry;
+        entry.id = refs[p].irq.log_id[k];
+        entry.count = refs[p].irq.log_count[k];
+        refs[p].irq_expected.push_back(entry);
+      end
+    end
+  endfunction
+
   task automatic io_finish(bit compare = 1);
     wait_done();
+    io_expect_handler_log();
     if (compare) check_memory();
     read_counters();
     for (int p = 0; p < NumPairs; p++)
@@ -357,12 +386,47 @@
     for (int p = 0; p < NumPairs; p++) io_check_shared_amo(p);
   endtask
 
+  // lr/sc increments, each pair on its own line: with no other pair on the line every
+  // reservation holds, so the loads and the outcomes are the isa simulator's
   task automatic io_lrsc_test(string prog);
     select_pairs(prog, NumPairs);
     for (int p = 0; p < NumPairs; p++) budget[p] = 128;
     io_run_prepared();
-    for (int p = 0; p < NumPairs; p++) io_check_shared_amo(p);
+    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) io_check_lrsc(p);
   endtask
+
+  function automatic void io_check_lrsc(int unsigned p);
+    int unsigned lr, sc;
+    lr = 0;
+    sc = 0;
+    for (int unsigned i = 0; i < traces[p].n; i++) begin
+      rec_t rec;
+      rec = traces[p].recs[i];
+      if (rec.kind == KindLr) begin
+        lr++;
+        if (!refs[p].io.first_resp.exists(i)) fail($sformatf("pair %0d LR at count %0d got no answer", p, i));
+        else if (refs[p].io.first_resp[i] != RespExOkay ||
+                 refs[p].io.first_data[i] != (rec.rdval & ((rec.size < 3) ?
+                     (64'd1 << (8 << rec.size)) - 1 : ~64'd0)))
+          fail($sformatf(
+               "pair %0d LR at count %0d answered 0x%0h %s, expected 0x%0h EXOKAY",
+               p,
+               i,
+               refs[p].io.first_data[i],
+               refs[p].io.first_resp[i].name(),
+               rec.rdval
+               ));
+      end
+      if (rec.kind == KindSc) begin
+        sc++;
+        if (!io_sc_result[p].exists(i)) fail($sformatf("pair %0d SC at count %0d got no B", p, i));
+        else if ((io_sc_result[p][i] == RespExOkay) != (rec.rdval == 0))
+          fail($sformatf("pair %0d SC at count %0d answered %s, the ISA simulator %s", p, i,
+                         io_sc_result[p][i].name(), rec.rdval == 0 ? "stored" : "failed"));
+      end
+    end
+    if (lr == 0 || sc == 0) fail($sformatf("pair %0d program has %0d LR and %0d SC", p, lr, sc));
+  endfunction
 
   // the returned values of a pair's atomics equal the isa simulator's, and its shared line
   // ends as the simulator left it
