@@ -339,7 +339,6 @@ package eb_env_pkg;
         markers++;
         if (count > last_marker && count - last_marker < budget && count < trace.n) early_closes++;
         last_marker = count;
-        if (irq != null) irq.boundary(count);
       end
       if (fault_pending && count > fault_bound) return;
       if (from_checker) clean_chk[count] = 1;
@@ -864,8 +863,13 @@ package eb_env_pkg;
     // a presented request at the boundary moves the delivery one count later
     function bit presented_at(longint unsigned count);
       rec_t rec;
-      if (count >= owner.trace.n) return 0;
-      rec = owner.trace.recs[count];
+      longint unsigned position;
+
+      // every handler store before the count takes one count of its own
+      position = count;
+      foreach (log_count[k]) if (log_count[k] < count) position--;
+      if (position >= owner.trace.n) return 0;
+      rec = owner.trace.recs[position];
       return rec.kind == KindStore || rec_is_atomic(rec) ||
           ((rec.kind == KindLoad || rec.kind == KindLoadU) && is_device(rec.addr));
     endfunction

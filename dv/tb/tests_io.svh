@@ -46,6 +46,22 @@
 
   initial io_watch = 0;
 
+  // trace position of the instruction at a count, each handler store taking a count of its own
+  function automatic longint unsigned io_position(int unsigned p, longint unsigned count);
+    longint unsigned position;
+    position = count;
+    foreach (irq_taken[2*p][k]) if (irq_taken[2*p][k].count < count) position--;
+    return position;
+  endfunction
+
+  // count of the instruction at a trace position, with the interrupts taken so far
+  function automatic longint unsigned io_count(int unsigned p, longint unsigned position);
+    longint unsigned count;
+    count = position;
+    foreach (irq_taken[2*p][k]) if (irq_taken[2*p][k].count <= count) count++;
+    return count;
+  endfunction
+
   // manager port: device reads and writes in program order, B of every write of a pair
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -124,7 +140,7 @@
       end else if (io_watch && refs[p] != null && refs[p].io != null) begin
         if (core_req[2*p].ar_valid && core_rsp[2*p].ar_ready) begin
           io_core_req_t entry;
-          entry.index = ctrl_in[2*p].retired;
+          entry.index = io_position(p, ctrl_in[2*p].retired);
           entry.addr = longint'(core_req[2*p].ar.addr);
           entry.size = core_req[2*p].ar.size;
           entry.id = core_req[2*p].ar.id;
@@ -134,7 +150,7 @@
         end
         if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready) begin
           io_core_req_t entry;
-          entry.index = ctrl_in[2*p].retired;
+          entry.index = io_position(p, ctrl_in[2*p].retired);
           entry.addr = longint'(core_req[2*p].aw.addr);
           entry.size = (core_req[2*p].aw.lock && core_req[2*p].aw.user == '0) ? 32'h100 : 0;
           entry.id = core_req[2*p].aw.id;
@@ -147,7 +163,7 @@
         end
         if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready && core_req[2*p].aw.user != '0) begin
           io_core_req_t entry;
-          entry.index = ctrl_in[2*p].retired;
+          entry.index = io_position(p, ctrl_in[2*p].retired);
           entry.addr = longint'(core_req[2*p].aw.addr);
           entry.size = core_req[2*p].aw.size;
           entry.id = core_req[2*p].aw.id;

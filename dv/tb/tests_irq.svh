@@ -48,6 +48,7 @@
                ctrl_out[2*p].irq_count,
                ctrl_out[2*p+1].irq_count
                ));
+        if (ctrl_in[2*p].marker) refs[p].irq.boundary(ctrl_in[2*p].retired);
         if (ctrl_out[2*p].irq_valid) begin
           if (irq_fenced_pair[p]) fail($sformatf("interrupt delivered to fenced pair %0d", p));
           refs[p].irq.delivered(int'(ctrl_out[2*p].irq_id), ctrl_out[2*p].irq_count,
@@ -138,13 +139,13 @@
       fail($sformatf("pair %0d has no device read %0d past count 8", p, k));
       return;
     end
-    while (ctrl_in[2*p].retired < longint'(index) - 8 && !programs_done()) @(posedge clk);
-    if (ctrl_in[2*p].retired >= longint'(index)) begin
+    while (ctrl_in[2*p].retired + 8 < io_count(p, index) && !programs_done()) @(posedge clk);
+    if (ctrl_in[2*p].retired >= io_count(p, index)) begin
       $display("pair %0d passed device read %0d before the edge, no expectation", p, k);
       irq_raise(id);
       return;
     end
-    irq_expect_count[id] = index + 1;
+    irq_expect_count[id] = io_count(p, index) + 1;
     irq_raise(id);
   endtask
 
