@@ -50,7 +50,7 @@
   function automatic longint unsigned io_position(int unsigned p, longint unsigned count);
     longint unsigned position;
     position = count;
-    foreach (irq_taken[2*p][k]) if (irq_taken[2*p][k].count < count) position--;
+    for (int k = 0; k < irq_taken[2*p].size(); k++) if (irq_taken[2*p][k].count < count) position--;
     return position;
   endfunction
 
@@ -58,7 +58,7 @@
   function automatic longint unsigned io_count(int unsigned p, longint unsigned position);
     longint unsigned count;
     count = position;
-    foreach (irq_taken[2*p][k]) if (irq_taken[2*p][k].count <= count) count++;
+    for (int k = 0; k < irq_taken[2*p].size(); k++) if (irq_taken[2*p][k].count <= count) count++;
     return count;
   endfunction
 

@@ -48,17 +48,6 @@
                ctrl_out[2*p].irq_count,
                ctrl_out[2*p+1].irq_count
                ));
-        if (ctrl_in[2*p].marker) refs[p].irq.boundary(ctrl_in[2*p].retired);
-        if (ctrl_out[2*p].irq_valid) begin
-          if (irq_fenced_pair[p]) fail($sformatf("interrupt delivered to fenced pair %0d", p));
-          refs[p].irq.delivered(int'(ctrl_out[2*p].irq_id), ctrl_out[2*p].irq_count,
-                                ctrl_in[2*p].retired, ctrl_in[2*p+1].retired);
-          irq_due[p] = ctrl_out[2*p].irq_count;
-          irq_due_valid[p] = 1;
-          irq_main_seen[p] = 0;
-          irq_chk_seen[p] = 0;
-        end
-
         // restored count from the restore stream, owed deliveries at restart
         if (ctrl_out[2*p].halt && !ctrl_out[2*p].restore_valid && io_restore_word[p] >= CkptWords)
           io_restore_word[p] = 0;
@@ -72,6 +61,30 @@
           foreach (irq_pair_of[i])
           if (irq_pair_of[i] == p && refs[p].irq.pending.exists(i)) irq_disturbed[i] = 1;
           refs[p].irq.restart(io_restored[p]);
+        end
+
+        if (ctrl_in[2*p].marker) refs[p].irq.boundary(ctrl_in[2*p].retired);
+        if (ctrl_out[2*p].irq_valid) begin
+          if (irq_fenced_pair[p]) fail($sformatf("interrupt delivered to fenced pair %0d", p));
+          if (ctrl_out[2*p].halt || ctrl_out[2*p].restart)
+            fail($sformatf(
+                 "pair %0d interrupt %0d delivered with halt %0b restart %0b, not after the restart",
+                 p,
+                 ctrl_out[2*p].irq_id,
+                 ctrl_out[2*p].halt,
+                 ctrl_out[2*p].restart
+                 ));
+          // in a restart cycle the cores still report their count from before the halt
+          if (ctrl_out[2*p].restart)
+            refs[p].irq.delivered(int'(ctrl_out[2*p].irq_id), ctrl_out[2*p].irq_count,
+                                  io_restored[p], io_restored[p]);
+          else
+            refs[p].irq.delivered(int'(ctrl_out[2*p].irq_id), ctrl_out[2*p].irq_count,
+                                  ctrl_in[2*p].retired, ctrl_in[2*p+1].retired);
+          irq_due[p] = ctrl_out[2*p].irq_count;
+          irq_due_valid[p] = 1;
+          irq_main_seen[p] = 0;
+          irq_chk_seen[p] = 0;
         end
 
         // both cores take a delivered interrupt on the same side of the boundary (K10, Q6)
