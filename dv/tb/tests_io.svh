@@ -240,6 +240,8 @@
   endtask
 
   task automatic io_prepare();
+    // these programs end within about 60,000 cycles, so a hang is cut short
+    if (!$test$plusargs("max_cycles=") && max_cycles > 200000) max_cycles = 200000;
     io_regions_setup();
     dev_regions = 1;
     load_programs();

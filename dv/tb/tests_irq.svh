@@ -214,6 +214,7 @@
       for (int p = 0; p < NumPairs; p++) budget[p] = 256;
       mgr_lat_max = 12;
       io_prepare();
+      if (!$test$plusargs("max_cycles=")) max_cycles = 800000;
       irq_prepare();
       io_start();
       irq_configure_all();
