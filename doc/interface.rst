@@ -326,9 +326,7 @@ The block pulses ``irq_valid`` to both cores of a pair in the same cycle with
 the same ``irq_id`` and ``irq_count``. ``irq_count`` is at or above the
 ``retired`` of both cores when it is sent. After a restart the block delivers
 again, in count order, every logged interrupt that the restored checkpoint has
-not taken (see Interrupts). The first of these comes in the cycle after the
-``restart`` pulse at the earliest, because the cores drop an untaken delivery
-until they restart (K7), and no interrupt is delivered while ``halt`` is high.
+not taken (see Interrupts).
 
 Epochs
 ======

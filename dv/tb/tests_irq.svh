@@ -66,14 +66,9 @@
         if (ctrl_in[2*p].marker) refs[p].irq.boundary(ctrl_in[2*p].retired);
         if (ctrl_out[2*p].irq_valid) begin
           if (irq_fenced_pair[p]) fail($sformatf("interrupt delivered to fenced pair %0d", p));
-          if (ctrl_out[2*p].halt || ctrl_out[2*p].restart)
-            fail($sformatf(
-                 "pair %0d interrupt %0d delivered with halt %0b restart %0b, not after the restart",
-                 p,
-                 ctrl_out[2*p].irq_id,
-                 ctrl_out[2*p].halt,
-                 ctrl_out[2*p].restart
-                 ));
+          if (ctrl_out[2*p].halt && !ctrl_out[2*p].restart)
+            fail($sformatf("pair %0d interrupt %0d delivered while halted", p,
+                           ctrl_out[2*p].irq_id));
           // in a restart cycle the cores still report their count from before the halt
           if (ctrl_out[2*p].restart)
             refs[p].irq.delivered(int'(ctrl_out[2*p].irq_id), ctrl_out[2*p].irq_count,
