@@ -30,6 +30,8 @@ rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv
 rtl/eb_io_log.sv
 rtl/eb_io.sv
+rtl/eb_irq.sv
+rtl/eb_irq_pair.sv
 rtl/eb_quota.sv
 rtl/eb_sbuf.sv
 rtl/eb_sbuf_bank.sv
