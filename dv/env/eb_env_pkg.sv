@@ -749,9 +749,9 @@ package eb_env_pkg;
   endclass
 
   // interrupt delivery of one pair: a first delivery lands on an epoch boundary (Q1) or one
-  // count after a boundary closed in front of a presented request (Q2); after a restart at
-  // count r every logged delivery at r or later comes again, oldest first, with its id and
-  // count (Q3, Q4); no raised interrupt is lost (Q5)
+  // count after a boundary closed in front of a presented request (Q2); a restart at count r
+  // delivers again, with its pulse, the logged delivery that the checkpoint at r has not taken,
+  // with its id and count (Q3, Q4); no raised interrupt is lost (Q5)
   class eb_irq_ref;
     int unsigned     pair;
     eb_pair_ref      owner;
@@ -761,6 +761,7 @@ package eb_env_pkg;
     longint unsigned owed_count   [$];
     int unsigned     owed_id      [$];
     bit              boundaries   [longint unsigned];
+    bit              taken_inside [longint unsigned];
     longint signed   last_count;
     int unsigned     deliveries;
     int unsigned     redeliveries;
@@ -779,6 +780,7 @@ package eb_env_pkg;
       owed_count.delete();
       owed_id.delete();
       boundaries.delete();
+      taken_inside.delete();
       last_count = -1;
     endfunction
 
@@ -851,13 +853,31 @@ package eb_env_pkg;
              ));
       owed_count.delete();
       owed_id.delete();
+      // a delivery at the restored count was taken by that checkpoint only when the main core
+      // took it inside the epoch that ended there
       foreach (log_count[k]) begin
-        if (log_count[k] >= count) begin
+        if (log_count[k] > count || (log_count[k] == count && !taken_inside.exists(count))) begin
           owed_count.push_back(log_count[k]);
           owed_id.push_back(log_id[k]);
         end
       end
       last_count = longint'(count) - 1;
+    endfunction
+
+    // the main core reached a delivered count with its limit above it
+    function void took_inside(longint unsigned count);
+      taken_inside[count] = 1;
+    endfunction
+
+    // the logged delivery comes with the restart pulse itself
+    function void restart_done();
+      if (owed_count.size() > 0)
+        fail($sformatf(
+             "pair %0d: the logged interrupt %0d at count %0d did not come with the restart pulse",
+             pair,
+             owed_id[0],
+             owed_count[0]
+             ));
     endfunction
 
     // a presented request at the boundary moves the delivery one count later

@@ -81,12 +81,14 @@
           irq_main_seen[p] = 0;
           irq_chk_seen[p] = 0;
         end
+        if (ctrl_out[2*p].restart) refs[p].irq.restart_done();
 
         // both cores take a delivered interrupt on the same side of the boundary (K10, Q6)
         if (irq_due_valid[p] && !ctrl_out[2*p].halt) begin
           if (!irq_main_seen[p] && ctrl_in[2*p].retired >= irq_due[p]) begin
             irq_main_seen[p]   = 1;
             irq_main_inside[p] = ctrl_out[2*p].limit > irq_due[p];
+            if (irq_main_inside[p]) refs[p].irq.took_inside(irq_due[p]);
           end
           if (!irq_chk_seen[p] && ctrl_in[2*p+1].retired >= irq_due[p]) begin
             irq_chk_seen[p]   = 1;
@@ -417,9 +419,10 @@
     end
   endtask
 
-  // reset with interrupts pending, then an edge in the first cycle after the release: reset
-  // clears the routing, so neither the old edges nor the first-cycle edge is delivered, and an
-  // edge after configuration is delivered once
+  // reset with interrupts pending, then an input raised in the first cycle after the release
+  // and held through configuration: reset clears the routing and the pending interrupts, so
+  // neither the old edges nor the held input is delivered, and an edge after configuration is
+  // delivered once
   task automatic irq_reset_pending_test();
     select_pairs("irq_traffic", NumPairs);
     for (int p = 0; p < NumPairs; p++) budget[p] = 4096;
@@ -443,8 +446,6 @@
     @(posedge clk);
     @(posedge clk);
     irq_drive[NumPairs] = 1'b1;
-    @(posedge clk);
-    irq_drive[NumPairs] = 1'b0;
     for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
     reload_memory();
     devices = new();
@@ -452,7 +453,11 @@
     io_configure();
     irq_configure_all();
     start_cores();
-    repeat (3000) @(posedge clk);
+
+    // the input stays high once enabled, a level is never an edge
+    repeat (2000) @(posedge clk);
+    irq_drive[NumPairs] = 1'b0;
+    repeat (1000) @(posedge clk);
     irq_raise(NumPairs + 1);
     io_finish();
     irq_finish(1);
