@@ -571,15 +571,15 @@ package eb_env_pkg;
         if (newest >= 0 && memory.read_byte(a) != value) begin
           if (bad < 4)
             fail($sformatf(
-                 "pair %0d %s at count %0d issued before store %0d reached memory (byte 0x%0h = 0x%02h, store wrote 0x%02h)",
+                 "pair %0d %s at position %0d: memory byte 0x%0h = 0x%02h, the newest older store (position %0d) wrote 0x%02h",
                  pair,
                  what,
                  index,
-                 newest,
                  a,
                  memory.read_byte(
                      a
                  ),
+                 newest,
                  value
                  ));
           bad++;

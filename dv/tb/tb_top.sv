@@ -537,6 +537,7 @@ module tb_top;
       "uc4_drain": test_uc4_drain();
       "io_mix": test_io_mix();
       "uc3_replay": uc3_replay_test();
+      "io_device_rw": io_device_rw_test();
       "io_rollback_read": io_rollback_read_test();
       "io_doorbell_order": io_doorbell_order_test();
       "io_private_amo_order": io_private_amo_order_test();

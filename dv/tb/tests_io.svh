@@ -44,7 +44,15 @@
   longint unsigned io_restored      [NumPairs];
   int unsigned     io_restore_word  [NumPairs];
 
+  longint unsigned io_release_cycle;
+
+  bit io_trace;
+
   initial io_watch = 0;
+  initial io_trace = $test$plusargs("io_trace");
+
+  // last cycle with reset asserted, the base of the block's cycle counter
+  always @(posedge clk) if (!rst_n) io_release_cycle <= cycle + 1;
 
   // trace position of the instruction at a count, each handler store taking a count of its own
   function automatic longint unsigned io_position(int unsigned p, longint unsigned count);
@@ -91,6 +99,9 @@
         end
         io_aw_order.push_back(entry);
         io_aw_wait[int'(mgr_req.aw.id)].push_back(entry);
+        if (io_trace)
+          $display("[%0d] pair %0d AW id 0x%0h at 0x%0h len %0d%s", cycle, entry.pair,
+                   mgr_req.aw.id, entry.addr, mgr_req.aw.len, entry.device ? " device" : "");
       end
       if (mgr_req.w_valid && mgr_rsp.w_ready && io_aw_order.size() > 0) begin
         io_aw_t entry;
@@ -106,6 +117,8 @@
                  entry.addr,
                  entry.outstanding
                  ));
+          if (io_trace)
+            $display("[%0d] pair %0d device write W at 0x%0h", cycle, entry.pair, entry.addr);
           refs[entry.pair].io.mgr_write(entry.addr, mgr_req.w.data, mgr_req.w.strb);
           event_rec.pair = entry.pair;
           event_rec.index = 0;
@@ -123,6 +136,9 @@
           entry = io_aw_wait[id].pop_front();
           if (entry.pair < NumPairs && refs[entry.pair] != null && refs[entry.pair].io != null) begin
             refs[entry.pair].io.mgr_writes_out--;
+            if (io_trace)
+              $display("[%0d] pair %0d B of %s write at 0x%0h", cycle, entry.pair,
+                       entry.device ? "device" : "line", entry.addr);
             if (entry.device) refs[entry.pair].io.device_b();
           end
         end
@@ -334,6 +350,15 @@
 
   task automatic io_upsets(int unsigned points);
     inject_faults(points);
+  endtask
+
+  // device reads and writes of 4 and 8 bytes between ordinary loads and stores
+  task automatic io_device_rw_test();
+    select_pairs("io_dev", NumPairs);
+    for (int p = 1; p < NumPairs; p += 2) program_of[p] = "irq_traffic";
+    if (NumPairs == 1) program_of[0] = "irq_traffic";
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    io_run_prepared();
   endtask
 
   // a device read inside an epoch that rolls back: issued once, the replay returns its value
@@ -630,48 +655,60 @@
     io_finish();
   endtask
 
-  // error injection into the i/o log: a double-bit flip is fatal when the replay reads it
+  // error injection into the i/o log. The answer to the core is read back from the log, so
+  // the first read-back finds the flip. One flipped bit is corrected and recorded, and a
+  // replay of the read returns the corrected value; two are fatal: NMI within 24 cycles and
+  // fault_n within 48 cycles of the recorded time stamp, the pair fenced, the others unharmed
   task automatic io_log_ecc_test(bit double_bit);
     longint signed index;
-    longint unsigned detect;
+    longint unsigned nmi_at;
+    longint unsigned fault_at;
+    logic [31:0] status;
+    logic [31:0] stamp;
     select_pairs("io_dev", NumPairs);
     budget[0] = 4096;
     io_prepare();
     io_start();
     u_apb.write(RegErrInject, 32'h1 | (32'(InjIoLog) << 4) | (32'(double_bit) << 13) |
                                   (32'd5 << 16));
-    index = io_nth_device_read(0, 0);
-    fault_kind[1] = FaultData;
-    fault_point[1] = longint'(index) + 1;
-    fault_bit[1] = 2;
-    fault_armed[1] = 1;
     if (!double_bit) begin
+      index = io_nth_device_read(0, 0);
+      fault_kind[1] = FaultData;
+      fault_point[1] = longint'(index) + 1;
+      fault_bit[1] = 2;
+      fault_armed[1] = 1;
       io_finish();
       io_expect_record(7 * 0 + RasSrcIoLog, ErrIoLogEcc, 0, 0);
+      if (refs[0].io.replays == 0) fail("no replay reached the corrected log entry");
       return;
     end
-    detect = 0;
-    while (!ctrl_out[0].halt && cycle < max_cycles) @(posedge clk);
     while (nmi[0] !== 1'b1 && cycle < max_cycles) @(posedge clk);
-    detect = cycle;
-    while (fault_n !== 1'b0 && cycle - detect < 200) @(posedge clk);
-    if (fault_n !== 1'b0) fail("fault_n not asserted after the I/O log error");
-    else if (cycle - detect > FatalFaultCycles)
-      fail($sformatf("fault_n %0d cycles after NMI, more than %0d after detection", cycle - detect,
-                     FatalFaultCycles));
+    nmi_at = cycle;
+    while (fault_n !== 1'b0 && cycle - nmi_at < 200) @(posedge clk);
+    fault_at = cycle;
+    if (fault_n !== 1'b0) fail("fault_n not asserted after the uncorrectable I/O log error");
+    io_expect_record(7 * 0 + RasSrcIoLog, ErrIoLogEcc, 2, 0);
+
+    // the block's cycle counter starts at the synchronized release, one or two cycles after
+    // the testbench sees rst_n high, so two cycles of slack are allowed
+    u_apb.read(RegRasBase + ApbAddrW'(32 * RasSrcIoLog + 16), stamp);
+    $display("I/O log error stamped %0d, NMI at %0d, fault_n at %0d (reset released at %0d)",
+             stamp, nmi_at, fault_at, io_release_cycle);
+    if (nmi_at > io_release_cycle + stamp + FatalNmiCycles + 2)
+      fail($sformatf("NMI %0d cycles after the stamped detection, more than %0d",
+                     nmi_at - io_release_cycle - stamp, FatalNmiCycles));
+    if (fault_at > io_release_cycle + stamp + FatalFaultCycles + 2)
+      fail($sformatf("fault_n %0d cycles after the stamped detection, more than %0d",
+                     fault_at - io_release_cycle - stamp, FatalFaultCycles));
     pair_on[0] = 0;
     wait_done();
     pair_on[0] = 1;
     for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
     if (io_dev_reads_seen[0] > refs[0].io.dev_reads.size())
       fail("a device read was issued again after the I/O log error");
-    begin
-      logic [31:0] status;
-      u_apb.read(pair_reg(0, OffStatus), status);
-      if (!status[1]) fail($sformatf("pair 0 not fenced after a fatal I/O log error, status 0x%08h",
-                                     status));
-    end
-    io_expect_record(7 * 0 + RasSrcIoLog, ErrIoLogEcc, 2, 0);
+    u_apb.read(pair_reg(0, OffStatus), status);
+    if (!status[1])
+      fail($sformatf("pair 0 not fenced after a fatal I/O log error, status 0x%08h", status));
   endtask
 
   // manager error responses to a device read and a device write
