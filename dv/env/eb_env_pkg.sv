@@ -602,7 +602,7 @@ package eb_env_pkg;
       index = dev_reads[reads_issued];
       if ((addr >> 4) != (owner.trace.recs[index].addr >> 4))
         fail($sformatf(
-             "pair %0d device read %0d at 0x%0h, program order expects count %0d at 0x%0h",
+             "pair %0d device read %0d at 0x%0h, program order expects position %0d at 0x%0h",
              pair,
              reads_issued,
              addr,
@@ -611,14 +611,14 @@ package eb_env_pkg;
              ));
       if (owner.horizon < index)
         fail($sformatf(
-             "pair %0d device read at count %0d issued before its epoch in front committed (clean markers reach %0d)",
+             "pair %0d device read at position %0d issued before its epoch in front committed (clean markers reach %0d)",
              pair,
              index,
              owner.horizon
              ));
       if (mgr_writes_out != 0)
         fail($sformatf(
-             "pair %0d device read at count %0d issued with %0d of its manager writes awaiting B",
+             "pair %0d device read at position %0d issued with %0d of its manager writes awaiting B",
              pair,
              index,
              mgr_writes_out
@@ -643,7 +643,7 @@ package eb_env_pkg;
       for (int b = 0; b < (1 << rec.size); b++) want[(rec.addr&15)+b] = 1'b1;
       if ((addr >> 4) != (rec.addr >> 4) || strb != want)
         fail($sformatf(
-             "pair %0d device write %0d at 0x%0h strobes 0x%04h, program order expects count %0d at 0x%0h strobes 0x%04h",
+             "pair %0d device write %0d at 0x%0h strobes 0x%04h, program order expects position %0d at 0x%0h strobes 0x%04h",
              pair,
              writes_issued,
              addr,
@@ -656,7 +656,7 @@ package eb_env_pkg;
         for (int b = 0; b < (1 << rec.size); b++)
         if (data[8*((rec.addr&15)+b)+:8] != rec.data[8*b+:8]) begin
           fail($sformatf(
-               "pair %0d device write at count %0d byte %0d = 0x%02h, program stores 0x%02h",
+               "pair %0d device write at position %0d byte %0d = 0x%02h, program stores 0x%02h",
                pair,
                index,
                b,
@@ -667,7 +667,7 @@ package eb_env_pkg;
         end
       if (owner.horizon <= index)
         fail($sformatf(
-             "pair %0d device write at count %0d issued before its epoch committed (clean markers reach %0d)",
+             "pair %0d device write at position %0d issued before its epoch committed (clean markers reach %0d)",
              pair,
              index,
              owner.horizon
@@ -688,7 +688,7 @@ package eb_env_pkg;
       foreach (dev_writes[k]) if (dev_writes[k] < index) older = k + 1;
       if (older > writes_done)
         fail($sformatf(
-             "pair %0d store at count %0d drained before the B of device write at count %0d",
+             "pair %0d store at position %0d drained before the B of device write at position %0d",
              pair,
              index,
              dev_writes[older-1]
@@ -700,12 +700,12 @@ package eb_env_pkg;
       returns++;
       if (resp != RespOkay && resp != RespExOkay) errors_seen++;
       if (resp == RespSlvErr && !allow_error.exists(index))
-        fail($sformatf("pair %0d access at count %0d got SLVERR", pair, index));
+        fail($sformatf("pair %0d access at position %0d got SLVERR", pair, index));
       if (first_data.exists(index)) begin
         replays++;
         if (first_data[index] != value || first_resp[index] != resp)
           fail($sformatf(
-               "pair %0d replay at count %0d returned 0x%0h %s, first returned 0x%0h %s",
+               "pair %0d replay at position %0d returned 0x%0h %s, first returned 0x%0h %s",
                pair,
                index,
                value,
@@ -723,7 +723,7 @@ package eb_env_pkg;
                     ((owner.trace.recs[index].size < 3) ?
                          (64'd1 << (8 << owner.trace.recs[index].size)) - 1 : ~64'd0)))
         fail($sformatf(
-             "pair %0d device read at count %0d returned 0x%0h, the ISA simulator read 0x%0h",
+             "pair %0d device read at position %0d returned 0x%0h, the ISA simulator read 0x%0h",
              pair,
              index,
              value,

@@ -447,12 +447,12 @@
       rec = traces[p].recs[i];
       if (rec.kind == KindLr) begin
         lr++;
-        if (!refs[p].io.first_resp.exists(i)) fail($sformatf("pair %0d LR at count %0d got no answer", p, i));
+        if (!refs[p].io.first_resp.exists(i)) fail($sformatf("pair %0d LR at position %0d got no answer", p, i));
         else if (refs[p].io.first_resp[i] != RespExOkay ||
                  refs[p].io.first_data[i] != (rec.rdval & ((rec.size < 3) ?
                      (64'd1 << (8 << rec.size)) - 1 : ~64'd0)))
           fail($sformatf(
-               "pair %0d LR at count %0d answered 0x%0h %s, expected 0x%0h EXOKAY",
+               "pair %0d LR at position %0d answered 0x%0h %s, expected 0x%0h EXOKAY",
                p,
                i,
                refs[p].io.first_data[i],
@@ -462,9 +462,9 @@
       end
       if (rec.kind == KindSc) begin
         sc++;
-        if (!io_sc_result[p].exists(i)) fail($sformatf("pair %0d SC at count %0d got no B", p, i));
+        if (!io_sc_result[p].exists(i)) fail($sformatf("pair %0d SC at position %0d got no B", p, i));
         else if ((io_sc_result[p][i] == RespExOkay) != (rec.rdval == 0))
-          fail($sformatf("pair %0d SC at count %0d answered %s, the ISA simulator %s", p, i,
+          fail($sformatf("pair %0d SC at position %0d answered %s, the ISA simulator %s", p, i,
                          io_sc_result[p][i].name(), rec.rdval == 0 ? "stored" : "failed"));
       end
     end
@@ -484,7 +484,7 @@
       if (rec.rd != 0 && io_atomics[k].value != (rec.rdval & ((rec.size < 3) ?
           (64'd1 << (8 << rec.size)) - 1 : ~64'd0)))
         fail($sformatf(
-             "pair %0d atomic at count %0d returned 0x%0h, the ISA simulator 0x%0h",
+             "pair %0d atomic at position %0d returned 0x%0h, the ISA simulator 0x%0h",
              p,
              io_atomics[k].index,
              io_atomics[k].value,
@@ -560,7 +560,7 @@
     foreach (io_atomics[k]) begin
       if (io_atomics[k].value != 0)
         fail($sformatf(
-             "pair %0d found the lock taken at count %0d; the trace-driven core cannot spin, so the run is inconclusive",
+             "pair %0d found the lock taken at position %0d; the trace-driven core cannot spin, so the run is inconclusive",
              io_atomics[k].pair,
              io_atomics[k].index
              ));
@@ -614,7 +614,7 @@
     io_start();
     io_finish();
     if (!refs[0].io.first_resp.exists(read_index) || refs[0].io.first_resp[read_index] != RespSlvErr)
-      fail($sformatf("denied read at count %0d was not answered SLVERR", read_index));
+      fail($sformatf("denied read at position %0d was not answered SLVERR", read_index));
     if (refs[0].io.errors_seen < 2)
       fail($sformatf("%0d error answers for a denied read and a denied write", refs[0].io.errors_seen));
     io_expect_record(7 * 0 + RasSrcFirewall, ErrFirewall, 1, traces[0].recs[write_index].addr);
@@ -734,6 +734,6 @@
     io_finish(0);
     if (!on_write && (!refs[0].io.first_resp.exists(index) ||
                       refs[0].io.first_resp[index] != RespSlvErr))
-      fail($sformatf("device read at count %0d was not answered SLVERR", index));
+      fail($sformatf("device read at position %0d was not answered SLVERR", index));
     io_expect_record(7 * 0 + RasSrcMgr, ErrMgrResp, 1, traces[0].recs[index].addr);
   endtask
