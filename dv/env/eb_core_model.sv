@@ -35,14 +35,36 @@ module eb_core_model
     BSc
   } b_kind_e;
 
+  // a read request in flight, by its id: a line fill or a single beat
   typedef struct {
     bit               busy;
     bit               sink;
     bit               done;
-    longint unsigned  index;
-    logic [DataW-1:0] data;
+    bit               fill;
+    int unsigned      beats;
+    int unsigned      first;
+    int unsigned      len;
+    int unsigned      users;
+    longint unsigned  line;
+    logic [LineW-1:0] data;
     axi_resp_e        resp;
   } slot_t;
+
+  // a read instruction presented ahead of retirement
+  typedef struct {
+    longint unsigned  index;
+    int               slot;
+    logic [LineW-1:0] data;
+  } read_t;
+
+  // write-through L1 data cache line
+  typedef struct {
+    bit               valid;
+    bit               pending;
+    int unsigned      slot;
+    longint unsigned  line;
+    logic [LineW-1:0] data;
+  } l1_line_t;
 
   state_e          state;
   eb_trace         trace;
@@ -52,7 +74,10 @@ module eb_core_model
   longint unsigned regs        [  NumRegs];
   longint unsigned stores_done;
   longint unsigned loads_done;
-  slot_t           slots       [LoadSlots];
+  slot_t           slots       [MaxSlots];
+  read_t           reads       [        $];
+  l1_line_t        l1          [ L1Lines];
+  int unsigned     l1_next;
   longint unsigned issue_next;
   int unsigned     sink_b;
   b_kind_e         owed_b      [        $];
@@ -64,6 +89,9 @@ module eb_core_model
   bit              op_w_done;
   int unsigned     op_retire;
   int unsigned     op_slot;
+  longint unsigned op_addr;
+  logic [DataW-1:0] op_data;
+  logic [StrbW-1:0] op_strb;
   bit              sc_done;
   axi_resp_e       sc_resp;
 
@@ -96,17 +124,16 @@ module eb_core_model
     return ($urandom_range(99) < pct);
   endfunction
 
-  function automatic longint unsigned load_value(logic [DataW-1:0] data, rec_t rec);
+  function automatic longint unsigned load_value(logic [LineW-1:0] data, rec_t rec);
     longint unsigned raw;
     int unsigned bytes;
     int unsigned lane;
     bytes = 1 << rec.size;
-    lane  = int'(rec.addr & 15);
-    raw   = data[8*lane+:64];
-    if (bytes < 8) begin
-      raw &= (64'd1 << (8 * bytes)) - 1;
-      if (rec.kind != KindLoadU && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
-    end
+    lane  = int'(rec.addr & (LineBytes - 1));
+    raw   = 0;
+    for (int b = 0; b < bytes; b++) raw[8*b+:8] = data[8*(lane+b)+:8];
+    if (bytes < 8 && rec.kind != KindLoadU && raw[8*bytes-1])
+      raw |= ~((64'd1 << (8 * bytes)) - 1);
     return raw;
   endfunction
 
@@ -141,6 +168,7 @@ module eb_core_model
     op_w_done = 0;
     ck_active = 0;
     issue_next = pos;
+    reads.delete();
   endfunction
 
   function automatic void apply(rec_t rec);
@@ -165,13 +193,72 @@ module eb_core_model
   endfunction
 
   function automatic bit slots_idle();
-    for (int s = 0; s < LoadSlots; s++) if (slots[s].busy) return 0;
+    for (int s = 0; s < MaxSlots; s++) if (slots[s].busy) return 0;
     return 1;
   endfunction
 
   function automatic int free_slot();
-    for (int s = 0; s < LoadSlots; s++) if (!slots[s].busy) return s;
+    for (int s = 0; s < read_slots && s < MaxSlots; s++) if (!slots[s].busy) return s;
     return -1;
+  endfunction
+
+  function automatic void take_slot(int unsigned s, bit fill, longint unsigned addr);
+    slots[s].busy = 1;
+    slots[s].sink = 0;
+    slots[s].done = 0;
+    slots[s].fill = fill;
+    slots[s].beats = 0;
+    slots[s].len = fill ? BeatsPerLine : 1;
+    slots[s].users = 1;
+    slots[s].line = addr >> LineOffW;
+    slots[s].resp = RespOkay;
+    slots[s].data = '0;
+
+    // a wrap fill starts at the beat of the load, an incr fill at the line start
+    slots[s].first = int'((addr >> 4) % BeatsPerLine);
+    if (fill && !wrap_fill(addr)) slots[s].first = 0;
+  endfunction
+
+  // the burst type of a fill follows the line address, so both cores choose alike
+  function automatic bit wrap_fill(longint unsigned addr);
+    return ((addr >> LineOffW) & 1) == 1;
+  endfunction
+
+  function automatic int l1_find(longint unsigned line);
+    for (int e = 0; e < L1Lines; e++) if (l1[e].valid && l1[e].line == line) return e;
+    return -1;
+  endfunction
+
+  function automatic void l1_drop(longint unsigned addr);
+    int e;
+    e = l1_find(addr >> LineOffW);
+    if (e >= 0) l1[e].valid = 0;
+  endfunction
+
+  // write-through: a store updates a held line and allocates nothing
+  function automatic void l1_store(longint unsigned addr, logic [DataW-1:0] data,
+                                   logic [StrbW-1:0] strb);
+    int e;
+    int unsigned beat;
+    e = l1_find(addr >> LineOffW);
+    if (e < 0 || l1[e].pending) return;
+    beat = int'((addr >> 4) % BeatsPerLine);
+    for (int b = 0; b < StrbW; b++)
+    if (strb[b]) l1[e].data[8*(StrbW*beat+b)+:8] = data[8*b+:8];
+  endfunction
+
+  function automatic void l1_clear();
+    for (int e = 0; e < L1Lines; e++) begin
+      l1[e].valid   = 0;
+      l1[e].pending = 0;
+    end
+    l1_next = 0;
+  endfunction
+
+  function automatic void release_use(int slot);
+    if (slot < 0) return;
+    if (slots[slot].users > 0) slots[slot].users--;
+    if (slots[slot].users == 0 && slots[slot].done) slots[slot].busy = 0;
   endfunction
 
   // one write beat of up to 8 bytes at its lane
@@ -199,12 +286,20 @@ module eb_core_model
     req.w.last = 1'b1;
   endfunction
 
-  function automatic void put_read(ref core_req_t req, input int unsigned id, input rec_t rec);
+  function automatic void put_read(ref core_req_t req, input int unsigned id, input rec_t rec,
+                                   input bit fill);
     req.ar.id = core_id_t'(id);
     req.ar.addr = addr_t'(rec.addr);
     req.ar.len = 8'd0;
     req.ar.size = 3'(rec.size);
     req.ar.burst = BurstIncr;
+    if (fill) begin
+      req.ar.addr = addr_t'(wrap_fill(rec.addr) ? (rec.addr & ~64'hf) :
+                            (rec.addr & ~64'(LineBytes - 1)));
+      req.ar.len = 8'(BeatsPerLine - 1);
+      req.ar.size = 3'd4;
+      req.ar.burst = wrap_fill(rec.addr) ? BurstWrap : BurstIncr;
+    end
     req.ar.lock = rec.kind == KindLr;
     req.ar.cache = 4'b0011;
     req.ar.prot = 3'b000;
@@ -310,10 +405,14 @@ module eb_core_model
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      core_req_t idle;
       state = StIdle;
       count = 0;
       pos = 0;
-      req_q <= '0;
+      idle = '0;
+      idle.r_ready = 1'b1;
+      idle.b_ready = 1'b1;
+      req_q <= idle;
       ctl_q <= '0;
       sink_b = 0;
       owed_b.delete();
@@ -323,7 +422,9 @@ module eb_core_model
       ck_active = 0;
       stall_left = 0;
       stall_next = 0;
-      for (int s = 0; s < LoadSlots; s++) slots[s].busy = 0;
+      for (int s = 0; s < MaxSlots; s++) slots[s].busy = 0;
+      reads.delete();
+      l1_clear();
       history.delete();
     end else begin
       core_req_t req;
@@ -360,16 +461,41 @@ module eb_core_model
         probe_done[CoreIdx] = 2;
       end else if (core_rsp_i.r_valid && req.r_ready) begin
         int unsigned s;
-        s = int'(core_rsp_i.r.id) % LoadSlots;
-        if (!slots[s].busy) begin
+        s = int'(core_rsp_i.r.id);
+        if (s >= MaxSlots || !slots[s].busy) begin
           fail($sformatf("core %0d got R for idle id %0d", CoreIdx, core_rsp_i.r.id));
-        end else if (slots[s].sink) begin
-          if (core_rsp_i.r.last) slots[s].busy = 0;
         end else begin
-          slots[s].done = 1;
-          slots[s].data = core_rsp_i.r.data;
-          slots[s].resp = core_rsp_i.r.resp;
-          if (!core_rsp_i.r.last) fail($sformatf("core %0d single-beat read got no last", CoreIdx));
+          if (!slots[s].sink) begin
+            int unsigned beat;
+            beat = (slots[s].first + slots[s].beats) % BeatsPerLine;
+            slots[s].data[DataW*beat+:DataW] = core_rsp_i.r.data;
+            if (slots[s].beats == 0 || core_rsp_i.r.resp != RespOkay)
+              slots[s].resp = core_rsp_i.r.resp;
+            if (core_rsp_i.r.last != (slots[s].beats + 1 == slots[s].len))
+              fail($sformatf("core %0d read id %0d beat %0d of %0d has last %0b", CoreIdx, s,
+                             slots[s].beats, slots[s].len, core_rsp_i.r.last));
+          end
+          slots[s].beats++;
+          if (core_rsp_i.r.last) begin
+            if (slots[s].sink) begin
+              slots[s].busy = 0;
+            end else begin
+              slots[s].done = 1;
+
+              // a fill lands in its own entry only, which may have been reused since
+              if (slots[s].fill) begin
+                for (int e = 0; e < L1Lines; e++) begin
+                  if (l1[e].valid && l1[e].pending && l1[e].slot == s &&
+                      l1[e].line == slots[s].line) begin
+                    l1[e].pending = 0;
+                    l1[e].data = slots[s].data;
+                    if (slots[s].resp != RespOkay) l1[e].valid = 0;
+                  end
+                end
+              end
+              if (slots[s].users == 0) slots[s].busy = 0;
+            end
+          end
         end
       end
       if (core_rsp_i.b_valid && req.b_ready) begin
@@ -401,9 +527,8 @@ module eb_core_model
         end else begin
           longint unsigned presented;
           presented = count;
-          for (int s = 0; s < LoadSlots; s++)
-          if (slots[s].busy && !slots[s].sink && count_at(slots[s].index) + 1 > presented)
-            presented = count_at(slots[s].index) + 1;
+          foreach (reads[r])
+          if (count_at(reads[r].index) + 1 > presented) presented = count_at(reads[r].index) + 1;
           if (op_active && count + op_retire > presented) presented = count + op_retire;
           if (irq_pend)
             fail($sformatf(
@@ -438,7 +563,21 @@ module eb_core_model
         ctl.ckpt_valid = 1'b0;
         op_active = 0;
         ck_active = 0;
-        for (int s = 0; s < LoadSlots; s++) if (slots[s].busy) slots[s].sink = 1;
+        begin
+          int unsigned fills;
+          fills = 0;
+          for (int s = 0; s < MaxSlots; s++) begin
+            if (slots[s].busy && !slots[s].done && slots[s].fill) fills++;
+            if (slots[s].busy && !slots[s].done) slots[s].sink = 1;
+            else slots[s].busy = 0;
+            slots[s].users = 0;
+          end
+          if (fills > fills_at_halt_max[CoreIdx]) fills_at_halt_max[CoreIdx] = fills;
+        end
+        reads.delete();
+
+        // the replay must not see a discarded store or a fill answered during halt (K7)
+        l1_clear();
         sink_b += owed_b.size();
         owed_b.delete();
         ack_delay = $urandom_range(6, 1);
@@ -475,7 +614,7 @@ module eb_core_model
                            CoreIdx));
 
           // every owed response came before restart
-          for (int s = 0; s < LoadSlots; s++) slots[s].busy = 0;
+          for (int s = 0; s < MaxSlots; s++) slots[s].busy = 0;
           sink_b = 0;
           clear_port(req, ctl);
           state = StOpen;
@@ -504,7 +643,7 @@ module eb_core_model
 
       // probe load in the first cycle, answered before the program starts
       if (state == StIdle && probe_first[CoreIdx] && probe_done[CoreIdx] == 0) begin
-        req.ar.id = core_id_t'(LoadSlots);
+        req.ar.id = core_id_t'(MaxSlots);
         req.ar.addr = addr_t'(40'h80_0000_0000 - 40'h10);
         req.ar.len = 8'd0;
         req.ar.size = 3'd3;
@@ -536,6 +675,7 @@ module eb_core_model
           if (pos < trace.n) rec = trace.recs[pos];
           case (op_kind)
             OpStore: begin
+              if (!is_device(op_addr)) l1_store(op_addr, op_data, op_strb);
               count += op_retire;
               pos += op_retire;
               stores_done += op_retire;
@@ -571,7 +711,7 @@ module eb_core_model
                        ),
                        rec.rdval
                        ));
-                slots[op_slot].busy = 0;
+                release_use(op_slot);
                 stores_done++;
                 apply(rec);
                 retired   = 1;
@@ -611,37 +751,41 @@ module eb_core_model
             rec = trace.recs[pos];
             if (rec.kind inside {KindStore, KindAmo, KindSc}) break;
             if (is_read(rec)) begin
-              int found;
+              read_t head;
+              logic [LineW-1:0] data;
+              axi_resp_e got;
               axi_resp_e want;
-              found = -1;
-              for (int s = 0; s < LoadSlots; s++)
-              if (slots[s].busy && !slots[s].sink && slots[s].index == pos) found = s;
-              if (found < 0 || !slots[found].done) break;
+              if (reads.size() == 0 || reads[0].index != pos) break;
+              head = reads[0];
+              if (head.slot >= 0 && !slots[head.slot].done) break;
+              data = (head.slot >= 0) ? slots[head.slot].data : head.data;
+              got  = (head.slot >= 0) ? slots[head.slot].resp : RespOkay;
               want = (rec.kind == KindLr) ? RespExOkay : RespOkay;
-              if (slots[found].resp != want)
+              if (got != want)
                 fail($sformatf(
                      "core %0d %s %0d at 0x%0h got %s, expected %s",
                      CoreIdx,
                      rec.kind == KindLr ? "load-reserved" : "load",
                      pos,
                      rec.addr,
-                     slots[found].resp.name(),
+                     got.name(),
                      want.name()
                      ));
-              else if (rec.rd != 0 && load_value(
-                      slots[found].data, rec
-                  ) != rec.rdval && !ref_model.fault_pending)
+              else if (rec.rd != 0 && load_value(data, rec) != rec.rdval &&
+                       !ref_model.fault_pending)
                 fail($sformatf(
-                     "core %0d load %0d at 0x%0h returned 0x%0h, log has 0x%0h",
+                     "core %0d load %0d at 0x%0h returned 0x%0h, log has 0x%0h%s",
                      CoreIdx,
                      pos,
                      rec.addr,
                      load_value(
-                         slots[found].data, rec
+                         data, rec
                      ),
-                     rec.rdval
+                     rec.rdval,
+                     head.slot < 0 ? " (L1 hit)" : ""
                      ));
-              slots[found].busy = 0;
+              release_use(head.slot);
+              void'(reads.pop_front());
               loads_done++;
             end
             apply(rec);
@@ -709,55 +853,100 @@ module eb_core_model
             int s;
             s = free_slot();
             put_write(req, s, rec.addr, rec.size, rec.data, 1'b0, rec.op);
-            slots[s].busy = 1;
-            slots[s].sink = 0;
-            slots[s].done = 0;
-            slots[s].index = pos;
+            take_slot(s, 0, rec.addr);
+            l1_drop(rec.addr);
             op_slot = s;
             start_op(OpAmo, 1);
             owed_b.push_back(BAmo);
           end else begin
             put_write(req, 0, rec.addr, rec.size, rec.data, 1'b1, 0);
+            l1_drop(rec.addr);
             start_op(OpSc, 1);
             owed_b.push_back(BSc);
           end
           req.aw_valid = 1'b1;
           req.w_valid  = 1'b1;
+          op_addr = longint'(req.aw.addr);
+          op_data = req.w.data;
+          op_strb = req.w.strb;
         end
 
         // reads ahead of retirement within the limit, never past a write or
         // an interrupt; a device read or load-reserved only as the oldest
         if (!stalled && !req.ar_valid && !op_active) begin
           if (issue_next < pos) issue_next = pos;
-          while (issue_next < trace.n && issue_next < pos + Lookahead &&
-                 count_at(issue_next) < ctrl_i.limit &&
-                 !(irq_pend && count_at(issue_next) >= irq_pend_count) &&
-                 trace.recs[issue_next].kind == KindOther)
-          issue_next++;
-          if (issue_next < trace.n && issue_next < pos + Lookahead &&
-              count_at(issue_next) < ctrl_i.limit &&
-              !(irq_pend && count_at(issue_next) >= irq_pend_count) &&
-              is_read(trace.recs[issue_next])) begin
+          forever begin
             rec_t rec;
-            int s;
+            if (!(issue_next < trace.n && issue_next < pos + lookahead &&
+                  count_at(issue_next) < ctrl_i.limit &&
+                  !(irq_pend && count_at(issue_next) >= irq_pend_count)))
+              break;
             rec = trace.recs[issue_next];
-            s   = free_slot();
-            if (s >= 0 && (!in_order(rec) || (issue_next == pos && slots_idle()))) begin
-              slots[s].busy = 1;
-              slots[s].sink = 0;
-              slots[s].done = 0;
-              slots[s].index = issue_next;
-              put_read(req, s, rec);
+            if (rec.kind == KindOther) begin
               issue_next++;
+            end else if (!is_read(rec)) begin
+              break;
+            end else if (l1_on && !in_order(rec)) begin
+              int e;
+              read_t entry;
+              entry.index = issue_next;
+              entry.slot = -1;
+              e = l1_find(rec.addr >> LineOffW);
+              if (e >= 0 && !l1[e].pending) begin
+                l1_hits[CoreIdx]++;
+                entry.data = l1[e].data;
+                reads.push_back(entry);
+                issue_next++;
+              end else if (e >= 0) begin
+                entry.slot = int'(l1[e].slot);
+                slots[l1[e].slot].users++;
+                reads.push_back(entry);
+                issue_next++;
+              end else begin
+                int s;
+                s = free_slot();
+                if (s < 0) break;
+
+                // the entry is taken in program order, so both cores' L1s evolve alike
+                take_slot(s, 1, rec.addr);
+                l1_fills[CoreIdx]++;
+                l1[l1_next].valid = 1;
+                l1[l1_next].pending = 1;
+                l1[l1_next].slot = s;
+                l1[l1_next].line = rec.addr >> LineOffW;
+                l1_next = (l1_next + 1) % L1Lines;
+                entry.slot = s;
+                reads.push_back(entry);
+                put_read(req, s, rec, 1'b1);
+                issue_next++;
+                break;
+              end
+            end else begin
+              int s;
+              read_t entry;
+              s = free_slot();
+              if (s < 0 || (in_order(rec) && !(issue_next == pos && slots_idle()))) break;
+              take_slot(s, 0, rec.addr);
+              if (rec.kind == KindLr) l1_drop(rec.addr);
+              entry.index = issue_next;
+              entry.slot = s;
+              reads.push_back(entry);
+              put_read(req, s, rec, 1'b0);
+              issue_next++;
+              break;
             end
           end
         end
       end
 
       // response backpressure
-      req.r_ready = !chance(bp_pct) || state == StHalted ||
-          (state == StIdle && probe_done[CoreIdx] == 1);
-      req.b_ready = !chance(bp_pct) || state == StHalted;
+      fills_out[CoreIdx] = 0;
+      for (int s = 0; s < MaxSlots; s++)
+      if (slots[s].busy && slots[s].fill && !slots[s].done && !slots[s].sink) fills_out[CoreIdx]++;
+
+      // responses are never held back (K8)
+      req.r_ready = 1'b1;
+      req.b_ready = 1'b1;
       ctl.retired = count_t'(count);
       if (state != StHalted && !(ctrl_i.halt && state != StIdle)) ctl.halt_ack = 1'b0;
       req_q <= req;

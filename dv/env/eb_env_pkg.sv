@@ -4,6 +4,8 @@ package eb_env_pkg;
   localparam int unsigned NumRegs = 32;
   localparam int unsigned LoadSlots = 4;
   localparam int unsigned Lookahead = 8;
+  localparam int unsigned MaxSlots = 15;
+  localparam int unsigned L1Lines = 32;
 
   // checkpoint words written by the core model
   localparam int unsigned CkptPcWord = 31;
@@ -414,6 +416,15 @@ package eb_env_pkg;
   int unsigned mgr_lat_max;
   int unsigned ckpt_gap_pct;
   bit merge_stores;
+
+  // core read path: ids in use, instructions looked ahead, L1 data cache
+  int unsigned read_slots;
+  int unsigned lookahead;
+  bit l1_on;
+  int unsigned fills_at_halt_max[NumCores];
+  int unsigned fills_out[NumCores];
+  longint unsigned l1_hits[NumCores];
+  longint unsigned l1_fills[NumCores];
   bit wfi_end;
   int unsigned budget[NumPairs];
   bit core_run[NumCores];
@@ -455,6 +466,9 @@ package eb_env_pkg;
     mgr_lat_max = 4;
     ckpt_gap_pct = 0;
     merge_stores = 0;
+    read_slots = LoadSlots;
+    lookahead = Lookahead;
+    l1_on = 0;
     wfi_end = 0;
     stall_len = 0;
     dev_regions = 0;
@@ -462,6 +476,10 @@ package eb_env_pkg;
     devices = new();
     for (int c = 0; c < NumCores; c++) begin
       core_run[c] = 0;
+      fills_at_halt_max[c] = 0;
+      fills_out[c] = 0;
+      l1_hits[c] = 0;
+      l1_fills[c] = 0;
       probe_first[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;

@@ -20,6 +20,8 @@ module tb_top;
   localparam int unsigned OffCommits = 16'h24;
   localparam int unsigned OffRollbacks = 16'h28;
   localparam logic [ApbAddrW-1:0] RegFwBase = 16'h400;
+  localparam logic [ApbAddrW-1:0] RegErrInject = 16'ha00;
+  localparam int unsigned ErrTargetForced = 6;
   localparam logic [31:0] IdValue = 32'h4542_0100;
 
   logic                           clk;
@@ -245,6 +247,10 @@ module tb_top;
             repl_max[p]
         );
     end
+    if (l1_on)
+      for (int c = 0; c < NumCores; c++)
+      $display("core %0d: L1 hits %0d, fills %0d, most fills outstanding at a halt %0d", c,
+               l1_hits[c], l1_fills[c], fills_at_halt_max[c]);
     $display("cycles %0d, manager write beats %0d", cycle, u_mem.w_beats);
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -534,6 +540,7 @@ module tb_top;
       "uc2_contain": test_uc2_contain();
       "uc4_drain": test_uc4_drain();
       "io_mix": test_io_mix();
+      "rollback_many_reads": test_rollback_many_reads();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

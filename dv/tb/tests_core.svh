@@ -1,3 +1,10 @@
+// cores with the write-through L1 data cache and fills in flight
+task automatic use_l1();
+  l1_on = 1;
+  read_slots = 12;
+  lookahead = 24;
+endtask
+
 // first cycle after reset: APB, a core read and the control port
 task automatic test_first_cycle();
   logic [31:0] value;
@@ -134,6 +141,7 @@ task automatic test_uc1_upset();
   if (NumPairs > 1) program_of[1] = "sameline";
   if (NumPairs > 2) program_of[2] = "basic";
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  use_l1();
   load_programs();
   do_reset(5);
   @(posedge clk);
@@ -201,4 +209,50 @@ task automatic test_io_mix();
   select_pairs("io_mix", NumPairs);
   dev_regions = 1;
   run_programs();
+endtask
+
+// forced mismatches while the main core has eight line fills outstanding; the
+// fills are dropped, both L1s invalidated, and restart stays within its limit
+task automatic test_rollback_many_reads();
+  int unsigned shots;
+  int unsigned tries;
+  select_pairs("loads", NumPairs);
+  use_l1();
+  mgr_lat_max = 60;
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  shots = 0;
+  tries = 0;
+  while (shots < 6 && tries < 400 && !programs_done()) begin
+    int unsigned rollbacks_seen;
+    tries++;
+    while (fills_out[0] < 8 && !programs_done()) @(posedge clk);
+    if (programs_done()) break;
+    rollbacks_seen = refs[0].rollbacks;
+    u_apb.write(RegErrInject, 32'h1 | (32'(ErrTargetForced) << 4));
+    while (refs[0].rollbacks == rollbacks_seen && !programs_done()) @(posedge clk);
+    if (refs[0].rollbacks != rollbacks_seen) shots++;
+    while (refs[0].halted) @(posedge clk);
+
+    // the next shot waits for two commits after the restart, so no epoch fails three times
+    begin
+      logic [31:0] commits_at, commits_now;
+      u_apb.read(pair_reg(0, OffCommits), commits_at);
+      do begin
+        repeat (64) @(posedge clk);
+        u_apb.read(pair_reg(0, OffCommits), commits_now);
+      end while (commits_now - commits_at < 2 && !programs_done());
+    end
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  $display("%0d forced mismatches, most fills outstanding at a halt %0d", shots,
+           fills_at_halt_max[0]);
+  if (shots == 0) fail("no forced mismatch rolled pair 0 back");
+  if (fills_at_halt_max[0] < 8)
+    fail($sformatf("at most %0d fills outstanding at a halt, expected 8", fills_at_halt_max[0]));
 endtask

@@ -9,13 +9,14 @@ CASES_CFLAGS := -march=rv64ima -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles
 
 # name, source, extra flags
-CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix
+CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix loads
 CASES_SRC_basic := basic.c
 CASES_SRC_sameline := sameline.c
 CASES_SRC_conflict := conflict.c
 CASES_SRC_stream := stream.c
 CASES_SRC_stream_long := stream.c
 CASES_SRC_io_mix := io_mix.c
+CASES_SRC_loads := loads.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
 # every pair runs from its own 16 MB window
