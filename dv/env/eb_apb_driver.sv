@@ -11,6 +11,7 @@ module eb_apb_driver
   localparam int unsigned WaitLimit = 64;
 
   apb_req_t req_q;
+  int unsigned last_wait;
 
   assign apb_req_o = req_q;
 
@@ -37,6 +38,7 @@ module eb_apb_driver
       @(posedge clk_i);
       waited++;
     end
+    last_wait = waited;
     if (!apb_rsp_i.pready) fail($sformatf("APB access to 0x%0h never completed", addr));
     rdata = apb_rsp_i.prdata;
     err   = apb_rsp_i.pslverr;

@@ -418,6 +418,8 @@ module eb_core_model
       owed_b.delete();
       op_active = 0;
       irq_pend = 0;
+      marker_at[CoreIdx].delete();
+      hung[CoreIdx] = 0;
       irq_taken[CoreIdx].delete();
       ck_active = 0;
       stall_left = 0;
@@ -451,12 +453,16 @@ module eb_core_model
       end
 
       // responses
-      if (core_rsp_i.r_valid && req.r_ready && state == StIdle && probe_done[CoreIdx] == 1) begin
-        if (core_rsp_i.r.resp != RespDecErr)
+      if (core_rsp_i.r_valid && req.r_ready && core_rsp_i.r.id == core_id_t'(MaxSlots)) begin
+        if (probe_done[CoreIdx] != 1)
+          fail($sformatf("core %0d got R for its probe id with no probe outstanding", CoreIdx));
+        else if (core_rsp_i.r.resp != RespDecErr || !core_rsp_i.r.last)
           fail($sformatf(
-               "core %0d probe outside every region got %s, expected DECERR",
+               "core %0d probe at 0x%0h before configuration got %s (last %0b), expected DECERR",
                CoreIdx,
-               core_rsp_i.r.resp.name()
+               probe_addr[CoreIdx],
+               core_rsp_i.r.resp.name(),
+               core_rsp_i.r.last
                ));
         probe_done[CoreIdx] = 2;
       end else if (core_rsp_i.r_valid && req.r_ready) begin
@@ -592,7 +598,7 @@ module eb_core_model
       end
       if (state == StHalted) begin
         if (ack_delay > 0) ack_delay--;
-        ctl.halt_ack = (ack_delay == 0) && ctrl_i.halt;
+        ctl.halt_ack = (ack_delay == 0) && ctrl_i.halt && !hung[CoreIdx];
         if (ctrl_i.restore_valid) begin
           if (rs_ptr < CkptWords) rs_words[rs_ptr] = ctrl_i.restore_data;
           rs_ptr++;
@@ -602,6 +608,7 @@ module eb_core_model
           for (int r = 1; r < NumRegs; r++) regs[r] = rs_words[r-1];
           count = rs_words[CkptCountWord];
           pos = rs_words[CkptPosWord];
+          restored_at[CoreIdx] = count;
           stores_done = rs_words[CkptStoresWord];
           loads_done = rs_words[CkptLoadsWord];
 
@@ -641,10 +648,10 @@ module eb_core_model
         stall_next = 0;
       end
 
-      // probe load in the first cycle, answered before the program starts
-      if (state == StIdle && probe_first[CoreIdx] && probe_done[CoreIdx] == 0) begin
+      // probe load in the first cycle out of reset, ahead of any program request
+      if (probe_first[CoreIdx] && probe_done[CoreIdx] == 0) begin
         req.ar.id = core_id_t'(MaxSlots);
-        req.ar.addr = addr_t'(40'h80_0000_0000 - 40'h10);
+        req.ar.addr = addr_t'(probe_addr[CoreIdx]);
         req.ar.len = 8'd0;
         req.ar.size = 3'd3;
         req.ar.burst = BurstIncr;
@@ -652,7 +659,6 @@ module eb_core_model
         req.ar.cache = 4'b0011;
         req.ar.prot = 3'b000;
         req.ar_valid = 1'b1;
-        req.r_ready = 1'b1;
         probe_done[CoreIdx] = 1;
       end
 
@@ -668,9 +674,18 @@ module eb_core_model
         stalled = stall_left > 0;
         if (stall_left > 0) stall_left--;
 
+        // a hung core stops where it stands, with its reads outstanding
+        if (!hung[CoreIdx] && hang_at[CoreIdx] != 0 && count >= hang_at[CoreIdx] &&
+            reads_out[CoreIdx] > 0) begin
+          hung[CoreIdx] = 1;
+          $display("[%0d] core %0d hangs at count %0d with %0d reads outstanding", cycle, CoreIdx,
+                   count, reads_out[CoreIdx]);
+        end
+        if (hung[CoreIdx]) stalled = 1;
+
         // a write retires once both channels are taken, an atomic at its answer
         retired = 0;
-        if (op_active && op_aw_done && op_w_done) begin
+        if (op_active && op_aw_done && op_w_done && !hung[CoreIdx]) begin
           rec_t rec;
           if (pos < trace.n) rec = trace.recs[pos];
           case (op_kind)
@@ -794,12 +809,13 @@ module eb_core_model
         end
 
         // epoch end at the limit, or in wfi under a close request
-        if (state == StOpen && !ck_active &&
+        if (state == StOpen && !ck_active && !hung[CoreIdx] &&
             (count == ctrl_i.limit || (wfi_end && count >= trace.n && ctrl_i.close_req))) begin
           ctl.marker = 1'b1;
           snapshot(ck_words);
           ended_at = count;
           history[ended_at] = ck_words;
+          marker_at[CoreIdx].push_back(count);
           ref_model.marker(IsChecker, pos, budget[PairIdx]);
           if (fault_kind[CoreIdx] == FaultCkpt && (fault_armed[CoreIdx] || fault_every[CoreIdx]) &&
               count >= fault_point[CoreIdx] && count > 0) begin
@@ -815,7 +831,7 @@ module eb_core_model
         if (state == StEnded && ctrl_i.limit > count) state = StOpen;
 
         // checkpoint stream
-        if (ck_active && !ctl.ckpt_valid && !chance(ckpt_gap_pct)) begin
+        if (ck_active && !ctl.ckpt_valid && !hung[CoreIdx] && !chance(ckpt_gap_pct)) begin
           ctl.ckpt_valid = 1'b1;
           ctl.ckpt_data  = ck_words[ck_ptr];
         end
@@ -941,8 +957,11 @@ module eb_core_model
 
       // response backpressure
       fills_out[CoreIdx] = 0;
-      for (int s = 0; s < MaxSlots; s++)
-      if (slots[s].busy && slots[s].fill && !slots[s].done && !slots[s].sink) fills_out[CoreIdx]++;
+      reads_out[CoreIdx] = 0;
+      for (int s = 0; s < MaxSlots; s++) begin
+        if (slots[s].busy && !slots[s].done && !slots[s].sink) reads_out[CoreIdx]++;
+        if (slots[s].busy && slots[s].fill && !slots[s].done && !slots[s].sink) fills_out[CoreIdx]++;
+      end
 
       // responses are never held back (K8)
       req.r_ready = 1'b1;

@@ -423,12 +423,22 @@ package eb_env_pkg;
   bit l1_on;
   int unsigned fills_at_halt_max[NumCores];
   int unsigned fills_out[NumCores];
+  int unsigned reads_out[NumCores];
+
+  // a core that hangs once its count reaches hang_at with reads outstanding (0 never)
+  longint unsigned hang_at[NumCores];
+  bit hung[NumCores];
+
+  // epoch ends sent and the count of the last restore, per core
+  longint unsigned marker_at[NumCores][$];
+  longint unsigned restored_at[NumCores];
   longint unsigned l1_hits[NumCores];
   longint unsigned l1_fills[NumCores];
   bit wfi_end;
   int unsigned budget[NumPairs];
   bit core_run[NumCores];
   bit probe_first[NumCores];
+  longint unsigned probe_addr[NumCores];
   int unsigned probe_done[NumCores];
 
   // checker stalls: the checker retires nothing for stall_len cycles once
@@ -481,6 +491,11 @@ package eb_env_pkg;
       l1_hits[c] = 0;
       l1_fills[c] = 0;
       probe_first[c] = 0;
+      probe_addr[c] = 64'h80_0000_0000 - 64'h10;
+      reads_out[c] = 0;
+      hang_at[c] = 0;
+      hung[c] = 0;
+      restored_at[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;
       fault_armed[c] = 0;

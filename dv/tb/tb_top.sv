@@ -16,6 +16,7 @@ module tb_top;
   localparam int unsigned OffBudget = 16'h04;
   localparam int unsigned OffWeight = 16'h08;
   localparam int unsigned OffLineLimit = 16'h10;
+  localparam int unsigned OffTimeout = 16'h1C;
   localparam int unsigned OffStatus = 16'h20;
   localparam int unsigned OffCommits = 16'h24;
   localparam int unsigned OffRollbacks = 16'h28;
@@ -53,6 +54,10 @@ module tb_top;
   longint signed                  repl_now      [NumPairs];
   longint signed                  skew_max      [NumPairs];
   longint signed                  repl_max      [NumPairs];
+  longint unsigned                skew_full_waits[NumPairs];
+  longint unsigned                ckpt_words_seen[NumCores];
+  longint unsigned                ckpt_words_at_marker[NumCores][$];
+  longint unsigned                repl_full_waits[NumPairs];
 
   // drain use while committed data waits
   longint unsigned                wait_cycles;
@@ -62,7 +67,7 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign irq = '0;
+  initial irq = '0;
 
   eb_top u_dut (
       .clk_i     (clk),
@@ -113,6 +118,7 @@ module tb_top;
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
       dump_ports();
+      dump_status();
       finish_test();
     end
   end
@@ -159,6 +165,19 @@ module tb_top;
     end
   end
 
+  // checkpoint words accepted per core since reset
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        ckpt_words_seen[c] = 0;
+        ckpt_words_at_marker[c].delete();
+      end else begin
+        if (ctrl_in[c].marker) ckpt_words_at_marker[c].push_back(ckpt_words_seen[c]);
+        if (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready) ckpt_words_seen[c]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NumPairs; p++) begin
@@ -171,6 +190,10 @@ module tb_top;
           if (core_rsp[2*p].r_valid && core_req[2*p].r_ready) repl_now[p]++;
           if (core_rsp[2*p+1].r_valid && core_req[2*p+1].r_ready) repl_now[p]--;
         end
+        if (skew_now[p] == longint'(SkewDepth) && core_req[2*p].w_valid && !core_rsp[2*p].w_ready)
+          skew_full_waits[p]++;
+        if (repl_now[p] == longint'(ReplDepth) && reads_out[2*p] > 0 && !core_rsp[2*p].r_valid)
+          repl_full_waits[p]++;
         if (skew_now[p] > skew_max[p]) skew_max[p] = skew_now[p];
         if (repl_now[p] > repl_max[p]) repl_max[p] = repl_now[p];
       end
@@ -228,6 +251,17 @@ module tb_top;
     $display("manager: aw %0b/%0b w %0b/%0b ar %0b/%0b, writes out %0d reads out %0d",
              mgr_req.aw_valid, mgr_rsp.aw_ready, mgr_req.w_valid, mgr_rsp.w_ready,
              mgr_req.ar_valid, mgr_rsp.ar_ready, u_mem.writes_out, u_mem.reads_out);
+  endtask
+
+  task automatic dump_status();
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [31:0] status, commits, rollbacks;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      u_apb.read(pair_reg(p, OffCommits), commits);
+      u_apb.read(pair_reg(p, OffRollbacks), rollbacks);
+      $display("pair %0d: status 0x%08h (lines %0d, fenced %0b, epoch %0d), commits %0d, rollbacks %0d",
+               p, status, status[26:16], status[1], status[7:4], commits, rollbacks);
+    end
   endtask
 
   task automatic finish_test();
@@ -519,6 +553,8 @@ module tb_top;
       repl_max[p] = 0;
       skew_now[p] = 0;
       repl_now[p] = 0;
+      skew_full_waits[p] = 0;
+      repl_full_waits[p] = 0;
     end
     measure_drain = 0;
     wait_cycles   = 0;
@@ -541,6 +577,8 @@ module tb_top;
       "uc4_drain": test_uc4_drain();
       "io_mix": test_io_mix();
       "rollback_many_reads": test_rollback_many_reads();
+      "commit_mismatch": test_commit_mismatch();
+      "hang_fence": test_hang_fence();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

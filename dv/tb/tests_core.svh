@@ -5,26 +5,67 @@ task automatic use_l1();
   lookahead = 24;
 endtask
 
-// first cycle after reset: APB, a core read and the control port
+// every port in the first cycle after the synchronized release of reset
+task automatic check_held(string when);
+  for (int c = 0; c < NumCores; c++)
+  if (core_rsp[c].ar_ready || core_rsp[c].aw_ready || core_rsp[c].w_ready ||
+      ctrl_out[c].ckpt_ready || core_rsp[c].r_valid || core_rsp[c].b_valid)
+    fail($sformatf("core port %0d accepts or answers at the %s", c, when));
+  if (apb_rsp.pready || mgr_req.r_ready || mgr_req.b_ready || mgr_req.ar_valid ||
+      mgr_req.aw_valid || mgr_req.w_valid)
+    fail($sformatf("APB or manager port active at the %s", when));
+endtask
+
 task automatic test_first_cycle();
   logic [31:0] value;
   select_pairs("basic", NumPairs);
   load_programs();
-  // with one pair the probe takes the main core, so that pair starts after configuration
-  if (NumPairs > 1) begin
-    core_run[0] = 1;
-    core_run[1] = 1;
+
+  // every core starts at the release: its reset checkpoint and a probe load go out at once.
+  // Even pairs probe their own window and odd pairs the top of the address space, and no
+  // region is enabled yet, so every probe is answered DECERR.
+  for (int c = 0; c < NumCores; c++) begin
+    probe_first[c] = 1;
+    probe_addr[c] = ((c / 2) % 2 == 0) ? window_of(c / 2) + 64'h100 : 64'h80_0000_0000 - 64'h10;
+    core_run[c] = 1;
   end
-  probe_first[NumCores-2] = 1;
   rst_n <= 1'b0;
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
-  u_apb.read(RegId, value);
+
+  // the release takes effect at the second edge after rst_n rises
+  @(posedge clk);
+  check_held("first edge after reset rises");
+  @(posedge clk);
+  check_held("second edge after reset rises");
+  irq <= '1;
+  fork
+    u_apb.read(RegId, value);
+  join_none
+  @(posedge clk);
+  for (int c = 0; c < NumCores; c++) begin
+    if (!core_req[c].ar_valid || !ctrl_in[c].ckpt_valid)
+      fail($sformatf("core %0d presents no read or checkpoint word in the first cycle", c));
+    if (c % 2 == 0 && !core_rsp[c].ar_ready)
+      fail($sformatf("main core %0d read not accepted in the first cycle", c));
+    if (!ctrl_out[c].ckpt_ready)
+      fail($sformatf("core %0d checkpoint word not accepted in the first cycle", c));
+  end
+  if (!mgr_req.r_ready || !mgr_req.b_ready)
+    fail($sformatf("manager port R ready %0b B ready %0b in the first cycle", mgr_req.r_ready,
+                   mgr_req.b_ready));
+  wait fork;
   if (value != IdValue) fail($sformatf("first-cycle ID read 0x%08h", value));
-  repeat (20) @(posedge clk);
-  if (probe_done[NumCores-2] != 2) fail("first-cycle read outside every region got no response");
+  if (u_apb.last_wait != 0)
+    fail($sformatf("first-cycle APB read took %0d wait states", u_apb.last_wait));
+
+  // probes answered, then the programs run; an edge on an input that no route enables
+  // is never delivered, which the empty handler logs confirm
+  repeat (40) @(posedge clk);
+  for (int c = 0; c < NumCores; c++)
+  if (probe_done[c] != 2) fail($sformatf("core %0d first-cycle probe got no response", c));
+  irq <= '0;
   configure();
-  start_cores();
   wait_done();
   check_memory();
 endtask
@@ -105,15 +146,20 @@ task automatic test_watermark();
 endtask
 
 task automatic test_skew();
-  select_pairs("basic", NumPairs);
+  select_pairs("loads", NumPairs);
+  use_l1();
   stall_len = 1500;
+
+  // one stall in the store phase for the write skew, two among the loads for replication
   for (int p = 0; p < NumPairs; p++) begin
     stall_at[2*p+1].push_back(300);
-    stall_at[2*p+1].push_back(1800);
-    stall_at[2*p+1].push_back(4200);
+    stall_at[2*p+1].push_back(8000);
+    stall_at[2*p+1].push_back(12000);
   end
   run_programs();
   for (int p = 0; p < NumPairs; p++) begin
+    $display("pair %0d: %0d cycles with a write waiting at full skew, %0d with reads waiting at full replication",
+             p, skew_full_waits[p], repl_full_waits[p]);
     if (skew_max[p] != SkewDepth)
       fail($sformatf(
            "pair %0d skew peaked at %0d write beats, expected %0d", p, skew_max[p], SkewDepth
@@ -122,6 +168,9 @@ task automatic test_skew();
       fail($sformatf(
            "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth
            ));
+    if (skew_full_waits[p] == 0) fail($sformatf("pair %0d: no write waited at full skew", p));
+    if (repl_full_waits[p] == 0)
+      fail($sformatf("pair %0d: no read waited at full replication", p));
   end
 endtask
 
@@ -255,4 +304,138 @@ task automatic test_rollback_many_reads();
   if (shots == 0) fail("no forced mismatch rolled pair 0 back");
   if (fills_at_halt_max[0] < 8)
     fail($sformatf("at most %0d fills outstanding at a halt, expected 8", fills_at_halt_max[0]));
+endtask
+
+// forced mismatches swept across the commit of the epoch whose checkpoints are
+// being written: a detection before the commit restores the previous checkpoint,
+// one in the commit cycle or later the new one, and the commit count agrees
+task automatic test_commit_mismatch();
+  int leads[$] = '{16, 14, 13, 12, 11, 10, 9, 8, 7, 6, 4, 2, 0, -4};
+  int unsigned restored_new;
+  int unsigned restored_old;
+
+  // then shots at random points of the following epochs
+  repeat (12) leads.push_back(-$urandom_range(300, 1));
+  select_pairs("stream", NumPairs);
+  program_of[0] = "stream_long";
+  for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  restored_new = 0;
+  restored_old = 0;
+  foreach (leads[i]) begin
+    int unsigned j;
+    longint unsigned epoch_end, epoch_prev;
+    logic [31:0] commits_before, commits_after;
+    if (programs_done()) break;
+
+    // the next epoch end of both cores of pair 0, after the first commits
+    j = (marker_at[0].size() > 2) ? marker_at[0].size() : 2;
+    while ((marker_at[0].size() <= j || marker_at[1].size() <= j ||
+            ckpt_words_at_marker[0].size() <= j || ckpt_words_at_marker[1].size() <= j) &&
+           !programs_done())
+      @(posedge clk);
+    if (programs_done()) break;
+    epoch_end  = marker_at[0][j];
+    epoch_prev = marker_at[0][j-1];
+    u_apb.read(pair_reg(0, OffCommits), commits_before);
+
+    // fire with the checkpoint streams this many words short of their end
+    while ((ckpt_words_seen[0] + leads[i] < ckpt_words_at_marker[0][j] + CkptWords ||
+            ckpt_words_seen[1] + leads[i] < ckpt_words_at_marker[1][j] + CkptWords) &&
+           !programs_done())
+      @(posedge clk);
+    if (programs_done()) break;
+    u_apb.write(RegErrInject, 32'h1 | (32'(ErrTargetForced) << 4));
+    begin
+      longint unsigned shot_cycle;
+      shot_cycle = cycle;
+      while (!refs[0].halted && cycle - shot_cycle < 2000) @(posedge clk);
+      if (!refs[0].halted) begin
+        fail($sformatf("forced mismatch at lead %0d did not halt pair 0", leads[i]));
+        break;
+      end
+      while (refs[0].halted && cycle - shot_cycle < 4000) @(posedge clk);
+      if (refs[0].halted) begin
+        fail($sformatf("pair 0 not restarted after the forced mismatch at lead %0d", leads[i]));
+        break;
+      end
+    end
+    u_apb.read(pair_reg(0, OffCommits), commits_after);
+    $display("lead %0d: epoch %0d..%0d, restored %0d, commits %0d -> %0d", leads[i], epoch_prev,
+             epoch_end, restored_at[0], commits_before, commits_after);
+    if (restored_at[0] >= epoch_end) begin
+      restored_new++;
+      if (commits_after == commits_before)
+        fail($sformatf("pair 0 restored the checkpoint at %0d, whose epoch never committed",
+                       restored_at[0]));
+    end else if (restored_at[0] == epoch_prev) begin
+      restored_old++;
+      if (commits_after != commits_before)
+        fail($sformatf("pair 0 committed the epoch ending at %0d but restored the one at %0d",
+                       epoch_end, epoch_prev));
+    end else begin
+      fail($sformatf("pair 0 restored count %0d, before %0d", restored_at[0], epoch_prev));
+    end
+
+    dump_status();
+
+    // two commits before the next shot, so no epoch fails three times
+    do begin
+      repeat (64) @(posedge clk);
+      u_apb.read(pair_reg(0, OffCommits), commits_before);
+    end while (commits_before - commits_after < 2 && !programs_done());
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  $display("%0d shots restored the new checkpoint, %0d the previous one", restored_new,
+           restored_old);
+  if (restored_new == 0 || restored_old == 0)
+    fail("the sweep did not straddle the commit of the epoch under the shot");
+endtask
+
+// the checker of pair 0 hangs with reads outstanding: the compare timeout rolls
+// the pair back, the missing halt_ack fences it after 64 cycles, and the other
+// pairs run on to their final images
+task automatic test_hang_fence();
+  logic [31:0] status;
+  longint unsigned halt_cycle_seen;
+  longint unsigned fence_cycle_seen;
+  select_pairs("basic", NumPairs);
+  if (NumPairs > 2) program_of[2] = "sameline";
+  hang_at[1] = 1500;
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  u_apb.write(pair_reg(0, OffTimeout), 32'd1024);
+  start_cores();
+  while (!hung[1]) @(posedge clk);
+  while (!ctrl_out[0].halt) @(posedge clk);
+  halt_cycle_seen = cycle;
+  fence_cycle_seen = 0;
+  while (fence_cycle_seen == 0 && cycle - halt_cycle_seen < 200) begin
+    longint unsigned asked;
+    asked = cycle;
+    u_apb.read(pair_reg(0, OffStatus), status);
+    if (status[1]) fence_cycle_seen = asked;
+  end
+  $display("pair 0 halted at %0d, fenced status first read at %0d", halt_cycle_seen,
+           fence_cycle_seen);
+  if (fence_cycle_seen == 0) fail("pair 0 not fenced 200 cycles after its halt");
+  else if (fence_cycle_seen - halt_cycle_seen < HaltAckLimit ||
+           fence_cycle_seen - halt_cycle_seen > HaltAckLimit + 8)
+    fail($sformatf("pair 0 fenced %0d cycles after its halt, expected %0d", fence_cycle_seen -
+                   halt_cycle_seen, HaltAckLimit));
+  pair_on[0] = 0;
+  wait_done();
+  pair_on[0] = 1;
+  for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
+  for (int p = 1; p < NumPairs; p++) devices.check_done(p);
+  if (refs[0].restarts != 0) fail("pair 0 restarted although a core never acknowledged halt");
+  if (!ctrl_out[0].halt || !ctrl_out[1].halt) fail("fenced pair 0 does not keep its cores halted");
 endtask
