@@ -11,6 +11,7 @@ module eb_axi_mem
   typedef struct {
     mgr_ax_t          ax;
     int unsigned      beat;
+    logic [StrbW-1:0] strobes;
     longint unsigned  due;
     logic [DataW-1:0] dev_data;
   } burst_t;
@@ -105,6 +106,7 @@ module eb_axi_mem
         entry.ax   = mgr_req_i.aw;
         entry.beat = 0;
         entry.due  = 0;
+        entry.strobes = '0;
         aw_q.push_back(entry);
         writes_out++;
         if (writes_out > MgrWrites) fail($sformatf("%0d manager writes outstanding", writes_out));
@@ -164,6 +166,12 @@ module eb_axi_mem
                aw_q[0].beat,
                aw_q[0].ax.len + 1
                ));
+        aw_q[0].strobes |= beat.strb;
+
+        // a line drains from its first to its last written beat, so a burst is never empty
+        if (aw_q[0].beat == aw_q[0].ax.len && aw_q[0].strobes == '0)
+          fail($sformatf("manager write at 0x%0h of %0d beats has no strobe set", aw_q[0].ax.addr,
+                         aw_q[0].ax.len + 1));
         if (aw_q[0].beat == aw_q[0].ax.len) begin
           bresp_t b;
           b.id   = aw_q[0].ax.id;

@@ -165,6 +165,43 @@ module tb_top;
     end
   end
 
+  // core-side events the directed tests count: a marker while a write waits, a read of the
+  // last stored line within 4 cycles of a marker, a store that waited for acceptance
+  longint unsigned marker_write_waits[NumCores];
+  longint unsigned marker_reads_after[NumCores];
+  longint unsigned store_waits[NumCores];
+  longint unsigned last_store_line[NumCores];
+  longint unsigned last_marker_cycle[NumCores];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        marker_write_waits[c] = 0;
+        marker_reads_after[c] = 0;
+        store_waits[c] = 0;
+        last_marker_cycle[c] = 0;
+      end else begin
+        if (ctrl_in[c].marker) last_marker_cycle[c] = cycle;
+        if (ctrl_in[c].marker && core_req[c].aw_valid) marker_write_waits[c]++;
+        if (core_req[c].aw_valid && !core_rsp[c].aw_ready) store_waits[c]++;
+        if (core_req[c].aw_valid && core_rsp[c].aw_ready)
+          last_store_line[c] = longint'(core_req[c].aw.addr) >> LineOffW;
+        if (core_req[c].ar_valid && core_rsp[c].ar_ready && last_marker_cycle[c] != 0 &&
+            cycle - last_marker_cycle[c] <= 4 &&
+            (longint'(core_req[c].ar.addr) >> LineOffW) == last_store_line[c])
+          marker_reads_after[c]++;
+      end
+    end
+  end
+
+  // K1: a core presents one request at a time
+  for (genvar c = 0; c < NumCores; c++) begin : g_k1
+    a_one_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(core_req[c].ar_valid && (core_req[c].aw_valid || core_req[c].w_valid)))
+    else fail($sformatf("core %0d presents a read and a write at once (K1)", c));
+  end
+
   // checkpoint words accepted per core since reset
   always @(posedge clk) begin
     for (int c = 0; c < NumCores; c++) begin
@@ -578,7 +615,12 @@ module tb_top;
       "io_mix": test_io_mix();
       "rollback_many_reads": test_rollback_many_reads();
       "commit_mismatch": test_commit_mismatch();
+      "commit_mismatch_drift": test_commit_mismatch_drift();
       "hang_fence": test_hang_fence();
+      "model_read_after_store": test_model_read_after_store();
+      "model_fwd_flush": test_model_fwd_flush();
+      "model_stale_bank": test_model_stale_bank();
+      "model_marker_alloc": test_model_marker_alloc();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

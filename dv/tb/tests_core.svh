@@ -309,8 +309,8 @@ endtask
 // forced mismatches swept across the commit of the epoch whose checkpoints are
 // being written: a detection before the commit restores the previous checkpoint,
 // one in the commit cycle or later the new one, and the commit count agrees
-task automatic test_commit_mismatch();
-  int leads[$] = '{16, 14, 13, 12, 11, 10, 9, 8, 7, 6, 4, 2, 0, -4};
+task automatic commit_mismatch_sweep(bit by_total);
+  int leads[$] = '{80, 78, 76, 72, 16, 14, 13, 12, 11, 10, 9, 8, 7, 6, 4, 2, 0, -4};
   int unsigned restored_new;
   int unsigned restored_old;
 
@@ -318,6 +318,13 @@ task automatic test_commit_mismatch();
   repeat (12) leads.push_back(-$urandom_range(300, 1));
   select_pairs("stream", NumPairs);
   program_of[0] = "stream_long";
+
+  // counted from reset, the target drifts after the first rollback cuts a stream
+  // short, and the shots land at other points of later epochs
+  if (by_total) begin
+    leads = '{16, 14, 12, 11, 10, 9, 8, 7, 6, 4};
+    program_of[0] = "stream";
+  end
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
   load_programs();
   do_reset(5);
@@ -344,11 +351,19 @@ task automatic test_commit_mismatch();
     u_apb.read(pair_reg(0, OffCommits), commits_before);
 
     // fire with the checkpoint streams this many words short of their end
-    while ((ckpt_words_seen[0] + leads[i] < ckpt_words_at_marker[0][j] + CkptWords ||
-            ckpt_words_seen[1] + leads[i] < ckpt_words_at_marker[1][j] + CkptWords) &&
-           !programs_done())
-      @(posedge clk);
+    if (by_total)
+      while ((ckpt_words_seen[0] < CkptWords * (j + 1) - leads[i] ||
+              ckpt_words_seen[1] < CkptWords * (j + 1) - leads[i]) && !programs_done())
+        @(posedge clk);
+    else
+      while ((longint'(ckpt_words_seen[0]) + leads[i] <
+              longint'(ckpt_words_at_marker[0][j] + CkptWords) ||
+              longint'(ckpt_words_seen[1]) + leads[i] <
+              longint'(ckpt_words_at_marker[1][j] + CkptWords)) && !programs_done())
+        @(posedge clk);
     if (programs_done()) break;
+    $display("[%0d] shot at lead %0d, checkpoint words %0d/%0d", cycle, leads[i],
+             ckpt_words_seen[0], ckpt_words_seen[1]);
     u_apb.write(RegErrInject, 32'h1 | (32'(ErrTargetForced) << 4));
     begin
       longint unsigned shot_cycle;
@@ -394,8 +409,16 @@ task automatic test_commit_mismatch();
   read_counters();
   $display("%0d shots restored the new checkpoint, %0d the previous one", restored_new,
            restored_old);
-  if (restored_new == 0 || restored_old == 0)
+  if (!by_total && (restored_new == 0 || restored_old == 0))
     fail("the sweep did not straddle the commit of the epoch under the shot");
+endtask
+
+task automatic test_commit_mismatch();
+  commit_mismatch_sweep(0);
+endtask
+
+task automatic test_commit_mismatch_drift();
+  commit_mismatch_sweep(1);
 endtask
 
 // the checker of pair 0 hangs with reads outstanding: the compare timeout rolls
@@ -438,4 +461,86 @@ task automatic test_hang_fence();
   for (int p = 1; p < NumPairs; p++) devices.check_done(p);
   if (refs[0].restarts != 0) fail("pair 0 restarted although a core never acknowledged halt");
   if (!ctrl_out[0].halt || !ctrl_out[1].halt) fail("fenced pair 0 does not keep its cores halted");
+endtask
+
+// protocol-model counterexamples at the top level; the Spike log decides every
+// load value and final memory
+
+// a read of a line right after a store to it, with the lookup kept busy by the
+// other pairs, so the store waits; K1 is checked by a_one_request
+task automatic test_model_read_after_store();
+  select_pairs("stream", NumPairs);
+  program_of[0] = "raw_load";
+  run_programs();
+  $display("core 0: %0d cycles with a store waiting for acceptance", store_waits[0]);
+  if (store_waits[0] == 0) fail("no store of pair 0 waited for acceptance");
+endtask
+
+// a budget one above a multiple of the loop, so epoch ends walk through the
+// loop and fall between a store and the read of its line
+task automatic test_model_fwd_flush();
+  select_pairs("raw_load", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 65;
+  run_programs();
+  for (int p = 0; p < NumPairs; p++) begin
+    $display("core %0d: %0d reads of the last stored line within 4 cycles of a marker", 2 * p,
+             marker_reads_after[2*p]);
+    if (marker_reads_after[2*p] == 0)
+      fail($sformatf("pair %0d never read its last stored line right after a marker", p));
+  end
+endtask
+
+// pair 0 writes byte 1 of the lines pair 1 reads at the same set, and rolls
+// back again and again; pair 1 stores byte 0 and reads both bytes at once
+task automatic test_model_stale_bank();
+  int unsigned shots;
+  if (NumPairs < 2) begin
+    fail("model_stale_bank needs two pairs");
+    return;
+  end
+  select_pairs("stream", NumPairs);
+  program_of[0] = "raw_store";
+  program_of[1] = "raw_load";
+  budget[0] = 48;
+  budget[1] = 48;
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  shots = 0;
+  while (!programs_done() && ctrl_in[0].retired < traces[0].n - 200) begin
+    logic [31:0] commits_at, commits_now;
+    int unsigned rollbacks_seen;
+    repeat ($urandom_range(120, 20)) @(posedge clk);
+    rollbacks_seen = refs[0].rollbacks;
+    u_apb.write(RegErrInject, 32'h1 | (32'(ErrTargetForced) << 4));
+    while (refs[0].rollbacks == rollbacks_seen && !programs_done()) @(posedge clk);
+    while (refs[0].halted) @(posedge clk);
+    if (refs[0].rollbacks != rollbacks_seen) shots++;
+    u_apb.read(pair_reg(0, OffCommits), commits_at);
+    do begin
+      repeat (32) @(posedge clk);
+      u_apb.read(pair_reg(0, OffCommits), commits_now);
+    end while (commits_now - commits_at < 2 && !programs_done());
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  $display("%0d rollbacks of pair 0 while pair 1 read the same sets", shots);
+  if (shots < 10) fail($sformatf("only %0d rollbacks of pair 0", shots));
+endtask
+
+// stores to a new line at every budget end, so a marker meets a presented
+// write to a new line; the memory model flags a burst with no strobe set
+task automatic test_model_marker_alloc();
+  select_pairs("raw_store", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 61;
+  run_programs();
+  for (int p = 0; p < NumPairs; p++) begin
+    $display("core %0d: %0d markers while a write was presented", 2 * p,
+             marker_write_waits[2*p]);
+    if (marker_write_waits[2*p] == 0)
+      fail($sformatf("pair %0d never sent a marker with a write presented", p));
+  end
 endtask

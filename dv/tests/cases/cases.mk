@@ -9,7 +9,7 @@ CASES_CFLAGS := -march=rv64ima -mabi=lp64 -mcmodel=medany -O2 -ffreestanding \
   -fno-builtin -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles
 
 # name, source, extra flags
-CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix loads
+CASES_PROGRAMS := basic sameline conflict stream stream_long io_mix loads raw_store raw_load
 CASES_SRC_basic := basic.c
 CASES_SRC_sameline := sameline.c
 CASES_SRC_conflict := conflict.c
@@ -17,6 +17,10 @@ CASES_SRC_stream := stream.c
 CASES_SRC_stream_long := stream.c
 CASES_SRC_io_mix := io_mix.c
 CASES_SRC_loads := loads.c
+CASES_SRC_raw_store := raw.c
+CASES_DEF_raw_store := -DSTORE_BYTE=1
+CASES_SRC_raw_load := raw.c
+CASES_DEF_raw_load := -DSTORE_BYTE=0 -DLOAD_BACK
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
 # every pair runs from its own 16 MB window
