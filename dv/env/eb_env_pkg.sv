@@ -4,6 +4,8 @@ package eb_env_pkg;
   localparam int unsigned NumRegs = 32;
   localparam int unsigned LoadSlots = 4;
   localparam int unsigned Lookahead = 8;
+  localparam int unsigned MaxSlots = 15;
+  localparam int unsigned L1Lines = 32;
 
   // checkpoint words written by the core model
   localparam int unsigned CkptPcWord = 31;
@@ -465,10 +467,29 @@ package eb_env_pkg;
   int unsigned mgr_lat_max;
   int unsigned ckpt_gap_pct;
   bit merge_stores;
+
+  // core read path: ids in use, instructions looked ahead, L1 data cache
+  int unsigned read_slots;
+  int unsigned lookahead;
+  bit l1_on;
+  int unsigned fills_at_halt_max[NumCores];
+  int unsigned fills_out[NumCores];
+  int unsigned reads_out[NumCores];
+
+  // a core that hangs once its count reaches hang_at with reads outstanding (0 never)
+  longint unsigned hang_at[NumCores];
+  bit hung[NumCores];
+
+  // epoch ends sent and the count of the last restore, per core
+  longint unsigned marker_at[NumCores][$];
+  longint unsigned restored_at[NumCores];
+  longint unsigned l1_hits[NumCores];
+  longint unsigned l1_fills[NumCores];
   bit wfi_end;
   int unsigned budget[NumPairs];
   bit core_run[NumCores];
   bit probe_first[NumCores];
+  longint unsigned probe_addr[NumCores];
   int unsigned probe_done[NumCores];
 
   // checker stalls: the checker retires nothing for stall_len cycles once
@@ -944,6 +965,9 @@ package eb_env_pkg;
     mgr_lat_max = 4;
     ckpt_gap_pct = 0;
     merge_stores = 0;
+    read_slots = LoadSlots;
+    lookahead = Lookahead;
+    l1_on = 0;
     wfi_end = 0;
     stall_len = 0;
     dev_regions = 0;
@@ -951,7 +975,16 @@ package eb_env_pkg;
     devices = new();
     for (int c = 0; c < NumCores; c++) begin
       core_run[c] = 0;
+      fills_at_halt_max[c] = 0;
+      fills_out[c] = 0;
+      l1_hits[c] = 0;
+      l1_fills[c] = 0;
       probe_first[c] = 0;
+      probe_addr[c] = 64'h80_0000_0000 - 64'h10;
+      reads_out[c] = 0;
+      hang_at[c] = 0;
+      hung[c] = 0;
+      restored_at[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;
       fault_armed[c] = 0;

@@ -16,10 +16,13 @@ module tb_top;
   localparam int unsigned OffBudget = 16'h04;
   localparam int unsigned OffWeight = 16'h08;
   localparam int unsigned OffLineLimit = 16'h10;
+  localparam int unsigned OffTimeout = 16'h1C;
   localparam int unsigned OffStatus = 16'h20;
   localparam int unsigned OffCommits = 16'h24;
   localparam int unsigned OffRollbacks = 16'h28;
   localparam logic [ApbAddrW-1:0] RegFwBase = 16'h400;
+  localparam logic [ApbAddrW-1:0] RegErrInject = 16'ha00;
+  localparam int unsigned ErrTargetForced = 6;
   localparam logic [31:0] IdValue = 32'h4542_0100;
 
   logic                           clk;
@@ -51,6 +54,10 @@ module tb_top;
   longint signed                  repl_now      [NumPairs];
   longint signed                  skew_max      [NumPairs];
   longint signed                  repl_max      [NumPairs];
+  longint unsigned                skew_full_waits[NumPairs];
+  longint unsigned                ckpt_words_seen[NumCores];
+  longint unsigned                ckpt_words_at_marker[NumCores][$];
+  longint unsigned                repl_full_waits[NumPairs];
 
   // drain use while committed data waits
   longint unsigned                wait_cycles;
@@ -60,7 +67,7 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign irq = '0;
+  initial irq = '0;
 
   eb_top u_dut (
       .clk_i     (clk),
@@ -111,6 +118,7 @@ module tb_top;
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
       dump_ports();
+      dump_status();
       finish_test();
     end
   end
@@ -157,6 +165,56 @@ module tb_top;
     end
   end
 
+  // core-side events the directed tests count: a marker while a write waits, a read of the
+  // last stored line within 4 cycles of a marker, a store that waited for acceptance
+  longint unsigned marker_write_waits[NumCores];
+  longint unsigned marker_reads_after[NumCores];
+  longint unsigned store_waits[NumCores];
+  longint unsigned last_store_line[NumCores];
+  longint unsigned last_marker_cycle[NumCores];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        marker_write_waits[c] = 0;
+        marker_reads_after[c] = 0;
+        store_waits[c] = 0;
+        last_marker_cycle[c] = 0;
+      end else begin
+        if (ctrl_in[c].marker) last_marker_cycle[c] = cycle;
+        if (ctrl_in[c].marker && core_req[c].aw_valid) marker_write_waits[c]++;
+        if (core_req[c].aw_valid && !core_rsp[c].aw_ready) store_waits[c]++;
+        if (core_req[c].aw_valid && core_rsp[c].aw_ready)
+          last_store_line[c] = longint'(core_req[c].aw.addr) >> LineOffW;
+        if (core_req[c].ar_valid && core_rsp[c].ar_ready && last_marker_cycle[c] != 0 &&
+            cycle - last_marker_cycle[c] <= 4 &&
+            (longint'(core_req[c].ar.addr) >> LineOffW) == last_store_line[c])
+          marker_reads_after[c]++;
+      end
+    end
+  end
+
+  // K1: a core presents one request at a time
+  for (genvar c = 0; c < NumCores; c++) begin : g_k1
+    a_one_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(core_req[c].ar_valid && (core_req[c].aw_valid || core_req[c].w_valid)))
+    else fail($sformatf("core %0d presents a read and a write at once (K1)", c));
+  end
+
+  // checkpoint words accepted per core since reset
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        ckpt_words_seen[c] = 0;
+        ckpt_words_at_marker[c].delete();
+      end else begin
+        if (ctrl_in[c].marker) ckpt_words_at_marker[c].push_back(ckpt_words_seen[c]);
+        if (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready) ckpt_words_seen[c]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NumPairs; p++) begin
@@ -169,6 +227,10 @@ module tb_top;
           if (core_rsp[2*p].r_valid && core_req[2*p].r_ready) repl_now[p]++;
           if (core_rsp[2*p+1].r_valid && core_req[2*p+1].r_ready) repl_now[p]--;
         end
+        if (skew_now[p] == longint'(SkewDepth) && core_req[2*p].w_valid && !core_rsp[2*p].w_ready)
+          skew_full_waits[p]++;
+        if (repl_now[p] == longint'(ReplDepth) && reads_out[2*p] > 0 && !core_rsp[2*p].r_valid)
+          repl_full_waits[p]++;
         if (skew_now[p] > skew_max[p]) skew_max[p] = skew_now[p];
         if (repl_now[p] > repl_max[p]) repl_max[p] = repl_now[p];
       end
@@ -228,6 +290,17 @@ module tb_top;
              mgr_req.ar_valid, mgr_rsp.ar_ready, u_mem.writes_out, u_mem.reads_out);
   endtask
 
+  task automatic dump_status();
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [31:0] status, commits, rollbacks;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      u_apb.read(pair_reg(p, OffCommits), commits);
+      u_apb.read(pair_reg(p, OffRollbacks), rollbacks);
+      $display("pair %0d: status 0x%08h (lines %0d, fenced %0b, epoch %0d), commits %0d, rollbacks %0d",
+               p, status, status[26:16], status[1], status[7:4], commits, rollbacks);
+    end
+  endtask
+
   task automatic finish_test();
     for (int p = 0; p < NumPairs; p++) begin
       if (refs[p] != null)
@@ -245,6 +318,10 @@ module tb_top;
             repl_max[p]
         );
     end
+    if (l1_on)
+      for (int c = 0; c < NumCores; c++)
+      $display("core %0d: L1 hits %0d, fills %0d, most fills outstanding at a halt %0d", c,
+               l1_hits[c], l1_fills[c], fills_at_halt_max[c]);
     $display("cycles %0d, manager write beats %0d", cycle, u_mem.w_beats);
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -515,6 +592,8 @@ module tb_top;
       repl_max[p] = 0;
       skew_now[p] = 0;
       repl_now[p] = 0;
+      skew_full_waits[p] = 0;
+      repl_full_waits[p] = 0;
     end
     measure_drain = 0;
     wait_cycles   = 0;
@@ -536,6 +615,14 @@ module tb_top;
       "uc2_contain": test_uc2_contain();
       "uc4_drain": test_uc4_drain();
       "io_mix": test_io_mix();
+      "rollback_many_reads": test_rollback_many_reads();
+      "commit_mismatch": test_commit_mismatch();
+      "commit_mismatch_drift": test_commit_mismatch_drift();
+      "hang_fence": test_hang_fence();
+      "model_read_after_store": test_model_read_after_store();
+      "model_fwd_flush": test_model_fwd_flush();
+      "model_stale_bank": test_model_stale_bank();
+      "model_marker_alloc": test_model_marker_alloc();
       "uc3_replay": uc3_replay_test();
       "io_device_rw": io_device_rw_test();
       "io_rollback_read": io_rollback_read_test();
