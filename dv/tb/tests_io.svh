@@ -1,7 +1,6 @@
   // the page every pair shares for atomics and a device page no domain may use
   localparam longint unsigned IoDevDenied = 64'h8800_6000;
   localparam longint unsigned IoSharedBase = 64'h8900_0000;
-  localparam logic [ApbAddrW-1:0] RegErrInject = 16'hA00;
   localparam logic [ApbAddrW-1:0] RegRasBase = 16'hC00;
   localparam int unsigned RasSrcFirewall = 3;
   localparam int unsigned RasSrcIoLog = 5;

@@ -2,7 +2,6 @@
   localparam logic [ApbAddrW-1:0] RegRasCtrl = 16'hC00 + 16'h3C0;
   localparam int unsigned OffHeadroom = 16'h18;
 
-  logic            [NumIrqs-1:0] irq_drive;
   int unsigned                   irq_pair_of     [NumIrqs];
   longint signed                 irq_expect_count[NumIrqs];
   bit                            irq_disturbed   [NumIrqs];
@@ -15,11 +14,8 @@
   bit                            irq_watch;
   bit                            irq_fenced_pair [NumPairs];
 
-  // the inputs follow irq_drive from the start of every test
   initial begin
-    irq_drive = '0;
     irq_watch = 0;
-    force irq = irq_drive;
     for (int i = 0; i < NumIrqs; i++) begin
       irq_expect_count[i] = -1;
       irq_disturbed[i] = 0;
@@ -116,7 +112,7 @@
       irq_expect_count[i] = -1;
       irq_disturbed[i] = 0;
     end
-    irq_drive = '0;
+    irq <= '0;
     irq_watch = 1;
   endtask
 
@@ -133,9 +129,9 @@
     int unsigned p;
     p = irq_pair_of[id];
     if (p < NumPairs && pair_on[p] && refs[p].irq != null) refs[p].irq.raised(id);
-    irq_drive[id] = 1'b1;
+    irq[id] <= 1'b1;
     repeat (2) @(posedge clk);
-    irq_drive[id] = 1'b0;
+    irq[id] <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -256,10 +252,10 @@
       repeat (1500 + 500 * round) @(posedge clk);
       for (int p = 0; p < NumPairs; p++) begin
         refs[p].irq.raised(NumPairs * round + p);
-        irq_drive[NumPairs*round+p] = 1'b1;
+        irq[NumPairs*round+p] <= 1'b1;
       end
       repeat (2) @(posedge clk);
-      irq_drive = '0;
+      irq <= '0;
     end
     io_finish();
     irq_finish(1);
@@ -401,10 +397,10 @@
     for (int round = 0; round < 3; round++) begin
       for (int p = 0; p < NumPairs; p++) begin
         refs[p].irq.raised(NumPairs * round + p);
-        irq_drive[NumPairs*round+p] = 1'b1;
+        irq[NumPairs*round+p] <= 1'b1;
       end
       repeat (2) @(posedge clk);
-      irq_drive = '0;
+      irq <= '0;
       repeat (1000) @(posedge clk);
     end
     pair_on[0] = 0;
@@ -433,10 +429,10 @@
     repeat (800) @(posedge clk);
     for (int p = 0; p < NumPairs; p++) begin
       refs[p].irq.raised(p);
-      irq_drive[p] = 1'b1;
+      irq[p] <= 1'b1;
     end
     @(posedge clk);
-    irq_drive = '0;
+    irq <= '0;
     stop_cores();
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
@@ -445,7 +441,7 @@
     // the release takes effect at the second edge, the first open cycle follows it
     @(posedge clk);
     @(posedge clk);
-    irq_drive[NumPairs] = 1'b1;
+    irq[NumPairs] <= 1'b1;
     for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
     reload_memory();
     devices = new();
@@ -456,7 +452,7 @@
 
     // the input stays high once enabled, a level is never an edge
     repeat (2000) @(posedge clk);
-    irq_drive[NumPairs] = 1'b0;
+    irq[NumPairs] <= 1'b0;
     repeat (1000) @(posedge clk);
     irq_raise(NumPairs + 1);
     io_finish();
