@@ -548,6 +548,7 @@ package eb_env_pkg;
     axi_resp_e       first_resp    [longint unsigned];
     int unsigned     returns;
     int unsigned     replays;
+    int unsigned     sc_answers;
     bit              spike_values;
     bit              allow_error   [longint unsigned];
     int unsigned     errors_seen;
@@ -718,6 +719,8 @@ package eb_env_pkg;
 
     // a device read, atomic or exclusive access answered to the main core at count index
     function void returned(longint unsigned index, longint unsigned value, axi_resp_e resp);
+      rec_t rec;
+      longint unsigned want;
       returns++;
       if (resp != RespOkay && resp != RespExOkay) errors_seen++;
       if (resp == RespSlvErr && !allow_error.exists(index))
@@ -738,18 +741,37 @@ package eb_env_pkg;
       end
       first_data[index] = value;
       first_resp[index] = resp;
-      if (spike_values && resp == RespOkay && index < owner.trace.n &&
-          is_device(owner.trace.recs[index].addr) && owner.trace.recs[index].rd != 0 &&
-          value != (owner.trace.recs[index].rdval &
-                    ((owner.trace.recs[index].size < 3) ?
-                         (64'd1 << (8 << owner.trace.recs[index].size)) - 1 : ~64'd0)))
+      if (index >= owner.trace.n) return;
+      rec = owner.trace.recs[index];
+      want = rec.rdval & ((rec.size < 3) ? (64'd1 << (8 << rec.size)) - 1 : ~64'd0);
+      if (spike_values && (resp == RespOkay || resp == RespExOkay) && rec.rd != 0 &&
+          (is_device(rec.addr) || rec.kind == KindAmo || rec.kind == KindLr) && value != want)
         fail($sformatf(
-             "pair %0d device read at position %0d returned 0x%0h, the ISA simulator read 0x%0h",
+             "pair %0d %s at position %0d returned 0x%0h, the ISA simulator read 0x%0h",
              pair,
+             rec.kind == KindAmo ? "atomic" : (rec.kind == KindLr ? "load-reserved" : "device read"),
              index,
              value,
-             owner.trace.recs[index].rdval
+             want
              ));
+      if (rec.kind == KindLr && resp != RespExOkay)
+        fail($sformatf("pair %0d load-reserved at position %0d answered %s, not EXOKAY", pair,
+                       index, resp.name()));
+    endfunction
+
+    // a store-conditional's B: EXOKAY when it stored, as the ISA simulator did without
+    // another pair on its line
+    function void sc_result(longint unsigned index, axi_resp_e resp);
+      rec_t rec;
+      sc_answers++;
+      if (index >= owner.trace.n) return;
+      rec = owner.trace.recs[index];
+      if (rec.kind != KindSc)
+        fail($sformatf("pair %0d exclusive write at position %0d, the program has no SC there",
+                       pair, index));
+      else if (spike_values && (resp == RespExOkay) != (rec.rdval == 0))
+        fail($sformatf("pair %0d SC at position %0d answered %s, the ISA simulator %s", pair,
+                       index, resp.name(), rec.rdval == 0 ? "stored" : "failed"));
     endfunction
 
     function void final_check();

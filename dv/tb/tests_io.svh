@@ -174,7 +174,10 @@
         if (core_rsp[2*p].b_valid && core_req[2*p].b_ready && io_wr_order[p].size() > 0) begin
           io_core_req_t entry;
           entry = io_wr_order[p].pop_front();
-          if (entry.size & 32'h100) io_sc_result[p][entry.index] = core_rsp[2*p].b.resp;
+          if (entry.size & 32'h100) begin
+            io_sc_result[p][entry.index] = core_rsp[2*p].b.resp;
+            refs[p].io.sc_result(entry.index, core_rsp[2*p].b.resp);
+          end
         end
         if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready && core_req[2*p].aw.user != '0) begin
           io_core_req_t entry;
@@ -442,29 +445,15 @@
     lr = 0;
     sc = 0;
     for (int unsigned i = 0; i < traces[p].n; i++) begin
-      rec_t rec;
-      rec = traces[p].recs[i];
-      if (rec.kind == KindLr) begin
+      if (traces[p].recs[i].kind == KindLr) begin
         lr++;
-        if (!refs[p].io.first_resp.exists(i)) fail($sformatf("pair %0d LR at position %0d got no answer", p, i));
-        else if (refs[p].io.first_resp[i] != RespExOkay ||
-                 refs[p].io.first_data[i] != (rec.rdval & ((rec.size < 3) ?
-                     (64'd1 << (8 << rec.size)) - 1 : ~64'd0)))
-          fail($sformatf(
-               "pair %0d LR at position %0d answered 0x%0h %s, expected 0x%0h EXOKAY",
-               p,
-               i,
-               refs[p].io.first_data[i],
-               refs[p].io.first_resp[i].name(),
-               rec.rdval
-               ));
+        if (!refs[p].io.first_resp.exists(i))
+          fail($sformatf("pair %0d LR at position %0d got no answer", p, i));
       end
-      if (rec.kind == KindSc) begin
+      if (traces[p].recs[i].kind == KindSc) begin
         sc++;
-        if (!io_sc_result[p].exists(i)) fail($sformatf("pair %0d SC at position %0d got no B", p, i));
-        else if ((io_sc_result[p][i] == RespExOkay) != (rec.rdval == 0))
-          fail($sformatf("pair %0d SC at position %0d answered %s, the ISA simulator %s", p, i,
-                         io_sc_result[p][i].name(), rec.rdval == 0 ? "stored" : "failed"));
+        if (!io_sc_result[p].exists(i))
+          fail($sformatf("pair %0d SC at position %0d got no B", p, i));
       end
     end
     if (lr == 0 || sc == 0) fail($sformatf("pair %0d program has %0d LR and %0d SC", p, lr, sc));
