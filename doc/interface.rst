@@ -160,10 +160,23 @@ same condition, so a line is never allocated for a beat that a marker then
 moves into the next epoch. Cacheable reads are not gated by the limit. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
-cycle for all pairs in round robin. A read is accepted only while the core's
+cycle for all pairs in round robin. The first beat of a cacheable write can be
+accepted in the cycle its AW is accepted. The first beat of a device write or
+atomic is accepted one cycle after its AW at the earliest. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests are accepted
 when they can be compared with the main core's (see Checker).
+
+Three kinds of main-core request must be the first instruction of their epoch:
+a device read, a shared atomic (including a shared load-reserved and
+store-conditional), and the first cacheable store after a device write that
+the same epoch accepted. Such a request is offered to the I/O unit or the
+store buffer only while the main core stands at the first instruction of its
+epoch, that is, while its retired count equals the start count of its epoch
+and is below its limit. Otherwise the block holds the request and closes the
+epoch in front of it (see Closes). The request is never taken by the epoch
+that is closing, not even in the cycle in which the close is requested.
+Private atomics, device writes and other stores are not held.
 
 Checker
 -------
@@ -355,6 +368,7 @@ instruction budget (PAIR_BUDGET)               start count + budget (the normal 
 refused allocation of a presented write        main core's count (in front of the write)
 device read or shared atomic presented         main core's count (in front of the access)
 device write accepted                          max(main, checker count) + 16
+shared atomic or SC that writes                main core's count + 1 (behind the access)
 first ordinary store after a device write      main core's count (in front of the store)
 watermark                                      max(main, checker count) + 16
 reclaim request from a line owner              max(main, checker count) + 16
@@ -365,6 +379,13 @@ WFI with a close requested                     the count at the WFI
 The margin of 16 instructions is ``CloseMargin``. A limit is never raised by a
 close and the end of an epoch is never brought forward while its predecessor
 is still closing. A close in front can also wait for an interrupt (rule Q6).
+
+A close in front is requested for as long as the held request waits away from
+the first instruction of its epoch (see Acceptance). The core then ends the
+epoch at its current count, the held request is offered once the next limit
+lets the core retire again, and it becomes the first instruction of the new
+epoch. A request that already stands at the first instruction of its epoch
+requests no close.
 
 Commit
 ------
@@ -454,27 +475,39 @@ Atomics
 
 In a private region the I/O unit executes an atomic inside the epoch as a
 fwd read, the AMO unit and a normal write, and a replay repeats it. In a
-shared region the atomic closes the epoch in front of it and executes once
-over committed state in this order:
+shared region the atomic closes the epoch in front of it and, once I1, I2 and
+W4 hold, executes once over committed state in this order:
 
-1. allocate the way and quota of its committed line,
+1. allocate the way and quota of its line with a write that enables no byte,
 2. take the line lock,
-3. read the line through fwd (committed lines over memory),
-4. write the new value into the allocated line as committed data,
-5. release the lock.
+3. read the beat through fwd (committed lines over memory),
+4. log the old value and response, write the new value into the allocated
+   line and close the epoch right behind the atomic, so that the epoch holds
+   the atomic alone,
+5. release the lock when that epoch commits and the line becomes committed.
 
 The lock excludes every other pair's shared atomic on the same line and defers
 the commit of every other pair's epoch that holds that line, until step 5.
 Taking the lock after the read would let two pairs read the same old value and
 lose one update. Allocating before the lock avoids the deadlock in which the
-lock defers the commits that would free a way. The committed line is ordered
-after older copies, and the result is logged as in I3 and I4.
+lock defers the commits that would free a way or return borrowed quota. The
+atomic's epoch holds no other line, so its commit is never deferred by another
+pair's lock and a lock is never held across a wait for another lock. The
+committed line is ordered after older copies like every committed line. A
+rollback of the atomic's epoch keeps the lock. The replay finds the logged old
+value (I4), does not read again, writes the same new value and closes behind
+the atomic again. An atomic that writes nothing (a compare that fails or a read
+that returns an error) releases the lock at once, and its empty line drains
+with no strobe set.
 
-A shared load-reserved sets a reservation for the pair and line. Another
-pair's commit of a line with that address, or its shared atomic on it, clears
-the reservation. A shared store-conditional succeeds only while the
-reservation holds. Its outcome is logged as in I3 and I4, so a replay that
-reaches it gets the first outcome and writes nothing again.
+A shared load-reserved executes once over committed state like a device read.
+It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
+the pair and line. Another pair's commit of an epoch that holds a line with
+that address, or another pair's lock on it, clears the reservation. A shared
+store-conditional takes the lock like an atomic and succeeds only if the
+reservation holds when the lock is taken. It clears the reservation, and its
+outcome is logged as in I3 and I4, so a replay that reaches it gets the first
+outcome and writes the same data again only if it succeeded.
 
 Atomic operations
 -----------------
@@ -535,7 +568,10 @@ error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
 An entry is dropped at the commit that takes the committed count past its
 access, and every entry is dropped when the pair is fenced. A device read is
 issued when its entry is allocated, and the entry takes its data even if the
-pair rolls back in between.
+pair rolls back in between. A shared atomic, load-reserved or
+store-conditional fills its entry with one beat in the cycle after its read
+(or, for a store-conditional, its lock) completes, and a halt in that cycle
+leaves it without an entry, so its replay runs as a first run.
 
 The hold queue holds 16 device write beats. A device write closes its epoch
 with the margin of 16 instructions (W1), so an epoch of single-beat register

@@ -37,7 +37,6 @@ module tb_compare;
   logic        [TimeoutW-1:0] stall_timeout;
   logic                       halt;
   logic                       discard;
-  logic                       force_mm;
   inj_cfg_t                   inj;
   logic                       inj_done;
   cmp_status_t                status;
@@ -80,7 +79,6 @@ module tb_compare;
       .stall_timeout_i  (stall_timeout),
       .halt_i           (halt),
       .discard_i        (discard),
-      .force_mismatch_i (force_mm),
       .inj_i            (inj),
       .inj_done_o       (inj_done),
       .status_o         (status),
@@ -573,6 +571,15 @@ module tb_compare;
     repeat (4) cycle();
   endtask
 
+  // no signature result exists until both cores' checkpoints of an epoch were taken
+  task automatic expect_no_signature(string what);
+    if (status.sig_valid || status.sig_equal) begin
+      $error("%s: a signature result (valid %0b equal %0b) before any checkpoint", what,
+             status.sig_valid, status.sig_equal);
+      errors++;
+    end
+  endtask
+
   task automatic expect_no_mismatch(string what);
     if (mm_seen) begin
       $error("%s: unexpected mismatch kind %0d addr %h", what, mm_seen_kind, mm_seen_addr);
@@ -894,15 +901,50 @@ module tb_compare;
     end
   endtask
 
+  // one forced mismatch per arming, for the armed pair only
+  task automatic arm_force(pair_t pair, int hold, int expect_done, string what);
+    inj_seen = 0;
+    @(negedge clk);
+    inj = '0;
+    inj.arm = 1'b1;
+    inj.target = InjMismatch;
+    inj.pair = pair;
+    #1;
+    if (inj_done) inj_seen++;
+    repeat (hold) cycle();
+    if (inj_seen != expect_done) begin
+      $error("%s: inj_done pulsed %0d times, expected %0d", what, inj_seen, expect_done);
+      errors++;
+    end
+  endtask
+
   task automatic test_force();
     do_discard();
-    @(negedge clk);
-    force_mm = 1;
-    cycle();
-    force_mm = 0;
+    arm_force(pair_t'(1), 6, 0, "force for another pair");
+    inj = '0;
     repeat (3) cycle();
+    expect_no_mismatch("force for another pair");
+
+    arm_force('0, 6, 1, "force");
     if (!mm_seen || mm_seen_kind != ErrForced) begin
       $error("forced mismatch not reported");
+      errors++;
+    end
+    do_discard();
+    repeat (6) cycle();
+    if (inj_seen != 1) begin
+      $error("force: the arming fired %0d times", inj_seen);
+      errors++;
+    end
+    expect_no_mismatch("force held armed after discard");
+    inj = '0;
+    repeat (2) cycle();
+
+    arm_force('0, 1, 1, "force rearmed");
+    inj = '0;
+    repeat (3) cycle();
+    if (!mm_seen || mm_seen_kind != ErrForced) begin
+      $error("rearmed forced mismatch not reported");
       errors++;
     end
     do_discard();
@@ -967,6 +1009,7 @@ module tb_compare;
         $error("reset: a ready is high while reset is asserted");
         errors++;
       end
+      expect_no_signature("reset: in reset");
       @(negedge clk);
       #1;
     end
@@ -981,6 +1024,7 @@ module tb_compare;
       $error("reset: the first cycle after reset does not accept");
       errors++;
     end
+    expect_no_signature("reset: first cycle after reset");
     observe();
     set_policy(100, 100, 100, 100, 100, 100, 100, -1);
     run_until_drained("first access after reset", 300);
@@ -1045,7 +1089,6 @@ module tb_compare;
     rst_n = 0;
     halt = 0;
     discard = 0;
-    force_mm = 0;
     inj = '0;
     epoch_main = '0;
     epoch_chk = '0;
@@ -1053,7 +1096,13 @@ module tb_compare;
     idle_inputs();
     clear_model();
     repeat (3) @(negedge clk);
+    expect_no_signature("in reset");
     rst_n = 1;
+    repeat (4) begin
+      #1;
+      expect_no_signature("after reset");
+      @(negedge clk);
+    end
 
     test_skew_fill();
     test_random(300, 150, "random");
