@@ -445,6 +445,9 @@ module eb_core_model
       if (req.w_valid && core_rsp_i.w_ready) begin
         req.w_valid = 1'b0;
         op_w_done   = 1;
+        if (!IsChecker && state != StHalted && !ctrl_i.halt && count >= ctrl_i.limit)
+          fail($sformatf("core %0d write beat accepted at count %0d with limit %0d", CoreIdx,
+                         count, ctrl_i.limit));
       end
       if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
         ctl.ckpt_valid = 1'b0;
@@ -851,8 +854,10 @@ module eb_core_model
           req.w_valid = 1'b1;
           start_op(OpIrq, 1);
           owed_b.push_back(BStore);
-        end else if (!stalled && !op_active && state == StOpen && pos < trace.n &&
-                     count < ctrl_i.limit && !(irq_pend && count == irq_pend_count) &&
+        end else if (!stalled && !op_active && (state == StOpen || writes_at_limit) &&
+                     pos < trace.n && !(irq_pend && count == irq_pend_count) &&
+                     (count < ctrl_i.limit ||
+                      (writes_at_limit && count == ctrl_i.limit && trace.recs[pos].kind == KindStore)) &&
                      trace.recs[pos].kind inside {KindStore, KindAmo, KindSc}) begin
           rec_t rec;
           rec = trace.recs[pos];

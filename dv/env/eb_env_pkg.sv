@@ -421,6 +421,9 @@ package eb_env_pkg;
   int unsigned read_slots;
   int unsigned lookahead;
   bit l1_on;
+
+  // a store may be presented with the count at the limit, ahead of the marker
+  bit writes_at_limit;
   int unsigned fills_at_halt_max[NumCores];
   int unsigned fills_out[NumCores];
   int unsigned reads_out[NumCores];
@@ -479,6 +482,7 @@ package eb_env_pkg;
     read_slots = LoadSlots;
     lookahead = Lookahead;
     l1_on = 0;
+    writes_at_limit = 0;
     wfi_end = 0;
     stall_len = 0;
     dev_regions = 0;

@@ -183,7 +183,9 @@ module tb_top;
       end else begin
         if (ctrl_in[c].marker) last_marker_cycle[c] = cycle;
         if (ctrl_in[c].marker && core_req[c].aw_valid) marker_write_waits[c]++;
-        if (core_req[c].aw_valid && !core_rsp[c].aw_ready) store_waits[c]++;
+        if ((core_req[c].aw_valid && !core_rsp[c].aw_ready) ||
+            (core_req[c].w_valid && !core_rsp[c].w_ready))
+          store_waits[c]++;
         if (core_req[c].aw_valid && core_rsp[c].aw_ready)
           last_store_line[c] = longint'(core_req[c].aw.addr) >> LineOffW;
         if (core_req[c].ar_valid && core_rsp[c].ar_ready && last_marker_cycle[c] != 0 &&

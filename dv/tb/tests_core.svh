@@ -536,6 +536,7 @@ endtask
 task automatic test_model_marker_alloc();
   select_pairs("raw_store", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 61;
+  writes_at_limit = 1;
   run_programs();
   for (int p = 0; p < NumPairs; p++) begin
     $display("core %0d: %0d markers while a write was presented", 2 * p,
