@@ -2,6 +2,7 @@
 """Runs the unit and top-level tests in parallel and prints one line a test."""
 import argparse
 import concurrent.futures
+import json
 import os
 import subprocess
 import sys
@@ -76,6 +77,17 @@ def main():
     os.makedirs(opts.logdir, exist_ok=True)
     known = {row[0]: " ".join(row[1:]) for row in read_table(os.path.join(ROOT, "dv", "tests", "known_failing.txt"))}
     tests = [t for t in collect() if opts.filter in t[0]]
+
+    # longest first, so the long runs do not end the suite alone: the run times of the last
+    # run in this log folder if there is one, else large-build runs ahead of the others
+    times_path = os.path.join(opts.logdir, "run_times.json")
+    try:
+        with open(times_path) as handle:
+            last_times = json.load(handle)
+    except (OSError, ValueError):
+        last_times = {}
+    tests.sort(key=lambda t: -last_times.get(t[0], 1000.0 if "/large/" in t[0] else 100.0))
+    times = dict(last_times)
     if not tests:
         print("no test found")
         print("0 passed, 1 failed")
@@ -83,6 +95,7 @@ def main():
     passed = failed = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         for name, ok, why, secs, log in pool.map(lambda t: run(t, opts.timeout, opts.logdir), tests):
+            times[name] = round(secs, 1)
             base = name.rsplit("/s", 1)[0]
             if ok:
                 passed += 1
@@ -95,6 +108,8 @@ def main():
                     print(f"KNOWN {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
                 else:
                     print(f"FAIL  {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
+    with open(times_path, "w") as handle:
+        json.dump(times, handle, indent=1, sort_keys=True)
     print(f"{failed - listed} unlisted failures, {listed} failures listed as known issues")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed - listed else 0

@@ -123,6 +123,32 @@ module tb_top;
     end
   end
 
+  // a run where no core retires and the manager port is idle for ProgressLimit cycles
+  // is stuck, so it ends there instead of at the watchdog
+  localparam longint unsigned ProgressLimit = 40000;
+  longint unsigned last_progress;
+  count_t          last_retired[NumCores];
+
+  always @(posedge clk) begin
+    bit running;
+    running = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (core_run[c]) running = 1;
+      if (ctrl_in[c].retired !== last_retired[c]) begin
+        last_retired[c] = ctrl_in[c].retired;
+        last_progress = cycle;
+      end
+    end
+    if (u_mem.last_activity > last_progress) last_progress = u_mem.last_activity;
+    if (!rst_n || !running) last_progress = cycle;
+    if (cycle - last_progress > ProgressLimit) begin
+      fail($sformatf("no core retired and the manager port was idle for %0d cycles", ProgressLimit));
+      dump_ports();
+      dump_status();
+      finish_test();
+    end
+  end
+
   // nothing is accepted while reset is asserted, each port reported once
   bit reset_flagged[NumCores+1];
 
