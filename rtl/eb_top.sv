@@ -21,10 +21,7 @@ module eb_top
     output apb_rsp_t apb_rsp_o,
 
     // interrupts and escalation
-    // verilator lint_off UNUSEDSIGNAL
-    // interrupt inputs are taken by the interrupt unit, which this build does not contain
     input  logic [ NumIrqs-1:0] irq_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic [NumPairs-1:0] nmi_o,
     output logic                fault_no
 );
@@ -119,6 +116,20 @@ module eb_top
   logic [NumPairs-1:0] restore_err;
   logic ckpt_inj_done;
 
+  // device accesses
+  line_cnt_t [NumPairs-1:0] undrained;
+  logic [NumPairs-1:0] dwr_valid;
+  mwr_req_t [NumPairs-1:0] dwr;
+  logic [NumPairs-1:0] dwr_ready;
+  logic [NumPairs-1:0] dwr_rsp_valid;
+  mwr_rsp_t dwr_rsp;
+  logic [NumPairs-1:0] ird_valid;
+  mrd_req_t [NumPairs-1:0] ird;
+  logic [NumPairs-1:0] ird_ready;
+  logic ird_rsp_valid;
+  pair_t ird_rsp_pair;
+  mrd_rsp_t ird_rsp;
+
   // per-pair state
   logic [NumPairs-1:0] halt;
   logic [NumPairs-1:0] fenced;
@@ -137,22 +148,33 @@ module eb_top
   err_evt_t sbuf_ecc;
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
-  logic [NumPairs-1:0] io_req_valid;
-  io_req_t [NumPairs-1:0] io_req;
-  logic [NumPairs-1:0] io_rsp_ready;
-  line_cnt_t [NumPairs-1:0] undrained;
-  logic [NumPairs-1:0] dwr_ready;
-  logic [NumPairs-1:0] dwr_rsp_valid;
-  mwr_rsp_t dwr_rsp;
-  logic [NumPairs-1:0] ird_ready;
-  logic ird_rsp_valid;
-  pair_t ird_rsp_pair;
-  mrd_rsp_t ird_rsp;
-  irq_route_t [NumIrqs-1:0] irq_route;
-  epoch_view_t [NumPairs-1:0] view;
+  err_evt_t [NumPairs-1:0] io_err;
   logic locked;
   regwin_req_t ras_req;
   // verilator lint_on UNUSEDSIGNAL
+
+  // interrupt delivery
+  irq_route_t [NumIrqs-1:0] irq_route;
+  epoch_view_t [NumPairs-1:0] view;
+  count_t [NumCores-1:0] core_retired;
+  count_t [NumCores-1:0] core_limit;
+  logic [NumPairs-1:0] irq_valid;
+  irq_id_t [NumPairs-1:0] irq_id;
+  count_t [NumPairs-1:0] irq_count;
+  logic [NumPairs-1:0] irq_close;
+  logic [NumPairs-1:0] front_hold;
+  logic [NumPairs-1:0] irq_fatal;
+  logic irq_inj_done;
+  // the ras interrupt is raised by the error unit, which this build does not contain
+  logic ras_irq;
+  pair_t ras_pair;
+  // verilator lint_off UNUSEDSIGNAL
+  // interrupt log ecc events, for the error unit
+  err_evt_t irq_ecc;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ras_irq  = 1'b0;
+  assign ras_pair = '0;
 
   // registers
   eb_csr u_csr (
@@ -198,7 +220,8 @@ module eb_top
                            (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrSbufEcc);
   end
 
-  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch);
+  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch)
+      || irq_inj_done;
 
   // pairs
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -234,20 +257,24 @@ module eb_top
         .rd_rsp_valid_i      (rd_rsp_valid[p]),
         .rd_rsp_i            (rd_rsp[p]),
         .rd_rsp_ready_o      (rd_rsp_ready[p]),
-        // device accesses wait: the i/o unit is not part of this build
-        .io_req_valid_o      (io_req_valid[p]),
-        .io_req_o            (io_req[p]),
-        .io_req_ready_i      (1'b0),
-        .io_rsp_valid_i      (1'b0),
-        .io_rsp_i            ('0),
-        .io_rsp_ready_o      (io_rsp_ready[p]),
+        .undrained_i         (undrained[p]),
+        .dwr_valid_o         (dwr_valid[p]),
+        .dwr_o               (dwr[p]),
+        .dwr_ready_i         (dwr_ready[p]),
+        .dwr_rsp_valid_i     (dwr_rsp_valid[p]),
+        .dwr_rsp_i           (dwr_rsp),
+        .ird_valid_o         (ird_valid[p]),
+        .ird_o               (ird[p]),
+        .ird_ready_i         (ird_ready[p]),
+        .ird_rsp_valid_i     (ird_rsp_valid && (ird_rsp_pair == pair_t'(p))),
+        .ird_rsp_i           (ird_rsp),
+        // no line lock of another pair defers a commit: shared atomics take no lock in this build
         .commit_defer_i      (1'b0),
-        // no interrupt delivery: the interrupt unit is not part of this build
-        .irq_valid_i         (1'b0),
-        .irq_id_i            ('0),
-        .irq_count_i         ('0),
-        .irq_close_i         (1'b0),
-        .front_hold_i        (1'b0),
+        .irq_valid_i         (irq_valid[p]),
+        .irq_id_i            (irq_id[p]),
+        .irq_count_i         (irq_count[p]),
+        .irq_close_i         (irq_close[p]),
+        .front_hold_i        (front_hold[p]),
         .wm_close_i          (wm_close[p]),
         .reclaim_close_i     (reclaim_close[p]),
         .ckpt_ready_main_i   (ckpt_ready[2*p]),
@@ -264,7 +291,7 @@ module eb_top
         .restore_err_i       (restore_err[p]),
         .force_mismatch_i    (force_mismatch[p]),
         .uncorr_i            (sbuf_uncorr[p]),
-        .fatal_i             (sbuf_fatal[p]),
+        .fatal_i             (sbuf_fatal[p] || irq_fatal[p]),
         .commit_o            (commit[p]),
         .commit_epoch_o      (commit_epoch[p]),
         .discard_o           (discard[p]),
@@ -279,13 +306,16 @@ module eb_top
         .chk_err_o           (chk_err[p]),
         .mismatch_o          (mismatch[p]),
         .cmp_ecc_o           (cmp_ecc[p]),
-        .epoch_err_o         (epoch_err[p])
+        .epoch_err_o         (epoch_err[p]),
+        .io_err_o            (io_err[p])
     );
 
-    // checkpoint streams of both cores
+    // checkpoint streams of both cores, counts and limits for the interrupt unit
     for (genvar r = 0; r < 2; r++) begin : g_core
-      assign ckpt_valid[2*p+r] = ctrl_i[2*p+r].ckpt_valid;
-      assign ckpt_data[2*p+r]  = ctrl_i[2*p+r].ckpt_data;
+      assign ckpt_valid[2*p+r]   = ctrl_i[2*p+r].ckpt_valid;
+      assign ckpt_data[2*p+r]    = ctrl_i[2*p+r].ckpt_data;
+      assign core_retired[2*p+r] = ctrl_i[2*p+r].retired;
+      assign core_limit[2*p+r]   = ctrl_o[2*p+r].limit;
     end
 
     // status towards the registers
@@ -407,9 +437,8 @@ module eb_top
       .line_ready_o   (drain_line_ready),
       .free_valid_o   (drain_free_valid),
       .free_o         (drain_free),
-      // no released device writes or device reads without the i/o unit
-      .dwr_valid_i    ('0),
-      .dwr_i          ('0),
+      .dwr_valid_i    (dwr_valid),
+      .dwr_i          (dwr),
       .dwr_ready_o    (dwr_ready),
       .dwr_rsp_valid_o(dwr_rsp_valid),
       .dwr_rsp_o      (dwr_rsp),
@@ -419,8 +448,8 @@ module eb_top
       .frd_rsp_valid_o(frd_rsp_valid),
       .frd_rsp_pair_o (frd_rsp_pair),
       .frd_rsp_o      (frd_rsp),
-      .ird_valid_i    ('0),
-      .ird_i          ('0),
+      .ird_valid_i    (ird_valid),
+      .ird_i          (ird),
       .ird_ready_o    (ird_ready),
       .ird_rsp_valid_o(ird_rsp_valid),
       .ird_rsp_pair_o (ird_rsp_pair),
@@ -448,6 +477,31 @@ module eb_top
       .inj_i          (inj),
       .inj_done_o     (ckpt_inj_done),
       .ecc_o          (ckpt_ecc)
+  );
+
+  // interrupts
+  eb_irq u_irq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .irq_i       (irq_i),
+      .route_i     (irq_route),
+      .ras_irq_i   (ras_irq),
+      .ras_pair_i  (ras_pair),
+      .view_i      (view),
+      .active_i    (active),
+      .halt_i      (halt),
+      .fenced_i    (fenced),
+      .retired_i   (core_retired),
+      .limit_i     (core_limit),
+      .irq_valid_o (irq_valid),
+      .irq_id_o    (irq_id),
+      .irq_count_o (irq_count),
+      .irq_close_o (irq_close),
+      .front_hold_o(front_hold),
+      .inj_i       (inj),
+      .inj_done_o  (irq_inj_done),
+      .ecc_o       (irq_ecc),
+      .fatal_o     (irq_fatal)
   );
 
   // escalation and the ras window answer as the error unit is absent

@@ -23,6 +23,24 @@ CASES_SRC_raw_load := raw.c
 CASES_DEF_raw_load := -DSTORE_BYTE=0 -DLOAD_BACK
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
+# device accesses, atomics and interrupts
+CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
+CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock
+CASES_SRC_io_dev := io_dev.c
+CASES_SRC_io_denied := io_dev.c
+CASES_DEF_io_denied := -DIO_DENIED -DROUNDS=8
+CASES_SRC_io_doorbell := io_doorbell.c
+CASES_SRC_io_setfill := io_setfill.c
+CASES_SRC_irq_traffic := irq_traffic.c
+CASES_SRC_io_amo := io_amo.c
+CASES_SRC_io_amo_shared := io_amo.c
+CASES_DEF_io_amo_shared := -DAMO_SHARED
+CASES_SRC_io_lrsc := io_lrsc.c
+CASES_SRC_io_lrsc_shared := io_lrsc.c
+CASES_DEF_io_lrsc_shared := -DAMO_SHARED
+CASES_SRC_io_race := io_race.c
+CASES_SRC_io_spinlock := io_spinlock.c
+
 # every pair runs from its own 16 MB window
 CASES_PAIRS := 0 1 2 3
 CASES_BASE_0 := 0x80000000
@@ -31,7 +49,7 @@ CASES_BASE_2 := 0x82000000
 CASES_BASE_3 := 0x83000000
 
 define CASES_RULE
-$(CASES_OUT)/$(1)_p$(2).elf: $(CASES_DIR)/$(CASES_SRC_$(1)) $(CASES_DIR)/crt.S $(CASES_DIR)/link.ld
+$(CASES_OUT)/$(1)_p$(2).elf: $(CASES_DIR)/$(CASES_SRC_$(1)) $(CASES_DIR)/crt.S $(CASES_DIR)/link.ld $(CASES_DIR)/io.h
 	@mkdir -p $(CASES_OUT)
 	$(CASES_CC) $(CASES_CFLAGS) $(CASES_DEF_$(1)) -T $(CASES_DIR)/link.ld \
 	  -Wl,--defsym=eb_base=$(CASES_BASE_$(2)) -o $$@ $(CASES_DIR)/crt.S $(CASES_DIR)/$(CASES_SRC_$(1))
