@@ -123,6 +123,32 @@ module tb_top;
     end
   end
 
+  // a run where no core retires and the manager port is idle for ProgressLimit cycles
+  // is stuck, so it ends there instead of at the watchdog
+  localparam longint unsigned ProgressLimit = 40000;
+  longint unsigned last_progress;
+  count_t          last_retired[NumCores];
+
+  always @(posedge clk) begin
+    bit running;
+    running = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (core_run[c]) running = 1;
+      if (ctrl_in[c].retired !== last_retired[c]) begin
+        last_retired[c] = ctrl_in[c].retired;
+        last_progress = cycle;
+      end
+    end
+    if (u_mem.last_activity > last_progress) last_progress = u_mem.last_activity;
+    if (!rst_n || !running) last_progress = cycle;
+    if (cycle - last_progress > ProgressLimit) begin
+      fail($sformatf("no core retired and the manager port was idle for %0d cycles", ProgressLimit));
+      dump_ports();
+      dump_status();
+      finish_test();
+    end
+  end
+
   // nothing is accepted while reset is asserted, each port reported once
   bit reset_flagged[NumCores+1];
 
@@ -183,7 +209,9 @@ module tb_top;
       end else begin
         if (ctrl_in[c].marker) last_marker_cycle[c] = cycle;
         if (ctrl_in[c].marker && core_req[c].aw_valid) marker_write_waits[c]++;
-        if (core_req[c].aw_valid && !core_rsp[c].aw_ready) store_waits[c]++;
+        if ((core_req[c].aw_valid && !core_rsp[c].aw_ready) ||
+            (core_req[c].w_valid && !core_rsp[c].w_ready))
+          store_waits[c]++;
         if (core_req[c].aw_valid && core_rsp[c].aw_ready)
           last_store_line[c] = longint'(core_req[c].aw.addr) >> LineOffW;
         if (core_req[c].ar_valid && core_rsp[c].ar_ready && last_marker_cycle[c] != 0 &&
