@@ -125,6 +125,8 @@ module eb_capture
   req_class_e       aw_cls;
   err_kind_e        aw_err;
   axi_resp_e        aw_resp;
+  logic             aw_burst_ok;
+  logic             aw_atomic;
   logic             aw_push_ready;
   logic             aw_fire;
   logic             aw_head_valid;
@@ -132,29 +134,87 @@ module eb_capture
   logic             aw_pop;
   logic       [1:0] aw_cnt;
 
+  assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
+
   eb_capture_class u_aw_class (
-      .addr_i  (axi_req_i.aw.addr),
-      .len_i   (axi_req_i.aw.len),
-      .size_i  (axi_req_i.aw.size),
-      .burst_i (axi_req_i.aw.burst),
-      .atomic_i(axi_req_i.aw.lock || (axi_req_i.aw.user != '0)),
-      .fw_i    (fw_i),
-      .domain_i(domain_i),
-      .cls_o   (aw_cls),
-      .err_o   (aw_err),
-      .resp_o  (aw_resp)
+      .addr_i    (axi_req_i.aw.addr),
+      .len_i     (axi_req_i.aw.len),
+      .size_i    (axi_req_i.aw.size),
+      .burst_i   (axi_req_i.aw.burst),
+      .atomic_i  (aw_atomic),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (aw_cls),
+      .err_o     (aw_err),
+      .resp_o    (aw_resp),
+      .burst_ok_o(aw_burst_ok)
   );
+
+  // page of the last aw
+  // a write beat is taken with its aw only when the aw stays in the page of the core's previous
+  // aw, whose region is looked up from the register; the lookup of a new page is too slow for
+  // the beat's own cycle, so such a write waits one cycle in the fifo
+  localparam logic [2:0] FullSize = 3'($clog2(StrbW));
+
+  logic       [AddrW-1:RegionGranW] page_q;
+  logic                             page_valid_q;
+  logic                             page_hit;
+  req_class_e                       page_cls;
+  err_kind_e                        page_err;
+  axi_resp_e                        page_resp;
+  err_kind_e                        bypass_err;
+  axi_resp_e                        bypass_resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_q       <= '0;
+      page_valid_q <= 1'b0;
+    end else if (aw_fire) begin
+      page_q       <= axi_req_i.aw.addr[AddrW-1:RegionGranW];
+      page_valid_q <= 1'b1;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  // the page lookup takes a legal shape, the burst check is the incoming aw's own
+  eb_capture_class u_page_class (
+      .addr_i    ({page_q, RegionGranW'(0)}),
+      .len_i     (8'd0),
+      .size_i    (FullSize),
+      .burst_i   (BurstIncr),
+      .atomic_i  (aw_atomic),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (page_cls),
+      .err_o     (page_err),
+      .resp_o    (page_resp),
+      .burst_ok_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign page_hit = page_valid_q && (axi_req_i.aw.addr[AddrW-1:RegionGranW] == page_q);
+
+  always_comb begin
+    bypass_err  = page_err;
+    bypass_resp = page_resp;
+    if ((page_err == ErrNone) && !aw_burst_ok) begin
+      bypass_err  = ErrBurst;
+      bypass_resp = RespSlvErr;
+    end
+  end
 
   assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok_i || halt_i);
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   logic aw_fifo_valid;
   aw_entry_t aw_fifo_head;
+  logic w_head_valid;
   assign aw_head_valid = aw_fifo_valid || aw_fire;
+  assign w_head_valid = aw_fifo_valid || (aw_fire && page_hit);
   assign aw_head = aw_fifo_valid ? aw_fifo_head : aw_entry_t'{
           aw: axi_req_i.aw,
-          cls: aw_cls,
-          err: aw_err,
-          resp: aw_resp
+          cls: page_cls,
+          err: bypass_err,
+          resp: bypass_resp
       };
 
   eb_fifo #(
@@ -184,18 +244,22 @@ module eb_capture
   logic             ar_pop;
   logic       [1:0] ar_cnt;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // a read is always classified in full before it is dispatched
   eb_capture_class u_ar_class (
-      .addr_i  (axi_req_i.ar.addr),
-      .len_i   (axi_req_i.ar.len),
-      .size_i  (axi_req_i.ar.size),
-      .burst_i (axi_req_i.ar.burst),
-      .atomic_i(axi_req_i.ar.lock),
-      .fw_i    (fw_i),
-      .domain_i(domain_i),
-      .cls_o   (ar_cls),
-      .err_o   (ar_err),
-      .resp_o  (ar_resp)
+      .addr_i    (axi_req_i.ar.addr),
+      .len_i     (axi_req_i.ar.len),
+      .size_i    (axi_req_i.ar.size),
+      .burst_i   (axi_req_i.ar.burst),
+      .atomic_i  (axi_req_i.ar.lock),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (ar_cls),
+      .err_o     (ar_err),
+      .resp_o    (ar_resp),
+      .burst_ok_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign axi_rsp_o.ar_ready = ar_push_ready && !err_hold_q.valid;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
@@ -248,31 +312,38 @@ module eb_capture
   assign err_o = err_q;
 
   // requests waiting for a response
-  logic            rd_alloc;
-  rsp_dest_e       rd_alloc_dest;
-  logic            rd_room;
-  logic            wr_alloc;
-  logic            wr_room;
-  logic            rsp_idle;
+  logic                  rd_alloc;
+  rsp_dest_e             rd_alloc_dest;
+  core_id_t              rd_alloc_id;
+  seq_t                  rd_alloc_seq;
+  logic                  rd_alloc_by_write;
+  logic      [BeatW-1:0] rd_alloc_beats;
+  axi_resp_e             rd_alloc_resp;
+  logic                  rd_room;
+  logic                  wr_alloc;
+  logic                  wr_room;
+  logic                  rsp_idle;
 
   // write beats
   // a write for the i/o unit leaves from the registered head alone, which keeps the aw input and
   // its classification off the request path; a cacheable write still takes its first beat in the
   // cycle its aw is accepted
-  logic      [7:0] beat_q;
-  logic            w_last;
-  logic            w_err;
-  logic            w_to_sb;
-  logic            w_room;
-  logic            w_live;
-  logic            w_fire;
-  logic            w_front_wait;
-  logic            w_io_head;
-  logic            w_io_last;
-  logic            w_io_front_wait;
-  logic            w_io_want;
-  addr_t           beat_addr;
-  addr_t           io_beat_addr;
+  logic      [      7:0] beat_q;
+  logic                  w_last;
+  logic                  w_err;
+  logic                  w_to_sb;
+  logic                  w_room;
+  logic                  w_returns;
+  logic                  w_rd_alloc;
+  logic                  w_live;
+  logic                  w_fire;
+  logic                  w_front_wait;
+  logic                  w_io_head;
+  logic                  w_io_last;
+  logic                  w_io_front_wait;
+  logic                  w_io_want;
+  addr_t                 beat_addr;
+  addr_t                 io_beat_addr;
 
   function automatic addr_t beat_address(addr_t start_addr, axi_burst_e burst,
                                          logic [BeatIdxW-1:0] len, logic [7:0] beat);
@@ -289,21 +360,24 @@ module eb_capture
     return addr;
   endfunction
 
+  // an atomic that returns a value (AWATOP[5] set) also owes an r beat
+  assign w_returns = aw_head.aw.user[AtopW-1];
   assign w_last = (beat_q == aw_head.aw.len);
   assign w_err = (aw_head.err != ErrNone);
   assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
-  assign w_room = !w_last || wr_room;
-  assign w_live = aw_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
+  assign w_room = (!w_last || wr_room) && (!w_returns || rd_room);
+  assign w_live = w_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
 
   assign w_io_head = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
                      (aw_fifo_head.cls != ClsCache);
   assign w_io_last = (beat_q == aw_fifo_head.aw.len);
   assign w_io_want = w_io_head && axi_req_i.w_valid && !halt_i && retire_ok_i &&
-                     (!w_io_last || wr_room) && !w_io_front_wait;
+                     (!w_io_last || wr_room) &&
+                     (!aw_fifo_head.aw.user[AtopW-1] || rd_room) && !w_io_front_wait;
 
   always_comb begin
     axi_rsp_o.w_ready = 1'b0;
-    if (aw_head_valid && w_room) begin
+    if (w_head_valid && w_room) begin
       if (halt_i) begin
         axi_rsp_o.w_ready = 1'b1;
       end else if (w_err) begin
@@ -409,10 +483,12 @@ module eb_capture
   logic ar_cache;
   logic ar_live;
   logic ar_front_wait;
+  logic ar_yield;
 
   assign ar_err_head = (ar_head.err != ErrNone);
   assign ar_cache = (ar_head.cls == ClsCache);
   assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room && !ar_front_wait &&
+                   !ar_yield &&
                    (ar_cache || (retire_ok_i && !w_io_want));
 
   assign fwd_req_valid_o = !Checker && ar_live && ar_cache && cmp_rd_ready_i;
@@ -459,13 +535,32 @@ module eb_capture
 
   assign ar_io_valid = !Checker && ar_live && !ar_cache && cmp_rd_ready_i;
   assign ar_sent = cmp_rd_valid_o && cmp_rd_ready_i;
-  assign ar_drop = ar_head_valid && rd_room && (halt_i || ar_err_head);
+  assign ar_drop = ar_head_valid && rd_room && !ar_yield && (halt_i || ar_err_head);
   assign ar_pop = ar_sent || ar_drop;
-  assign rd_alloc = ar_pop;
+
+  // the read tracker takes one entry a cycle, so reads wait while an atomic that returns a value
+  // stands at the write head
+  assign ar_yield = w_head_valid && w_returns;
+  assign w_rd_alloc = w_fire && w_last && w_returns;
+  assign rd_alloc = ar_pop || w_rd_alloc;
 
   always_comb begin
     rd_alloc_dest = DestLocal;
-    if (ar_sent) begin
+    rd_alloc_id = ar_head.ar.id;
+    rd_alloc_seq = rd_seq_q;
+    rd_alloc_by_write = 1'b0;
+    rd_alloc_beats = BeatW'(ar_head.ar.len) + BeatW'(1);
+    rd_alloc_resp = halt_i ? RespOkay : ar_head.resp;
+    if (w_rd_alloc) begin
+      rd_alloc_id = aw_head.aw.id;
+      rd_alloc_seq = wr_seq_q;
+      rd_alloc_by_write = 1'b1;
+      rd_alloc_beats = BeatW'(1);
+      rd_alloc_resp = halt_i ? RespOkay : aw_head.resp;
+      if (!halt_i && !w_err) begin
+        rd_alloc_dest = Checker ? DestCmp : DestIo;
+      end
+    end else if (ar_sent) begin
       if (Checker) begin
         rd_alloc_dest = DestCmp;
       end else if (ar_cache) begin
@@ -570,46 +665,47 @@ module eb_capture
       .WrEntries(WrEntries),
       .BeatW    (BeatW)
   ) u_rsp (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .halt_i          (halt_i),
-      .gen_i           (gen_q),
-      .rd_alloc_i      (rd_alloc),
-      .rd_alloc_id_i   (ar_head.ar.id),
-      .rd_alloc_dest_i (rd_alloc_dest),
-      .rd_alloc_seq_i  (rd_seq_q),
-      .rd_alloc_beats_i(BeatW'(ar_head.ar.len) + BeatW'(1)),
-      .rd_alloc_resp_i (halt_i ? RespOkay : ar_head.resp),
-      .rd_room_o       (rd_room),
-      .wr_alloc_i      (wr_alloc),
-      .wr_alloc_id_i   (aw_head.aw.id),
-      .wr_alloc_dest_i (wr_alloc_dest),
-      .wr_alloc_seq_i  (wr_seq_q),
-      .wr_alloc_resp_i (wr_alloc_resp),
-      .wr_room_o       (wr_room),
-      .idle_o          (rsp_idle),
-      .r_valid_o       (axi_rsp_o.r_valid),
-      .r_o             (axi_rsp_o.r),
-      .r_ready_i       (axi_req_i.r_ready),
-      .b_valid_o       (axi_rsp_o.b_valid),
-      .b_o             (axi_rsp_o.b),
-      .b_ready_i       (axi_req_i.b_ready),
-      .repl_r_valid_o  (repl_r_valid_o),
-      .repl_r_o        (repl_r_o),
-      .repl_b_valid_o  (repl_b_valid_o),
-      .repl_b_o        (repl_b_o),
-      .chk_r_valid_i   (chk_r_valid_i),
-      .chk_r_i         (chk_r_i),
-      .chk_r_ready_o   (chk_r_ready_o),
-      .chk_b_valid_i   (chk_b_valid_i),
-      .chk_b_i         (chk_b_i),
-      .chk_b_ready_o   (chk_b_ready_o),
-      .fwd_rsp_valid_i (fwd_rsp_valid_i),
-      .fwd_rsp_i       (fwd_rsp_i),
-      .fwd_rsp_ready_o (fwd_rsp_ready_o),
-      .io_rsp_valid_i  (io_rsp_valid_i),
-      .io_rsp_i        (io_rsp_i),
-      .io_rsp_ready_o  (io_rsp_ready_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .halt_i             (halt_i),
+      .gen_i              (gen_q),
+      .rd_alloc_i         (rd_alloc),
+      .rd_alloc_id_i      (rd_alloc_id),
+      .rd_alloc_dest_i    (rd_alloc_dest),
+      .rd_alloc_seq_i     (rd_alloc_seq),
+      .rd_alloc_by_write_i(rd_alloc_by_write),
+      .rd_alloc_beats_i   (rd_alloc_beats),
+      .rd_alloc_resp_i    (rd_alloc_resp),
+      .rd_room_o          (rd_room),
+      .wr_alloc_i         (wr_alloc),
+      .wr_alloc_id_i      (aw_head.aw.id),
+      .wr_alloc_dest_i    (wr_alloc_dest),
+      .wr_alloc_seq_i     (wr_seq_q),
+      .wr_alloc_resp_i    (wr_alloc_resp),
+      .wr_room_o          (wr_room),
+      .idle_o             (rsp_idle),
+      .r_valid_o          (axi_rsp_o.r_valid),
+      .r_o                (axi_rsp_o.r),
+      .r_ready_i          (axi_req_i.r_ready),
+      .b_valid_o          (axi_rsp_o.b_valid),
+      .b_o                (axi_rsp_o.b),
+      .b_ready_i          (axi_req_i.b_ready),
+      .repl_r_valid_o     (repl_r_valid_o),
+      .repl_r_o           (repl_r_o),
+      .repl_b_valid_o     (repl_b_valid_o),
+      .repl_b_o           (repl_b_o),
+      .chk_r_valid_i      (chk_r_valid_i),
+      .chk_r_i            (chk_r_i),
+      .chk_r_ready_o      (chk_r_ready_o),
+      .chk_b_valid_i      (chk_b_valid_i),
+      .chk_b_i            (chk_b_i),
+      .chk_b_ready_o      (chk_b_ready_o),
+      .fwd_rsp_valid_i    (fwd_rsp_valid_i),
+      .fwd_rsp_i          (fwd_rsp_i),
+      .fwd_rsp_ready_o    (fwd_rsp_ready_o),
+      .io_rsp_valid_i     (io_rsp_valid_i),
+      .io_rsp_i           (io_rsp_i),
+      .io_rsp_ready_o     (io_rsp_ready_o)
   );
 
   assign idle_o = !aw_head_valid && !ar_head_valid && rsp_idle;
@@ -635,12 +731,16 @@ module eb_capture
       a_one_accept,
       sb_wr_valid_o && sb_wr_ready_i |-> cmp_wr_valid_o && cmp_wr_ready_i && axi_rsp_o.w_ready)
   `EB_ASSERT(a_io_one_user, !(w_io_want && ar_io_valid))
+  `EB_ASSERT(a_one_read_alloc, !(ar_pop && w_rd_alloc))
   `EB_ASSERT(a_io_write_registered,
              io_req_valid_o && io_req_ready_i && w_io_want |-> aw_fifo_valid && w_fire)
   `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear_i)
   `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear_i)
   `EB_ASSERT(a_front_no_close, front_clear_i |-> !close_front_o)
-  `EB_ASSERT(a_w_after_aw, w_fire |-> aw_head_valid)
+  `EB_ASSERT(a_w_after_aw, w_fire |-> w_head_valid)
+  `EB_ASSERT(
+      a_page_class,
+      aw_fire && page_hit |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))
   `EB_ASSERT(
       a_halt_no_dispatch,
       halt_i |-> !sb_wr_valid_o && !cmp_wr_valid_o && !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)
