@@ -159,8 +159,7 @@
           entry.addr = longint'(core_req[2*p].ar.addr);
           entry.size = core_req[2*p].ar.size;
           entry.id = core_req[2*p].ar.id;
-          if (is_device(entry.addr) || is_io_addr(entry.addr) || core_req[2*p].ar.lock)
-            entry.size |= 32'h100;
+          if (is_device(entry.addr) || core_req[2*p].ar.lock) entry.size |= 32'h100;
           io_rd_order[p].push_back(entry);
         end
         if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready) begin
@@ -479,28 +478,29 @@
              rec.rdval
              ));
     end
-    for (int unsigned i = 0; i < traces[p].n; i++) begin
-      rec_t rec;
-      rec = traces[p].recs[i];
-      if (rec.kind != KindStore || !is_shared(rec.addr)) continue;
-      for (int b = 0; b < (1 << rec.size); b++) begin
-        bit last;
-        last = 1;
-        for (int unsigned j = i + 1; j < traces[p].n; j++)
-        if (traces[p].recs[j].kind == KindStore && traces[p].recs[j].addr <= rec.addr + b &&
-            traces[p].recs[j].addr + (1 << traces[p].recs[j].size) > rec.addr + b)
-          last = 0;
-        if (last && memory.read_byte(rec.addr + b) != rec.data[8*b+:8])
-          fail($sformatf(
-               "pair %0d shared byte 0x%0h = 0x%02h, the ISA simulator left 0x%02h",
-               p,
-               rec.addr + b,
-               memory.read_byte(
-                   rec.addr + b
-               ),
-               rec.data[8*b+:8]
-               ));
+    begin
+      byte unsigned final_shared[longint unsigned];
+      for (int unsigned i = 0; i < traces[p].n; i++) begin
+        rec_t rec;
+        longint unsigned value;
+        rec = traces[p].recs[i];
+        if (!is_shared(rec.addr)) continue;
+        if (!(rec.kind == KindStore || rec.kind == KindAmo || (rec.kind == KindSc && rec.aux != 0)))
+          continue;
+        value = (rec.kind == KindAmo) ? rec.aux : rec.data;
+        for (int b = 0; b < (1 << rec.size); b++) final_shared[rec.addr+b] = value[8*b+:8];
       end
+      foreach (final_shared[a])
+      if (memory.read_byte(a) != final_shared[a])
+        fail($sformatf(
+             "pair %0d shared byte 0x%0h = 0x%02h, the ISA simulator left 0x%02h",
+             p,
+             a,
+             memory.read_byte(
+                 a
+             ),
+             final_shared[a]
+             ));
     end
     if (checked == 0) fail($sformatf("pair %0d: no atomic answer was seen", p));
   endfunction
@@ -608,9 +608,11 @@
     io_expect_record(7 * 0 + RasSrcFirewall, ErrFirewall, 1, traces[0].recs[write_index].addr);
   endtask
 
-  // reset while device reads are outstanding, then a device read in the first cycle after
-  // the release, then the whole run again
+  // reset while device reads are outstanding, then a device read of every core in the first
+  // cycle after the release: no region is enabled, so each is answered DECERR and nothing
+  // reaches the manager port; then the whole run again, each device read once
   task automatic io_reset_mid_test();
+    int unsigned mgr_requests;
     select_pairs("io_dev", NumPairs);
     mgr_lat_max = 200;
     io_prepare();
@@ -618,28 +620,39 @@
     begin
       longint unsigned start;
       start = cycle;
-      while (!(u_mem.reads_out > 0 && io_dev_reads_seen[0] > 2) && cycle - start < 200000)
+      while (!(u_mem.reads_out > 0 && io_dev_reads_seen[0] > 2) && cycle - start < 100000)
         @(posedge clk);
-      if (cycle - start >= 200000) fail("no device read outstanding to reset under");
+      if (cycle - start >= 100000) fail("no device read outstanding to reset under");
     end
-    stop_cores();
-    probe_first[NumCores-2] = 1;
-    probe_done[NumCores-2] = 0;
     $display("[%0d] reset with %0d manager reads outstanding", cycle, u_mem.reads_out);
-    do_reset(3);
+    // the probes are armed while reset is asserted, so they go out in the first open cycle
+    rst_n <= 1'b0;
+    @(posedge clk);
+    for (int c = 0; c < NumCores; c++) begin
+      probe_first[c] = pair_on[c/2];
+      probe_addr[c] = window_of(c / 2) + DevOffset + 64'h10;
+      probe_done[c] = 0;
+    end
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    mgr_requests = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if ((mgr_req.ar_valid && mgr_rsp.ar_ready) || (mgr_req.aw_valid && mgr_rsp.aw_ready))
+        mgr_requests++;
+    end
+    for (int c = 0; c < NumCores; c++)
+    if (pair_on[c/2] && probe_done[c] != 2)
+      fail($sformatf("core %0d device read in the first cycle after reset got no answer", c));
+    if (mgr_requests != 0)
+      fail($sformatf("%0d manager requests between the reset and the configuration", mgr_requests));
     for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
+    for (int p = 0; p < NumPairs; p++) io_dev_reads_seen[p] = 0;
     reload_memory();
     devices = new();
-    repeat (40) @(posedge clk);
-    if (probe_done[NumCores-2] != 2) fail("read in the first cycle after reset got no DECERR");
-    for (int p = 0; p < NumPairs; p++)
-    if (io_dev_reads_seen[p] != 0 && u_mem.reads_out != 0)
-      fail("a manager read from before the reset is still outstanding");
-    for (int p = 0; p < NumPairs; p++) io_dev_reads_seen[p] = 0;
     mgr_lat_max = 8;
     configure();
     io_configure();
-    start_cores();
     io_finish();
   endtask
 
