@@ -391,8 +391,14 @@
     irq_prepare();
     io_start();
     irq_configure_all();
-    while (refs[0].restarts < MaxRetries && cycle < max_cycles) @(posedge clk);
-    repeat (400) @(posedge clk);
+    begin
+      logic [31:0] status;
+      status = '0;
+      while (!status[1] && cycle < max_cycles) begin
+        repeat (100) @(posedge clk);
+        u_apb.read(pair_reg(0, OffStatus), status);
+      end
+    end
     irq_fenced_pair[0] = 1;
     for (int round = 0; round < 3; round++) begin
       for (int p = 0; p < NumPairs; p++) begin
@@ -406,7 +412,12 @@
     pair_on[0] = 0;
     wait_done();
     pair_on[0] = 1;
-    for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
+    io_expect_handler_log();
+    for (int p = 1; p < NumPairs; p++) begin
+      void'(refs[p].compare_image(memory));
+      void'(refs[p].check_irq_log(memory));
+      devices.check_done(p);
+    end
     irq_finish(1);
     begin
       logic [31:0] status;
