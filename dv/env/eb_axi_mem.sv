@@ -12,6 +12,7 @@ module eb_axi_mem
     mgr_ax_t          ax;
     int unsigned      beat;
     logic [StrbW-1:0] strobes;
+    bit               error;
     longint unsigned  due;
     logic [DataW-1:0] dev_data;
   } burst_t;
@@ -65,6 +66,17 @@ module eb_axi_mem
   endfunction
 
   // pick the oldest due entry whose id has no older entry
+  // beats the test answers with SLVERR, each once when mgr_slverr_once is set
+  function automatic bit slverr_beat(longint unsigned addr);
+    foreach (mgr_slverr_addr[k]) begin
+      if (mgr_slverr_addr[k] == (addr & ~64'hf)) begin
+        if (mgr_slverr_once) mgr_slverr_addr.delete(k);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic int pick_b();
     for (int i = 0; i < b_q.size(); i++) begin
       bit older;
@@ -107,6 +119,7 @@ module eb_axi_mem
         entry.beat = 0;
         entry.due  = 0;
         entry.strobes = '0;
+        entry.error = 0;
         aw_q.push_back(entry);
         writes_out++;
         if (writes_out > MgrWrites) fail($sformatf("%0d manager writes outstanding", writes_out));
@@ -167,6 +180,7 @@ module eb_axi_mem
                aw_q[0].ax.len + 1
                ));
         aw_q[0].strobes |= beat.strb;
+        if (slverr_beat(addr)) aw_q[0].error = 1;
 
         // a line drains from its first to its last written beat, so a burst is never empty
         if (aw_q[0].beat == aw_q[0].ax.len && aw_q[0].strobes == '0)
@@ -175,7 +189,7 @@ module eb_axi_mem
         if (aw_q[0].beat == aw_q[0].ax.len) begin
           bresp_t b;
           b.id   = aw_q[0].ax.id;
-          b.resp = RespOkay;
+          b.resp = aw_q[0].error ? RespSlvErr : RespOkay;
           b.due  = cycle + $urandom_range(mgr_lat_max, 1);
           b_q.push_back(b);
           void'(aw_q.pop_front());
@@ -211,7 +225,7 @@ module eb_axi_mem
           rsp.r.id = ar_q[r_cur].ax.id;
           if (is_device(addr)) rsp.r.data = ar_q[r_cur].dev_data;
           else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
-          rsp.r.resp = RespOkay;
+          rsp.r.resp = slverr_beat(addr) ? RespSlvErr : RespOkay;
           rsp.r.last = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
           rsp.r_valid = 1'b1;
           if (rsp.r.last) begin

@@ -81,6 +81,7 @@ module eb_core_model
   longint unsigned issue_next;
   int unsigned     sink_b;
   b_kind_e         owed_b      [        $];
+  longint unsigned owed_b_pos  [        $];
 
   // write, atomic or handler store in flight
   bit              op_active;
@@ -190,6 +191,18 @@ module eb_core_model
   // presented only as the oldest unretired instruction (K2)
   function automatic bit in_order(rec_t rec);
     return rec.kind inside {KindStore, KindAmo, KindLr, KindSc} || is_device(rec.addr);
+  endfunction
+
+  // an answer the test expects to be SLVERR (manager error on a device access)
+  function automatic bit error_expected(longint unsigned at, axi_resp_e resp);
+    if (resp != RespSlvErr) return 0;
+    foreach (expect_slverr_index[PairIdx][k]) if (expect_slverr_index[PairIdx][k] == at) return 1;
+    return 0;
+  endfunction
+
+  // a value another pair can change, so the commit log does not decide it
+  function automatic bit value_free(rec_t rec);
+    return is_shared(rec.addr) || is_io_addr(rec.addr) || (is_device(rec.addr) && dev_values_free);
   endfunction
 
   function automatic bit slots_idle();
@@ -416,6 +429,7 @@ module eb_core_model
       ctl_q <= '0;
       sink_b = 0;
       owed_b.delete();
+      owed_b_pos.delete();
       op_active = 0;
       irq_pend = 0;
       marker_at[CoreIdx].delete();
@@ -512,14 +526,18 @@ module eb_core_model
           sink_b--;
         end else if (owed_b.size() > 0) begin
           b_kind_e kind;
+          longint unsigned at;
           kind = owed_b.pop_front();
+          at = owed_b_pos.pop_front();
           if (kind == BSc) begin
             sc_done = 1;
             sc_resp = core_rsp_i.b.resp;
-            if (!(core_rsp_i.b.resp inside {RespOkay, RespExOkay}) && !ref_model.fault_pending)
+            if (!(core_rsp_i.b.resp inside {RespOkay, RespExOkay}) && !ref_model.fault_pending &&
+                !error_expected(at, core_rsp_i.b.resp))
               fail($sformatf("core %0d store-conditional got response %s", CoreIdx,
                              core_rsp_i.b.resp.name()));
-          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending) begin
+          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending &&
+                       !error_expected(at, core_rsp_i.b.resp)) begin
             fail($sformatf("core %0d %s got response %s", CoreIdx,
                            kind == BAmo ? "atomic" : "store", core_rsp_i.b.resp.name()));
           end
@@ -589,6 +607,7 @@ module eb_core_model
         l1_clear();
         sink_b += owed_b.size();
         owed_b.delete();
+        owed_b_pos.delete();
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
         if (!IsChecker) begin
@@ -714,11 +733,13 @@ module eb_core_model
             end
             OpAmo: begin
               if (slots[op_slot].done) begin
-                if (slots[op_slot].resp != RespOkay && !ref_model.fault_pending)
+                if (slots[op_slot].resp != RespOkay && !ref_model.fault_pending &&
+                    !error_expected(pos, slots[op_slot].resp))
                   fail($sformatf("core %0d atomic %0d at 0x%0h got %s", CoreIdx, pos, rec.addr,
                                  slots[op_slot].resp.name()));
                 else if (rec.rd != 0 && load_value(slots[op_slot].data, rec) != rec.rdval &&
-                         !ref_model.fault_pending)
+                         !ref_model.fault_pending && !value_free(rec) &&
+                         slots[op_slot].resp == RespOkay)
                   fail($sformatf(
                        "core %0d atomic %0d at 0x%0h returned 0x%0h, log has 0x%0h",
                        CoreIdx,
@@ -738,7 +759,8 @@ module eb_core_model
             end
             default: begin
               if (sc_done) begin
-                if ((sc_resp == RespExOkay) != (rec.aux != 0) && !ref_model.fault_pending)
+                if ((sc_resp == RespExOkay) != (rec.aux != 0) && !ref_model.fault_pending &&
+                    !value_free(rec) && !error_expected(pos, sc_resp))
                   fail($sformatf(
                        "core %0d store-conditional %0d at 0x%0h got %s, the log has it %s",
                        CoreIdx,
@@ -779,7 +801,7 @@ module eb_core_model
               data = (head.slot >= 0) ? slots[head.slot].data : head.data;
               got  = (head.slot >= 0) ? slots[head.slot].resp : RespOkay;
               want = (rec.kind == KindLr) ? RespExOkay : RespOkay;
-              if (got != want)
+              if (got != want && !error_expected(pos, got))
                 fail($sformatf(
                      "core %0d %s %0d at 0x%0h got %s, expected %s",
                      CoreIdx,
@@ -790,7 +812,7 @@ module eb_core_model
                      want.name()
                      ));
               else if (rec.rd != 0 && load_value(data, rec) != rec.rdval &&
-                       !ref_model.fault_pending)
+                       !ref_model.fault_pending && !value_free(rec) && got == want)
                 fail($sformatf(
                      "core %0d load %0d at 0x%0h returned 0x%0h, log has 0x%0h%s",
                      CoreIdx,
@@ -854,6 +876,7 @@ module eb_core_model
           req.w_valid = 1'b1;
           start_op(OpIrq, 1);
           owed_b.push_back(BStore);
+          owed_b_pos.push_back(pos);
         end else if (!stalled && !op_active && (state == StOpen || writes_at_limit) &&
                      pos < trace.n && !(irq_pend && count == irq_pend_count) &&
                      (count < ctrl_i.limit ||
@@ -870,6 +893,7 @@ module eb_core_model
             build_store(req, pos, merge);
             start_op(OpStore, merge ? 2 : 1);
             owed_b.push_back(BStore);
+            owed_b_pos.push_back(pos);
           end else if (rec.kind == KindAmo) begin
             int s;
             s = free_slot();
@@ -879,11 +903,13 @@ module eb_core_model
             op_slot = s;
             start_op(OpAmo, 1);
             owed_b.push_back(BAmo);
+            owed_b_pos.push_back(pos);
           end else begin
             put_write(req, 0, rec.addr, rec.size, rec.data, 1'b1, 0);
             l1_drop(rec.addr);
             start_op(OpSc, 1);
             owed_b.push_back(BSc);
+            owed_b_pos.push_back(pos);
           end
           req.aw_valid = 1'b1;
           req.w_valid  = 1'b1;

@@ -475,6 +475,9 @@ package eb_env_pkg;
 
   // a store may be presented with the count at the limit, ahead of the marker
   bit writes_at_limit;
+
+  // device reads answered with other values than the commit log's
+  bit dev_values_free;
   int unsigned fills_at_halt_max[NumCores];
   int unsigned fills_out[NumCores];
   int unsigned reads_out[NumCores];
@@ -972,6 +975,7 @@ package eb_env_pkg;
     lookahead = Lookahead;
     l1_on = 0;
     writes_at_limit = 0;
+    dev_values_free = 0;
     wfi_end = 0;
     stall_len = 0;
     dev_regions = 0;
