@@ -70,13 +70,15 @@ def run(test, timeout, logdir):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filter", default="")
+    parser.add_argument("--skip", default="", help="comma-separated names to leave out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--logdir", default=os.path.join(ROOT, "build", "test"))
     opts = parser.parse_args()
     os.makedirs(opts.logdir, exist_ok=True)
     known = {row[0]: " ".join(row[1:]) for row in read_table(os.path.join(ROOT, "dv", "tests", "known_failing.txt"))}
-    tests = [t for t in collect() if opts.filter in t[0]]
+    skips = [word for word in opts.skip.split(",") if word]
+    tests = [t for t in collect() if opts.filter in t[0] and not any(w in t[0] for w in skips)]
 
     # longest first, so the long runs do not end the suite alone: the run times of the last
     # run in this log folder if there is one, else large-build runs ahead of the others
