@@ -36,6 +36,8 @@ rtl/eb_io.sv
 rtl/eb_irq.sv
 rtl/eb_irq_pair.sv
 rtl/eb_quota.sv
+rtl/eb_ras_rec.sv
+rtl/eb_ras.sv
 rtl/eb_sbuf.sv
 rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_fwd.sv

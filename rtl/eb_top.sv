@@ -148,8 +148,7 @@ module eb_top
   epoch_t [NumPairs-1:0] epoch;
   logic [NumPairs-1:0] pair_inj_done;
 
-  // error events, consumed by the error unit, which this build does not contain
-  // verilator lint_off UNUSEDSIGNAL
+  // error events towards the ras unit
   err_evt_t [NumPairs-1:0] main_err;
   err_evt_t [NumPairs-1:0] chk_err;
   err_evt_t [NumPairs-1:0] mismatch;
@@ -159,8 +158,11 @@ module eb_top
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
   err_evt_t [NumPairs-1:0] io_err;
-  logic locked;
   regwin_req_t ras_req;
+
+  // the lock is only shown in the registers
+  // verilator lint_off UNUSEDSIGNAL
+  logic locked;
   // verilator lint_on UNUSEDSIGNAL
 
   // interrupt delivery
@@ -175,16 +177,9 @@ module eb_top
   logic [NumPairs-1:0] front_hold;
   logic [NumPairs-1:0] irq_fatal;
   logic irq_inj_done;
-  // the ras interrupt is raised by the error unit, which this build does not contain
   logic ras_irq;
   pair_t ras_pair;
-  // verilator lint_off UNUSEDSIGNAL
-  // interrupt log ecc events, for the error unit
   err_evt_t irq_ecc;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign ras_irq  = 1'b0;
-  assign ras_pair = '0;
 
   // registers
   eb_csr u_csr (
@@ -516,10 +511,28 @@ module eb_top
       .fatal_o     (irq_fatal)
   );
 
-  // escalation and the ras window answer as the error unit is absent
-  assign ras_rsp = '{rdata: '0, err: 1'b1};
-  assign nmi_o = '0;
-  assign fault_no = 1'b1;
+  // error records and escalation
+  eb_ras u_ras (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_i      (ras_req),
+      .rsp_o      (ras_rsp),
+      .main_err_i (main_err),
+      .chk_err_i  (chk_err),
+      .mismatch_i (mismatch),
+      .cmp_ecc_i  (cmp_ecc),
+      .epoch_err_i(epoch_err),
+      .io_err_i   (io_err),
+      .sbuf_ecc_i (sbuf_ecc),
+      .ckpt_ecc_i (ckpt_ecc),
+      .drain_err_i(drain_err),
+      .irq_ecc_i  (irq_ecc),
+      .fatal_i    (irq_fatal),
+      .nmi_o      (nmi_o),
+      .fault_no   (fault_no),
+      .ras_irq_o  (ras_irq),
+      .ras_pair_o (ras_pair)
+  );
 
   `EB_ASSERT_CLK(DrainPickAvailable_A, drain_pick_valid |-> drain_avail[drain_pick], clk_i, rst_n)
   `EB_ASSERT_CLK(ActiveNotFenced_A, (active & fenced) == '0, clk_i, rst_n)

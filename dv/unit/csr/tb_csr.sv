@@ -363,7 +363,7 @@ module tb_csr;
         ras_reqs++;
         if (!(apb_req.psel && apb_req.penable)) fail("ras request outside an access phase");
         if (ras_req.addr != apb_req.paddr[RegWinW-1:0] || ras_req.write != apb_req.pwrite ||
-            (apb_req.pwrite && ras_req.wdata != apb_req.pwdata))
+            (apb_req.pwrite && (ras_req.wdata != apb_req.pwdata || ras_req.strb != apb_req.pstrb)))
           fail("ras request fields");
       end
     end
@@ -435,7 +435,7 @@ module tb_csr;
     if (addr >= 'h800 && addr < 'h900 && rnd(4) != 0) v[9:8] = 2'(rnd(NumPairs));
     if (addr == 'ha00 && rnd(4) != 0) begin
       v[9:8] = 2'(rnd(NumPairs));
-      v[6:4] = 3'(rnd(7));
+      v[6:4] = 3'(rnd(8));
     end
     return v;
   endfunction
