@@ -16,10 +16,13 @@ module tb_top;
   localparam int unsigned OffBudget = 16'h04;
   localparam int unsigned OffWeight = 16'h08;
   localparam int unsigned OffLineLimit = 16'h10;
+  localparam int unsigned OffTimeout = 16'h1C;
   localparam int unsigned OffStatus = 16'h20;
   localparam int unsigned OffCommits = 16'h24;
   localparam int unsigned OffRollbacks = 16'h28;
   localparam logic [ApbAddrW-1:0] RegFwBase = 16'h400;
+  localparam logic [ApbAddrW-1:0] RegErrInject = 16'ha00;
+  localparam int unsigned ErrTargetForced = 6;
   localparam logic [31:0] IdValue = 32'h4542_0100;
 
   logic                           clk;
@@ -51,6 +54,10 @@ module tb_top;
   longint signed                  repl_now      [NumPairs];
   longint signed                  skew_max      [NumPairs];
   longint signed                  repl_max      [NumPairs];
+  longint unsigned                skew_full_waits[NumPairs];
+  longint unsigned                ckpt_words_seen[NumCores];
+  longint unsigned                ckpt_words_at_marker[NumCores][$];
+  longint unsigned                repl_full_waits[NumPairs];
 
   // drain use while committed data waits
   longint unsigned                wait_cycles;
@@ -60,7 +67,7 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign irq = '0;
+  initial irq = '0;
 
   eb_top u_dut (
       .clk_i     (clk),
@@ -111,6 +118,33 @@ module tb_top;
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
       dump_ports();
+      dump_status();
+      finish_test();
+    end
+  end
+
+  // a run where no core retires and the manager port is idle for ProgressLimit cycles
+  // is stuck, so it ends there instead of at the watchdog
+  localparam longint unsigned ProgressLimit = 40000;
+  longint unsigned last_progress;
+  count_t          last_retired[NumCores];
+
+  always @(posedge clk) begin
+    bit running;
+    running = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (core_run[c]) running = 1;
+      if (ctrl_in[c].retired !== last_retired[c]) begin
+        last_retired[c] = ctrl_in[c].retired;
+        last_progress = cycle;
+      end
+    end
+    if (u_mem.last_activity > last_progress) last_progress = u_mem.last_activity;
+    if (!rst_n || !running) last_progress = cycle;
+    if (cycle - last_progress > ProgressLimit) begin
+      fail($sformatf("no core retired and the manager port was idle for %0d cycles", ProgressLimit));
+      dump_ports();
+      dump_status();
       finish_test();
     end
   end
@@ -157,6 +191,58 @@ module tb_top;
     end
   end
 
+  // core-side events the directed tests count: a marker while a write waits, a read of the
+  // last stored line within 4 cycles of a marker, a store that waited for acceptance
+  longint unsigned marker_write_waits[NumCores];
+  longint unsigned marker_reads_after[NumCores];
+  longint unsigned store_waits[NumCores];
+  longint unsigned last_store_line[NumCores];
+  longint unsigned last_marker_cycle[NumCores];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        marker_write_waits[c] = 0;
+        marker_reads_after[c] = 0;
+        store_waits[c] = 0;
+        last_marker_cycle[c] = 0;
+      end else begin
+        if (ctrl_in[c].marker) last_marker_cycle[c] = cycle;
+        if (ctrl_in[c].marker && core_req[c].aw_valid) marker_write_waits[c]++;
+        if ((core_req[c].aw_valid && !core_rsp[c].aw_ready) ||
+            (core_req[c].w_valid && !core_rsp[c].w_ready))
+          store_waits[c]++;
+        if (core_req[c].aw_valid && core_rsp[c].aw_ready)
+          last_store_line[c] = longint'(core_req[c].aw.addr) >> LineOffW;
+        if (core_req[c].ar_valid && core_rsp[c].ar_ready && last_marker_cycle[c] != 0 &&
+            cycle - last_marker_cycle[c] <= 4 &&
+            (longint'(core_req[c].ar.addr) >> LineOffW) == last_store_line[c])
+          marker_reads_after[c]++;
+      end
+    end
+  end
+
+  // K1: a core presents one request at a time
+  for (genvar c = 0; c < NumCores; c++) begin : g_k1
+    a_one_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(core_req[c].ar_valid && (core_req[c].aw_valid || core_req[c].w_valid)))
+    else fail($sformatf("core %0d presents a read and a write at once (K1)", c));
+  end
+
+  // checkpoint words accepted per core since reset
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        ckpt_words_seen[c] = 0;
+        ckpt_words_at_marker[c].delete();
+      end else begin
+        if (ctrl_in[c].marker) ckpt_words_at_marker[c].push_back(ckpt_words_seen[c]);
+        if (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready) ckpt_words_seen[c]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NumPairs; p++) begin
@@ -169,6 +255,10 @@ module tb_top;
           if (core_rsp[2*p].r_valid && core_req[2*p].r_ready) repl_now[p]++;
           if (core_rsp[2*p+1].r_valid && core_req[2*p+1].r_ready) repl_now[p]--;
         end
+        if (skew_now[p] == longint'(SkewDepth) && core_req[2*p].w_valid && !core_rsp[2*p].w_ready)
+          skew_full_waits[p]++;
+        if (repl_now[p] == longint'(ReplDepth) && reads_out[2*p] > 0 && !core_rsp[2*p].r_valid)
+          repl_full_waits[p]++;
         if (skew_now[p] > skew_max[p]) skew_max[p] = skew_now[p];
         if (repl_now[p] > repl_max[p]) repl_max[p] = repl_now[p];
       end
@@ -228,6 +318,17 @@ module tb_top;
              mgr_req.ar_valid, mgr_rsp.ar_ready, u_mem.writes_out, u_mem.reads_out);
   endtask
 
+  task automatic dump_status();
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [31:0] status, commits, rollbacks;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      u_apb.read(pair_reg(p, OffCommits), commits);
+      u_apb.read(pair_reg(p, OffRollbacks), rollbacks);
+      $display("pair %0d: status 0x%08h (lines %0d, fenced %0b, epoch %0d), commits %0d, rollbacks %0d",
+               p, status, status[26:16], status[1], status[7:4], commits, rollbacks);
+    end
+  endtask
+
   task automatic finish_test();
     for (int p = 0; p < NumPairs; p++) begin
       if (refs[p] != null)
@@ -245,6 +346,10 @@ module tb_top;
             repl_max[p]
         );
     end
+    if (l1_on)
+      for (int c = 0; c < NumCores; c++)
+      $display("core %0d: L1 hits %0d, fills %0d, most fills outstanding at a halt %0d", c,
+               l1_hits[c], l1_fills[c], fills_at_halt_max[c]);
     $display("cycles %0d, manager write beats %0d", cycle, u_mem.w_beats);
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -497,6 +602,8 @@ module tb_top;
   `include "tests_ras.svh"
   `include "tests_perf.svh"
   `include "tests_core.svh"
+  `include "tests_io.svh"
+  `include "tests_irq.svh"
 
   initial begin
     init_env();
@@ -515,6 +622,8 @@ module tb_top;
       repl_max[p] = 0;
       skew_now[p] = 0;
       repl_now[p] = 0;
+      skew_full_waits[p] = 0;
+      repl_full_waits[p] = 0;
     end
     measure_drain = 0;
     wait_cycles   = 0;
@@ -545,6 +654,38 @@ module tb_top;
       "reg_reset": reg_reset_test();
       "uc2_scatter": uc2_scatter_test();
       "reclaim": reclaim_test();
+      "rollback_many_reads": test_rollback_many_reads();
+      "commit_mismatch": test_commit_mismatch();
+      "commit_mismatch_drift": test_commit_mismatch_drift();
+      "hang_fence": test_hang_fence();
+      "model_read_after_store": test_model_read_after_store();
+      "model_fwd_flush": test_model_fwd_flush();
+      "model_stale_bank": test_model_stale_bank();
+      "model_marker_alloc": test_model_marker_alloc();
+      "uc3_replay": uc3_replay_test();
+      "io_device_rw": io_device_rw_test();
+      "io_rollback_read": io_rollback_read_test();
+      "io_doorbell_order": io_doorbell_order_test();
+      "io_private_amo_order": io_private_amo_order_test();
+      "io_shared_amo": io_shared_amo_test();
+      "io_lrsc": io_lrsc_test("io_lrsc");
+      "io_lrsc_shared": io_lrsc_test("io_lrsc_shared");
+      "io_shared_atomic_full_set": io_shared_atomic_full_set_test();
+      "io_shared_atomic_race": io_shared_atomic_race_test();
+      "io_device_write_release": io_device_write_release_test();
+      "io_firewall": io_firewall_test();
+      "io_mgr_err_read": io_mgr_err_test(0);
+      "io_mgr_err_write": io_mgr_err_test(1);
+      "io_log_ecc_single": io_log_ecc_test(0);
+      "io_log_ecc_double": io_log_ecc_test(1);
+      "io_reset_mid": io_reset_mid_test();
+      "irq_all_pairs": irq_all_pairs_test();
+      "irq_restore": irq_restore_test();
+      "irq_front_device": irq_front_device_test();
+      "irq_fenced": irq_fenced_test();
+      "irq_reset_pending": irq_reset_pending_test();
+      "model_irq_front_close": model_irq_front_close_test();
+      "model_irq_log_epoch_key": model_irq_log_epoch_key_test();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

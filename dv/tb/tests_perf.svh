@@ -125,7 +125,7 @@
     begin
       int unsigned headroom;
       if (!$value$plusargs("headroom=%d", headroom)) headroom = 0;
-      u_apb.write(pair_reg(borrower, OffHeadroom), headroom);
+      u_apb.write(pair_reg(borrower, OffPairHeadroom), headroom);
     end
 
     // the owners stay disabled, so their reservations are idle

@@ -1,9 +1,8 @@
   // ras register map
   localparam logic [ApbAddrW-1:0] RegLock = 16'h008;
-  localparam logic [ApbAddrW-1:0] RegErrInject = 16'hA00;
-  localparam logic [ApbAddrW-1:0] RegIrqRoute = 16'h800;
+  localparam logic [ApbAddrW-1:0] RegIrqRoutes = 16'h800;
   localparam logic [ApbAddrW-1:0] RegRasWindow = 16'hC00;
-  localparam logic [ApbAddrW-1:0] RegRasCtrl = 16'hFC0;
+  localparam logic [ApbAddrW-1:0] RegRasControl = 16'hFC0;
   localparam logic [ApbAddrW-1:0] RegRasEscal = 16'hFC4;
   localparam logic [ApbAddrW-1:0] RegRasAck = 16'hFC8;
   localparam logic [ApbAddrW-1:0] RegRasStatus = 16'hFCC;
@@ -18,8 +17,7 @@
   localparam int unsigned OffErrBucket = 'h1C;
   localparam int unsigned OffCredits = 16'h0C;
   localparam int unsigned OffBorrow = 16'h14;
-  localparam int unsigned OffHeadroom = 16'h18;
-  localparam int unsigned OffTimeout = 16'h1C;
+  localparam int unsigned OffPairHeadroom = 16'h18;
 
   // record sources
   localparam int unsigned SrcMismatch = 0;
@@ -226,7 +224,7 @@
 
   task automatic set_ras_policy(int unsigned irq_pair, bit irq_en, int unsigned nmi_delay,
                                 int unsigned fault_delay);
-    u_apb.write(RegRasCtrl, (32'(irq_en) << 8) | 32'(irq_pair));
+    u_apb.write(RegRasControl, (32'(irq_en) << 8) | 32'(irq_pair));
     u_apb.write(RegRasEscal, (32'(fault_delay) << 16) | 32'(nmi_delay & 'hffff));
   endtask
 
@@ -822,7 +820,7 @@
         fail($sformatf("PAIR_CTRL[%0d] 0x%08h after re-enabling under LOCK", p, value));
       check_open_write(pair_reg(p, OffBudget), 32'h0000_0300, 32'h00ff_ffff,
                        $sformatf("PAIR_BUDGET[%0d]", p));
-      check_open_write(pair_reg(p, OffHeadroom), 32'h0000_0020, 32'hff, $sformatf(
+      check_open_write(pair_reg(p, OffPairHeadroom), 32'h0000_0020, 32'hff, $sformatf(
                        "PAIR_HEADROOM[%0d]", p));
       check_open_write(pair_reg(p, OffTimeout), 32'h0000_2000, 32'hffff, $sformatf(
                        "PAIR_TIMEOUT[%0d]", p));
@@ -837,15 +835,15 @@
       check_locked_write(RegFwBase + ApbAddrW'(16 * r + 12), 32'(1) << b, $sformatf(
                          "FW_ATTR[%0d] bit %0d", r, b));
     end
-    check_open_write(RegIrqRoute + 16'd4 * 16'd9, 32'h0000_0001 | (32'(NumPairs - 1) << 8), 32'h301,
+    check_open_write(RegIrqRoutes + 16'd4 * 16'd9, 32'h0000_0001 | (32'(NumPairs - 1) << 8), 32'h301,
                      "IRQ_ROUTE[9]");
     check_open_write(RegErrInject, 32'h0000_3120 & ~32'(NumPairs > 1 ? 0 : 32'h100), 32'h007f_3370,
                      "ERR_INJECT without arm");
-    check_open_write(RegRasCtrl, 32'h0000_0100, 32'h0000_0103, "RAS_CTRL");
+    check_open_write(RegRasControl, 32'h0000_0100, 32'h0000_0103, "RAS_CTRL");
     check_open_write(RegRasEscal, 32'h0030_0020, 32'hffff_ffff, "RAS_ESCAL");
     if (NumPairs < 4) begin
-      u_apb.write(RegRasCtrl, 32'h0000_0100 | 32'(NumPairs), 1'b1);
-      u_apb.read(RegRasCtrl, value);
+      u_apb.write(RegRasControl, 32'h0000_0100 | 32'(NumPairs), 1'b1);
+      u_apb.read(RegRasControl, value);
       if (value != 32'h0000_0100) fail($sformatf("RAS_CTRL 0x%08h after a refused pair", value));
     end
     check_open_write(rec_reg(SrcFifo, OffErrCount), 32'h0005_0000, 32'hffff_0000, "ERR_COUNT[29]");

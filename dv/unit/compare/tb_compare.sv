@@ -37,7 +37,6 @@ module tb_compare;
   logic        [TimeoutW-1:0] stall_timeout;
   logic                       halt;
   logic                       discard;
-  logic                       force_mm;
   inj_cfg_t                   inj;
   logic                       inj_done;
   cmp_status_t                status;
@@ -80,7 +79,6 @@ module tb_compare;
       .stall_timeout_i  (stall_timeout),
       .halt_i           (halt),
       .discard_i        (discard),
-      .force_mismatch_i (force_mm),
       .inj_i            (inj),
       .inj_done_o       (inj_done),
       .status_o         (status),
@@ -140,6 +138,7 @@ module tb_compare;
   typedef struct {
     core_r_t r;
     seq_t    seq;
+    bit      by_write;
     int      read;
   } rbeat_t;
 
@@ -235,6 +234,10 @@ module tb_compare;
     req_attr_t a;
     base = {$urandom, $urandom} & {{(AddrW - 6) {1'b1}}, 6'h0};
     a = make_attr(beats - 1, 1);
+    if (beats == 1 && chance(15)) begin
+      a.cls  = ClsAtomPriv;
+      a.atop = AtopW'(6'h20 + rnd(0, 31));
+    end
     for (int i = 0; i < beats; i++) begin
       cmp_wr_t w;
       w.addr  = base + addr_t'(16 * i);
@@ -322,7 +325,12 @@ module tb_compare;
     end
     r_pick = chance(repl_pct) ? pick_r() : -1;
     repl_r_valid = (r_pick >= 0);
-    if (repl_r_valid) repl_r = '{r: r_todo[r_pick].r, seq: r_todo[r_pick].seq};
+    if (repl_r_valid)
+      repl_r = '{
+          r: r_todo[r_pick].r,
+          seq: r_todo[r_pick].seq,
+          by_write: r_todo[r_pick].by_write
+      };
     b_pick = chance(repl_pct) ? pick_b() : -1;
     repl_b_valid = (b_pick >= 0);
     if (repl_b_valid) repl_b = '{b: b_todo[b_pick].b, seq: b_todo[b_pick].seq};
@@ -361,6 +369,22 @@ module tb_compare;
       if (main_wr.last) begin
         b_todo.push_back('{b: '{id: core_id_t'(rnd(0, 3)), resp: RespOkay},
                          seq: seq_t'(main_wr_bursts)});
+        if (main_wr.attr.atop[AtopW-1]) begin
+          rbeat_t rb;
+          rb.r.id = core_id_t'(rnd(4, 7));
+          rb.r.data = {$urandom, $urandom, $urandom, $urandom};
+          rb.r.resp = RespOkay;
+          rb.r.last = 1'b1;
+          rb.seq = seq_t'(main_wr_bursts);
+          rb.by_write = 1'b1;
+          rb.read = -1;
+          r_todo.push_back(rb);
+          resv++;
+          if (resv > ReplDepth) begin
+            $error("read reservation %0d exceeds %0d beats", resv, ReplDepth);
+            errors++;
+          end
+        end
         main_wr_bursts++;
       end
       main_wi++;
@@ -401,6 +425,7 @@ module tb_compare;
         rb.r.resp = chance(5) ? RespSlvErr : RespOkay;
         rb.r.last = (i == int'(main_rd.attr.len));
         rb.seq = seq_t'(main_ri);
+        rb.by_write = 1'b0;
         rb.read = main_ri;
         r_todo.push_back(rb);
       end
@@ -447,7 +472,11 @@ module tb_compare;
           $error("checker r beat %0d: got %p, expected %p", chk_r_seen, chk_r, e.r);
           errors++;
         end
-        if (int'(e.seq) >= chk_reads) begin
+        if (e.by_write && int'(e.seq) >= chk_wr_bursts) begin
+          $error("checker r beat of atomic write %0d given before that write compared", e.seq);
+          errors++;
+        end
+        if (!e.by_write && int'(e.seq) >= chk_reads) begin
           $error("checker r beat of read %0d given before that read compared (%0d compared)",
                  e.seq, chk_reads);
           errors++;
@@ -571,6 +600,15 @@ module tb_compare;
       errors++;
     end
     repeat (4) cycle();
+  endtask
+
+  // no signature result exists until both cores' checkpoints of an epoch were taken
+  task automatic expect_no_signature(string what);
+    if (status.sig_valid || status.sig_equal) begin
+      $error("%s: a signature result (valid %0b equal %0b) before any checkpoint", what,
+             status.sig_valid, status.sig_equal);
+      errors++;
+    end
   endtask
 
   task automatic expect_no_mismatch(string what);
@@ -894,15 +932,50 @@ module tb_compare;
     end
   endtask
 
+  // one forced mismatch per arming, for the armed pair only
+  task automatic arm_force(pair_t pair, int hold, int expect_done, string what);
+    inj_seen = 0;
+    @(negedge clk);
+    inj = '0;
+    inj.arm = 1'b1;
+    inj.target = InjMismatch;
+    inj.pair = pair;
+    #1;
+    if (inj_done) inj_seen++;
+    repeat (hold) cycle();
+    if (inj_seen != expect_done) begin
+      $error("%s: inj_done pulsed %0d times, expected %0d", what, inj_seen, expect_done);
+      errors++;
+    end
+  endtask
+
   task automatic test_force();
     do_discard();
-    @(negedge clk);
-    force_mm = 1;
-    cycle();
-    force_mm = 0;
+    arm_force(pair_t'(1), 6, 0, "force for another pair");
+    inj = '0;
     repeat (3) cycle();
+    expect_no_mismatch("force for another pair");
+
+    arm_force('0, 6, 1, "force");
     if (!mm_seen || mm_seen_kind != ErrForced) begin
       $error("forced mismatch not reported");
+      errors++;
+    end
+    do_discard();
+    repeat (6) cycle();
+    if (inj_seen != 1) begin
+      $error("force: the arming fired %0d times", inj_seen);
+      errors++;
+    end
+    expect_no_mismatch("force held armed after discard");
+    inj = '0;
+    repeat (2) cycle();
+
+    arm_force('0, 1, 1, "force rearmed");
+    inj = '0;
+    repeat (3) cycle();
+    if (!mm_seen || mm_seen_kind != ErrForced) begin
+      $error("rearmed forced mismatch not reported");
       errors++;
     end
     do_discard();
@@ -931,6 +1004,45 @@ module tb_compare;
       $error("pend: still valid when nothing is unmatched");
       errors++;
     end
+  endtask
+
+  // a rollback in the middle of both checkpoint streams, whose rest arrives after the discard
+  // with no marker: those words are no stream, and the next epochs compare as usual
+  task automatic test_stream_cut();
+    logic [63:0] main_rest[$];
+    logic [63:0] chk_rest[$];
+    int n;
+    do_discard();
+    for (int i = 0; i < CkptWords; i++) ck_main_words.push_back({$urandom, $urandom});
+    ck_chk_words = ck_main_words;
+    ck_main_idx  = 0;
+    ck_chk_idx   = 0;
+    set_policy(0, 0, 0, 0, 0, 100, 100, -1);
+    @(negedge clk);
+    ctrl_main.marker = 1'b1;
+    ctrl_chk.marker  = 1'b1;
+    #1;
+    n = rnd(20, CkptWords - 4);
+    while (ck_main_idx < n || ck_chk_idx < n - 3) cycle();
+    main_rest = ck_main_words[ck_main_idx:$];
+    chk_rest  = ck_chk_words[ck_chk_idx:$];
+    do_discard();
+    ck_main_words = main_rest;
+    ck_chk_words = chk_rest;
+    ck_main_idx = 0;
+    ck_chk_idx = 0;
+    while (ck_main_idx < ck_main_words.size() || ck_chk_idx < ck_chk_words.size()) cycle();
+    repeat (4) cycle();
+    if (status.sig_valid) begin
+      $error("stream cut: the rest of a discarded stream gave a signature result");
+      errors++;
+    end
+    expect_no_mismatch("stream cut");
+    for (int e = 0; e < 3; e++) begin
+      send_ckpt(0, 0, epoch_t'(e));
+      expect_no_mismatch("after a cut stream");
+    end
+    do_discard();
   endtask
 
   task automatic test_discard_mid();
@@ -967,6 +1079,7 @@ module tb_compare;
         $error("reset: a ready is high while reset is asserted");
         errors++;
       end
+      expect_no_signature("reset: in reset");
       @(negedge clk);
       #1;
     end
@@ -981,6 +1094,7 @@ module tb_compare;
       $error("reset: the first cycle after reset does not accept");
       errors++;
     end
+    expect_no_signature("reset: first cycle after reset");
     observe();
     set_policy(100, 100, 100, 100, 100, 100, 100, -1);
     run_until_drained("first access after reset", 300);
@@ -1045,7 +1159,6 @@ module tb_compare;
     rst_n = 0;
     halt = 0;
     discard = 0;
-    force_mm = 0;
     inj = '0;
     epoch_main = '0;
     epoch_chk = '0;
@@ -1053,7 +1166,13 @@ module tb_compare;
     idle_inputs();
     clear_model();
     repeat (3) @(negedge clk);
+    expect_no_signature("in reset");
     rst_n = 1;
+    repeat (4) begin
+      #1;
+      expect_no_signature("after reset");
+      @(negedge clk);
+    end
 
     test_skew_fill();
     test_random(300, 150, "random");
@@ -1076,6 +1195,7 @@ module tb_compare;
     test_signatures();
     test_force();
     test_discard_mid();
+    test_stream_cut();
     test_reset_mid();
     test_reset_marker(1);
     test_reset_marker(0);
