@@ -420,6 +420,7 @@
   // corrected error in one storage: count, threshold interrupt, data intact
   task automatic ras_corrected_test();
     int unsigned pair, target_value, source;
+    bit reads_once;
     inj_target_e target;
     err_kind_e kind;
     bit done;
@@ -428,6 +429,7 @@
     if (!$value$plusargs("pair=%d", pair)) pair = 0;
     if (!$value$plusargs("target=%d", target_value)) target_value = 1;
     target = inj_target_e'(target_value);
+    reads_once = target inside {InjCkpt, InjSkew, InjRepl};
     case (target)
       InjSbuf: begin
         source = SrcSbuf;
@@ -495,8 +497,11 @@
     end
     wait_record(source, 40000, rec);
     expect_record(rec, source, kind, SevCorrected);
-    if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors, expected 1",
-                                             source, rec.count[15:0]));
+    // a fifo word and a checkpoint word are read once; a line or a log entry can be read again
+    // and each read corrects and counts
+    if (rec.count[15:0] == 0 || (reads_once && rec.count[15:0] != 1))
+      fail($sformatf("record %0d counts %0d corrected errors for one flip", source,
+                     rec.count[15:0]));
     if (rec.syndrome == 0) fail($sformatf("record %0d has a zero syndrome", source));
     if (target == InjSkew && pair_of(rec.addr) != int'(pair))
       fail($sformatf("skew FIFO record address 0x%0h is not in pair %0d's window", rec.addr, pair));
@@ -523,8 +528,8 @@
       fail($sformatf("ras interrupt delivered with id %0d, expected %0d", irq_last_id[2*pair],
                      RasIrqId));
     else
-      $display("ras interrupt id %0d delivered at %0d, %0d cycles after the record's timestamp",
-               irq_last_id[2*pair], irq_first[2*pair], irq_first[2*pair] - stamp_cycle(rec.stamp));
+      $display("ras interrupt id %0d first delivered at %0d, record stamped at %0d",
+               irq_last_id[2*pair], irq_first[2*pair], stamp_cycle(rec.stamp));
     for (int p = 0; p < NumPairs; p++)
     if (p != pair && irq_pulses[2*p] != 0)
       fail($sformatf("pair %0d got an interrupt routed to pair %0d", p, pair));
@@ -536,8 +541,9 @@
     if (nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose for a corrected error", p));
     if (fault_fall != 0) fail("fault_no fell for a corrected error");
     read_record(source, rec);
-    if (rec.count[15:0] != 1) fail($sformatf("record %0d counts %0d corrected errors at the end",
-                                             source, rec.count[15:0]));
+    if (rec.count[15:0] == 0 || (reads_once && rec.count[15:0] != 1))
+      fail($sformatf("record %0d counts %0d corrected errors at the end", source,
+                     rec.count[15:0]));
   endtask
 
   // corrected-error storm on the compare fifos: bucket climbs to its limit, then leaks
