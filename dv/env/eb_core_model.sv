@@ -546,40 +546,6 @@ module eb_core_model
         end
       end
 
-      // interrupt delivery (K10 to K12)
-      if (ctrl_i.irq_valid) begin
-        if (state == StIdle || state == StHalted) begin
-          fail($sformatf("core %0d interrupt %0d delivered while %s", CoreIdx, ctrl_i.irq_id,
-                         state == StIdle ? "not running" : "halted"));
-        end else begin
-          longint unsigned presented;
-          presented = count;
-          foreach (reads[r])
-          if (count_at(reads[r].index) + 1 > presented) presented = count_at(reads[r].index) + 1;
-          if (op_active && count + op_retire > presented) presented = count + op_retire;
-          if (irq_pend)
-            fail($sformatf(
-                 "core %0d interrupt %0d delivered while interrupt %0d at count %0d is not taken",
-                 CoreIdx,
-                 ctrl_i.irq_id,
-                 irq_pend_id,
-                 irq_pend_count
-                 ));
-          else if (ctrl_i.irq_count < presented)
-            fail($sformatf(
-                 "core %0d interrupt %0d delivered for count %0d, the core has retired %0d and presented up to %0d",
-                 CoreIdx,
-                 ctrl_i.irq_id,
-                 ctrl_i.irq_count,
-                 count,
-                 presented
-                 ));
-          irq_pend = 1;
-          irq_pend_id = int'(ctrl_i.irq_id);
-          irq_pend_count = ctrl_i.irq_count;
-        end
-      end
-
       // halt, restore and restart
       if (ctrl_i.halt && state != StHalted && state != StIdle) begin
         state = StHalted;
@@ -657,6 +623,40 @@ module eb_core_model
               fail($sformatf("pair %0d restarted %0d cycles after detection", PairIdx, took));
             ref_model.fault_pending = 0;
           end
+        end
+      end
+
+      // interrupt delivery (K10 to K12), after a restart of the same cycle, which keeps it
+      if (ctrl_i.irq_valid) begin
+        if (state == StIdle || state == StHalted) begin
+          fail($sformatf("core %0d interrupt %0d delivered while %s", CoreIdx, ctrl_i.irq_id,
+                         state == StIdle ? "not running" : "halted"));
+        end else begin
+          longint unsigned presented;
+          presented = count;
+          foreach (reads[r])
+          if (count_at(reads[r].index) + 1 > presented) presented = count_at(reads[r].index) + 1;
+          if (op_active && count + op_retire > presented) presented = count + op_retire;
+          if (irq_pend)
+            fail($sformatf(
+                 "core %0d interrupt %0d delivered while interrupt %0d at count %0d is not taken",
+                 CoreIdx,
+                 ctrl_i.irq_id,
+                 irq_pend_id,
+                 irq_pend_count
+                 ));
+          else if (ctrl_i.irq_count < presented)
+            fail($sformatf(
+                 "core %0d interrupt %0d delivered for count %0d, the core has retired %0d and presented up to %0d",
+                 CoreIdx,
+                 ctrl_i.irq_id,
+                 ctrl_i.irq_count,
+                 count,
+                 presented
+                 ));
+          irq_pend = 1;
+          irq_pend_id = int'(ctrl_i.irq_id);
+          irq_pend_count = ctrl_i.irq_count;
         end
       end
 
