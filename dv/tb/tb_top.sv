@@ -123,8 +123,8 @@ module tb_top;
     end
   end
 
-  // a run where no core retires and the manager port is idle for ProgressLimit cycles
-  // is stuck, so it ends there instead of at the watchdog
+  // a run where no core retires inside its program and the manager port is idle for
+  // ProgressLimit cycles is stuck, so it ends there instead of at the watchdog
   localparam longint unsigned ProgressLimit = 40000;
   longint unsigned last_progress;
   count_t          last_retired[NumCores];
@@ -136,7 +136,9 @@ module tb_top;
       if (core_run[c]) running = 1;
       if (ctrl_in[c].retired !== last_retired[c]) begin
         last_retired[c] = ctrl_in[c].retired;
-        last_progress = cycle;
+
+        // a core past the end of its program only counts up to its limit
+        if (traces[c/2] != null && ctrl_in[c].retired <= traces[c/2].n + 64) last_progress = cycle;
       end
     end
     if (u_mem.last_activity > last_progress) last_progress = u_mem.last_activity;
