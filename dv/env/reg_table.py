@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Expected register reset values from the register tables and the C header.
-
-Reads the register tables of the specification (registers.rst and the RAS
-registers of interface.rst) and sw/eb_regs.h, checks that the two agree on
-every offset, field mask and reset value that both give, and writes one line
-per register address for the testbench: address, reset value, mask of the
-defined bits, name. Addresses that must answer PSLVERR are written with the
-name "unmapped". Any disagreement or unparsed table row is printed and
-gives exit code 1; the table is still written so that the reads can run.
-"""
+"""Register reset values from the register tables, checked against sw/eb_regs.h."""
 
 import argparse
 import os
