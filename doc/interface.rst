@@ -571,7 +571,9 @@ error response is logged as SLVERR and replayed like data. A corrected error
 in a read beat writes an ErrIoLogEcc record marked corrected. An uncorrectable
 error writes an ErrIoLogEcc record, suppresses the beat and fences the pair.
 An entry is dropped at the commit that takes the committed count past its
-access, and every entry is dropped when the pair is fenced. A device read is
+access, and every entry is dropped when the pair is fenced. ERR_INJECT with
+target 5 flips the chosen bits (bit_pos modulo 72) of the first SECDED word of
+the next beat written into the target pair's log. A device read is
 issued when its entry is allocated, and the entry takes its data even if the
 pair rolls back in between. A shared atomic, load-reserved or
 store-conditional fills its entry with one beat in the cycle after its read
@@ -647,10 +649,11 @@ Delivery
 ^^^^^^^^
 
 A pending interrupt of an active pair that is running (not halted, restoring
-or fenced) is delivered at the end count b of the oldest open epoch, in the
-first cycle in which either core stands at b while neither core's ``retired``
-nor ``limit`` is above b. The count is b, or b + 1 when that end was set by a
-close in front (Q2). An end closed in front keeps this property after a
+or fenced) is delivered at the end count b of the oldest open epoch. The
+block decides in the first cycle in which either core stands at b while
+neither core's ``retired`` nor ``limit`` is above b, and ``irq_valid``
+follows in the next cycle. The count is b, or b + 1 when that end was set by
+a close in front (Q2). An end closed in front keeps this property after a
 rollback, which restores it as the limit. While the interrupt is pending it
 also requests a close with the margin, which applies once both cores are in
 the oldest open epoch. Delivery waits for a core at the boundary instead of
@@ -822,7 +825,7 @@ Sources of pairs beyond the build read as zero and ignore writes. A
 corrected error is one that SECDED corrected. An uncorrectable store buffer
 word is uncorrected in an open line, where the pair rolls back, and fatal in a
 committed line. An uncorrectable checkpoint, I/O log or interrupt log word is
-fatal. Every other error is uncorrected, except fences, which are fatal.
+fatal, and so is a fence. Every other error is uncorrected.
 
 A record keeps the first error until software clears valid, and a later error
 only sets overflow. When several errors reach one empty record in the same
@@ -830,7 +833,8 @@ cycle, the record takes the first in this order of reports and sets overflow:
 for each pair in turn the main core port, the checker port, the compare unit,
 corrected compare FIFO words, epoch control and the I/O unit, then the store
 buffer, the checkpoint store, the drain and the interrupt unit. Every
-corrected error is counted, also while the record is held. A cleared record
+corrected error that reaches the RAS unit is counted, also while the record is
+held. A unit reports at most one ECC error per cycle. A cleared record
 keeps its last contents until the next error.
 
 ==============================  =========================================================
@@ -844,7 +848,8 @@ firewall, manager               address of the access or line
 checkpoint                      core number x 128 + word index (core 2p or 2p+1)
 store buffer                    byte address of the 64-bit word
 FIFO                            address of the beat or read, 0 for the replication FIFO
-I/O log, interrupt log          as the log reports it
+I/O log                         row of the log entry
+interrupt log                   word of the log entry, with address bit 39 set
 ==============================  =========================================================
 
 The cycle counter reads 0 in the first cycle after the synchronized reset

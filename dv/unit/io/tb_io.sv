@@ -127,6 +127,7 @@ module tb_io;
   logic        sh_res_valid;
   line_addr_t  sh_res_line;
   logic        close_after;
+  count_t      close_after_count;
 
   eb_io #(
       .Pair(Pair)
@@ -185,6 +186,7 @@ module tb_io;
       .res_valid_i    (sh_res_valid),
       .res_line_i     (sh_res_line),
       .close_after_o  (close_after),
+      .after_count_o  (close_after_count),
       .inj_i          (inj),
       .inj_done_o     (inj_done),
       .err_o          (err),
@@ -281,6 +283,7 @@ module tb_io;
   int dw_checked;
   int dr_checked;
   int err_mgr_seen;
+  bit mgr_err_addr[longint unsigned];
   int err_mgr_expected;
   bit inj_phase;
 
@@ -548,7 +551,10 @@ module tb_io;
       ird_rsp.data <= dev_data(p.addr, p.beat, ird_serial);
       ird_rsp.resp <= resp;
       ird_rsp.last <= (p.beat == p.len);
-      if (resp != RespOkay) err_mgr_expected++;
+      if (resp != RespOkay) begin
+        err_mgr_expected++;
+        mgr_err_addr[p.addr] = 1'b1;
+      end
       log_data[p.key][p.beat] = dev_data(p.addr, p.beat, ird_serial);
       log_resp[p.key][p.beat] = (resp == RespOkay) ? RespOkay : RespSlvErr;
       if (p.beat == p.len) void'(ird_q.pop_front());
@@ -652,6 +658,7 @@ module tb_io;
 
   // close behind a shared write
   always @(negedge clk) begin
+    if (rst_n && close_after && close_after_count != retired + 1'b1) fail("close behind the access at another count");
     if (rst_n && close_after && !after_pending) begin
       after_pending = 1'b1;
       view.boundary <= retired + 1'b1;
@@ -824,7 +831,11 @@ module tb_io;
       if (io_rsp.gen == gen) rsp_q.push_back(io_rsp);
     end
     if (rst_n && err.valid) begin
-      if (err.kind == ErrMgrResp) err_mgr_seen++;
+      if (err.kind == ErrMgrResp) begin
+        err_mgr_seen++;
+        if (err.pair != Pair || !mgr_err_addr.exists(longint'(err.addr)))
+          fail($sformatf("manager error record at 0x%0h names no failed device read", err.addr));
+      end
     end
   end
 

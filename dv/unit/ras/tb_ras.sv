@@ -829,8 +829,8 @@ module tb_ras;
       err_evt_t e;
       do_reset(2);
       p = rnd(NumPairs);
-      nd = (n < 3) ? n : rnd(60);
-      fd = (n < 3) ? 2 - n : rnd(60);
+      nd = (n < 4) ? n % 3 : rnd(60);
+      fd = (n < 3) ? 2 - n : ((n == 3) ? 0 : rnd(60));
       ack_at = (rnd(3) != 0) ? 1 + rnd(nd + fd + 5) : -1;
       write('h3c4, 32'(nd) | (32'(fd) << 16));
       write('h3c0, 32'(p) | (32'(1) << 8));
@@ -930,7 +930,7 @@ module tb_ras;
       logic     [31:0] addr_lo;
       p = rnd(NumPairs);
       q = rnd(NumPairs);
-      case (n % 6)
+      case ((NumPairs == 1 && n % 6 == 4) ? 0 : n % 6)
         0: begin
           first = 6 * p;
           second = 6 * p + 1;
