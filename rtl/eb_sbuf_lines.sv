@@ -80,7 +80,8 @@ module eb_sbuf_lines
         settled[w] = is_committed(state);
         committing[w] = (state == LnOpen) && pair_sel(commit_i, owner) &&
             (epoch_sel(commit_epoch_i, owner) == lines_q[s*NumWays+w].epoch);
-        if ((state == LnOpen) && pair_sel(discard_i, owner)) cleared[w] = 1'b1;
+        // a discard in the cycle of a commit drops only the epochs that stay uncommitted
+        if ((state == LnOpen) && pair_sel(discard_i, owner) && !committing[w]) cleared[w] = 1'b1;
         if (free_valid_i && (free_line_i == line_index(set_t'(s), way_t'(w)))) cleared[w] = 1'b1;
       end
 
@@ -155,7 +156,9 @@ module eb_sbuf_lines
           nxt.older = cur.same & older_src;
         end
 
-        if ((cur.state == LnOpen) && pair_sel(discard_i, cur.owner)) nxt.state = LnFree;
+        if ((cur.state == LnOpen) && pair_sel(discard_i, cur.owner) && !committing[w]) begin
+          nxt.state = LnFree;
+        end
 
         nxt.same = nxt.same & ~cleared;
         nxt.older = nxt.older & ~cleared;
@@ -176,8 +179,18 @@ module eb_sbuf_lines
 
   assign lines_o = lines_q;
 
+  // a new line links to every held copy of its tag in the set
+  way_mask_t alloc_same_now;
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      alloc_same_now[w] = (lines_q[line_index(alloc_i.set, way_t'(w))].state != LnFree) &&
+          (lines_q[line_index(alloc_i.set, way_t'(w))].tag == alloc_i.tag);
+    end
+  end
+
   `EB_ASSERT(AllocIntoFree, alloc_i.valid |-> lines_q[line_index(alloc_i.set, alloc_i.way
                             )].state == LnFree)
+  `EB_ASSERT(AllocSameCurrent, alloc_i.valid |-> alloc_i.same == alloc_same_now)
   `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)
   `EB_ASSERT(DrainFreeOfDraining,
              drain_free_valid_i |-> lines_q[drain_free_line_i].state == LnDrain)

@@ -142,6 +142,7 @@ module tb_sbuf;
   beat_t beat_q[NumPairs][$];
   bit req_marker[NumPairs];
   bit req_discard[NumPairs];
+  bit req_both[NumPairs];
   int quota_limit;
   bit quota_block[NumPairs];
 
@@ -156,6 +157,8 @@ module tb_sbuf;
   int drain_ready_rate;
   int free_delay;
   bit hot_sets;
+  int stream_pct;
+  longint last_laddr[NumPairs];
 
   // drain engine
   typedef struct {
@@ -243,8 +246,9 @@ module tb_sbuf;
       last_commit[p] = 15;
       closing[p] = 0;
       beat_q[p].delete();
-      req_marker[p]  = 0;
+      req_marker[p] = 0;
       req_discard[p] = 0;
+      req_both[p] = 0;
       quota_block[p] = 0;
     end
     refuse_prev = '0;
@@ -688,6 +692,15 @@ module tb_sbuf;
           commit_epoch_n[p] = epoch_t'(closing_epoch[p]);
           last_commit[p] = closing_epoch[p];
           closing[p] = 0;
+          // a mismatch in the commit cycle discards the open epoch only
+          if (req_both[p]) begin
+            req_both[p]   = 0;
+            discard_n[p]  = 1'b1;
+            cur_epoch[p]  = (last_commit[p] + 1) % 16;
+            req_marker[p] = 0;
+            wr_valid_n[p] = 1'b0;
+            beat_q[p].delete();
+          end
         end
       end
       if (gen_random && (discard_rate > 0) && ($urandom_range(0, discard_rate) == 0)) begin
@@ -706,8 +719,11 @@ module tb_sbuf;
           if ((ml.size() > 0) && ($urandom_range(0, 2) == 0))
             laddr = ml[$urandom_range(0, ml.size()-1)].laddr;
           else laddr = random_laddr();
+          // runs of consecutive lines for the lookahead
+          if ($urandom_range(0, 99) < stream_pct) laddr = (last_laddr[p] + 1) % (longint'(1) << 20);
+          last_laddr[p] = laddr;
           nbeats = $urandom_range(1, 4);
-          first  = $urandom_range(0, 4 - nbeats);
+          first = $urandom_range(0, 4 - nbeats);
           for (int k = 0; k < nbeats; k++) beat_q[p].push_back(random_beat(p, laddr, first + k));
         end
         if (beat_q[p].size() > 0) begin
@@ -998,6 +1014,7 @@ module tb_sbuf;
     int first_alloc;
     int last_alloc;
     int count;
+    int freed0;
     longint last_line;
     gen_random = 0;
     drain_enable = 1;
@@ -1030,6 +1047,17 @@ module tb_sbuf;
     req_marker[0] = 1;
     quiesce(20000);
 
+    // committed lines in the sets the next phase leaves alone, freed while it runs
+    drain_enable = 0;
+    for (int set = NumPairs * 48; set < NumSets; set++) begin
+      beat_q[0].push_back(random_beat(0, (longint'(300) << SetW) | longint'(set), 0));
+    end
+    wait_accept(0, stalls);
+    req_marker[0] = 1;
+    while (committed_cnt[0] < NumSets - NumPairs * 48) wait_cycles(1);
+    freed0 = n_freed;
+    drain_enable = 1;
+
     // every pair, one beat per new line
     for (int p = 0; p < NumPairs; p++) begin
       for (int l = 0; l < 48; l++) begin
@@ -1052,12 +1080,201 @@ module tb_sbuf;
       @(negedge clk_i);
       if (cycle - first_alloc > 5000 && first_alloc >= 0) break;
     end
-    $display("target: %0d new-line lookups in %0d cycles", count, last_alloc - first_alloc + 1);
+    $display("target: %0d new-line lookups in %0d cycles, %0d lines freed in other sets meanwhile",
+             count, last_alloc - first_alloc + 1, n_freed - freed0);
+    if (n_freed == freed0) fail("no line freed during the lookup measurement");
     if (count * 100 < (last_alloc - first_alloc + 1) * 95) begin
       fail("new-line lookups below one per cycle");
     end
     for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
     quiesce(20000);
+  endtask
+
+
+  // cycles that a presented beat of the pair waits, until it is accepted
+  task automatic wait_accept(int p, output int waited);
+    waited = 0;
+    while ((beat_q[p].size() != 0) || wr_valid[p]) begin
+      @(posedge clk_i);
+      if (wr_valid[p] && !wr_ready[p]) waited++;
+      @(negedge clk_i);
+    end
+  endtask
+
+  // consecutive lines at one beat per cycle, one pair and then every pair
+  task automatic stream_targets();
+    int stalls[NumPairs];
+    int beats;
+    int cycles;
+    int total;
+    longint base[NumPairs];
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      int pairs;
+      pairs = (pass == 0) ? 1 : NumPairs;
+      for (int p = 0; p < pairs; p++) begin
+        base[p]   = (longint'(p + 2) << (SetW + 4)) + longint'(p * 40);
+        stalls[p] = 0;
+        for (int l = 0; l < 32; l++) begin
+          for (int k = 0; k < 4; k++) beat_q[p].push_back(random_beat(p, base[p] + l, k));
+        end
+      end
+      beats  = 0;
+      cycles = 0;
+      @(negedge clk_i);
+      while (1) begin
+        bit busy;
+        busy = 0;
+        @(posedge clk_i);
+        for (int p = 0; p < pairs; p++) begin
+          // the first line of each pair takes the normal lookup
+          if (wr_valid[p] && !wr_ready[p] && (longint'(wr[p].addr[AddrW-1:LineOffW]) != base[p]))
+            stalls[p]++;
+          if (wr_valid[p] && wr_ready[p]) beats++;
+          if ((beat_q[p].size() != 0) || wr_valid[p]) busy = 1;
+        end
+        cycles++;
+        @(negedge clk_i);
+        if (!busy) break;
+      end
+      total = 0;
+      for (int p = 0; p < pairs; p++) total += stalls[p];
+      $display(
+          "target: %0d pairs stream %0d consecutive lines each, %0d stalled cycles after the first line",
+          pairs, 32, total);
+      if ((pass == 0) && (total != 0)) fail("one pair streaming consecutive lines stalled");
+      // four pairs need one new line per cycle between them, which the lookup serves exactly
+      if ((pass == 1) && (total * 20 > beats)) begin
+        fail($sformatf("pairs streaming together stalled %0d cycles for %0d beats", total, beats));
+      end
+      for (int p = 0; p < pairs; p++) req_marker[p] = 1;
+      quiesce(20000);
+    end
+  endtask
+
+  // an event in the set of a held lookahead result, then the line's first beat
+  typedef enum int {
+    EvNone,
+    EvAlloc,
+    EvFree,
+    EvCommit,
+    EvDiscard,
+    EvRefusal,
+    EvQuota
+  } set_ev_e;
+
+  task automatic lookahead_event(set_ev_e ev, int round);
+    longint line0;
+    longint next;
+    longint other;
+    int set_next;
+    int waited;
+    line0 = (longint'(round + 40) << SetW) + longint'(round * 7 + 30);
+    next = line0 + 1;
+    set_next = set_of(next);
+
+    // a committed line of pair 1 in the set, held back from the drain
+    if (ev == EvFree) begin
+      drain_enable = 0;
+      beat_q[1].push_back(random_beat(1, (longint'(round + 90) << SetW) | set_next, 0));
+      wait_accept(1, waited);
+      req_marker[1] = 1;
+      while (committed_cnt[1] == 0) wait_cycles(1);
+    end
+    // pair 1 holds one open line there, so a second one is refused by the set rule
+    if (ev == EvRefusal) begin
+      beat_q[1].push_back(random_beat(1, (longint'(round + 90) << SetW) | set_next, 0));
+      wait_accept(1, waited);
+    end
+    // an open line of pair 1 elsewhere, for its commit or discard
+    if (NumPairs > 1) begin
+      other = (longint'(round + 200) << SetW) | longint'(set_next ^ 1);
+      beat_q[1].push_back(random_beat(1, other, 0));
+      wait_accept(1, waited);
+    end
+
+    for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, line0, k));
+    wait_accept(0, waited);
+    wait_cycles(8);
+
+    unique case (ev)
+      EvAlloc: begin
+        beat_q[1].push_back(random_beat(1, (longint'(round + 120) << SetW) | set_next, 2));
+        wait_accept(1, waited);
+      end
+      EvFree: begin
+        int freed;
+        freed = n_freed;
+        drain_enable = 1;
+        while (n_freed == freed) wait_cycles(1);
+      end
+      EvCommit: begin
+        req_marker[1] = 1;
+        wait_cycles(1);
+        while (closing[1]) wait_cycles(1);
+      end
+      EvDiscard: begin
+        req_discard[1] = 1;
+        wait_cycles(2);
+      end
+      EvRefusal: begin
+        beat_q[1].push_back(random_beat(1, (longint'(round + 150) << SetW) | set_next, 1));
+        while (!refuse[1]) wait_cycles(1);
+      end
+      EvQuota: quota_block[0] = 1;
+      default: ;
+    endcase
+    wait_cycles(2);
+
+    // without quota the beat must be refused, so that its epoch can close in front of it
+    if (ev == EvQuota) begin
+      int t;
+      beat_q[0].push_back(random_beat(0, next, 0));
+      t = 0;
+      while (!refuse[0] && (t < 100)) begin
+        wait_cycles(1);
+        t++;
+      end
+      if (!refuse[0]) fail("held allocation without quota neither taken nor refused");
+      quota_block[0] = 0;
+      wait_accept(0, waited);
+      for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
+      quiesce(20000);
+      return;
+    end
+
+    beat_q[0].push_back(random_beat(0, next, 0));
+    wait_accept(0, waited);
+    $display("lookahead: %s in the next line's set, its first beat waited %0d cycles", ev.name(),
+             waited);
+    if ((ev == EvNone) && (waited != 0)) fail("held lookahead result not taken");
+    if ((ev != EvNone) && (waited < 3)) fail($sformatf("held result taken after %s", ev.name()));
+    for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
+    quiesce(20000);
+    drain_enable = 1;
+  endtask
+
+  task automatic lookahead_directed();
+    gen_random = 0;
+    drain_enable = 1;
+    fwd_enable = 0;
+    quota_limit = 2000;
+    active = '1;
+    for (int round = 0; round < 2; round++) begin
+      lookahead_event(EvNone, round);
+      lookahead_event(EvFree, round);
+      lookahead_event(EvCommit, round);
+      lookahead_event(EvQuota, round);
+      if (NumPairs > 1) begin
+        lookahead_event(EvAlloc, round);
+        lookahead_event(EvDiscard, round);
+        lookahead_event(EvRefusal, round);
+      end
+    end
   endtask
 
   // ecc: corrected and uncorrectable, committed and open
@@ -1112,6 +1329,76 @@ module tb_sbuf;
     drain_enable = 1;
   endtask
 
+  // an armed injection waits for a bank write, whatever the drain reads meanwhile
+  task automatic inj_read_directed();
+    longint lx;
+    int events_before;
+    int waited;
+    gen_random   = 0;
+    drain_enable = 0;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int l = 0; l < 8; l++) begin
+      for (int k = 0; k < 4; k++) begin
+        beat_q[0].push_back(random_beat(0, (longint'(l + 50) << SetW) | longint'(l + 40), k));
+      end
+    end
+    wait_accept(0, waited);
+    req_marker[0] = 1;
+    while (committed_cnt[0] < 8) wait_cycles(1);
+    wait_cycles(10);
+
+    n_inj = 0;
+    inj_double = 0;
+    inj_bitpos = $urandom_range(0, 60);
+    inj_req = 1;
+    wait_cycles(3);
+    drain_enable = 1;
+    while (committed_cnt[0] != 0) wait_cycles(1);
+    wait_cycles(10);
+    if (n_inj != 0) fail("injection taken by a bank read");
+
+    events_before = ecc_events;
+    lx = (longint'(61) << SetW) | 70;
+    for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, lx, k));
+    req_marker[0] = 1;
+    quiesce(5000);
+    if (n_inj != 1) fail("injection not taken by the next bank write");
+    else if ((ecc_events == events_before) || !last_ecc_corr ||
+             (last_ecc_addr[AddrW-1:LineOffW] != lx[LineAddrW-1:0])) begin
+      fail("injected flip not reported on the written line");
+    end
+    n_inj = 0;
+  endtask
+
+  // commit and discard of one pair in one cycle: the closing epoch commits, the open one goes
+  task automatic commit_discard_directed();
+    int waited;
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int round = 0; round < 4; round++) begin
+      for (int l = 0; l < 4; l++) begin
+        for (int k = 0; k < 4; k++) begin
+          beat_q[0].push_back(random_beat(
+                              0, (longint'(round * 8 + l + 20) << SetW) | longint'(l + 90), k));
+        end
+      end
+      wait_accept(0, waited);
+      req_both[0]   = 1;
+      req_marker[0] = 1;
+      wait_cycles(2);
+      for (int l = 0; l < 2 + round; l++) begin
+        beat_q[0].push_back(random_beat(
+                            0, (longint'(round * 8 + l + 24) << SetW) | longint'(l + 90), 0));
+      end
+      while (req_both[0]) wait_cycles(1);
+      quiesce(20000);
+      if (line_cnt[0] != 0) fail("lines left after a commit and discard in one cycle");
+    end
+  endtask
+
   // discard swept across a merge flush of the same pair
   task automatic discard_directed();
     longint la;
@@ -1150,6 +1437,7 @@ module tb_sbuf;
     drain_ready_rate = 30 + $urandom_range(0, 70);
     free_delay = 1 + $urandom_range(0, 30);
     quota_limit = hot ? 120 : 200;
+    stream_pct = $urandom_range(0, 60);
     for (int c = 0; c < cycles; c++) begin
       @(negedge clk_i);
       if ($urandom_range(0, 1500) == 0) begin
@@ -1199,11 +1487,17 @@ module tb_sbuf;
     free_delay = 4;
     quota_limit = 200;
     hot_sets = 0;
+    stream_pct = 0;
+    for (int p = 0; p < NumPairs; p++) last_laddr[p] = 0;
     do_reset(4);
 
     measure_targets();
+    stream_targets();
+    lookahead_directed();
     ecc_directed();
+    inj_read_directed();
     discard_directed();
+    commit_discard_directed();
 
     random_phase(6000, 1, 60);
     quiesce(40000);
