@@ -115,9 +115,9 @@ module eb_axi_mem
       if (mgr_req_i.aw_valid && rsp.aw_ready) begin
         burst_t entry;
         check_ax(mgr_req_i.aw, "write");
-        entry.ax   = mgr_req_i.aw;
+        entry.ax = mgr_req_i.aw;
         entry.beat = 0;
-        entry.due  = 0;
+        entry.due = 0;
         entry.strobes = '0;
         entry.error = 0;
         aw_q.push_back(entry);
@@ -140,8 +140,11 @@ module eb_axi_mem
         // a device read is served in the order it is issued
         if (is_device(longint'(mgr_req_i.ar.addr))) begin
           if (mgr_req_i.ar.len != 0)
-            fail($sformatf("manager device read at 0x%0h has %0d beats", mgr_req_i.ar.addr,
-                           mgr_req_i.ar.len + 1));
+            fail($sformatf(
+                 "manager device read at 0x%0h has %0d beats",
+                 mgr_req_i.ar.addr,
+                 mgr_req_i.ar.len + 1
+                 ));
           entry.dev_data = devices.read(longint'(mgr_req_i.ar.addr), mgr_req_i.ar.size);
         end
         ar_q.push_back(entry);
@@ -184,8 +187,11 @@ module eb_axi_mem
 
         // a line drains from its first to its last written beat, so a burst is never empty
         if (aw_q[0].beat == aw_q[0].ax.len && aw_q[0].strobes == '0)
-          fail($sformatf("manager write at 0x%0h of %0d beats has no strobe set", aw_q[0].ax.addr,
-                         aw_q[0].ax.len + 1));
+          fail($sformatf(
+               "manager write at 0x%0h of %0d beats has no strobe set",
+               aw_q[0].ax.addr,
+               aw_q[0].ax.len + 1
+               ));
         if (aw_q[0].beat == aw_q[0].ax.len) begin
           bresp_t b;
           b.id   = aw_q[0].ax.id;
@@ -225,8 +231,8 @@ module eb_axi_mem
           rsp.r.id = ar_q[r_cur].ax.id;
           if (is_device(addr)) rsp.r.data = ar_q[r_cur].dev_data;
           else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
-          rsp.r.resp = slverr_beat(addr) ? RespSlvErr : RespOkay;
-          rsp.r.last = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
+          rsp.r.resp  = slverr_beat(addr) ? RespSlvErr : RespOkay;
+          rsp.r.last  = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
           rsp.r_valid = 1'b1;
           if (rsp.r.last) begin
             ar_q.delete(r_cur);

@@ -66,57 +66,57 @@ module eb_core_model
     logic [LineW-1:0] data;
   } l1_line_t;
 
-  state_e          state;
-  eb_trace         trace;
-  eb_pair_ref      ref_model;
-  longint unsigned count;
-  longint unsigned pos;
-  longint unsigned regs        [  NumRegs];
-  longint unsigned stores_done;
-  longint unsigned loads_done;
-  slot_t           slots       [MaxSlots];
-  read_t           reads       [        $];
-  l1_line_t        l1          [ L1Lines];
-  int unsigned     l1_next;
-  longint unsigned issue_next;
-  int unsigned     sink_b;
-  b_kind_e         owed_b      [        $];
-  longint unsigned owed_b_pos  [        $];
+  state_e                      state;
+  eb_trace                     trace;
+  eb_pair_ref                  ref_model;
+  longint unsigned             count;
+  longint unsigned             pos;
+  longint unsigned             regs           [ NumRegs];
+  longint unsigned             stores_done;
+  longint unsigned             loads_done;
+  slot_t                       slots          [MaxSlots];
+  read_t                       reads          [       $];
+  l1_line_t                    l1             [ L1Lines];
+  int unsigned                 l1_next;
+  longint unsigned             issue_next;
+  int unsigned                 sink_b;
+  b_kind_e                     owed_b         [       $];
+  longint unsigned             owed_b_pos     [       $];
 
   // write, atomic or handler store in flight
-  bit              op_active;
-  op_e             op_kind;
-  bit              op_aw_done;
-  bit              op_w_done;
-  int unsigned     op_retire;
-  int unsigned     op_slot;
-  longint unsigned op_addr;
-  logic [DataW-1:0] op_data;
-  logic [StrbW-1:0] op_strb;
-  bit              sc_done;
-  axi_resp_e       sc_resp;
+  bit                          op_active;
+  op_e                         op_kind;
+  bit                          op_aw_done;
+  bit                          op_w_done;
+  int unsigned                 op_retire;
+  int unsigned                 op_slot;
+  longint unsigned             op_addr;
+  logic            [DataW-1:0] op_data;
+  logic            [StrbW-1:0] op_strb;
+  bit                          sc_done;
+  axi_resp_e                   sc_resp;
 
   // delivered interrupt not yet taken
-  bit              irq_pend;
-  int unsigned     irq_pend_id;
-  longint unsigned irq_pend_count;
+  bit                          irq_pend;
+  int unsigned                 irq_pend_id;
+  longint unsigned             irq_pend_count;
 
   // checkpoint out
-  bit              ck_active;
-  int unsigned     ck_ptr;
-  ckpt_words_t     ck_words;
-  ckpt_words_t     history     [longint unsigned];
+  bit                          ck_active;
+  int unsigned                 ck_ptr;
+  ckpt_words_t                 ck_words;
+  ckpt_words_t                 history        [longint unsigned];
 
   // halt and restore
-  int unsigned     ack_delay;
-  int unsigned     rs_ptr;
-  ckpt_words_t     rs_words;
-  int unsigned     stall_left;
-  int unsigned     stall_next;
-  longint unsigned ended_at;
+  int unsigned                 ack_delay;
+  int unsigned                 rs_ptr;
+  ckpt_words_t                 rs_words;
+  int unsigned                 stall_left;
+  int unsigned                 stall_next;
+  longint unsigned             ended_at;
 
-  core_req_t       req_q;
-  ctrl_in_t        ctl_q;
+  core_req_t                   req_q;
+  ctrl_in_t                    ctl_q;
 
   assign core_req_o = req_q;
   assign ctrl_o = ctl_q;
@@ -133,8 +133,7 @@ module eb_core_model
     lane  = int'(rec.addr & (LineBytes - 1));
     raw   = 0;
     for (int b = 0; b < bytes; b++) raw[8*b+:8] = data[8*(lane+b)+:8];
-    if (bytes < 8 && rec.kind != KindLoadU && raw[8*bytes-1])
-      raw |= ~((64'd1 << (8 * bytes)) - 1);
+    if (bytes < 8 && rec.kind != KindLoadU && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
     return raw;
   endfunction
 
@@ -216,16 +215,16 @@ module eb_core_model
   endfunction
 
   function automatic void take_slot(int unsigned s, bit fill, longint unsigned addr);
-    slots[s].busy = 1;
-    slots[s].sink = 0;
-    slots[s].done = 0;
-    slots[s].fill = fill;
+    slots[s].busy  = 1;
+    slots[s].sink  = 0;
+    slots[s].done  = 0;
+    slots[s].fill  = fill;
     slots[s].beats = 0;
-    slots[s].len = fill ? BeatsPerLine : 1;
+    slots[s].len   = fill ? BeatsPerLine : 1;
     slots[s].users = 1;
-    slots[s].line = addr >> LineOffW;
-    slots[s].resp = RespOkay;
-    slots[s].data = '0;
+    slots[s].line  = addr >> LineOffW;
+    slots[s].resp  = RespOkay;
+    slots[s].data  = '0;
 
     // a wrap fill starts at the beat of the load, an incr fill at the line start
     slots[s].first = int'((addr >> 4) % BeatsPerLine);
@@ -256,8 +255,7 @@ module eb_core_model
     e = l1_find(addr >> LineOffW);
     if (e < 0 || l1[e].pending) return;
     beat = int'((addr >> 4) % BeatsPerLine);
-    for (int b = 0; b < StrbW; b++)
-    if (strb[b]) l1[e].data[8*(StrbW*beat+b)+:8] = data[8*b+:8];
+    for (int b = 0; b < StrbW; b++) if (strb[b]) l1[e].data[8*(StrbW*beat+b)+:8] = data[8*b+:8];
   endfunction
 
   function automatic void l1_clear();
@@ -307,15 +305,15 @@ module eb_core_model
     req.ar.size = 3'(rec.size);
     req.ar.burst = BurstIncr;
     if (fill) begin
-      req.ar.addr = addr_t'(wrap_fill(rec.addr) ? (rec.addr & ~64'hf) :
-                            (rec.addr & ~64'(LineBytes - 1)));
+      req.ar.addr =
+          addr_t'(wrap_fill(rec.addr) ? (rec.addr & ~64'hf) : (rec.addr & ~64'(LineBytes - 1)));
       req.ar.len = 8'(BeatsPerLine - 1);
       req.ar.size = 3'd4;
       req.ar.burst = wrap_fill(rec.addr) ? BurstWrap : BurstIncr;
     end
-    req.ar.lock = rec.kind == KindLr;
+    req.ar.lock  = rec.kind == KindLr;
     req.ar.cache = 4'b0011;
-    req.ar.prot = 3'b000;
+    req.ar.prot  = 3'b000;
     req.ar_valid = 1'b1;
   endfunction
 
@@ -431,11 +429,11 @@ module eb_core_model
       owed_b.delete();
       owed_b_pos.delete();
       op_active = 0;
-      irq_pend = 0;
+      irq_pend  = 0;
       marker_at[CoreIdx].delete();
       hung[CoreIdx] = 0;
       irq_taken[CoreIdx].delete();
-      ck_active = 0;
+      ck_active  = 0;
       stall_left = 0;
       stall_next = 0;
       for (int s = 0; s < MaxSlots; s++) slots[s].busy = 0;
@@ -460,8 +458,12 @@ module eb_core_model
         req.w_valid = 1'b0;
         op_w_done   = 1;
         if (!IsChecker && state != StHalted && !ctrl_i.halt && count >= ctrl_i.limit)
-          fail($sformatf("core %0d write beat accepted at count %0d with limit %0d", CoreIdx,
-                         count, ctrl_i.limit));
+          fail($sformatf(
+               "core %0d write beat accepted at count %0d with limit %0d",
+               CoreIdx,
+               count,
+               ctrl_i.limit
+               ));
       end
       if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
         ctl.ckpt_valid = 1'b0;
@@ -495,8 +497,14 @@ module eb_core_model
             if (slots[s].beats == 0 || core_rsp_i.r.resp != RespOkay)
               slots[s].resp = core_rsp_i.r.resp;
             if (core_rsp_i.r.last != (slots[s].beats + 1 == slots[s].len))
-              fail($sformatf("core %0d read id %0d beat %0d of %0d has last %0b", CoreIdx, s,
-                             slots[s].beats, slots[s].len, core_rsp_i.r.last));
+              fail($sformatf(
+                   "core %0d read id %0d beat %0d of %0d has last %0b",
+                   CoreIdx,
+                   s,
+                   slots[s].beats,
+                   slots[s].len,
+                   core_rsp_i.r.last
+                   ));
           end
           slots[s].beats++;
           if (core_rsp_i.r.last) begin
@@ -528,18 +536,26 @@ module eb_core_model
           b_kind_e kind;
           longint unsigned at;
           kind = owed_b.pop_front();
-          at = owed_b_pos.pop_front();
+          at   = owed_b_pos.pop_front();
           if (kind == BSc) begin
             sc_done = 1;
             sc_resp = core_rsp_i.b.resp;
             if (!(core_rsp_i.b.resp inside {RespOkay, RespExOkay}) && !ref_model.fault_pending &&
-                !error_expected(at, core_rsp_i.b.resp))
-              fail($sformatf("core %0d store-conditional got response %s", CoreIdx,
-                             core_rsp_i.b.resp.name()));
-          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending &&
-                       !error_expected(at, core_rsp_i.b.resp)) begin
-            fail($sformatf("core %0d %s got response %s", CoreIdx,
-                           kind == BAmo ? "atomic" : "store", core_rsp_i.b.resp.name()));
+                !error_expected(
+                    at, core_rsp_i.b.resp
+                ))
+              fail($sformatf(
+                   "core %0d store-conditional got response %s", CoreIdx, core_rsp_i.b.resp.name()
+                   ));
+          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending && !error_expected(
+                  at, core_rsp_i.b.resp
+              )) begin
+            fail($sformatf(
+                 "core %0d %s got response %s",
+                 CoreIdx,
+                 kind == BAmo ? "atomic" : "store",
+                 core_rsp_i.b.resp.name()
+                 ));
           end
         end else begin
           fail($sformatf("core %0d got B with no store outstanding", CoreIdx));
@@ -601,12 +617,13 @@ module eb_core_model
           loads_done = rs_words[CkptLoadsWord];
 
           // taken interrupts after the checkpoint are undone, a delivered one is dropped (K7)
-          while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord]) void'(irq_taken[CoreIdx].pop_back());
+          while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord])
+          void'(irq_taken[CoreIdx].pop_back());
           irq_pend = 0;
           ctl.halt_ack = 1'b0;
           if (req.ar_valid || req.aw_valid || req.w_valid)
-            fail($sformatf("core %0d restarted with a request presented at halt not accepted",
-                           CoreIdx));
+            fail($sformatf(
+                 "core %0d restarted with a request presented at halt not accepted", CoreIdx));
 
           // every owed response came before restart
           for (int s = 0; s < MaxSlots; s++) slots[s].busy = 0;
@@ -629,8 +646,12 @@ module eb_core_model
       // interrupt delivery (K10 to K12), after a restart of the same cycle, which keeps it
       if (ctrl_i.irq_valid) begin
         if (state == StIdle || state == StHalted) begin
-          fail($sformatf("core %0d interrupt %0d delivered while %s", CoreIdx, ctrl_i.irq_id,
-                         state == StIdle ? "not running" : "halted"));
+          fail($sformatf(
+               "core %0d interrupt %0d delivered while %s",
+               CoreIdx,
+               ctrl_i.irq_id,
+               state == StIdle ? "not running" : "halted"
+               ));
         end else begin
           longint unsigned presented;
           presented = count;
@@ -733,13 +754,21 @@ module eb_core_model
             end
             OpAmo: begin
               if (slots[op_slot].done) begin
-                if (slots[op_slot].resp != RespOkay && !ref_model.fault_pending &&
-                    !error_expected(pos, slots[op_slot].resp))
-                  fail($sformatf("core %0d atomic %0d at 0x%0h got %s", CoreIdx, pos, rec.addr,
-                                 slots[op_slot].resp.name()));
-                else if (rec.rd != 0 && load_value(slots[op_slot].data, rec) != rec.rdval &&
-                         !ref_model.fault_pending && !value_free(rec) &&
-                         slots[op_slot].resp == RespOkay)
+                if (slots[op_slot].resp != RespOkay && !ref_model.fault_pending && !error_expected(
+                        pos, slots[op_slot].resp
+                    ))
+                  fail($sformatf(
+                       "core %0d atomic %0d at 0x%0h got %s",
+                       CoreIdx,
+                       pos,
+                       rec.addr,
+                       slots[op_slot].resp.name()
+                       ));
+                else if (rec.rd != 0 && load_value(
+                        slots[op_slot].data, rec
+                    ) != rec.rdval && !ref_model.fault_pending && !value_free(
+                        rec
+                    ) && slots[op_slot].resp == RespOkay)
                   fail($sformatf(
                        "core %0d atomic %0d at 0x%0h returned 0x%0h, log has 0x%0h",
                        CoreIdx,
@@ -760,7 +789,11 @@ module eb_core_model
             default: begin
               if (sc_done) begin
                 if ((sc_resp == RespExOkay) != (rec.aux != 0) && !ref_model.fault_pending &&
-                    !value_free(rec) && !error_expected(pos, sc_resp))
+                    !value_free(
+                        rec
+                    ) && !error_expected(
+                        pos, sc_resp
+                    ))
                   fail($sformatf(
                        "core %0d store-conditional %0d at 0x%0h got %s, the log has it %s",
                        CoreIdx,
@@ -811,8 +844,11 @@ module eb_core_model
                      got.name(),
                      want.name()
                      ));
-              else if (rec.rd != 0 && load_value(data, rec) != rec.rdval &&
-                       !ref_model.fault_pending && !value_free(rec) && got == want)
+              else if (rec.rd != 0 && load_value(
+                      data, rec
+                  ) != rec.rdval && !ref_model.fault_pending && !value_free(
+                      rec
+                  ) && got == want)
                 fail($sformatf(
                      "core %0d load %0d at 0x%0h returned 0x%0h, log has 0x%0h%s",
                      CoreIdx,
@@ -870,10 +906,10 @@ module eb_core_model
               IrqRecordBytes * irq_taken[CoreIdx].size();
           record = {64'(irq_pend_id), 64'(count)};
           put_write(req, 0, slot_addr, 4, 0, 1'b0, 0);
-          req.w.data = record;
-          req.w.strb = '1;
+          req.w.data   = record;
+          req.w.strb   = '1;
           req.aw_valid = 1'b1;
-          req.w_valid = 1'b1;
+          req.w_valid  = 1'b1;
           start_op(OpIrq, 1);
           owed_b.push_back(BStore);
           owed_b_pos.push_back(pos);
@@ -888,8 +924,8 @@ module eb_core_model
             bit merge;
             merge = merge_stores && pos + 1 < trace.n && count + 1 < ctrl_i.limit &&
                     trace.recs[pos+1].kind == KindStore && !is_device(rec.addr) &&
-                    !(irq_pend && count + 1 == irq_pend_count) &&
-                    (trace.recs[pos+1].addr >> 4) == (rec.addr >> 4);
+                !(irq_pend && count + 1 == irq_pend_count) &&
+                (trace.recs[pos+1].addr >> 4) == (rec.addr >> 4);
             build_store(req, pos, merge);
             start_op(OpStore, merge ? 2 : 1);
             owed_b.push_back(BStore);
@@ -912,7 +948,7 @@ module eb_core_model
             owed_b_pos.push_back(pos);
           end
           req.aw_valid = 1'b1;
-          req.w_valid  = 1'b1;
+          req.w_valid = 1'b1;
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;
           op_strb = req.w.strb;
@@ -924,9 +960,11 @@ module eb_core_model
           if (issue_next < pos) issue_next = pos;
           forever begin
             rec_t rec;
-            if (!(issue_next < trace.n && issue_next < pos + lookahead &&
-                  count_at(issue_next) < ctrl_i.limit &&
-                  !(irq_pend && count_at(issue_next) >= irq_pend_count)))
+            if (!(issue_next < trace.n && issue_next < pos + lookahead && count_at(
+                    issue_next
+                ) < ctrl_i.limit && !(irq_pend && count_at(
+                    issue_next
+                ) >= irq_pend_count)))
               break;
             rec = trace.recs[issue_next];
             if (rec.kind == KindOther) begin
@@ -976,7 +1014,7 @@ module eb_core_model
               take_slot(s, 0, rec.addr);
               if (rec.kind == KindLr) l1_drop(rec.addr);
               entry.index = issue_next;
-              entry.slot = s;
+              entry.slot  = s;
               reads.push_back(entry);
               put_read(req, s, rec, 1'b0);
               issue_next++;
@@ -991,7 +1029,8 @@ module eb_core_model
       reads_out[CoreIdx] = 0;
       for (int s = 0; s < MaxSlots; s++) begin
         if (slots[s].busy && !slots[s].done && !slots[s].sink) reads_out[CoreIdx]++;
-        if (slots[s].busy && slots[s].fill && !slots[s].done && !slots[s].sink) fills_out[CoreIdx]++;
+        if (slots[s].busy && slots[s].fill && !slots[s].done && !slots[s].sink)
+          fills_out[CoreIdx]++;
       end
 
       // responses are never held back (K8)

@@ -27,14 +27,26 @@ class eb_dev_model;
     end
     k = reads_done[p]++;
     if (k >= refs[p].dev_reads.size()) begin
-      fail($sformatf("pair %0d device read %0d at 0x%0h, the program makes only %0d", p, k, addr,
-                     refs[p].dev_reads.size()));
+      fail($sformatf(
+           "pair %0d device read %0d at 0x%0h, the program makes only %0d",
+           p,
+           k,
+           addr,
+           refs[p].dev_reads.size()
+           ));
       return data;
     end
     expected = refs[p].dev_reads[k];
     if (addr != expected.addr || size != expected.size)
-      fail($sformatf("pair %0d device read %0d at 0x%0h size %0d, the program reads 0x%0h size %0d",
-                     p, k, addr, size, expected.addr, expected.size));
+      fail($sformatf(
+           "pair %0d device read %0d at 0x%0h size %0d, the program reads 0x%0h size %0d",
+           p,
+           k,
+           addr,
+           size,
+           expected.addr,
+           expected.size
+           ));
     lane = int'(expected.addr & 15);
     for (int b = 0; b < (1 << expected.size); b++) data[8*(lane+b)+:8] = expected.data[8*b+:8];
     return data;
@@ -59,13 +71,18 @@ class eb_dev_model;
     seen.data = 0;
     for (int b = StrbW - 1; b >= 0; b--) if (strb[b]) seen.addr = (addr & ~64'hf) + b;
     for (int b = 0; b < 8; b++)
-      if (int'(seen.addr & 15) + b < StrbW) seen.data[8*b+:8] = data[8*(int'(seen.addr&15)+b)+:8];
+    if (int'(seen.addr & 15) + b < StrbW) seen.data[8*b+:8] = data[8*(int'(seen.addr&15)+b)+:8];
     seen.size = $clog2($countones(strb));
     writes_seen[p].push_back(seen);
     k = writes_done[p]++;
     if (k >= refs[p].dev_writes.size()) begin
-      fail($sformatf("pair %0d device write %0d at 0x%0h, the program makes only %0d", p, k, addr,
-                     refs[p].dev_writes.size()));
+      fail($sformatf(
+           "pair %0d device write %0d at 0x%0h, the program makes only %0d",
+           p,
+           k,
+           addr,
+           refs[p].dev_writes.size()
+           ));
       return;
     end
     expected = refs[p].dev_writes[k];
@@ -73,14 +90,28 @@ class eb_dev_model;
     want = '0;
     for (int b = 0; b < (1 << expected.size); b++) want[lane+b] = 1'b1;
     if ((addr & ~64'hf) != (expected.addr & ~64'hf) || strb != want) begin
-      fail($sformatf("pair %0d device write %0d at 0x%0h strobes 0x%04h, the program writes 0x%0h size %0d",
-                     p, k, addr, strb, expected.addr, expected.size));
+      fail($sformatf(
+           "pair %0d device write %0d at 0x%0h strobes 0x%04h, the program writes 0x%0h size %0d",
+           p,
+           k,
+           addr,
+           strb,
+           expected.addr,
+           expected.size
+           ));
       return;
     end
     for (int b = 0; b < (1 << expected.size); b++) begin
       if (data[8*(lane+b)+:8] != expected.data[8*b+:8]) begin
-        fail($sformatf("pair %0d device write %0d at 0x%0h byte %0d = 0x%02h, the program writes 0x%02h",
-                       p, k, expected.addr, b, data[8*(lane+b)+:8], expected.data[8*b+:8]));
+        fail($sformatf(
+             "pair %0d device write %0d at 0x%0h byte %0d = 0x%02h, the program writes 0x%02h",
+             p,
+             k,
+             expected.addr,
+             b,
+             data[8*(lane+b)+:8],
+             expected.data[8*b+:8]
+             ));
         break;
       end
     end
@@ -90,10 +121,18 @@ class eb_dev_model;
   function void check_done(int unsigned p);
     if (refs[p] == null) return;
     if (reads_done[p] != refs[p].dev_reads.size())
-      fail($sformatf("pair %0d made %0d device reads, the program makes %0d", p, reads_done[p],
-                     refs[p].dev_reads.size()));
+      fail($sformatf(
+           "pair %0d made %0d device reads, the program makes %0d",
+           p,
+           reads_done[p],
+           refs[p].dev_reads.size()
+           ));
     if (writes_done[p] != refs[p].dev_writes.size())
-      fail($sformatf("pair %0d made %0d device writes, the program makes %0d", p, writes_done[p],
-                     refs[p].dev_writes.size()));
+      fail($sformatf(
+           "pair %0d made %0d device writes, the program makes %0d",
+           p,
+           writes_done[p],
+           refs[p].dev_writes.size()
+           ));
   endfunction
 endclass

@@ -8,9 +8,9 @@ endtask
 // every port in the first cycle after the synchronized release of reset
 task automatic check_held(string when);
   for (int c = 0; c < NumCores; c++)
-  if (core_rsp[c].ar_ready || core_rsp[c].aw_ready || core_rsp[c].w_ready ||
+    if (core_rsp[c].ar_ready || core_rsp[c].aw_ready || core_rsp[c].w_ready ||
       ctrl_out[c].ckpt_ready || core_rsp[c].r_valid || core_rsp[c].b_valid)
-    fail($sformatf("core port %0d accepts or answers at the %s", c, when));
+      fail($sformatf("core port %0d accepts or answers at the %s", c, when));
   if (apb_rsp.pready || mgr_req.r_ready || mgr_req.b_ready || mgr_req.ar_valid ||
       mgr_req.aw_valid || mgr_req.w_valid)
     fail($sformatf("APB or manager port active at the %s", when));
@@ -52,8 +52,9 @@ task automatic test_first_cycle();
       fail($sformatf("core %0d checkpoint word not accepted in the first cycle", c));
   end
   if (!mgr_req.r_ready || !mgr_req.b_ready)
-    fail($sformatf("manager port R ready %0b B ready %0b in the first cycle", mgr_req.r_ready,
-                   mgr_req.b_ready));
+    fail($sformatf(
+         "manager port R ready %0b B ready %0b in the first cycle", mgr_req.r_ready, mgr_req.b_ready
+         ));
   wait fork;
   if (value != IdValue) fail($sformatf("first-cycle ID read 0x%08h", value));
   if (u_apb.last_wait != 0)
@@ -63,7 +64,7 @@ task automatic test_first_cycle();
   // is never delivered, which the empty handler logs confirm
   repeat (40) @(posedge clk);
   for (int c = 0; c < NumCores; c++)
-  if (probe_done[c] != 2) fail($sformatf("core %0d first-cycle probe got no response", c));
+    if (probe_done[c] != 2) fail($sformatf("core %0d first-cycle probe got no response", c));
   irq <= '0;
   configure();
   wait_done();
@@ -112,8 +113,7 @@ task automatic test_sameline();
   for (int p = 0; p < NumPairs; p++) budget[p] = 64;
   run_programs();
   for (int p = 0; p < NumPairs; p++)
-  if (refs[p].markers < 20)
-    fail($sformatf("pair %0d ended only %0d epochs", p, refs[p].markers));
+    if (refs[p].markers < 20) fail($sformatf("pair %0d ended only %0d epochs", p, refs[p].markers));
 endtask
 
 task automatic test_forward();
@@ -130,8 +130,8 @@ task automatic test_conflict();
   bp_pct = 30;
   run_programs();
   for (int p = 0; p < NumPairs; p++)
-  if (refs[p].early_closes == 0)
-    fail($sformatf("pair %0d: no epoch closed before its budget", p));
+    if (refs[p].early_closes == 0)
+      fail($sformatf("pair %0d: no epoch closed before its budget", p));
 endtask
 
 task automatic test_watermark();
@@ -141,8 +141,8 @@ task automatic test_watermark();
   mgr_lat_max = 20;
   run_programs();
   for (int p = 0; p < NumPairs; p++)
-  if (refs[p].early_closes == 0)
-    fail($sformatf("pair %0d: no epoch closed before its budget", p));
+    if (refs[p].early_closes == 0)
+      fail($sformatf("pair %0d: no epoch closed before its budget", p));
 endtask
 
 task automatic test_skew();
@@ -158,19 +158,17 @@ task automatic test_skew();
   end
   run_programs();
   for (int p = 0; p < NumPairs; p++) begin
-    $display("pair %0d: %0d cycles with a write waiting at full skew, %0d with reads waiting at full replication",
-             p, skew_full_waits[p], repl_full_waits[p]);
+    $display(
+        "pair %0d: %0d cycles with a write waiting at full skew, %0d with reads waiting at full replication",
+        p, skew_full_waits[p], repl_full_waits[p]);
     if (skew_max[p] != SkewDepth)
       fail($sformatf(
-           "pair %0d skew peaked at %0d write beats, expected %0d", p, skew_max[p], SkewDepth
-           ));
+           "pair %0d skew peaked at %0d write beats, expected %0d", p, skew_max[p], SkewDepth));
     if (repl_max[p] != ReplDepth)
       fail($sformatf(
-           "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth
-           ));
+           "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth));
     if (skew_full_waits[p] == 0) fail($sformatf("pair %0d: no write waited at full skew", p));
-    if (repl_full_waits[p] == 0)
-      fail($sformatf("pair %0d: no read waited at full replication", p));
+    if (repl_full_waits[p] == 0) fail($sformatf("pair %0d: no read waited at full replication", p));
   end
 endtask
 
@@ -344,7 +342,7 @@ task automatic commit_mismatch_sweep(bit by_total);
     while ((marker_at[0].size() <= j || marker_at[1].size() <= j ||
             ckpt_words_at_marker[0].size() <= j || ckpt_words_at_marker[1].size() <= j) &&
            !programs_done())
-      @(posedge clk);
+    @(posedge clk);
     if (programs_done()) break;
     epoch_end  = marker_at[0][j];
     epoch_prev = marker_at[0][j-1];
@@ -354,13 +352,13 @@ task automatic commit_mismatch_sweep(bit by_total);
     if (by_total)
       while ((ckpt_words_seen[0] < CkptWords * (j + 1) - leads[i] ||
               ckpt_words_seen[1] < CkptWords * (j + 1) - leads[i]) && !programs_done())
-        @(posedge clk);
+      @(posedge clk);
     else
       while ((longint'(ckpt_words_seen[0]) + leads[i] <
               longint'(ckpt_words_at_marker[0][j] + CkptWords) ||
               longint'(ckpt_words_seen[1]) + leads[i] <
               longint'(ckpt_words_at_marker[1][j] + CkptWords)) && !programs_done())
-        @(posedge clk);
+      @(posedge clk);
     if (programs_done()) break;
     $display("[%0d] shot at lead %0d, checkpoint words %0d/%0d", cycle, leads[i],
              ckpt_words_seen[0], ckpt_words_seen[1]);
@@ -385,13 +383,16 @@ task automatic commit_mismatch_sweep(bit by_total);
     if (restored_at[0] >= epoch_end) begin
       restored_new++;
       if (commits_after == commits_before)
-        fail($sformatf("pair 0 restored the checkpoint at %0d, whose epoch never committed",
-                       restored_at[0]));
+        fail($sformatf(
+             "pair 0 restored the checkpoint at %0d, whose epoch never committed", restored_at[0]));
     end else if (restored_at[0] == epoch_prev) begin
       restored_old++;
       if (commits_after != commits_before)
-        fail($sformatf("pair 0 committed the epoch ending at %0d but restored the one at %0d",
-                       epoch_end, epoch_prev));
+        fail($sformatf(
+             "pair 0 committed the epoch ending at %0d but restored the one at %0d",
+             epoch_end,
+             epoch_prev
+             ));
     end else begin
       fail($sformatf("pair 0 restored count %0d, before %0d", restored_at[0], epoch_prev));
     end
@@ -439,7 +440,7 @@ task automatic test_hang_fence();
   start_cores();
   while (!hung[1]) @(posedge clk);
   while (!ctrl_out[0].halt) @(posedge clk);
-  halt_cycle_seen = cycle;
+  halt_cycle_seen  = cycle;
   fence_cycle_seen = 0;
   while (fence_cycle_seen == 0 && cycle - halt_cycle_seen < 200) begin
     longint unsigned asked;
@@ -452,8 +453,11 @@ task automatic test_hang_fence();
   if (fence_cycle_seen == 0) fail("pair 0 not fenced 200 cycles after its halt");
   else if (fence_cycle_seen - halt_cycle_seen < HaltAckLimit ||
            fence_cycle_seen - halt_cycle_seen > HaltAckLimit + 8)
-    fail($sformatf("pair 0 fenced %0d cycles after its halt, expected %0d", fence_cycle_seen -
-                   halt_cycle_seen, HaltAckLimit));
+    fail($sformatf(
+         "pair 0 fenced %0d cycles after its halt, expected %0d",
+         fence_cycle_seen - halt_cycle_seen,
+         HaltAckLimit
+         ));
   pair_on[0] = 0;
   wait_done();
   pair_on[0] = 1;
@@ -539,8 +543,7 @@ task automatic test_model_marker_alloc();
   writes_at_limit = 1;
   run_programs();
   for (int p = 0; p < NumPairs; p++) begin
-    $display("core %0d: %0d markers while a write was presented", 2 * p,
-             marker_write_waits[2*p]);
+    $display("core %0d: %0d markers while a write was presented", 2 * p, marker_write_waits[2*p]);
     if (marker_write_waits[2*p] == 0)
       fail($sformatf("pair %0d never sent a marker with a write presented", p));
   end
