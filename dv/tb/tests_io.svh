@@ -39,6 +39,7 @@
   axi_resp_e       io_sc_result     [NumPairs][longint unsigned];
   io_event_t       io_atomics       [$];
   io_event_t       io_device_writes [$];
+  axi_resp_e       io_denied_answers[$];
   int unsigned     io_dev_reads_seen[NumPairs];
   longint unsigned io_restored      [NumPairs];
   int unsigned     io_restore_word  [NumPairs];
@@ -160,6 +161,7 @@
           entry.size = core_req[2*p].ar.size;
           entry.id = core_req[2*p].ar.id;
           if (is_device(entry.addr) || core_req[2*p].ar.lock) entry.size |= 32'h100;
+          if (is_denied(entry.addr)) entry.size |= 32'h200;
           io_rd_order[p].push_back(entry);
         end
         if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready) begin
@@ -167,12 +169,14 @@
           entry.index = io_position(p, ctrl_in[2*p].retired);
           entry.addr = longint'(core_req[2*p].aw.addr);
           entry.size = (core_req[2*p].aw.lock && core_req[2*p].aw.user == '0) ? 32'h100 : 0;
+          if (is_denied(entry.addr)) entry.size |= 32'h200;
           entry.id = core_req[2*p].aw.id;
           io_wr_order[p].push_back(entry);
         end
         if (core_rsp[2*p].b_valid && core_req[2*p].b_ready && io_wr_order[p].size() > 0) begin
           io_core_req_t entry;
           entry = io_wr_order[p].pop_front();
+          if (entry.size & 32'h200) io_denied_answers.push_back(core_rsp[2*p].b.resp);
           if (entry.size & 32'h100) begin
             io_sc_result[p][entry.index] = core_rsp[2*p].b.resp;
             refs[p].io.sc_result(entry.index, core_rsp[2*p].b.resp);
@@ -211,6 +215,7 @@
                    core_rsp[2*p].r.id,
                    entry.id
                    ));
+            if (entry.size & 32'h200) io_denied_answers.push_back(core_rsp[2*p].r.resp);
             if (entry.size & 32'h100)
               refs[p].io.returned(entry.index, lane_value(
                                   core_rsp[2*p].r.data, entry.addr, entry.size & 7),
@@ -266,6 +271,7 @@
     for (int p = 0; p < NumPairs; p++) io_dev_reads_seen[p] = 0;
     io_atomics.delete();
     io_device_writes.delete();
+    io_denied_answers.delete();
     for (int p = 0; p < NumPairs; p++) io_sc_result[p].delete();
     io_watch = 1;
   endtask
@@ -596,15 +602,16 @@
       fail("program makes no read and no write of the denied page");
       return;
     end
-    refs[0].io.allow_error[read_index] = 1;
     expect_slverr_index[0].push_back(read_index);
     expect_slverr_index[0].push_back(write_index);
     io_start();
     io_finish();
-    if (!refs[0].io.first_resp.exists(read_index) || refs[0].io.first_resp[read_index] != RespSlvErr)
-      fail($sformatf("denied read at position %0d was not answered SLVERR", read_index));
-    if (refs[0].io.errors_seen < 2)
-      fail($sformatf("%0d error answers for a denied read and a denied write", refs[0].io.errors_seen));
+    if (io_denied_answers.size() != 2)
+      fail($sformatf("%0d answers to the denied read and write, expected 2",
+                     io_denied_answers.size()));
+    foreach (io_denied_answers[k])
+    if (io_denied_answers[k] != RespSlvErr)
+      fail($sformatf("denied access answered %s, expected SLVERR", io_denied_answers[k].name()));
     io_expect_record(7 * 0 + RasSrcFirewall, ErrFirewall, 1, traces[0].recs[write_index].addr);
   endtask
 
