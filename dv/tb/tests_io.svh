@@ -392,7 +392,8 @@
     if (refs[0].io.replays == 0) fail("no replay reached the logged device read");
   endtask
 
-  // a device read answered from a cold line while the drain is slow
+  // descriptors of four lines, each announced by doorbell device writes and followed by a
+  // status read, with the drain slowed: every doorbell after its descriptor's lines (I2, W2)
   task automatic io_doorbell_order_test();
     select_pairs("io_doorbell", NumPairs);
     for (int p = 0; p < NumPairs; p++) budget[p] = 4096;

@@ -24,7 +24,7 @@
   end
 
   // deliveries: both cores in one cycle with one id and count, counts checked by the model;
-  // a restart owes every logged delivery at or after the restored count
+  // a restart owes the logged delivery that its checkpoint has not taken
   for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -59,7 +59,10 @@
           refs[p].irq.restart(io_restored[p]);
         end
 
-        if (ctrl_in[2*p].marker) refs[p].irq.boundary(ctrl_in[2*p].retired);
+        if (ctrl_in[2*p].marker) begin
+          refs[p].irq.boundary(ctrl_in[2*p].retired);
+          if (io_trace) $display("[%0d] pair %0d main marker at %0d", cycle, p, ctrl_in[2*p].retired);
+        end
         if (ctrl_out[2*p].irq_valid) begin
           if (irq_fenced_pair[p]) fail($sformatf("interrupt delivered to fenced pair %0d", p));
           if (ctrl_out[2*p].halt && !ctrl_out[2*p].restart)
@@ -84,11 +87,17 @@
           if (!irq_main_seen[p] && ctrl_in[2*p].retired >= irq_due[p]) begin
             irq_main_seen[p]   = 1;
             irq_main_inside[p] = ctrl_out[2*p].limit > irq_due[p];
+            if (io_trace)
+              $display("[%0d] pair %0d main core at %0d for the interrupt at %0d, limit %0d", cycle,
+                       p, ctrl_in[2*p].retired, irq_due[p], ctrl_out[2*p].limit);
             if (irq_main_inside[p]) refs[p].irq.took_inside(irq_due[p]);
           end
           if (!irq_chk_seen[p] && ctrl_in[2*p+1].retired >= irq_due[p]) begin
             irq_chk_seen[p]   = 1;
             irq_chk_inside[p] = ctrl_out[2*p+1].limit > irq_due[p];
+            if (io_trace)
+              $display("[%0d] pair %0d checker at %0d for the interrupt at %0d, limit %0d", cycle,
+                       p, ctrl_in[2*p+1].retired, irq_due[p], ctrl_out[2*p+1].limit);
           end
           if (irq_main_seen[p] && irq_chk_seen[p]) begin
             if (irq_main_inside[p] != irq_chk_inside[p])
@@ -129,6 +138,7 @@
     int unsigned p;
     p = irq_pair_of[id];
     if (p < NumPairs && pair_on[p] && refs[p].irq != null) refs[p].irq.raised(id);
+    else fail($sformatf("input %0d is routed to pair %0d, which runs no program", id, p));
     irq[id] <= 1'b1;
     repeat (2) @(posedge clk);
     irq[id] <= 1'b0;
@@ -298,33 +308,52 @@
     irq_prepare();
     io_start();
     irq_configure_all();
-    for (int k = 0; k < 4; k++) irq_before_device_read(0, 2 + 8 * k, k);
+    for (int k = 0; k < 4; k++) irq_before_device_read(0, 2 + 8 * k, NumPairs * k);
     io_finish();
     irq_finish(1);
   endtask
 
-  // close in front at the count of a delivered interrupt: the checker is held at the device
-  // read before it while the main core takes the interrupt and presents the next device read
+  // close in front at the count of a delivered interrupt (Q6). The program fills one set with
+  // its own lines, so stores are refused and close their epoch in front, and the handler log's
+  // line lies in that set too. Each edge is delivered one count after such a front close (Q2);
+  // the checker is then held at the boundary while the main core takes the interrupt inside its
+  // epoch and presents the handler store, which a full set refuses, closing in front at the
+  // delivered count. That close must wait until the checker has taken the interrupt as well.
+  // Edges are raised until one delivery meets this order, at most eight
   task automatic model_irq_front_close_test();
-    longint signed index;
-    select_pairs("io_dev", 1);
-    budget[0] = 1024;
+    int unsigned hits;
+    select_pairs("io_setfill", 1);
+    budget[0] = 4096;
     io_prepare();
     irq_prepare();
-    index = io_nth_device_read(0, 6);
-    if (index < 0 || io_nth_device_read(0, 7) != index + 1) begin
-      fail("program has no two device reads in a row at the seventh read");
-      return;
-    end
-    stall_len = 600;
-    stall_at[1].push_back(longint'(index));
+    stall_len = 400;
     io_start();
     irq_configure_all();
-    irq_before_device_read(0, 6, 0);
+    hits = 0;
+    for (int k = 0; k < 8 && hits == 0 && !programs_done(); k++) begin
+      int unsigned seen;
+      longint unsigned due;
+      seen = refs[0].irq.log_count.size();
+      repeat (300) @(posedge clk);
+      irq_raise(NumPairs * k);
+      while (refs[0].irq.log_count.size() == seen && !programs_done()) @(posedge clk);
+      if (refs[0].irq.log_count.size() == seen) break;
+      due = refs[0].irq.log_count[seen];
+      if (due > 0) stall_at[1].push_back(due - 1);
+      while (ctrl_in[1].retired < due + 1 && !programs_done()) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (refs[0].irq.taken_inside.exists(due) && refs[0].irq.boundaries.exists(due)) hits++;
+      $display("[%0d] interrupt %0d at %0d: main took it %s, %s boundary there", cycle,
+               NumPairs * k, due,
+               refs[0].irq.taken_inside.exists(due) ? "inside" : "at the boundary",
+               refs[0].irq.boundaries.exists(due) ? "a" : "no");
+    end
     io_finish();
     irq_finish(1);
     if (refs[0].rollbacks != 0)
       fail($sformatf("fault-free run rolled back %0d times", refs[0].rollbacks));
+    if (hits == 0)
+      fail("stimulus: no delivery was followed by a close in front at its count");
   endtask
 
   // the replay closes the epochs between the restored count and the logged delivery many times,
