@@ -544,19 +544,19 @@ package eb_env_pkg;
   class eb_io_ref;
     int unsigned     pair;
     eb_pair_ref      owner;
-    longint unsigned dev_reads     [$];
-    longint unsigned dev_writes    [$];
+    longint unsigned dev_reads                     [$];
+    longint unsigned dev_writes                    [$];
     int unsigned     reads_issued;
     int unsigned     writes_issued;
     int unsigned     writes_done;
     int unsigned     mgr_writes_out;
-    longint unsigned first_data    [longint unsigned];
-    axi_resp_e       first_resp    [longint unsigned];
+    longint unsigned first_data[longint unsigned];
+    axi_resp_e       first_resp[longint unsigned];
     int unsigned     returns;
     int unsigned     replays;
     int unsigned     sc_answers;
     bit              spike_values;
-    bit              allow_error   [longint unsigned];
+    bit              allow_error[longint unsigned];
     int unsigned     errors_seen;
 
     function new(eb_pair_ref pair_ref);
@@ -588,7 +588,7 @@ package eb_env_pkg;
       bad = 0;
       foreach (owner.hist[a]) begin
         longint signed newest;
-        byte unsigned value;
+        byte unsigned  value;
         newest = -1;
         for (int k = 0; k < owner.hist[a].size(); k++) begin
           if ((owner.hist[a][k] >> 8) < index) begin
@@ -661,13 +661,13 @@ package eb_env_pkg;
       rec_t rec;
       logic [StrbW-1:0] want;
       if (writes_issued >= dev_writes.size()) begin
-        fail($sformatf("pair %0d device write at 0x%0h that the program never makes (or again)",
-                       pair, addr));
+        fail($sformatf(
+             "pair %0d device write at 0x%0h that the program never makes (or again)", pair, addr));
         return;
       end
       index = dev_writes[writes_issued];
-      rec = owner.trace.recs[index];
-      want = '0;
+      rec   = owner.trace.recs[index];
+      want  = '0;
       for (int b = 0; b < (1 << rec.size); b++) want[(rec.addr&15)+b] = 1'b1;
       if ((addr >> 4) != (rec.addr >> 4) || strb != want)
         fail($sformatf(
@@ -705,7 +705,8 @@ package eb_env_pkg;
     endfunction
 
     function void device_b();
-      if (writes_done >= writes_issued) fail($sformatf("pair %0d device B with no device write out", pair));
+      if (writes_done >= writes_issued)
+        fail($sformatf("pair %0d device B with no device write out", pair));
       else writes_done++;
     endfunction
 
@@ -748,10 +749,11 @@ package eb_env_pkg;
       first_data[index] = value;
       first_resp[index] = resp;
       if (index >= owner.trace.n) return;
-      rec = owner.trace.recs[index];
+      rec  = owner.trace.recs[index];
       want = rec.rdval & ((rec.size < 3) ? (64'd1 << (8 << rec.size)) - 1 : ~64'd0);
-      if (spike_values && (resp == RespOkay || resp == RespExOkay) && rec.rd != 0 &&
-          (is_device(rec.addr) || rec.kind == KindAmo || rec.kind == KindLr) && value != want)
+      if (spike_values && (resp == RespOkay || resp == RespExOkay) && rec.rd != 0 && (is_device(
+              rec.addr
+          ) || rec.kind == KindAmo || rec.kind == KindLr) && value != want)
         fail($sformatf(
              "pair %0d %s at position %0d returned 0x%0h, the ISA simulator read 0x%0h",
              pair,
@@ -761,8 +763,12 @@ package eb_env_pkg;
              want
              ));
       if (rec.kind == KindLr && resp != RespExOkay)
-        fail($sformatf("pair %0d load-reserved at position %0d answered %s, not EXOKAY", pair,
-                       index, resp.name()));
+        fail($sformatf(
+             "pair %0d load-reserved at position %0d answered %s, not EXOKAY",
+             pair,
+             index,
+             resp.name()
+             ));
     endfunction
 
     // a store-conditional's B: EXOKAY when it stored, as the ISA simulator did without
@@ -773,11 +779,16 @@ package eb_env_pkg;
       if (index >= owner.trace.n) return;
       rec = owner.trace.recs[index];
       if (rec.kind != KindSc)
-        fail($sformatf("pair %0d exclusive write at position %0d, the program has no SC there",
-                       pair, index));
+        fail($sformatf(
+             "pair %0d exclusive write at position %0d, the program has no SC there", pair, index));
       else if (spike_values && (resp == RespExOkay) != (rec.rdval == 0))
-        fail($sformatf("pair %0d SC at position %0d answered %s, the ISA simulator %s", pair,
-                       index, resp.name(), rec.rdval == 0 ? "stored" : "failed"));
+        fail($sformatf(
+             "pair %0d SC at position %0d answered %s, the ISA simulator %s",
+             pair,
+             index,
+             resp.name(),
+             rec.rdval == 0 ? "stored" : "failed"
+             ));
     endfunction
 
     function void final_check();
@@ -792,8 +803,8 @@ package eb_env_pkg;
              dev_writes.size(),
              writes_done
              ));
-      $display("pair %0d i/o: %0d device reads, %0d device writes, %0d answers, %0d replays",
-               pair, reads_issued, writes_issued, returns, replays);
+      $display("pair %0d i/o: %0d device reads, %0d device writes, %0d answers, %0d replays", pair,
+               reads_issued, writes_issued, returns, replays);
     endfunction
   endclass
 
@@ -804,13 +815,13 @@ package eb_env_pkg;
   class eb_irq_ref;
     int unsigned     pair;
     eb_pair_ref      owner;
-    bit              pending      [int unsigned];
-    longint unsigned log_count    [$];
-    int unsigned     log_id       [$];
-    longint unsigned owed_count   [$];
-    int unsigned     owed_id      [$];
-    bit              boundaries   [longint unsigned];
-    bit              taken_inside [longint unsigned];
+    bit              pending[int unsigned];
+    longint unsigned log_count                      [$];
+    int unsigned     log_id                         [$];
+    longint unsigned owed_count                     [$];
+    int unsigned     owed_id                        [$];
+    bit              boundaries[longint unsigned];
+    bit              taken_inside[longint unsigned];
     longint signed   last_count;
     int unsigned     deliveries;
     int unsigned     redeliveries;
@@ -818,7 +829,7 @@ package eb_env_pkg;
 
     function new(eb_pair_ref pair_ref);
       owner = pair_ref;
-      pair = pair_ref.pair;
+      pair  = pair_ref.pair;
       reset();
     endfunction
 
@@ -939,8 +950,11 @@ package eb_env_pkg;
       foreach (log_count[k]) if (log_count[k] < count) position--;
       if (position >= owner.trace.n) return 0;
       rec = owner.trace.recs[position];
-      return rec.kind == KindStore || rec_is_atomic(rec) ||
-          ((rec.kind == KindLoad || rec.kind == KindLoadU) && is_device(rec.addr));
+      return rec.kind == KindStore || rec_is_atomic(
+          rec
+      ) || ((rec.kind == KindLoad || rec.kind == KindLoadU) && is_device(
+          rec.addr
+      ));
     endfunction
 
     function void final_check(bit expect_all);
@@ -966,8 +980,12 @@ package eb_env_pkg;
       if (expect_all && pending.size() > 0) begin
         int unsigned first;
         void'(pending.first(first));
-        fail($sformatf("pair %0d: %0d raised interrupts never delivered (first %0d)", pair,
-                       pending.size(), first));
+        fail($sformatf(
+             "pair %0d: %0d raised interrupts never delivered (first %0d)",
+             pair,
+             pending.size(),
+             first
+             ));
       end
       $display("pair %0d interrupts: %0d delivered first, %0d again after %0d restarts", pair,
                log_count.size(), redeliveries, restarts);
@@ -982,7 +1000,7 @@ package eb_env_pkg;
       refs[p].irq = new(refs[p]);
     end
   endfunction
-`include "eb_dev_model.svh"
+  `include "eb_dev_model.svh"
 
   eb_dev_model devices;
 
