@@ -12,6 +12,7 @@ bit              irq_main_inside [NumPairs];
 bit              irq_chk_seen    [NumPairs];
 bit              irq_chk_inside  [NumPairs];
 bit              irq_watch;
+int unsigned     irq_upset_ids   [$];
 bit              irq_fenced_pair [NumPairs];
 
 initial begin
@@ -178,12 +179,32 @@ task automatic irq_before_device_read(int unsigned p, int unsigned k, int unsign
   irq_raise(id);
 endtask
 
-task automatic irq_at_device_reads(int unsigned per_pair);
+// with upset_after, the main core's checkpoint of the epoch that holds each delivery is
+// flipped, so the pair rolls back to the boundary in front of it and the restart must deliver
+// the logged interrupt again at its count
+task automatic irq_at_device_reads(int unsigned per_pair, bit upset_after = 0);
   for (int p = 0; p < NumPairs; p++) begin
     if (!pair_on[p]) continue;
     fork
       automatic int unsigned pp = p;
-      for (int k = 0; k < per_pair; k++) irq_before_device_read(pp, 4 + 6 * k, pp + NumPairs * k);
+      for (int k = 0; k < per_pair; k++) begin
+        int unsigned id;
+        int unsigned seen;
+        longint unsigned start;
+        id = pp + NumPairs * k;
+        seen = refs[pp].irq.log_count.size();
+        irq_before_device_read(pp, 4 + 6 * k, id);
+        if (!upset_after) continue;
+        start = cycle;
+        while (refs[pp].irq.log_count.size() == seen && cycle - start < 20000) @(posedge clk);
+        if (refs[pp].irq.log_count.size() == seen) continue;
+        while (fault_armed[2*pp] || refs[pp].fault_pending) @(posedge clk);
+        fault_kind[2*pp] = FaultCkpt;
+        fault_point[2*pp] = refs[pp].irq.log_count[seen] + 1;
+        fault_bit[2*pp] = 3 + k;
+        fault_armed[2*pp] = 1;
+        irq_upset_ids.push_back(id);
+      end
     join_none
   end
   wait fork;
@@ -236,12 +257,22 @@ task automatic uc3_replay_test();
     $display("[%0d] %s run", cycle, run == 0 ? "fault-free" : "upset");
     fork
       if (run == 1) io_upsets(points);
-      irq_at_device_reads(3);
+      irq_at_device_reads(3, run == 1);
     join
     io_finish();
     irq_finish(1);
     for (int p = 0; p < NumPairs; p++) begin
+      int unsigned upsets;
       if (!pair_on[p]) continue;
+      upsets = 0;
+      foreach (irq_upset_ids[k]) if (irq_upset_ids[k] % NumPairs == p) upsets++;
+      if (refs[p].irq.redeliveries < upsets)
+        fail($sformatf(
+             "pair %0d: %0d interrupts delivered again after %0d upsets placed behind deliveries",
+             p,
+             refs[p].irq.redeliveries,
+             upsets
+             ));
       foreach (refs[p].irq.log_id[k]) begin
         int unsigned id;
         id = refs[p].irq.log_id[k];
