@@ -129,6 +129,16 @@ module eb_top
   logic ird_rsp_valid;
   pair_t ird_rsp_pair;
   mrd_rsp_t ird_rsp;
+  logic [NumPairs-1:0] lock_req;
+  line_addr_t [NumPairs-1:0] lock_line;
+  logic [NumPairs-1:0] lock_release;
+  logic [NumPairs-1:0] lock_held;
+  logic [NumPairs-1:0] res_set;
+  line_addr_t [NumPairs-1:0] res_line;
+  logic [NumPairs-1:0] res_clear;
+  logic [NumPairs-1:0] res_valid;
+  line_addr_t [NumPairs-1:0] res_held_line;
+  logic [NumPairs-1:0] lock_defer;
 
   // per-pair state
   logic [NumPairs-1:0] halt;
@@ -138,8 +148,7 @@ module eb_top
   epoch_t [NumPairs-1:0] epoch;
   logic [NumPairs-1:0] pair_inj_done;
 
-  // error events, consumed by the error unit, which this build does not contain
-  // verilator lint_off UNUSEDSIGNAL
+  // error events towards the ras unit
   err_evt_t [NumPairs-1:0] main_err;
   err_evt_t [NumPairs-1:0] chk_err;
   err_evt_t [NumPairs-1:0] mismatch;
@@ -149,8 +158,11 @@ module eb_top
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
   err_evt_t [NumPairs-1:0] io_err;
-  logic locked;
   regwin_req_t ras_req;
+
+  // the lock is only shown in the registers
+  // verilator lint_off UNUSEDSIGNAL
+  logic locked;
   // verilator lint_on UNUSEDSIGNAL
 
   // interrupt delivery
@@ -165,16 +177,9 @@ module eb_top
   logic [NumPairs-1:0] front_hold;
   logic [NumPairs-1:0] irq_fatal;
   logic irq_inj_done;
-  // the ras interrupt is raised by the error unit, which this build does not contain
   logic ras_irq;
   pair_t ras_pair;
-  // verilator lint_off UNUSEDSIGNAL
-  // interrupt log ecc events, for the error unit
   err_evt_t irq_ecc;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign ras_irq  = 1'b0;
-  assign ras_pair = '0;
 
   // registers
   eb_csr u_csr (
@@ -194,34 +199,19 @@ module eb_top
       .pair_stat_i  (pair_stat)
   );
 
-  // forced mismatch from error injection, once per arming
-  logic [NumPairs-1:0] force_mismatch;
-  logic force_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      force_sent_q <= 1'b0;
-    end else begin
-      force_sent_q <= inj.arm && (inj.target == InjMismatch);
-    end
-  end
-
   // store buffer ecc: uncorrectable in an open line rolls the owner back, in a committed line it
   // is fatal for the owner
   logic [NumPairs-1:0] sbuf_uncorr;
   logic [NumPairs-1:0] sbuf_fatal;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair_err
-    assign force_mismatch[p] = inj.arm && (inj.target == InjMismatch) &&
-                               (inj.pair == pair_t'(p)) && !force_sent_q;
     assign sbuf_uncorr[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
                             (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrMmData);
     assign sbuf_fatal[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
                            (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrSbufEcc);
   end
 
-  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || (|force_mismatch)
-      || irq_inj_done;
+  assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || irq_inj_done;
 
   // pairs
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -268,8 +258,16 @@ module eb_top
         .ird_ready_i         (ird_ready[p]),
         .ird_rsp_valid_i     (ird_rsp_valid && (ird_rsp_pair == pair_t'(p))),
         .ird_rsp_i           (ird_rsp),
-        // no line lock of another pair defers a commit: shared atomics take no lock in this build
-        .commit_defer_i      (1'b0),
+        .commit_defer_i      (lock_defer[p]),
+        .lock_req_o          (lock_req[p]),
+        .lock_line_o         (lock_line[p]),
+        .lock_release_o      (lock_release[p]),
+        .lock_held_i         (lock_held[p]),
+        .res_set_o           (res_set[p]),
+        .res_line_o          (res_line[p]),
+        .res_clear_o         (res_clear[p]),
+        .res_valid_i         (res_valid[p]),
+        .res_line_i          (res_held_line[p]),
         .irq_valid_i         (irq_valid[p]),
         .irq_id_i            (irq_id[p]),
         .irq_count_i         (irq_count[p]),
@@ -289,7 +287,6 @@ module eb_top
         .restore_data_chk_i  (restore_data[2*p+1]),
         .restore_done_i      (restore_done[p]),
         .restore_err_i       (restore_err[p]),
-        .force_mismatch_i    (force_mismatch[p]),
         .uncorr_i            (sbuf_uncorr[p]),
         .fatal_i             (sbuf_fatal[p] || irq_fatal[p]),
         .commit_o            (commit[p]),
@@ -371,6 +368,16 @@ module eb_top
       .drain_free_valid_i(drain_free_valid),
       .drain_free_i      (drain_free),
       .undrained_o       (undrained),
+      .lock_req_i        (lock_req),
+      .lock_line_i       (lock_line),
+      .lock_release_i    (lock_release),
+      .lock_held_o       (lock_held),
+      .res_set_i         (res_set),
+      .res_line_i        (res_line),
+      .res_clear_i       (res_clear),
+      .res_valid_o       (res_valid),
+      .res_line_o        (res_held_line),
+      .lock_defer_o      (lock_defer),
       .inj_i             (inj),
       .inj_done_o        (sbuf_inj_done),
       .ecc_o             (sbuf_ecc)
@@ -504,10 +511,28 @@ module eb_top
       .fatal_o     (irq_fatal)
   );
 
-  // escalation and the ras window answer as the error unit is absent
-  assign ras_rsp = '{rdata: '0, err: 1'b1};
-  assign nmi_o = '0;
-  assign fault_no = 1'b1;
+  // error records and escalation
+  eb_ras u_ras (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_i      (ras_req),
+      .rsp_o      (ras_rsp),
+      .main_err_i (main_err),
+      .chk_err_i  (chk_err),
+      .mismatch_i (mismatch),
+      .cmp_ecc_i  (cmp_ecc),
+      .epoch_err_i(epoch_err),
+      .io_err_i   (io_err),
+      .sbuf_ecc_i (sbuf_ecc),
+      .ckpt_ecc_i (ckpt_ecc),
+      .drain_err_i(drain_err),
+      .irq_ecc_i  (irq_ecc),
+      .fatal_i    (irq_fatal),
+      .nmi_o      (nmi_o),
+      .fault_no   (fault_no),
+      .ras_irq_o  (ras_irq),
+      .ras_pair_o (ras_pair)
+  );
 
   `EB_ASSERT_CLK(DrainPickAvailable_A, drain_pick_valid |-> drain_avail[drain_pick], clk_i, rst_n)
   `EB_ASSERT_CLK(ActiveNotFenced_A, (active & fenced) == '0, clk_i, rst_n)

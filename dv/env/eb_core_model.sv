@@ -195,7 +195,8 @@ module eb_core_model
   // an answer the test expects to be SLVERR (manager error on a device access)
   function automatic bit error_expected(longint unsigned at, axi_resp_e resp);
     if (resp != RespSlvErr) return 0;
-    foreach (expect_slverr_index[PairIdx][k]) if (expect_slverr_index[PairIdx][k] == at) return 1;
+    for (int k = 0; k < expect_slverr_index[PairIdx].size(); k++)
+    if (expect_slverr_index[PairIdx][k] == at) return 1;
     return 0;
   endfunction
 
