@@ -9,9 +9,12 @@ module eb_axi_mem
 );
 
   typedef struct {
-    mgr_ax_t         ax;
-    int unsigned     beat;
-    longint unsigned due;
+    mgr_ax_t          ax;
+    int unsigned      beat;
+    logic [StrbW-1:0] strobes;
+    bit               error;
+    longint unsigned  due;
+    logic [DataW-1:0] dev_data;
   } burst_t;
 
   typedef struct {
@@ -58,11 +61,22 @@ module eb_axi_mem
     if (!(ax.burst inside {BurstIncr, BurstWrap}))
       fail($sformatf("manager %s burst type %0d at 0x%0h", kind, ax.burst, ax.addr));
     if (ax.len > 3) fail($sformatf("manager %s burst of %0d beats", kind, ax.len + 1));
-    if (ax.burst == BurstIncr && ((ax.addr & 40'h3f) + 16 * ax.len) > 48)
+    if (ax.burst == BurstIncr && ((ax.addr & 40'h30) + 16 * ax.len) > 48)
       fail($sformatf("manager %s burst at 0x%0h len %0d crosses a line", kind, ax.addr, ax.len));
   endfunction
 
   // pick the oldest due entry whose id has no older entry
+  // beats the test answers with SLVERR, each once when mgr_slverr_once is set
+  function automatic bit slverr_beat(longint unsigned addr);
+    foreach (mgr_slverr_addr[k]) begin
+      if (mgr_slverr_addr[k] == (addr & ~64'hf)) begin
+        if (mgr_slverr_once) mgr_slverr_addr.delete(k);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic int pick_b();
     for (int i = 0; i < b_q.size(); i++) begin
       bit older;
@@ -101,9 +115,11 @@ module eb_axi_mem
       if (mgr_req_i.aw_valid && rsp.aw_ready) begin
         burst_t entry;
         check_ax(mgr_req_i.aw, "write");
-        entry.ax   = mgr_req_i.aw;
+        entry.ax = mgr_req_i.aw;
         entry.beat = 0;
-        entry.due  = 0;
+        entry.due = 0;
+        entry.strobes = '0;
+        entry.error = 0;
         aw_q.push_back(entry);
         writes_out++;
         if (writes_out > MgrWrites) fail($sformatf("%0d manager writes outstanding", writes_out));
@@ -120,6 +136,17 @@ module eb_axi_mem
         entry.ax   = mgr_req_i.ar;
         entry.beat = 0;
         entry.due  = cycle + $urandom_range(mgr_lat_max, 1);
+
+        // a device read is served in the order it is issued
+        if (is_device(longint'(mgr_req_i.ar.addr))) begin
+          if (mgr_req_i.ar.len != 0)
+            fail($sformatf(
+                 "manager device read at 0x%0h has %0d beats",
+                 mgr_req_i.ar.addr,
+                 mgr_req_i.ar.len + 1
+                 ));
+          entry.dev_data = devices.read(longint'(mgr_req_i.ar.addr), mgr_req_i.ar.size);
+        end
         ar_q.push_back(entry);
         reads_out++;
         if (reads_out > MgrReads) fail($sformatf("%0d manager reads outstanding", reads_out));
@@ -139,13 +166,15 @@ module eb_axi_mem
           for (int b = 0; b < StrbW; b++) begin
             if (beat.strb[b]) begin
               bytes_pair[pair]++;
-              if (refs[pair] != null) refs[pair].drained(addr + b, beat.data[8*b+:8]);
+              if (refs[pair] != null && !is_device(addr))
+                refs[pair].drained(addr + b, beat.data[8*b+:8]);
             end
           end
         end else begin
           fail($sformatf("manager write id 0x%0h names no pair", aw_q[0].ax.id));
         end
-        memory.write_beat(addr, beat.data, beat.strb);
+        if (is_device(addr)) devices.write(addr, beat.data, beat.strb);
+        else memory.write_beat(addr, beat.data, beat.strb);
         if (beat.last != (aw_q[0].beat == aw_q[0].ax.len))
           fail($sformatf(
                "manager write last %0d on beat %0d of %0d",
@@ -153,10 +182,20 @@ module eb_axi_mem
                aw_q[0].beat,
                aw_q[0].ax.len + 1
                ));
+        aw_q[0].strobes |= beat.strb;
+        if (slverr_beat(addr)) aw_q[0].error = 1;
+
+        // a line drains from its first to its last written beat, so a burst is never empty
+        if (aw_q[0].beat == aw_q[0].ax.len && aw_q[0].strobes == '0)
+          fail($sformatf(
+               "manager write at 0x%0h of %0d beats has no strobe set",
+               aw_q[0].ax.addr,
+               aw_q[0].ax.len + 1
+               ));
         if (aw_q[0].beat == aw_q[0].ax.len) begin
           bresp_t b;
           b.id   = aw_q[0].ax.id;
-          b.resp = RespOkay;
+          b.resp = aw_q[0].error ? RespSlvErr : RespOkay;
           b.due  = cycle + $urandom_range(mgr_lat_max, 1);
           b_q.push_back(b);
           void'(aw_q.pop_front());
@@ -190,9 +229,10 @@ module eb_axi_mem
           longint unsigned addr;
           addr = beat_addr(ar_q[r_cur].ax, ar_q[r_cur].beat);
           rsp.r.id = ar_q[r_cur].ax.id;
-          rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
-          rsp.r.resp = RespOkay;
-          rsp.r.last = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
+          if (is_device(addr)) rsp.r.data = ar_q[r_cur].dev_data;
+          else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
+          rsp.r.resp  = slverr_beat(addr) ? RespSlvErr : RespOkay;
+          rsp.r.last  = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
           rsp.r_valid = 1'b1;
           if (rsp.r.last) begin
             ar_q.delete(r_cur);

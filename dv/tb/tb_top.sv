@@ -4,8 +4,8 @@ module tb_top;
   import eb_pkg::*;
   import eb_env_pkg::*;
 
-  localparam longint unsigned WindowBase = 64'h8000_0000;
-  localparam longint unsigned WindowSize = 64'h0100_0000;
+  localparam longint unsigned WindowBase = PairWindowBase;
+  localparam longint unsigned WindowSize = PairWindowSize;
   localparam int unsigned FairWindow = 10000;
 
   // register map
@@ -16,10 +16,13 @@ module tb_top;
   localparam int unsigned OffBudget = 16'h04;
   localparam int unsigned OffWeight = 16'h08;
   localparam int unsigned OffLineLimit = 16'h10;
+  localparam int unsigned OffTimeout = 16'h1C;
   localparam int unsigned OffStatus = 16'h20;
   localparam int unsigned OffCommits = 16'h24;
   localparam int unsigned OffRollbacks = 16'h28;
   localparam logic [ApbAddrW-1:0] RegFwBase = 16'h400;
+  localparam logic [ApbAddrW-1:0] RegErrInject = 16'ha00;
+  localparam int unsigned ErrTargetForced = 6;
   localparam logic [31:0] IdValue = 32'h4542_0100;
 
   logic                           clk;
@@ -51,6 +54,10 @@ module tb_top;
   longint signed                  repl_now      [NumPairs];
   longint signed                  skew_max      [NumPairs];
   longint signed                  repl_max      [NumPairs];
+  longint unsigned                skew_full_waits[NumPairs];
+  longint unsigned                ckpt_words_seen[NumCores];
+  longint unsigned                ckpt_words_at_marker[NumCores][$];
+  longint unsigned                repl_full_waits[NumPairs];
 
   // drain use while committed data waits
   longint unsigned                wait_cycles;
@@ -60,7 +67,7 @@ module tb_top;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign irq = '0;
+  initial irq = '0;
 
   eb_top u_dut (
       .clk_i     (clk),
@@ -111,6 +118,35 @@ module tb_top;
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
       dump_ports();
+      dump_status();
+      finish_test();
+    end
+  end
+
+  // a run where no core retires inside its program and the manager port is idle for
+  // ProgressLimit cycles is stuck, so it ends there instead of at the watchdog
+  localparam longint unsigned ProgressLimit = 40000;
+  longint unsigned last_progress;
+  count_t          last_retired[NumCores];
+
+  always @(posedge clk) begin
+    bit running;
+    running = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (core_run[c]) running = 1;
+      if (ctrl_in[c].retired !== last_retired[c]) begin
+        last_retired[c] = ctrl_in[c].retired;
+
+        // a core past the end of its program only counts up to its limit
+        if (traces[c/2] != null && ctrl_in[c].retired <= traces[c/2].n + 64) last_progress = cycle;
+      end
+    end
+    if (u_mem.last_activity > last_progress) last_progress = u_mem.last_activity;
+    if (!rst_n || !running) last_progress = cycle;
+    if (cycle - last_progress > ProgressLimit) begin
+      fail($sformatf("no core retired and the manager port was idle for %0d cycles", ProgressLimit));
+      dump_ports();
+      dump_status();
       finish_test();
     end
   end
@@ -157,7 +193,66 @@ module tb_top;
     end
   end
 
+  // core-side events the directed tests count: a marker while a write waits, a read of the
+  // last stored line within 4 cycles of a marker, a store that waited for acceptance
+  longint unsigned marker_write_waits[NumCores];
+  longint unsigned marker_reads_after[NumCores];
+  longint unsigned store_waits[NumCores];
+  longint unsigned last_store_line[NumCores];
+  longint unsigned last_marker_cycle[NumCores];
+
   always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        marker_write_waits[c] = 0;
+        marker_reads_after[c] = 0;
+        store_waits[c] = 0;
+        last_marker_cycle[c] = 0;
+      end else begin
+        if (ctrl_in[c].marker) last_marker_cycle[c] = cycle;
+        if (ctrl_in[c].marker && core_req[c].aw_valid) marker_write_waits[c]++;
+        if ((core_req[c].aw_valid && !core_rsp[c].aw_ready) ||
+            (core_req[c].w_valid && !core_rsp[c].w_ready))
+          store_waits[c]++;
+        if (core_req[c].aw_valid && core_rsp[c].aw_ready)
+          last_store_line[c] = longint'(core_req[c].aw.addr) >> LineOffW;
+        if (core_req[c].ar_valid && core_rsp[c].ar_ready && last_marker_cycle[c] != 0 &&
+            cycle - last_marker_cycle[c] <= 4 &&
+            (longint'(core_req[c].ar.addr) >> LineOffW) == last_store_line[c])
+          marker_reads_after[c]++;
+      end
+    end
+  end
+
+  // K1: a core presents one request at a time
+  for (genvar c = 0; c < NumCores; c++) begin : g_k1
+    a_one_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(core_req[c].ar_valid && (core_req[c].aw_valid || core_req[c].w_valid)))
+    else fail($sformatf("core %0d presents a read and a write at once (K1)", c));
+  end
+
+  // checkpoint words accepted per core since reset
+  always @(posedge clk) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (!rst_n) begin
+        ckpt_words_seen[c] = 0;
+        ckpt_words_at_marker[c].delete();
+      end else begin
+        if (ctrl_in[c].marker) ckpt_words_at_marker[c].push_back(ckpt_words_seen[c]);
+        if (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready) ckpt_words_seen[c]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    // the block drops both FIFOs at reset
+    if (!rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        skew_now[p] = 0;
+        repl_now[p] = 0;
+      end
+    end
     if (rst_n) begin
       for (int p = 0; p < NumPairs; p++) begin
         if (ctrl_out[2*p].restart || ctrl_out[2*p].halt) begin
@@ -169,6 +264,10 @@ module tb_top;
           if (core_rsp[2*p].r_valid && core_req[2*p].r_ready) repl_now[p]++;
           if (core_rsp[2*p+1].r_valid && core_req[2*p+1].r_ready) repl_now[p]--;
         end
+        if (skew_now[p] == longint'(SkewDepth) && core_req[2*p].w_valid && !core_rsp[2*p].w_ready)
+          skew_full_waits[p]++;
+        if (repl_now[p] == longint'(ReplDepth) && reads_out[2*p] > 0 && !core_rsp[2*p].r_valid)
+          repl_full_waits[p]++;
         if (skew_now[p] > skew_max[p]) skew_max[p] = skew_now[p];
         if (repl_now[p] > repl_max[p]) repl_max[p] = repl_now[p];
       end
@@ -228,6 +327,17 @@ module tb_top;
              mgr_req.ar_valid, mgr_rsp.ar_ready, u_mem.writes_out, u_mem.reads_out);
   endtask
 
+  task automatic dump_status();
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [31:0] status, commits, rollbacks;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      u_apb.read(pair_reg(p, OffCommits), commits);
+      u_apb.read(pair_reg(p, OffRollbacks), rollbacks);
+      $display("pair %0d: status 0x%08h (lines %0d, fenced %0b, epoch %0d), commits %0d, rollbacks %0d",
+               p, status, status[26:16], status[1], status[7:4], commits, rollbacks);
+    end
+  endtask
+
   task automatic finish_test();
     for (int p = 0; p < NumPairs; p++) begin
       if (refs[p] != null)
@@ -245,6 +355,10 @@ module tb_top;
             repl_max[p]
         );
     end
+    if (l1_on)
+      for (int c = 0; c < NumCores; c++)
+      $display("core %0d: L1 hits %0d, fills %0d, most fills outstanding at a halt %0d", c,
+               l1_hits[c], l1_fills[c], fills_at_halt_max[c]);
     $display("cycles %0d, manager write beats %0d", cycle, u_mem.w_beats);
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -265,7 +379,8 @@ module tb_top;
   endtask
 
   task automatic load_programs();
-    memory = new();
+    memory  = new();
+    devices = new();
     for (int p = 0; p < NumPairs; p++) begin
       if (!pair_on[p]) continue;
       traces[p] = new();
@@ -276,7 +391,8 @@ module tb_top;
   endtask
 
   task automatic reload_memory();
-    memory = new();
+    memory  = new();
+    devices = new();
     for (int p = 0; p < NumPairs; p++)
       if (pair_on[p]) memory.load($sformatf("%s/%s_p%0d.mem", case_dir, program_of[p], p));
   endtask
@@ -287,12 +403,22 @@ module tb_top;
     if (value != IdValue) fail($sformatf("ID reads 0x%08h, expected 0x%08h", value, IdValue));
     for (int p = 0; p < NumPairs; p++) begin
       longint unsigned base;
+      int unsigned region;
       if (!pair_on[p]) continue;
       base = WindowBase + WindowSize * p;
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'(base >> 12));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'((base + WindowSize - 1) >> 12));
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 8), 32'(1) << p);
-      u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h1);
+
+      // the device window takes region p ahead of the pair window, because the lowest region decides
+      region = dev_regions ? NumPairs + p : p;
+      if (dev_regions) begin
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p), 32'((base + DevOffset) >> 12));
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p + 4), 32'((base + DevOffset + DevSize - 1) >> 12));
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p + 8), 32'(1) << p);
+        u_apb.write(RegFwBase + ApbAddrW'(16 * p + 12), 32'h3);
+      end
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region), 32'(base >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region + 4), 32'((base + WindowSize - 1) >> 12));
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region + 8), 32'(1) << p);
+      u_apb.write(RegFwBase + ApbAddrW'(16 * region + 12), shared_window[p] ? 32'h5 : 32'h1);
       u_apb.write(pair_reg(p, OffBudget), budget[p]);
       u_apb.write(pair_reg(p, OffWeight), weight_of[p]);
       if (line_limit_of[p] != 0) u_apb.write(pair_reg(p, OffLineLimit), line_limit_of[p]);
@@ -345,8 +471,14 @@ module tb_top;
       @(posedge clk);
   endtask
 
+  // final memory, handler logs and device accesses against the commit logs
   task automatic check_memory();
-    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) void'(refs[p].compare_image(memory));
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      void'(refs[p].compare_image(memory));
+      void'(refs[p].check_irq_log(memory));
+      devices.check_done(p);
+    end
   endtask
 
   task automatic read_counters();
@@ -475,55 +607,13 @@ module tb_top;
     if (windows == 0) fail("no full fairness window while all healthy pairs were storing");
   endtask
 
-  // first cycle after reset: APB, a core read and the control port
-  task automatic first_cycle_test();
-    logic [31:0] value;
-    select_pairs("basic", NumPairs);
-    load_programs();
-    // with one pair the probe takes the main core, so that pair starts after configuration
-    if (NumPairs > 1) begin
-      core_run[0] = 1;
-      core_run[1] = 1;
-    end
-    probe_first[NumCores-2] = 1;
-    rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    u_apb.read(RegId, value);
-    if (value != IdValue) fail($sformatf("first-cycle ID read 0x%08h", value));
-    repeat (20) @(posedge clk);
-    if (probe_done[NumCores-2] != 2) fail("first-cycle read outside every region got no response");
-    configure();
-    start_cores();
-    wait_done();
-    check_memory();
-  endtask
 
-  // reset in mid-traffic, then the whole run again
-  task automatic reset_mid_test();
-    select_pairs("stream", NumPairs);
-    bp_pct = 20;
-    load_programs();
-    do_reset(5);
-    @(posedge clk);
-    configure();
-    start_cores();
-    repeat ($urandom_range(6000, 1500)) @(posedge clk);
-    stop_cores();
-    begin
-      int unsigned length;
-      length = $urandom_range(8, 1);
-      $display("[%0d] reset asserted for %0d cycles", cycle, length);
-      do_reset(length);
-    end
-    for (int p = 0; p < NumPairs; p++) if (pair_on[p]) refs[p].reset();
-    reload_memory();
-    @(posedge clk);
-    configure();
-    start_cores();
-    wait_done();
-    check_memory();
-  endtask
+
+  `include "tests_ras.svh"
+  `include "tests_perf.svh"
+  `include "tests_core.svh"
+  `include "tests_io.svh"
+  `include "tests_irq.svh"
 
   initial begin
     init_env();
@@ -534,7 +624,6 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("cases=%s", case_dir)) case_dir = "build/cases";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
-    halt_hold = $test$plusargs("halt_hold");
     void'($urandom(seed));
     for (int p = 0; p < NumPairs; p++) begin
       weight_of[p] = 1;
@@ -543,6 +632,8 @@ module tb_top;
       repl_max[p] = 0;
       skew_now[p] = 0;
       repl_now[p] = 0;
+      skew_full_waits[p] = 0;
+      repl_full_waits[p] = 0;
     end
     measure_drain = 0;
     wait_cycles   = 0;
@@ -550,146 +641,61 @@ module tb_top;
     $display("test %s seed %0d, %0d pairs", test_name, seed, NumPairs);
 
     case (test_name)
-      "smoke": begin
-        select_pairs("basic", 1);
-        run_programs();
-      end
-      "all_pairs": begin
-        select_pairs("basic", NumPairs);
-        if (NumPairs > 2) program_of[2] = "sameline";
-        run_programs();
-      end
-      "sameline": begin
-        select_pairs("sameline", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 64;
-        run_programs();
-        for (int p = 0; p < NumPairs; p++)
-        if (refs[p].markers < 20)
-          fail($sformatf("pair %0d ended only %0d epochs", p, refs[p].markers));
-      end
-      "forward": begin
-        select_pairs("sameline", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 48;
-        bp_pct = 60;
-        mgr_lat_max = 40;
-        run_programs();
-      end
-      "conflict": begin
-        select_pairs("conflict", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 8192;
-        bp_pct = 30;
-        run_programs();
-        for (int p = 0; p < NumPairs; p++)
-        if (refs[p].early_closes == 0)
-          fail($sformatf("pair %0d: no epoch closed before its budget", p));
-      end
-      "watermark": begin
-        select_pairs("stream", NumPairs);
-        for (int p = 0; p < NumPairs; p++) budget[p] = 16384;
-        bp_pct = 50;
-        mgr_lat_max = 20;
-        run_programs();
-        for (int p = 0; p < NumPairs; p++)
-        if (refs[p].early_closes == 0)
-          fail($sformatf("pair %0d: no epoch closed before its budget", p));
-      end
-      "skew": begin
-        select_pairs("basic", NumPairs);
-        stall_len = 1500;
-        for (int p = 0; p < NumPairs; p++) begin
-          stall_at[2*p+1].push_back(300);
-          stall_at[2*p+1].push_back(1800);
-          stall_at[2*p+1].push_back(4200);
-        end
-        run_programs();
-        for (int p = 0; p < NumPairs; p++) begin
-          if (skew_max[p] != SkewDepth)
-            fail($sformatf(
-                 "pair %0d skew peaked at %0d write beats, expected %0d", p, skew_max[p], SkewDepth
-                 ));
-          if (repl_max[p] != ReplDepth)
-            fail($sformatf(
-                 "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth
-                 ));
-        end
-      end
-      "backpressure": begin
-        select_pairs("basic", NumPairs);
-        if (NumPairs > 1) program_of[1] = "sameline";
-        bp_pct = 50;
-        ckpt_gap_pct = 50;
-        mgr_lat_max = 30;
-        run_programs();
-      end
-      "first_cycle": first_cycle_test();
-      "reset_mid": reset_mid_test();
-      "uc1_upset": begin
-        int unsigned points;
-        if (!$value$plusargs("points=%d", points)) points = 40;
-        select_pairs("stream", NumPairs);
-        if (NumPairs > 1) program_of[1] = "sameline";
-        if (NumPairs > 2) program_of[2] = "basic";
-        for (int p = 0; p < NumPairs; p++) budget[p] = 256;
-        load_programs();
-        do_reset(5);
-        @(posedge clk);
-        configure();
-        start_cores();
-        inject_faults(points);
-        wait_done();
-        check_memory();
-        read_counters();
-      end
-      "uc2_contain": begin
-        logic [31:0] status;
-        if (NumPairs < 4) fail("use case 2 needs four pairs");
-        select_pairs("stream_long", NumPairs);
-        program_of[0] = "sameline";
-        weight_of[1] = 4;
-        weight_of[2] = 2;
-        weight_of[3] = 1;
-        line_limit_of[0] = 64;
-        line_limit_of[1] = 256;
-        line_limit_of[2] = 128;
-        line_limit_of[3] = 64;
-        merge_stores = 1;
-        fault_kind[0] = FaultCkpt;
-        fault_point[0] = 1;
-        fault_bit[0] = 5;
-        fault_every[0] = 1;
-        load_programs();
-        do_reset(5);
-        @(posedge clk);
-        configure();
-        start_cores();
-        check_fairness();
-        pair_on[0] = 0;
-        wait_done();
-        pair_on[0] = 1;
-        for (int p = 1; p < NumPairs; p++) void'(refs[p].compare_image(memory));
-        u_apb.read(pair_reg(0, OffStatus), status);
-        if (!status[1]) fail($sformatf("pair 0 not fenced, status 0x%08h", status));
-        if (refs[0].restarts != MaxRetries || !refs[0].halted)
-          fail($sformatf(
-               "pair 0 restarted %0d times and is %s halted, expected %0d replays then a fence",
-               refs[0].restarts,
-               refs[0].halted ? "" : "not",
-               MaxRetries
-               ));
-        if (refs[0].drained_bytes != 0) fail("fenced pair 0 drained bytes");
-      end
-      "uc4_drain": begin
-        if (NumPairs < 4) fail("use case 4 needs four pairs");
-        select_pairs("stream_long", NumPairs);
-        merge_stores  = 1;
-        measure_drain = 1;
-        run_programs();
-        measure_drain = 0;
-        $display("drain issued W beats in %0d of %0d cycles with committed data waiting (%.1f%%)",
-                 busy_cycles, wait_cycles, 100.0 * real'(busy_cycles) / real'(wait_cycles));
-        if (wait_cycles == 0) fail("committed data never waited");
-        else if (busy_cycles * 10 < wait_cycles * 9) fail("drain below 90% of write beats");
-      end
+      "smoke": test_smoke();
+      "all_pairs": test_all_pairs();
+      "sameline": test_sameline();
+      "forward": test_forward();
+      "conflict": test_conflict();
+      "watermark": test_watermark();
+      "skew": test_skew();
+      "backpressure": test_backpressure();
+      "first_cycle": test_first_cycle();
+      "reset_mid": test_reset_mid();
+      "uc1_upset": test_uc1_upset();
+      "uc2_contain": test_uc2_contain();
+      "uc4_drain": test_uc4_drain();
+      "io_mix": test_io_mix();
+      "uc5_escalation": uc5_escalation_test();
+      "ras_corrected": ras_corrected_test();
+      "ras_storm": ras_storm_test();
+      "ras_escalation": ras_escalation_test();
+      "ras_reset_mid": ras_reset_mid_test();
+      "ras_lock": ras_lock_test();
+      "reg_reset": reg_reset_test();
+      "uc2_scatter": uc2_scatter_test();
+      "reclaim": reclaim_test();
+      "rollback_many_reads": test_rollback_many_reads();
+      "commit_mismatch": test_commit_mismatch();
+      "commit_mismatch_drift": test_commit_mismatch_drift();
+      "hang_fence": test_hang_fence();
+      "model_read_after_store": test_model_read_after_store();
+      "model_fwd_flush": test_model_fwd_flush();
+      "model_stale_bank": test_model_stale_bank();
+      "model_marker_alloc": test_model_marker_alloc();
+      "uc3_replay": uc3_replay_test();
+      "io_device_rw": io_device_rw_test();
+      "io_rollback_read": io_rollback_read_test();
+      "io_doorbell_order": io_doorbell_order_test();
+      "io_private_amo_order": io_private_amo_order_test();
+      "io_shared_amo": io_shared_amo_test();
+      "io_lrsc": io_lrsc_test("io_lrsc");
+      "io_lrsc_shared": io_lrsc_test("io_lrsc_shared");
+      "io_shared_atomic_full_set": io_shared_atomic_full_set_test();
+      "io_shared_atomic_race": io_shared_atomic_race_test();
+      "io_device_write_release": io_device_write_release_test();
+      "io_firewall": io_firewall_test();
+      "io_mgr_err_read": io_mgr_err_test(0);
+      "io_mgr_err_write": io_mgr_err_test(1);
+      "io_log_ecc_single": io_log_ecc_test(0);
+      "io_log_ecc_double": io_log_ecc_test(1);
+      "io_reset_mid": io_reset_mid_test();
+      "irq_all_pairs": irq_all_pairs_test();
+      "irq_restore": irq_restore_test();
+      "irq_front_device": irq_front_device_test();
+      "irq_fenced": irq_fenced_test();
+      "irq_reset_pending": irq_reset_pending_test();
+      "model_irq_front_close": model_irq_front_close_test();
+      "model_irq_log_epoch_key": model_irq_log_epoch_key_test();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
