@@ -240,6 +240,7 @@ module tb_io;
   dw_t dw_issued;
   int dw_beat;
   bit dw_started;
+  bit dw_mid;
   // epochs whose stores follow device writes still without b: epoch -> youngest write seq
   int defer_need[int];
   int dw_done_seq;
@@ -273,6 +274,12 @@ module tb_io;
   int shared_replays;
   int full_closes;
   bit dwr_stall;
+  bit commit_hold;
+
+  // waits at a full hold queue, by the youngest epoch held
+  int full_open;
+  int full_closed;
+  int full_committed;
 
   // run state
   bit abort;
@@ -488,7 +495,7 @@ module tb_io;
       if (commit_defer && !need) spurious_defer++;
       else spurious_defer = 0;
       if (spurious_defer > 4) fail($sformatf("commit of epoch %0d deferred without cause", e));
-      if (!commit_defer && !cmp.pend_valid && ($urandom_range(0, 7) == 0)) begin
+      if (!commit_defer && !cmp.pend_valid && !commit_hold && ($urandom_range(0, 7) == 0)) begin
         void'(closed_q.pop_front());
         commit_count = closed_end.pop_front();
         last_commit_epoch = e;
@@ -849,14 +856,50 @@ module tb_io;
     r = rsp_q.pop_front();
   endtask
 
+  // beats in the hold queue, from the accepted writes not yet issued and the one issuing
+  function automatic int hold_beats();
+    int n;
+    n = dw_started ? dw_issued.len + 1 - dw_beat : 0;
+    foreach (dw_q[i]) n += dw_q[i].len + 1;
+    return n;
+  endfunction
+
+  // a device write without room waits, and closes in front only while the open epoch holds writes
+  function automatic void hold_expect(input io_req_t req, output bit full, output bit close, output int youngest);
+    bit open;
+    full = (req.kind == IoDevWrite) && !dw_mid && (hold_beats() + req.len + 1 > IoHoldBeats);
+    open = 1'b0;
+    youngest = 2;
+    foreach (dw_q[i]) begin
+      if (dw_q[i].epoch == ep_cur) open = 1'b1;
+      else if (dw_q[i].epoch >= 0) youngest = 1;
+    end
+    close = full && open && !halt;
+    if (open) youngest = 0;
+  endfunction
+
   task automatic present(input io_req_t req);
+    bit full;
+    bit close;
+    int youngest;
     io_req = req;
     io_req.gen = gen;
     io_req.epoch = epoch_t'(ep_cur);
     io_req_valid = 1'b1;
     forever begin
+      hold_expect(io_req, full, close, youngest);
       @(posedge clk);
-      if (io_req_ready) break;
+      if (close_front != close)
+        fail($sformatf("close in front %0d at a device write, expected %0d with %0d beats held", close_front, close, hold_beats()));
+      if (io_req_ready) begin
+        if (full) fail("device write accepted without room in the hold queue");
+        break;
+      end
+      if (full) begin
+        if (youngest == 0) full_open++;
+        else if (youngest == 1) full_closed++;
+        else full_committed++;
+      end
       @(negedge clk);
       // a device write that finds the hold queue full closes the epoch in front of it
       if (close_front && retired != start_cur && closed_q.size() == 0) begin
@@ -924,9 +967,11 @@ module tb_io;
           if (b > 0) beat.addr = addr_t'(((op.addr >> 4) + b) << 4);
           w.data[b] = beat.data;
           w.strb[b] = beat.strb;
+          dw_mid = (b > 0);
           present(beat);
           w.epoch = ep_cur;
         end
+        dw_mid = 1'b0;
         dw_seq++;
         w.seq = dw_seq;
         last_dw_epoch = ep_cur;
@@ -1156,6 +1201,7 @@ module tb_io;
     epoch_main = epoch_t'(1);
     dw_wait_b = 1'b0;
     dw_started = 1'b0;
+    dw_mid = 1'b0;
     dwr_b_due = 0;
     dw_done_seq = dw_seq;
     res_valid = 1'b0;
@@ -1261,6 +1307,60 @@ module tb_io;
       run_prog(c0 + 12);
       dwr_stall = 1'b0;
       if (full_closes == 0) fail("the hold queue never filled");
+    end
+
+    // full queue of the open epoch, then of a closed and of a committed one
+    begin
+      int c0;
+      int seen[3];
+      // the stall timer of the fill above would otherwise end the stall below early
+      wait fork;
+      inj_phase = 1'b1;
+      @(negedge clk);
+      if (rb_request) begin
+        abort = 1'b1;
+        rollback();
+      end
+      if (retired != start_cur) close_epoch();
+      while (closed_q.size() != 0 || dw_q.size() != 0 || dw_started || dw_wait_b) @(negedge clk);
+      c0 = int'(retired);
+      for (int k = 0; k < 5; k++) begin
+        prog[c0+k].kind = OpDevWrite;
+        prog[c0+k].len = 3;
+        prog[c0+k].addr = DevBase + 64'(k) * 64;
+      end
+      dwr_stall = 1'b1;
+      commit_hold = 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        @(negedge clk);
+        run_op(c0 + k);
+        retire_op();
+      end
+      if (hold_beats() != IoHoldBeats || closed_q.size() != 0) fail("four writes of the open epoch did not fill the hold queue");
+      seen = '{full_open, full_closed, full_committed};
+      fork
+        begin
+          repeat (20) begin
+            if (closed_q.size() == 0) @(negedge clk);
+          end
+          if (closed_q.size() == 0) begin
+            fail("no close in front of a write at a queue full of the open epoch");
+            close_epoch();
+          end
+          repeat (30) @(negedge clk);
+          commit_hold = 1'b0;
+          while (closed_q.size() != 0) @(negedge clk);
+          repeat (30) @(negedge clk);
+          dwr_stall = 1'b0;
+        end
+      join_none
+      @(negedge clk);
+      run_op(c0 + 4);
+      retire_op();
+      wait fork;
+      if (full_open == seen[0] || full_closed < seen[1] + 20 || full_committed < seen[2] + 20)
+        fail($sformatf("full queue waits %0d open, %0d closed, %0d committed", full_open - seen[0], full_closed - seen[1], full_committed - seen[2]));
+      inj_phase = 1'b0;
     end
 
     // reset in the middle of device traffic, then a device read in the first cycle after it
@@ -1377,8 +1477,8 @@ module tb_io;
     if (err_mgr_seen == 0) fail("no manager error record seen");
     if (dr_checked == 0 || dw_checked == 0 || amo_done == 0) fail("some access kind never ran");
     if (shared_done == 0) fail("no shared access ran");
-    $display("tb_io: %0d device reads, %0d device writes, %0d atomics, %0d shared (%0d replayed), %0d rollbacks, %0d manager error records, %0d closes at a full hold queue",
-             dr_checked, dw_checked, amo_done, shared_done, shared_replays, rollbacks, err_mgr_seen, full_closes);
+    $display("tb_io: %0d device reads, %0d device writes, %0d atomics, %0d shared (%0d replayed), %0d rollbacks, %0d manager error records, %0d closes at a full hold queue, %0d/%0d/%0d cycles waiting on the open/closed/committed epoch",
+             dr_checked, dw_checked, amo_done, shared_done, shared_replays, rollbacks, err_mgr_seen, full_closes, full_open, full_closed, full_committed);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
