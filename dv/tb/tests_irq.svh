@@ -198,12 +198,17 @@ task automatic irq_at_device_reads(int unsigned per_pair, bit upset_after = 0);
         start = cycle;
         while (refs[pp].irq.log_count.size() == seen && cycle - start < 20000) @(posedge clk);
         if (refs[pp].irq.log_count.size() == seen) continue;
-        while (fault_armed[2*pp] || refs[pp].fault_pending) @(posedge clk);
+        // an upset still in flight would move the flip past this epoch, so none is placed then
+        if (fault_armed[2*pp] || refs[pp].fault_pending) continue;
         fault_kind[2*pp] = FaultCkpt;
         fault_point[2*pp] = refs[pp].irq.log_count[seen] + 1;
         fault_bit[2*pp] = 3 + k;
         fault_armed[2*pp] = 1;
-        irq_upset_ids.push_back(id);
+
+        // the random upsets may take this core over before the flip lands, then it is not counted
+        while (fault_armed[2*pp] && !programs_done()) @(posedge clk);
+        if (fault_kind[2*pp] == FaultCkpt && fault_point[2*pp] == refs[pp].irq.log_count[seen] + 1)
+          irq_upset_ids.push_back(id);
       end
     join_none
   end
