@@ -61,7 +61,7 @@ module eb_axi_mem
     if (!(ax.burst inside {BurstIncr, BurstWrap}))
       fail($sformatf("manager %s burst type %0d at 0x%0h", kind, ax.burst, ax.addr));
     if (ax.len > 3) fail($sformatf("manager %s burst of %0d beats", kind, ax.len + 1));
-    if (ax.burst == BurstIncr && ((ax.addr & 40'h3f) + 16 * ax.len) > 48)
+    if (ax.burst == BurstIncr && ((ax.addr & 40'h30) + 16 * ax.len) > 48)
       fail($sformatf("manager %s burst at 0x%0h len %0d crosses a line", kind, ax.addr, ax.len));
   endfunction
 

@@ -246,6 +246,13 @@ module tb_top;
   end
 
   always @(posedge clk) begin
+    // the block drops both FIFOs at reset
+    if (!rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        skew_now[p] = 0;
+        repl_now[p] = 0;
+      end
+    end
     if (rst_n) begin
       for (int p = 0; p < NumPairs; p++) begin
         if (ctrl_out[2*p].restart || ctrl_out[2*p].halt) begin
@@ -384,7 +391,8 @@ module tb_top;
   endtask
 
   task automatic reload_memory();
-    memory = new();
+    memory  = new();
+    devices = new();
     for (int p = 0; p < NumPairs; p++)
       if (pair_on[p]) memory.load($sformatf("%s/%s_p%0d.mem", case_dir, program_of[p], p));
   endtask
