@@ -29,14 +29,15 @@ Review of the architecture
      - The I/O unit issues only after the checker's copy compared equal.
        Issued accesses complete and are logged, and a replay waits for a
        pending entry.
-     - commit and replay model, passed. Not yet run: uc3_replay
+     - commit and replay model, passed. uc3_replay (large, two seeds, and
+       small), passed
    * - DR-2
      - A shared atomic took its line lock and then needed a way in a set full
        of other pairs' open lines of the same line. The lock deferred their
        commits, so no way was freed.
      - deadlock
      - Allocate way and quota first, then lock, then read.
-     - not yet run: io_shared_atomic_full_set
+     - io_shared_atomic_full_set, passed
    * - DR-3
      - Epoch N+1 failed while N was still closing. Waiting for N pushed restart
        past 136 cycles and tied recovery to other pairs' traffic.
@@ -50,8 +51,7 @@ Review of the architecture
      - fairness missed, containment broken
      - Set rule: an uncommitted allocation leaves a free or committed way for
        each other active pair with no uncommitted line in the set.
-     - store buffer model, see its row. tb_sbuf set rule, passed. uc2_contain
-       fails for another reason (known issue, see DR-9)
+     - store buffer model. tb_sbuf set rule, passed. uc2_contain, passed
    * - DR-5
      - An interrupt due at a boundary closed in front of a presented device
        read. The core trapped before the read retired, the read issued anyway,
@@ -59,13 +59,13 @@ Review of the architecture
      - device read twice, false mismatch
      - Such an interrupt is delivered at the next count, after the presented
        instruction retires, and that count is logged.
-     - commit and replay model, passed. Not yet run: uc3_replay
+     - commit and replay model, passed. irq_front_device, passed
    * - DR-6
      - A private AMO retired at its W beat. The next store to the same line
        merged first, and the AMO's write overwrote it.
      - data corruption
      - An atomic serializes its pair. AMOs retire on their R response.
-     - not yet run: io_private_amo_order
+     - io_private_amo_order, passed
    * - DR-7
      - The epoch's last line was still in the gather register at commit, so
        the drain and other pairs' fwd read stale bytes from the bank.
@@ -79,22 +79,22 @@ Review of the architecture
      - ordering violation
      - Device accesses wait for the pair's lines committed at or before their
        epoch.
-     - not yet run: io_doorbell_order
+     - io_doorbell_order, passed
    * - DR-9
      - At steady state in use case 2, slow pairs filled the buffer to 85% and
        pair 1 was refused in half its new lines.
      - fairness missed
      - Line limits in proportion to the weights, refused sets move to the front
        of the drain order, checkpoint streams overlap the next epoch.
-     - uc2_contain fails: the healthy pairs cannot store fast enough to stay
-       backlogged (known issue)
+     - uc2_contain, passed, with the store buffer lookahead of the interface
+       specification (Store buffer lookup)
    * - DR-10
      - A 4-beat fill before each store. A 32-beat replication FIFO stopped the
        main core at a skew of 8 writes.
      - skew target missed
      - Replication FIFO of 128 beats per pair.
-     - skew fails: the test's load rate reaches 69 of the 128 beats (known
-       issue); no fill-based test yet
+     - skew, passed: 32 write beats and 128 replicated beats are reached and
+       the next one waits
    * - DR-11
      - The byte masks of the lines had no storage.
      - area, unprotected state
@@ -123,14 +123,15 @@ Review of the architecture
      - Core contract rule K7: both cores invalidate their L1 data caches and
        drop halted fills and untaken interrupts before restart, within the
        restore. The core models have an L1.
-     - not yet run: the core models have no L1 yet
+     - uc1_upset with the core models' L1 data cache, passed.
+       rollback_many_reads, passed
    * - DR-15
      - Pairs 0 and 1 both run AMOADD on shared X = 5. Both read 5 before
        either takes the line lock, and X ends at 6.
      - lost update, broken spinlock
      - Shared atomics allocate, lock, read, write and unlock in that order. The
        lock excludes other pairs' shared atomics on the line.
-     - not yet run: io_shared_atomic_race
+     - io_shared_atomic_race, passed
    * - DR-16
      - A device write and the following lock release commit together. The
        release is visible through fwd at once while the device write waits
@@ -141,7 +142,7 @@ Review of the architecture
        front. That epoch commits after the device write's B, and shared
        atomics wait for it too. A device write waits only for lines committed
        at or before its epoch.
-     - not yet run: io_device_write_release
+     - io_device_write_release, passed
    * - DR-17
      - An interrupt delivered at count 1,500 is logged with epoch N+1. The
        replay closes at 1,200 and 1,400, and the commit of the new N+1 drops
@@ -151,7 +152,7 @@ Review of the architecture
        whose checkpoint holds the taken interrupt commits, and every restart
        delivers the remaining entries again.
      - commit and replay model, failed with the epoch key and passed with the
-       count key. Not yet run: model_irq_log_epoch_key
+       count key. model_irq_log_epoch_key, passed
    * - DR-18
      - With eight 4-beat fills outstanding at a mismatch, the halt
        acknowledgement after the answers and then the restore put restart at
@@ -160,8 +161,8 @@ Review of the architecture
      - Cores acknowledge halt without waiting for their responses. The answers
        run at one beat per cycle in parallel with the restore, restart waits
        for both, and each core has at most 64 R beats outstanding.
-     - uc1_upset measures restart with single-beat loads (worst 91 cycles).
-       Not yet run: rollback_many_reads with 4-beat fills
+     - uc1_upset and rollback_many_reads (eight 4-beat fills outstanding at the
+       mismatch), passed
    * - DR-19
      - Four active pairs with weights 1:4:2:1 store single beats to random
        lines. The set rule closes each epoch after about 20 lines, and with an
@@ -172,7 +173,8 @@ Review of the architecture
        specification. Three active pairs, or stores that fill lines, are not
        limited. A per-pair overflow buffer for refused lines is the proposed
        change and needs its own review.
-     - not yet run: uc2_scatter (expected to miss the share)
+     - uc2_scatter, fails and is listed as a known issue: each healthy pair
+       gets about a third of the port against 0.571, 0.286 and 0.143
 
 Found with the protocol models
 ==============================
@@ -195,7 +197,7 @@ Found with the protocol models
      - A close in front at a delivery count waits until the checker has taken
        the interrupt.
      - commit and replay model, failed without the rule and passed with it.
-       Not yet run: model_irq_front_close
+       model_irq_front_close, passed
    * - DR-21
      - A main core presents a read while its own older store is still
        presented. The read is looked up before the store merges and later
@@ -203,16 +205,16 @@ Found with the protocol models
      - wrong load value
      - Core contract rule K1: a request is presented only after the previous
        one was accepted.
-     - seen in an early store buffer model, which now assumes K1. Not yet
-       run: model_read_after_store
+     - seen in an early store buffer model, which now assumes K1.
+       model_read_after_store, passed
    * - DR-22
      - A main-core read looks up a line whose gather data is in the flush
        stage, neither in the gather register nor in the bank.
      - wrong load value
      - The overlay covers the pair's flushes in flight, either from the flush
        stage or by the lookup waiting until the bank is written.
-     - store buffer model, failed without the rule and passed with it. Not
-       yet run: model_fwd_flush
+     - store buffer model, failed without the rule and passed with it.
+       model_fwd_flush, passed
    * - DR-23
      - Pair 0's line in way w is flushed and then discarded. Pair 1 allocates
        way w and reads the line before its own first flush. The overlay takes
@@ -221,8 +223,8 @@ Found with the protocol models
      - discarded data visible to another pair
      - Each way has a written flag, cleared at allocation and set by its
        first flush. A line adds nothing to an overlay until the flag is set.
-     - store buffer model, failed without the flag and passed with it. Not
-       yet run: model_stale_bank
+     - store buffer model, failed without the flag and passed with it.
+       model_stale_bank, passed
    * - DR-24
      - A write is presented at the count where the budget ends. Its lookup
        allocates a line of the old epoch, the marker flushes the still empty
@@ -231,5 +233,82 @@ Found with the protocol models
      - ways and quota lost to empty lines
      - A write beat is offered to the store buffer only while the core's count
        is below its limit.
-     - store buffer model, failed without the rule and passed with it. Not
-       yet run: model_marker_alloc
+     - store buffer model, failed without the rule and passed with it.
+       model_marker_alloc, passed
+
+Found in simulation
+===================
+
+These faults were shown by unit and top-level tests while the I/O,
+interrupt and RAS units were added and the store buffer lookahead was built.
+Each fix is in the RTL and in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-25
+     - A device read raised a close in front, but the I/O unit accepted it in
+       the same cycle. The read belonged to the closing epoch and could issue
+       ahead of that epoch's stores.
+     - ordering violation
+     - The main core's device reads, shared atomics and the first store after
+       a device write are offered only while the core stands at the first
+       instruction of its epoch. Otherwise they wait and close in front.
+     - tb_capture front hold, passed
+   * - DR-26
+     - A discard cut a checkpoint stream in the middle. The rest of the stream
+       was signed into the next epoch, every later signature differed, and a
+       healthy pair rolled back.
+     - false rollback
+     - Compare takes checkpoint words only while a marker waits for them.
+     - tb_compare cut stream, passed. commit_mismatch, passed
+   * - DR-27
+     - A commit and a discard of one pair met in one cycle. The committing
+       lines were freed while quota and the drain order still counted them,
+       so their data never drained and the pair filled its lines.
+     - data loss, fence of a healthy pair
+     - A discard in the cycle of a commit frees only the epochs that stay
+       uncommitted.
+     - tb_sbuf commit and discard in one cycle, passed. commit_mismatch_drift,
+       passed
+   * - DR-28
+     - A lookahead allocation was held for a pair after quota refused it, so
+       its beat waited for the held line instead of being refused.
+     - hang of one pair
+     - A held allocation is dropped once quota refuses the pair, and the beat
+       takes a new lookup.
+     - tb_sbuf, passed
+   * - DR-29
+     - Two delivered interrupts were logged and the pair rolled back. On
+       replay the main core reached the second count before the checker had
+       passed the first, so the second could not be delivered in time.
+     - interrupt lost or moved
+     - At most one delivered interrupt of a pair is uncommitted. The next is
+       delivered after that entry's epoch commits.
+     - tb_irq, passed
+   * - DR-30
+     - An interrupt was delivered at a margin close while both cores waited in
+       WFI. Their early end pulled the boundary below the delivered count and
+       neither core woke.
+     - hang of one pair
+     - Delivery waits until a core stands at the end of the oldest open epoch.
+     - tb_irq, passed
+   * - DR-31
+     - A logged interrupt was delivered again one cycle after restart, when a
+       core had already retired the logged count.
+     - interrupt lost
+     - The replayed delivery comes with the restart pulse.
+     - tb_irq, passed. uc3_replay, passed
+   * - DR-32
+     - A device read issued before the store buffer had counted the lines of
+       the commit just made, so a descriptor line could still be undrained.
+     - ordering violation (I2)
+     - The I/O unit issues only once the store buffer has counted the lines
+       of the latest commit.
+     - io_doorbell_order, passed
