@@ -67,6 +67,7 @@ module eb_core_model
   } l1_line_t;
 
   state_e                      state;
+  longint unsigned             halted_at;
   eb_trace                     trace;
   eb_pair_ref                  ref_model;
   longint unsigned             count;
@@ -566,6 +567,7 @@ module eb_core_model
       // halt, restore and restart
       if (ctrl_i.halt && state != StHalted && state != StIdle) begin
         state = StHalted;
+        halted_at = cycle;
         $display("[%0d] core %0d halt: presented ar %0b aw %0b w %0b", cycle, CoreIdx,
                  req.ar_valid, req.aw_valid, req.w_valid);
 
@@ -646,7 +648,11 @@ module eb_core_model
 
       // interrupt delivery (K10 to K12), after a restart of the same cycle, which keeps it
       if (ctrl_i.irq_valid) begin
-        if (state == StIdle || state == StHalted) begin
+        if (state == StHalted && halted_at == cycle) begin
+          // a delivery decided before the halt arrives with it and is dropped (K7)
+          $display("[%0d] core %0d drops interrupt %0d delivered with the halt", cycle, CoreIdx,
+                   ctrl_i.irq_id);
+        end else if (state == StIdle || state == StHalted) begin
           fail($sformatf(
                "core %0d interrupt %0d delivered while %s",
                CoreIdx,
