@@ -4,7 +4,8 @@ Ebony-DCLS is a rollback safety subsystem for up to four dual-core RV64 lockstep
 store of a pair is held in a shared 64 KB epoch store buffer until both cores' write streams and
 checkpoints of its epoch have compared equal. A detected upset discards the pair's uncommitted
 state and restores its last committed checkpoint to both cores, while the other pairs keep their
-bandwidth shares. The block is written in SystemVerilog for ASAP7 at 480 MHz.
+bandwidth shares. Device reads and interrupts are logged per epoch and replayed. The block is
+written in SystemVerilog for ASAP7 at 480 MHz.
 
 ```
             core 2p (main)     core 2p+1 (checker)          x NumPairs
@@ -13,18 +14,19 @@ bandwidth shares. The block is written in SystemVerilog for ASAP7 at 480 MHz.
           |eb_capture|        |eb_capture|
           +--+--+--+-+        +----+-----+
     writes   |  |  | copies        |
-     +-------+  |  +------->+------v-----+     +-----------+
-     |          |           | eb_compare |---->| eb_epoch  |--> limit, halt, restart
-     |    reads |           +------------+     +-----+-----+
-     |     +----v-----+                              | commit / discard
-     |     |  eb_fwd  |<--------------+              |
-     |     +----+-----+   overlay     |     +--------v--------+   +----------+
-     +----------|-------------------->+---->|     eb_sbuf     |<->| eb_quota |
-                |                           | 1,024 x 64 B    |   +----------+
-                |  reads   +----------+     +--------+--------+
+     +-------+  |  +------->+------v-----+     +-----------+    +--------+
+     |          |           | eb_compare |---->| eb_epoch  |<---| eb_irq |<-- irq_i
+     |    reads |           +------------+     +-----+-----+    +--------+
+     |     +----v-----+  device, atomics             | commit / discard
+     |     |  eb_fwd  |<------+ +-------+            |
+     |     +----+-----+       +-| eb_io |            |
+     |          |     overlay   +---+---+   +--------v--------+   +----------+
+     +----------|-------------------|------>|     eb_sbuf     |<->| eb_quota |
+                |                   |       | 1,024 x 64 B    |   +----------+
+                |  reads   +--------v-+     +--------+--------+
                 +--------->| eb_drain |<-------------+ committed lines
                            +----+-----+
-   eb_ckpt (checkpoints)        | AXI4 manager           eb_csr (APB4)
+   eb_ckpt (checkpoints)        | AXI4 manager      eb_csr (APB4) + eb_ras --> nmi_o, fault_no
 ```
 
 ## Builds
@@ -37,24 +39,33 @@ bandwidth shares. The block is written in SystemVerilog for ASAP7 at 480 MHz.
 Simulation also needs `rtl/eb_macros.f`, the models of the ASAP7 SRAM macros. Synthesis takes
 the macros from their Liberty files instead.
 
-## Features that work
+## Features
 
 - Per-core AXI4 128-bit subordinate with classification by a 16-region table, firewall by
-  16-bit domain mask (SLVERR), DECERR outside every region, and burst checks.
+  16-bit domain mask (SLVERR), DECERR outside every region, and burst checks. Device reads,
+  shared atomics and the first store after a device write wait at the front of a new epoch.
 - Store buffer of 1,024 lines with byte masks under SECDED, gather registers, coalescing within
   an epoch, same-tag ordering across epochs and pairs, flash commit and discard, the set rule
-  that keeps a way for every other active pair, and forwarding of a pair's own open lines and
-  every committed line to its reads.
+  that keeps a way for every other active pair, a lookahead of each pair's next line, line locks
+  and reservations for shared atomics, and forwarding of a pair's own open lines and every
+  committed line to its reads.
 - In-order compare of both cores' write streams with a 32-beat skew FIFO, read replication to
   the checker, CRC-64 checkpoint signatures, marker alignment and a stall timeout.
-- Epoch control with closes on budget, refused allocation, watermark and WFI, and the rollback
-  sequence: halt, discard, answers to owed requests, parallel restore of both cores from the
-  double-buffered checkpoint store, restart, retries and fence.
+- Epoch control with closes on budget, refused allocation, device access, watermark, reclaim,
+  interrupt and WFI, and the rollback sequence: halt, discard, answers to owed requests, parallel
+  restore of both cores from the double-buffered checkpoint store, restart, retries and fence.
+- I/O unit per pair: device reads and shared atomics issued once after the commit in front of
+  them and logged in a SECDED log that a replay reads back, a device write hold queue released at
+  commit, private atomics (every AWATOP operation at 4 and 8 bytes) and LR/SC.
+- Interrupt unit: 64 edge-triggered inputs routed to pairs, delivery to both cores at an epoch
+  boundary, a SECDED log keyed by delivery count and replayed with every restart.
 - Quota with reserved lines, shared pool, borrowing, reclaim and watermarks.
-- Drain with DWRR over committed lines, per-pair read credits, firewall before issue and ID
-  remap, 32 reads and 32 writes outstanding.
-- APB4 registers with lock, counters and ERR_INJECT into the store buffer, the checkpoint store,
-  the compare FIFOs or a forced mismatch. The C header is `sw/eb_regs.h`.
+- Drain with DWRR over committed lines and released device writes, per-pair read credits,
+  firewall before issue and ID remap, 32 reads and 32 writes outstanding.
+- RAS unit with one record per source (status, address, syndrome, 64-bit timestamp), corrected
+  counts with thresholds, leaky buckets, escalation from interrupt to NMI to `fault_no`, and the
+  fatal path. ERR_INJECT reaches every protected array and the forced mismatch.
+- APB4 registers with lock and counters. The C header is `sw/eb_regs.h`.
 
 The specification is `doc/interface.rst` (with `doc/registers.rst`), and the design review
 table is `doc/design_review.rst`.
@@ -66,8 +77,9 @@ table is `doc/design_review.rst`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | builds the test programs, then runs unit and top-level tests on fixed seeds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against its unit's own test |
+| `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its unit's own test |
 | `make model` | the protocol models of `model/` (outside CI) |
+| `make synth` | synthesis of the whole large build at the slow corner |
 | `make synth-unit UNIT=eb_sbuf` | synthesis of one unit of the large build at the slow corner |
 
 `.ci/run` installs what the tests need (the RISC-V cross compiler and the device tree compiler
@@ -76,36 +88,39 @@ mutants. The commands of the simulator, synthesis, equivalence and layout tools 
 `tools/` (see `tools/README.rst`).
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
-gcc-riscv64-unknown-elf and run on Spike with `--log-commits`.
+gcc-riscv64-unknown-elf for rv64ima and run on Spike with `--log-commits`. They have a
+write-through L1 data cache, take interrupts through a short handler that logs each one to
+memory, and present AMOs and LR/SC as AXI5 atomics and exclusive accesses.
 
 ## Measured results
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 213 upsets (uc1_upset with `+halt_hold`, 10 large seeds and 2 small) | `make test` |
-| Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's | `make test` |
-| Drain port use while committed data waits | 90% of cycles | 99.8% (uc4_drain) | `make test` |
-| Healthy pair's share per 10,000 cycles | within 5% of its weight share | missed: 0.458 / 0.361 / 0.181 against 0.571 / 0.286 / 0.143 (uc2_contain) | `make test` |
-| Write acceptance within a line | 1 beat per cycle | 96 beats behind a beat of the same line with no stall (tb_sbuf) | `make test` |
-| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
-| Mutants killed | every one, at most two waived | 24 of 30 killed, 6 survivors listed in `dv/mutants/known_survivors.txt` | `make mutants` |
-| Clock at the ASAP7 slow corner, per unit, by the synthesis estimate | 480 MHz (2,083 ps) | met by eb_sbuf (492,681 cells, 8 ps to spare), eb_compare (3 ps), eb_epoch (0 ps), eb_ckpt (27 ps), eb_quota (6 ps), eb_fwd (19 ps), eb_drain (17 ps), eb_csr (12 ps); missed by eb_capture by 5 ps | `make synth-unit UNIT=...` |
+| Restart after detection | 100 cycles at most | 91 cycles worst over 294 upsets in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding | `make test` |
+| Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | `make test` |
+| Device reads, use case 3 | once each, replays from the log | once each over 12 upsets per run, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
+| Drain port use while committed data waits | 90% of write beats | 99.9% (uc4_drain) | `make test` |
+| Healthy pair's share per 10,000 cycles | within 5% of its weight share | 0.566 to 0.571, 0.286 to 0.289, 0.143 to 0.145 against 0.571, 0.286, 0.143 in three windows (uc2_contain) | `make test` |
+| Fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
+| Write acceptance within a line | 1 beat per cycle | one pair streams 32 consecutive lines at one beat per cycle with no stall (tb_sbuf) | `make test` |
+| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs while 64 lines of other sets are freed (tb_sbuf) | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 37 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
+| Clock at the ASAP7 slow corner, whole large build, by the synthesis estimate of the layout | 480 MHz (2,083 ps) | missed by 617 ps: 1,084,871 cells, 151,608 registers | `make synth` |
+| Clock at the ASAP7 slow corner, per unit | 480 MHz (2,083 ps) | met by eb_sbuf (6 ps to spare), eb_capture (32 ps), eb_compare (1 ps), eb_fwd (19 ps), eb_ras (57 ps), eb_irq (1 ps), eb_csr (9 ps) | `make synth-unit UNIT=...` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| eb_io, eb_irq and eb_ras are not built | Device accesses and atomics wait forever (their request is never accepted), no interrupt is delivered, `nmi_o` stays low and `fault_n` high, the RAS register window answers PSLVERR, and error events are not recorded. |
-| Use case 2 shares missed (uc2_contain) | A pair's new line waits for the 4-stage lookup, so a streaming pair stores about 0.3 beats per cycle and no healthy pair stays backlogged. The lookup must be started ahead of the current line's beats. |
-| skew reaches 69 of 128 replicated beats | The test's loads take about 20 cycles each, so 1,500 cycles of checker stall hold about 70 beats. The read-record FIFO holds 128 reads. |
-| first_cycle (large) fails | The test presents pair 0's first load before it configures the firewall, and the load is answered DECERR as the specification requires. |
-| uc1_upset without `+halt_hold` fails on some seeds | In that mode the core model withdraws a presented request at halt, which rule K6 of the core port forbids. |
-| Set rule limits scattered stores (design review DR-19) | With four active pairs an epoch of single-beat stores to random lines closes after about 20 lines. No change in this release. |
-| Core models have no L1 data cache | Rule K7 (L1 invalidation before restart) and multi-beat fills are not exercised. |
-| Use cases 3 and 5 not run | They need eb_io and eb_ras. |
-| eb_capture misses 480 MHz by 5 ps in unit synthesis | The path from the AW input through classification to the eb_io request, which a write beat now uses in the cycle its AW is accepted. |
-| Mutant survivors | Six one-line faults survive their unit's own test (`dv/mutants/known_survivors.txt`); four are likely equivalent but not proved. |
-| `.ci/run` takes about 16 minutes on 8 cores | Above the 10-minute aim. The large-build top-level tests and the store buffer mutants are the longest runs. |
-| No coverage, formal proofs, synthesis of the whole block, layout or equivalence run | Not run in this release. |
-| New-line lookups in the small build | One pair presents one beat at a time (rule K1), so it gets a new line about every 4 cycles. The figure of 1 per cycle is met across the four pairs of the large build. |
+| Whole-block synthesis misses 480 MHz by 617 ps | Measured once the I/O, interrupt and RAS units were in. The worst paths run from a core's `retired` count at the control port through the epoch's front and limit compares to that core's W ready, from the RAS records' timers to the RAS interrupt, and from the interrupt unit's count register to `ctrl_o`. Before those units were added the same target met with 51 ps to spare. |
+| Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
+| Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
+| One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
+| No cycle bound for the return of borrowed lines | Borrowed lines come back only as they drain, which depends on the manager port. With the default headroom the watermark keeps a pair near its reservation, so borrowing shows only with a small headroom. |
+| Detection before the first commit | A pair whose cores fail before their first checkpoint commits stays halted, neither restored nor fenced. The specification does not state this case. |
+| One error report per unit and cycle | A second ECC error in the same cycle of one unit (for example two banks of the store buffer) is not recorded or counted. Manager errors on fwd reads reach no record. |
+| Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | Synthesis lint warns of reads past the end of 1-entry and 3-entry arrays (SV-276) | In eb_capture and eb_csr; simulation gives x there and the netlist any value. |
+| io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
+| `.ci/run` is above the 10-minute aim | The suite has about 45 unit runs and 140 top-level runs, about 25 minutes on 8 cores. |
+| No coverage, formal proofs of the block, layout or equivalence of a routed netlist | Not run in this release. |
