@@ -120,7 +120,7 @@ memory, and present AMOs and LR/SC as AXI5 atomics and exclusive accesses.
 | Detection before the first commit | A pair whose cores fail before their first checkpoint commits stays halted, neither restored nor fenced. The specification does not state this case. |
 | One error report per unit and cycle | A second ECC error in the same cycle of one unit (for example two banks of the store buffer) is not recorded or counted. Manager errors on fwd reads reach no record. |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
-| Synthesis lint warns of reads past the end of 1-entry and 3-entry arrays (SV-276) | In eb_capture and eb_csr; simulation gives x there and the netlist any value. |
+| Synthesis lint of the small build warns of reads past the end of 1-entry arrays (SV-276) | A one-bit pair number indexes a per-pair array of one entry in the store buffer, quota, fwd and drain (33 places). The large build has none. Simulation gives x there and the netlist any value. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` is above the 10-minute aim | The suite has about 45 unit runs and 140 top-level runs, about 25 minutes on 8 cores. |
 | No coverage, formal proofs of the block, layout or equivalence of a routed netlist | Not run in this release. |
