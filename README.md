@@ -122,5 +122,5 @@ memory, and present AMOs and LR/SC as AXI5 atomics and exclusive accesses.
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | Synthesis lint of the small build warns of reads past the end of 1-entry arrays (SV-276) | A one-bit pair number indexes a per-pair array of one entry in the store buffer, quota, fwd and drain (33 places). The large build has none. Simulation gives x there and the netlist any value. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` is above the 10-minute aim | The suite has about 45 unit runs and 140 top-level runs, about 25 minutes on 8 cores. |
+| `.ci/run` is above the 10-minute aim | It took 17 minutes on 8 cores with an empty HOME: 167 unit and top-level runs (166 passed, uc2_scatter failed as listed) and 41 mutants. |
 | No coverage, formal proofs of the block, layout or equivalence of a routed netlist | Not run in this release. |
