@@ -82,7 +82,6 @@ module eb_capture
   localparam int unsigned WrEntries = 8;
   localparam int unsigned BeatW = 9;
 
-
   typedef struct packed {
     core_aw_t   aw;
     req_class_e cls;

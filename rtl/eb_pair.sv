@@ -160,7 +160,6 @@ module eb_pair
   logic amo_wr_valid;
   sb_wr_t amo_wr;
 
-
   // main core towards compare
   logic main_wr_valid;
   cmp_wr_t main_wr;
