@@ -269,7 +269,9 @@ K8    The core keeps ``r_ready`` and ``b_ready`` high while it runs, so response
       held back by the core.
 K9    The core takes the 80 words of ``restore_data`` in consecutive cycles, one word each
       cycle while ``restore_valid`` is high, and resumes at ``restart`` from the restored
-      state with ``retired`` set to the restored count.
+      state with ``retired`` set to the restored count. A ``restart`` that follows a halt
+      with no restore words (a detection before the first commit) resumes from the core's
+      current state, which is its reset state with ``retired`` at 0.
 K10   A delivered interrupt (``irq_valid`` with ``irq_id`` and ``irq_count``) is made pending
       when ``retired`` reaches ``irq_count``, before the instruction at that count is
       presented or retired. When ``retired`` equals ``limit`` at that count, the core sends
@@ -306,6 +308,20 @@ The normal cycle of one epoch, seen at the control port of one core:
 
 After reset the limit of both cores is 0, so each core first sends the
 checkpoint of its reset state, which becomes the first committed checkpoint.
+This first epoch holds no instruction. The block raises the limit above 0 only
+when it has committed, so the first epoch of instructions never overlaps the
+stream of the reset checkpoint and there is always a committed checkpoint to
+restore. The same holds after fence_clear.
+
+A detection before the first commit (a signature or marker mismatch of the
+reset checkpoints, an uncorrectable word in them, or a compare timeout) has no
+checkpoint to restore. Both cores have retired nothing and still hold their
+reset state. The block halts the pair, discards both streams, and once both
+cores have acknowledged the halt it pulses ``restart`` with no restore words
+and a limit of 0, so the cores send the reset checkpoint again. This counts as
+a failed replay of the first epoch: the third failure in a row fences the pair
+with a fence record, and the restart comes within 100 cycles of detection like
+every other.
 
 Halt, restore and restart
 -------------------------
@@ -837,8 +853,18 @@ for each pair in turn the main core port, the checker port, the compare unit,
 corrected compare FIFO words, epoch control and the I/O unit, then the store
 buffer, the checkpoint store, the drain and the interrupt unit. Every
 corrected error that reaches the RAS unit is counted, also while the record is
-held. A unit reports at most one ECC error per cycle. A cleared record
-keeps its last contents until the next error.
+held. A cleared record keeps its last contents until the next error.
+
+One unit can detect several errors in one cycle, for example in two banks of
+the store buffer, in the skew and the replication FIFO of one pair, in the
+checkpoint words of both cores, or a corrected and an uncorrectable word
+together. Its report then carries the most severe of them (at equal severity
+the lowest bank, FIFO or core), the number of further corrected errors, and a
+flag that more than one error was seen. Every one of these errors is counted:
+each corrected error adds one to ERR_COUNT and to the bucket level, exactly as
+if it had come in a cycle of its own. A record that is already valid, or that
+takes two or more errors in one cycle, whether from one report or from
+several, sets overflow.
 
 ==============================  =========================================================
 Source                          Address recorded (ERR_ADDR)

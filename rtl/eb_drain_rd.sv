@@ -187,6 +187,8 @@ module eb_drain_rd
   assign err_o.addr      = s2_q.req.addr;
   assign err_o.syndrome  = '0;
   assign err_o.corrected = 1'b0;
+  assign err_o.multi     = 1'b0;
+  assign err_o.corr_extra = '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -655,7 +655,7 @@ module eb_epoch
   logic unused;
   assign unused = ^{refuse_reason_i, ctrl_main_i.ckpt_data, ctrl_chk_i.ckpt_data, mismatch_i.kind,
                     mismatch_i.pair, mismatch_i.addr, mismatch_i.syndrome,
-                    mismatch_i.corrected, cfg_i};
+                    mismatch_i.corrected, mismatch_i.multi, mismatch_i.corr_extra, cfg_i};
 
 `ifndef EB_NO_SVA
   localparam int unsigned AgeW = $clog2(RestartLimit + 2) + 1;

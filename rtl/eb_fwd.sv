@@ -32,7 +32,10 @@ module eb_fwd
     input  mrd_rsp_t                mrd_rsp_i,
 
     // rollback marks the pair's reads stale
-    input logic [NumPairs-1:0] discard_i
+    input logic [NumPairs-1:0] discard_i,
+
+    // manager error on a read
+    output err_evt_t err_o
 );
 
   localparam int unsigned NumTrk = MgrReads;
@@ -687,5 +690,8 @@ module eb_fwd
   `EB_ASSERT(UnpinOfBusy, (trk_unpin_emit & ~busy_q) == '0)
   `EB_ASSERT(FreeAfterUnpin, (trk_free & unpin_pend_q) == '0)
   `EB_ASSERT(AllocOfIdle, (trk_alloc & busy_q) == '0)
+
+  // manager errors are not reported yet
+  assign err_o = '0;
 
 endmodule

@@ -531,13 +531,19 @@ package eb_pkg;
     ErrForced       = 5'd20
   } err_kind_e;
 
+  // a report carries the most severe error of its unit and cycle; further errors of the same
+  // cycle only set multi and, when corrected, add to corr_extra
+  localparam int unsigned ErrCntW = 3;
+
   typedef struct packed {
-    logic              valid;
-    err_kind_e         kind;
-    pair_t             pair;
-    addr_t             addr;
+    logic               valid;
+    err_kind_e          kind;
+    pair_t              pair;
+    addr_t              addr;
     logic [EccSynW-1:0] syndrome;
-    logic              corrected;
+    logic               corrected;
+    logic               multi;
+    logic [ErrCntW-1:0] corr_extra;
   } err_evt_t;
 
   // severity of a ras record

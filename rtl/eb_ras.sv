@@ -20,6 +20,7 @@ module eb_ras
     input err_evt_t                sbuf_ecc_i,
     input err_evt_t                ckpt_ecc_i,
     input err_evt_t                drain_err_i,
+    input err_evt_t                fwd_err_i,
     input err_evt_t                irq_ecc_i,
     input logic     [NumPairs-1:0] fatal_i,
 
@@ -207,7 +208,7 @@ module eb_ras
   logic unused_fields;
 
   always_comb begin
-    unused_fields = ^{ckpt_ecc_i.kind, drain_err_i.corrected};
+    unused_fields = ^{ckpt_ecc_i.kind, drain_err_i.corrected, fwd_err_i};
     for (int p = 0; p < NumPairs; p++) begin
       unused_fields ^= ^{main_err_i[p].pair, main_err_i[p].corrected, chk_err_i[p].pair,
                          chk_err_i[p].corrected, mismatch_i[p].pair, mismatch_i[p].corrected,

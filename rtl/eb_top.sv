@@ -157,6 +157,7 @@ module eb_top
   err_evt_t sbuf_ecc;
   err_evt_t ckpt_ecc;
   err_evt_t drain_err;
+  err_evt_t fwd_err;
   err_evt_t [NumPairs-1:0] io_err;
   regwin_req_t ras_req;
 
@@ -423,7 +424,8 @@ module eb_top
       .mrd_rsp_valid_i(frd_rsp_valid),
       .mrd_rsp_pair_i (frd_rsp_pair),
       .mrd_rsp_i      (frd_rsp),
-      .discard_i      (discard)
+      .discard_i      (discard),
+      .err_o          (fwd_err)
   );
 
   // manager port
@@ -526,6 +528,7 @@ module eb_top
       .sbuf_ecc_i (sbuf_ecc),
       .ckpt_ecc_i (ckpt_ecc),
       .drain_err_i(drain_err),
+      .fwd_err_i  (fwd_err),
       .irq_ecc_i  (irq_ecc),
       .fatal_i    (irq_fatal),
       .nmi_o      (nmi_o),
