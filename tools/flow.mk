@@ -27,3 +27,50 @@ define synth_run
 	gatesyn tools/synth.tcl $(1) $(2) syn/eb.sdc $(3) $(NPROC) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
 	  2>&1 | tee $(3).log; test $${PIPESTATUS[0]} -eq 0
 endef
+
+# layout: gatesyn netlist, laypnr under the stock flow, eqcheck of the routed netlist
+LAYPNR ?= $(shell command -v laypnr)
+PNR_CORES ?= 4
+PNR_EQ_BUDGET ?= 1800
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES)
+
+# the platform's barred cells and tie cells, so synthesis maps to what layout may use
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_TIE_CELLS := TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
+
+# pnr_synth TOP FILELIST DIR: netlist DIR/TOP.v with its stages for the equivalence check
+define pnr_synth
+	rm -rf $(3) && mkdir -p $(3)
+	gatesyn --top $(1) --threads $(PNR_CORES) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') --tie-cells $(PNR_TIE_CELLS) \
+	  --same-polarity --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
+	  -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }
+	grep 'FLOW-040' $(3)/synth.log
+endef
+
+# pnr_layout BLOCK: the flow from the copied netlist to the routed design
+define pnr_layout
+	$(PNR_FLOW) BLOCK=$(1) clean_all > /dev/null
+	$(PNR_FLOW) BLOCK=$(1) do-yosys
+	$(PNR_FLOW) BLOCK=$(1) \
+	  -o $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
+	  -o $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base/1_2_yosys.sdc finish
+endef
+
+# pnr_gates SEED PLUSARGS..: a top-level test of the small build on its synthesized netlist,
+# from x, with the platform's cell models and no timing
+ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v))
+
+define pnr_gates
+	mkdir -p build/pnr/small/gates
+	printf '%s\n' +incdir+rtl/include +incdir+dv/env +incdir+dv/tb +define+EB_SMALL \
+	  rtl/eb_pkg.sv rtl/lib/eb_ram_pkg.sv rtl/eb_sbuf_pkg.sv -f rtl/eb_macros.f \
+	  build/pnr/small/synth/eb_top.v dv/env/eb_env_pkg.sv dv/env/eb_core_model.sv \
+	  dv/env/eb_axi_mem.sv dv/env/eb_apb_driver.sv dv/tb/tb_top.sv $(ASAP7_CELL_MODELS) \
+	  > build/pnr/small/gates/files.f
+	tools/sim.sh build/pnr/small/gates/files.f tb_top $(1) $(2) -nospecify --timescale 1ns/1ps \
+	  > build/pnr/small/gates/s$(1).log 2>&1; status=$$?; tail -n 4 build/pnr/small/gates/s$(1).log; \
+	  grep -q 'TEST PASSED' build/pnr/small/gates/s$(1).log && test $$status -eq 0
+endef
