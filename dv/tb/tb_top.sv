@@ -193,6 +193,43 @@ module tb_top;
     end
   end
 
+  // control outputs known through reset and the first cycles after it (+known_after_reset),
+  // for netlist runs that start from x
+  localparam int unsigned KnownWindow = 16;
+  bit              known_check;
+  int unsigned     since_reset = KnownWindow;
+  longint unsigned known_checks;
+
+  initial known_check = $test$plusargs("known_after_reset");
+
+  always @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < KnownWindow) since_reset <= since_reset + 1;
+  end
+
+  always @(negedge clk) begin
+    if (known_check && since_reset < KnownWindow) begin
+      known_checks++;
+      for (int c = 0; c < NumCores; c++) begin
+        if ($isunknown({core_rsp[c].aw_ready, core_rsp[c].w_ready, core_rsp[c].b_valid,
+                        core_rsp[c].ar_ready, core_rsp[c].r_valid}))
+          fail($sformatf("core port %0d handshake unknown %0d cycles after reset", c, since_reset));
+        if ($isunknown({ctrl_out[c].limit, ctrl_out[c].close_req, ctrl_out[c].ckpt_ready,
+                        ctrl_out[c].restore_valid, ctrl_out[c].halt, ctrl_out[c].restart,
+                        ctrl_out[c].irq_valid}))
+          fail($sformatf("control port %0d output unknown %0d cycles after reset", c, since_reset));
+      end
+      if ($isunknown({mgr_req.aw_valid, mgr_req.w_valid, mgr_req.b_ready, mgr_req.ar_valid,
+                      mgr_req.r_ready}))
+        fail($sformatf("manager handshake unknown %0d cycles after reset", since_reset));
+      if ($isunknown({apb_rsp.pready, apb_rsp.pslverr, nmi, fault_n}))
+        fail($sformatf("PREADY, PSLVERR, NMI or fault_n unknown %0d cycles after reset",
+                       since_reset));
+    end
+  end
+
+  final if (known_check && known_checks == 0) $error("no control output was checked after reset");
+
   // core-side events the directed tests count: a marker while a write waits, a read of the
   // last stored line within 4 cycles of a marker, a store that waited for acceptance
   longint unsigned marker_write_waits[NumCores];
