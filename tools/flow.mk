@@ -74,3 +74,8 @@ define pnr_gates
 	  > build/pnr/small/gates/s$(1).log 2>&1; status=$$?; tail -n 4 build/pnr/small/gates/s$(1).log; \
 	  grep -q 'TEST PASSED' build/pnr/small/gates/s$(1).log && test $$status -eq 0
 endef
+
+# pnr_equiv BLOCK TOP FILELIST: the routed netlist against the rtl, within PNR_EQ_BUDGET seconds
+define pnr_equiv
+	tools/pnr_equiv.sh $(1) $(2) $(3) $(PNR_EQ_BUDGET)
+endef
