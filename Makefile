@@ -11,7 +11,7 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab model synth synth-unit mutants clean
+.PHONY: all ci lint test elab model synth synth-unit mutants pnr pnr-gates clean
 
 all: lint test elab
 
@@ -54,6 +54,29 @@ synth:
 synth-unit:
 	mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,$(UNIT),rtl/eb_large.f,$(BUILD_DIR)/synth/$(UNIT))
+
+# layout outside ci: the small build whole, the large build unit by unit
+PNR_BLOCKS := small eb_capture eb_compare eb_sbuf eb_quota eb_fwd eb_epoch eb_ckpt eb_io eb_irq \
+  eb_drain eb_ras eb_csr
+pnr_top = $(if $(filter small,$(1)),eb_top,$(1))
+pnr_list = $(if $(filter small,$(1)),rtl/eb_small.f,rtl/eb_large.f)
+
+pnr: $(PNR_BLOCKS:%=pnr-%) pnr-gates
+
+pnr-%:
+	$(call pnr_synth,$(call pnr_top,$*),$(call pnr_list,$*),build/pnr/$*/synth)
+	$(call pnr_layout,$*)
+	$(MAKE) --no-print-directory -k pnr-check-$* pnr-equiv-$*
+
+pnr-check-%:
+	$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
+
+pnr-equiv-%:
+	$(call pnr_equiv,$*,$(call pnr_top,$*),$(call pnr_list,$*))
+
+# the small build's netlist in a top-level test, from x
+pnr-gates: cases
+	$(call pnr_gates,1,+test=uc1_upset +cases=$(CASES_OUT) +points=40 +known_after_reset)
 
 # one-line rtl faults against each unit's own test
 mutants:

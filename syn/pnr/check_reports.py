@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Reads the layout reports of one block and fails on any violation or unreadable report."""
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
+HEADER = re.compile(r"^corner (\S+) (setup|hold)$")
+NETS = re.compile(r"^nets (\d+) routed (\d+)$")
+GRID = re.compile(r"^grid (VDD|VSS) (connected|faults: .*)$")
+COUNT = re.compile(r"^(max slew|max fanout|max cap|setup|hold) violation count (\d+)$")
+
+
+class Check:
+    def __init__(self):
+        self.faults = []
+        self.figures = {}
+
+    def fail(self, text):
+        self.faults.append(text)
+
+
+def read_text(check, path):
+    if not path.is_file():
+        check.fail(f"missing report {path}")
+        return None
+    return path.read_text(errors="replace")
+
+
+def corner_checks(check, path):
+    text = read_text(check, path)
+    if text is None:
+        return
+    section = None
+    slacks = {}
+    for number, line in enumerate(text.splitlines(), 1):
+        header = HEADER.match(line)
+        if header:
+            section = header.groups()
+            slacks[section] = []
+            continue
+        if "slack (" in line:
+            slack = SLACK.match(line)
+            if not slack or section is None:
+                check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+                continue
+            slacks[section].append(float(slack.group(1)))
+            continue
+        if line.startswith("nets "):
+            nets = NETS.match(line)
+            if not nets:
+                check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+                continue
+            connected, routed = int(nets.group(1)), int(nets.group(2))
+            check.figures["nets"] = connected
+            check.figures["routed nets"] = routed
+            if connected == 0 or routed != connected:
+                check.fail(f"{connected - routed} of {connected} nets are not routed")
+            section = None
+            continue
+        if line.startswith("grid "):
+            grid = GRID.match(line)
+            if not grid:
+                check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+            elif grid.group(2) != "connected":
+                check.fail(f"power grid {grid.group(1)} {grid.group(2)}")
+            else:
+                check.figures[f"grid {grid.group(1)}"] = "connected"
+            section = None
+    for corner in CORNERS:
+        for kind in CHECKS:
+            values = slacks.get((corner, kind))
+            if not values:
+                check.fail(f"no {kind} path reported at corner {corner}")
+                continue
+            worst = min(values)
+            check.figures[f"{kind} {corner}"] = worst
+            if worst < 0:
+                check.fail(f"{kind} slack {worst} ps at corner {corner}")
+    for name in ("nets", "grid VDD", "grid VSS"):
+        if name not in check.figures and not any(name in fault for fault in check.faults):
+            check.fail(f"{path.name} has no '{name}' line")
+
+
+def finish_counts(check, path):
+    text = read_text(check, path)
+    if text is None:
+        return
+    found = {}
+    for number, line in enumerate(text.splitlines(), 1):
+        if "violation count" not in line:
+            continue
+        count = COUNT.match(line.strip())
+        if not count:
+            check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+            continue
+        found[count.group(1)] = int(count.group(2))
+    for name in ("max slew", "max fanout", "max cap", "setup", "hold"):
+        if name not in found:
+            check.fail(f"{path.name} has no {name} violation count")
+        elif found[name]:
+            check.fail(f"{found[name]} {name} violations")
+
+
+def route_drc(check, path):
+    text = read_text(check, path)
+    if text is None:
+        return
+    count = 0
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not re.match(r"^\s+(srcs:|bbox = |comment:|cell:)", line):
+            check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+    check.figures["DRC"] = count
+    if count:
+        check.fail(f"{count} router DRC violations")
+
+
+def antennas(check, path):
+    text = read_text(check, path)
+    if text is None:
+        return
+    match = re.search(r"^\s*Found (\d+) net violations\.\s*$", text, re.M)
+    if not match:
+        check.fail(f"{path.name} has no net violation count")
+        return
+    if int(match.group(1)):
+        check.fail(f"{match.group(1)} antenna net violations")
+
+
+def metrics(check, path):
+    text = read_text(check, path)
+    if text is None:
+        return
+    try:
+        data = json.loads(text)
+    except ValueError as err:
+        check.fail(f"{path.name}: {err}")
+        return
+    for key, name in (("finish__design__instance__count__stdcell", "cells"),
+                      ("finish__design__instance__count__macros", "macros"),
+                      ("finish__design__instance__area", "area um^2"),
+                      ("finish__design__instance__utilization", "utilization")):
+        if key not in data:
+            check.fail(f"{path.name} has no {key}")
+        else:
+            check.figures[name] = data[key]
+    if data.get("finish__flow__errors__count", 1):
+        check.fail("the finish step reported errors")
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: check_reports.py BLOCK_DIR")
+    run = Path(sys.argv[1])
+    block = run.name
+    reports = run / "reports" / "asap7" / block / "base"
+    logs = run / "logs" / "asap7" / block / "base"
+    check = Check()
+    corner_checks(check, reports / "6_checks.rpt")
+    finish_counts(check, reports / "6_finish.rpt")
+    route_drc(check, reports / "5_route_drc.rpt")
+    antennas(check, reports / "drt_antennas.log")
+    metrics(check, logs / "6_report.json")
+    for name, value in check.figures.items():
+        print(f"{block}: {name} {value}")
+    for fault in check.faults:
+        print(f"{block}: FAIL {fault}")
+    print(f"{block}: {'layout checks failed' if check.faults else 'layout checks passed'}")
+    return 1 if check.faults else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
