@@ -25,6 +25,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The hold buffers HB1xp67 to HB4xp67 stay usable, unlike the platform's other xp cells. Every
+# input path needs about the clock tree's latency of hold delay (above 200 ps), because the
+# input minimum delay of 50 ps counts from the ideal edge, and BUFx2 alone takes five or more
+# cells an input.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
+  M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+
 # floorplan
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
