@@ -81,6 +81,7 @@ table is `doc/design_review.rst`.
 | `make model` | the protocol models of `model/` (outside CI) |
 | `make synth` | synthesis of the whole large build at the slow corner |
 | `make synth-unit UNIT=eb_sbuf` | synthesis of one unit of the large build at the slow corner |
+| `make -k pnr` | layout of the small build and of the large build's units, with report checks, equivalence of each routed netlist and the netlist test (outside CI) |
 
 `.ci/run` installs what the tests need (the RISC-V cross compiler and the device tree compiler
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test and
@@ -91,6 +92,26 @@ The core models are driven by commit logs of test programs (`dv/tests/cases/`) b
 gcc-riscv64-unknown-elf for rv64ima and run on Spike with `--log-commits`. They have a
 write-through L1 data cache, take interrupts through a short handler that logs each one to
 memory, and present AMOs and LR/SC as AXI5 atomics and exclusive accesses.
+
+## Layout
+
+`make pnr` takes each block through synthesis and the stock OpenROAD-flow-scripts flow on ASAP7
+from one configuration (`syn/pnr/config.mk`) and the block's SDC (`syn/eb.sdc`), at the slow
+(WC) and fast (BC) corners. The small build is laid out whole. The large build (about 1.1
+million cells) is laid out unit by unit at its own parameters: eb_capture, eb_compare, eb_sbuf,
+eb_quota, eb_fwd, eb_epoch, eb_ckpt, eb_io, eb_irq, eb_drain, eb_ras and eb_csr. Units with a
+pair parameter are laid out for pair 0, and eb_capture for the main core. `make pnr-small` or
+`make pnr-eb_ras` runs one block.
+
+The SRAM macros are placed with a halo of 2 um and joined to the M5 straps of the power grid
+through their M4 pins. After routing, `syn/pnr/final_checks.tcl` reports the worst setup and
+hold path of each corner, the routed signal nets and the connection of both supply nets, and
+`syn/pnr/check_reports.py` fails on any negative slack, slew, capacitance or fanout violation,
+router DRC or antenna violation, unrouted net, supply fault, missing report or line it cannot
+read. Each routed netlist is then proved equal to the RTL from reset, and an undecided proof
+counts as a failure. The small build's netlist also runs uc1_upset from unknown register
+values, with `+known_after_reset` checking that every control output is known through reset
+and the 16 cycles after it.
 
 ## Measured results
 
