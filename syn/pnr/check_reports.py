@@ -120,16 +120,24 @@ def route_drc(check, path):
         check.fail(f"{count} router DRC violations")
 
 
-def antennas(check, path):
+def route_metrics(check, path):
     text = read_text(check, path)
     if text is None:
         return
-    match = re.search(r"^\s*Found (\d+) net violations\.\s*$", text, re.M)
-    if not match:
-        check.fail(f"{path.name} has no net violation count")
+    try:
+        data = json.loads(text)
+    except ValueError as err:
+        check.fail(f"{path.name}: {err}")
         return
-    if int(match.group(1)):
-        check.fail(f"{match.group(1)} antenna net violations")
+    for key, name in (("detailedroute__route__drc_errors", "router DRC violations"),
+                      ("detailedroute__antenna__violating__nets", "antenna net violations"),
+                      ("detailedroute__antenna__violating__pins", "antenna pin violations")):
+        if not isinstance(data.get(key), int):
+            check.fail(f"{path.name} has no {key}")
+        elif data[key]:
+            check.fail(f"{data[key]} {name}")
+    if data.get("detailedroute__route__drc_errors") != check.figures.get("DRC"):
+        check.fail("the router's DRC count and its report disagree")
 
 
 def metrics(check, path):
@@ -164,7 +172,7 @@ def main():
     corner_checks(check, reports / "6_checks.rpt")
     finish_counts(check, reports / "6_finish.rpt")
     route_drc(check, reports / "5_route_drc.rpt")
-    antennas(check, reports / "drt_antennas.log")
+    route_metrics(check, logs / "5_2_route.json")
     metrics(check, logs / "6_report.json")
     for name, value in check.figures.items():
         print(f"{block}: {name} {value}")
