@@ -41,5 +41,6 @@ export CORE_ASPECT_RATIO = 1
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 5
 
-# per-corner paths, routed nets and the power grid for the report check
+# hold repair behind the clock tree, and the reports for the check
+export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/final_checks.tcl

@@ -1,0 +1,9 @@
+# Hold repair again with a higher buffer cap, because each input needs about the tree's latency
+# of delay and a block with many inputs reaches the default cap of 20 % first.
+estimate_parasitics -placement
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -setup_margin $::env(SETUP_SLACK_MARGIN) \
+  -max_buffer_percent 50 -verbose
+detailed_placement
+check_placement -verbose
+report_worst_slack -max
+report_worst_slack -min
