@@ -113,6 +113,19 @@ counts as a failure. The small build's netlist also runs uc1_upset from unknown 
 values, with `+known_after_reset` checking that every control output is known through reset
 and the 16 cycles after it.
 
+Every input needs hold delay of about the clock tree's latency, because the input minimum delay
+of 50 ps counts from the ideal clock edge. The flow therefore keeps the hold buffers (HB1xp67
+to HB4xp67) usable and repairs hold again after the clock tree with a higher buffer cap.
+
+| Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence |
+|---|---|---|---|---|---|---|---|
+| eb_ras | 54,944 | 7,417 | 69.9 / 804.9 | 57.8 / 3.7 | 0 | 55,126 of 55,126 | proved |
+| eb_quota | 3,932 | 476 | 159.6 / 841.4 | 61.7 / 6.7 | 0 | 4,100 of 4,100 | proved |
+| eb_epoch | 6,808 | 844 | 104.4 / 492.6 | 50.5 / 7.9 | 0 | 6,693 of 6,693 | proved |
+
+Cells count every placed cell but fillers (taps, ties, clock and repair buffers included), and
+area is that of the cells and macros.
+
 ## Measured results
 
 | Target | Specification | Measured | Make target |
@@ -144,4 +157,4 @@ and the 16 cycles after it.
 | Synthesis lint of the small build warns of reads past the end of 1-entry arrays (SV-276) | A one-bit pair number indexes a per-pair array of one entry in the store buffer, quota, fwd and drain (33 places). The large build has none. Simulation gives x there and the netlist any value. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` is above the 10-minute aim | It took 17 minutes on 8 cores with an empty HOME: 167 unit and top-level runs (166 passed, uc2_scatter failed as listed) and 41 mutants. |
-| No coverage, formal proofs of the block, layout or equivalence of a routed netlist | Not run in this release. |
+| No coverage or formal proofs of the block | Not run in this release. |
