@@ -37,6 +37,9 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
 
+# pins on every track, because the units have up to about 3,000 port bits
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # repair margins in picoseconds
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 5
