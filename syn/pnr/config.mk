@@ -44,6 +44,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 5
 
-# hold repair behind the clock tree, and the reports for the check
+# hooks after the clock tree, global route and final report
 export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/cts_hold.tcl
+export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/grt_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/final_checks.tcl

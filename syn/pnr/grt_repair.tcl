@@ -1,0 +1,9 @@
+# Slew and load are repaired again on the global routes with a margin, because hold buffers added
+# after the last repair can drive long wires.
+estimate_parasitics -global_routing
+repair_design -slew_margin 20 -cap_margin 20 -verbose
+global_route -start_incremental
+detailed_placement
+global_route -end_incremental
+check_placement -verbose
+write_guides $::env(RESULTS_DIR)/route.guide
