@@ -122,8 +122,12 @@ to HB4xp67) usable and repairs hold again after the clock tree with a higher buf
 | eb_ras | 54,944 | 7,417 | 69.9 / 804.9 | 57.8 / 3.7 | 0 | 55,126 of 55,126 | proved |
 | eb_quota | 3,932 | 476 | 159.6 / 841.4 | 61.7 / 6.7 | 0 | 4,100 of 4,100 | proved |
 | eb_epoch | 6,808 | 844 | 104.4 / 492.6 | 50.5 / 7.9 | 0 | 6,693 of 6,693 | proved |
+| eb_csr | 16,112 | 2,043 | 155.8 / 778.9 | 68.9 / 5.2 | 0 | 15,593 of 15,593 | proved |
+| eb_ckpt (16 macros) | 19,371 | 10,335 | 75.8 / 490.1 | 68.6 / 4.4 | 0 | 16,735 of 16,735 | proved |
 
-Cells count every placed cell but fillers (taps, ties, clock and repair buffers included), and
+eb_ckpt fails its check on one slew violation (a hold buffer, 371.5 ps against the limit of
+320 ps), measured before the flow repaired slew again on the global routes. Cells count every
+placed cell but fillers (taps, ties, clock and repair buffers included), and
 area is that of the cells and macros.
 
 ## Measured results
