@@ -125,6 +125,11 @@ to HB4xp67) usable and repairs hold again after the clock tree with a higher buf
 | eb_csr | 16,112 | 2,043 | 155.8 / 778.9 | 68.9 / 5.2 | 0 | 15,593 of 15,593 | proved |
 | eb_ckpt (16 macros) | 19,371 | 10,335 | 75.8 / 490.1 | 68.6 / 4.4 | 0 | 16,735 of 16,735 | proved |
 
+The small build (288,480 cells and 63 macros from synthesis) did not get past the clock tree. Its
+tree for 56,118 sinks has a latency of 308 to 575 ps (266 ps of skew). After the tree, setup
+repair ended at -563 ps (worst end `core_rsp_o`), and hold repair stopped at its cap of 68,166
+buffers with 22,815 ends still missing hold, so the run was stopped there.
+
 eb_ckpt fails its check on one slew violation (a hold buffer, 371.5 ps against the limit of
 320 ps), measured before the flow repaired slew again on the global routes. Cells count every
 placed cell but fillers (taps, ties, clock and repair buffers included), and
@@ -142,6 +147,7 @@ area is that of the cells and macros.
 | Fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
 | Write acceptance within a line | 1 beat per cycle | one pair streams 32 consecutive lines at one beat per cycle with no stall (tb_sbuf) | `make test` |
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs while 64 lines of other sets are freed (tb_sbuf) | `make test` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,967 cycles (the RTL run takes the same count), no unknown control output | `make pnr-gates` |
 | Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 37 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, whole large build, by the synthesis estimate of the layout | 480 MHz (2,083 ps) | missed by 617 ps: 1,084,871 cells, 151,608 registers | `make synth` |
 | Clock at the ASAP7 slow corner, per unit | 480 MHz (2,083 ps) | met by eb_sbuf (6 ps to spare), eb_capture (32 ps), eb_compare (1 ps), eb_fwd (19 ps), eb_ras (57 ps), eb_irq (1 ps), eb_csr (9 ps) | `make synth-unit UNIT=...` |
@@ -162,3 +168,5 @@ area is that of the cells and macros.
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` is above the 10-minute aim | It took 17 minutes on 8 cores with an empty HOME: 167 unit and top-level runs (166 passed, uc2_scatter failed as listed) and 41 mutants. |
 | No coverage or formal proofs of the block | Not run in this release. |
+| Small build layout stops behind the clock tree | The tree's skew (266 ps) and the setup miss of the synthesized netlist (411 ps by the synthesis estimate) leave hold and setup open at once. See Layout. |
+| Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
