@@ -780,6 +780,22 @@ device write issues with the shape the core gave it. Every issue is checked
 against the firewall with the owner pair's domain. A line that fails is freed
 without being issued and recorded.
 
+A pair keeps its turn while its deficit covers the beats of its next line or
+device write, so one turn of pair q serves at most Q_q + L - 1 beats,
+where Q_q = 4 max(PAIR_WEIGHT, 1) is its quantum and L = 4 is the line
+length in beats. A pair that holds a committed line or a released device write
+is therefore picked within the following number of cycles, summed over every
+other pair q::
+
+   sum(Q_q + L - 1) + 12 L + 16
+
+Here 12 lines is the depth of the drain's line buffer. Not counted are
+the cycles in which the manager holds aw_ready or w_ready low against an
+offered beat, all 32 write IDs are outstanding, or the store buffer does not
+take an offered pick. The bound does not apply while a pair is starved (see
+Quota). The drain then serves only the pairs that hold borrowed lines, by the
+same deficit rule, for as long as any of them has a request.
+
 Order
 -----
 
@@ -1137,9 +1153,30 @@ in full even while the pair holds fewer lines.
 A pair is starved when it holds fewer than its reserved lines and no line of
 the buffer is free. It stays starved until 128 lines are not held by the other
 pairs, or it holds its reservation. While any pair is starved no pair borrows,
-and each pair that holds borrowed lines closes its epoch with the margin. The
-borrowed lines return as they drain, so their return has no bound in cycles
-that does not depend on the manager port's response time.
+each pair that holds borrowed lines closes its epoch with the margin, and the
+drain serves the pairs that hold borrowed lines ahead of all other pairs (see
+Manager port). A free or a discarded line of a pair pays back its borrowed
+lines first.
+
+The return of borrowed lines is bounded under three assumptions:
+
+* the manager port takes every AW and W beat in the cycle it is offered and
+  gives the B response of a write burst at most L_B cycles after its
+  last W beat (the write response latency),
+* each uncommitted epoch of a borrower commits, or is discarded, at most
+  T_S cycles after its close is requested, or after its predecessor
+  commits when the predecessor is still closing then, where T_S is the
+  largest PAIR_TIMEOUT of the borrowers (the stall timeout),
+* the borrowers hold at most B borrowed lines in all, where B is the sum of
+  their PAIR_BORROW.borrow_limit.
+
+A pair that becomes starved in cycle t is no longer starved, or no pair holds
+a borrowed line, by this cycle::
+
+   t + 2 T_S + 4 B + (ceil(B / 32) + 3) L_B + 512
+
+Lines that other pairs took from the pool while the owner was inactive
+are not borrowed lines, and they return as they drain.
 
 The watermark closes the epoch with the margin when cap minus count is at most
 PAIR_HEADROOM.headroom, where cap is the larger of these two:
