@@ -13,6 +13,7 @@ module eb_drain
     // configuration
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input fw_table_t                fw_i,
+    input logic      [NumPairs-1:0] favour_i,
 
     // committed lines
     input  logic        [NumPairs-1:0] cand_valid_i,
@@ -213,6 +214,7 @@ module eb_drain
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
       .room_i      (room),
+      .favour_i    (favour_i),
       .cand_valid_i(cand_valid_i),
       .cand_i      (cand_i),
       .dwr_valid_i (dwr_valid_i),

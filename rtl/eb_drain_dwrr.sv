@@ -8,6 +8,7 @@ module eb_drain_dwrr
 
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input logic                     room_i,
+    input logic      [NumPairs-1:0] favour_i,
 
     // requests
     input logic        [NumPairs-1:0] cand_valid_i,
@@ -42,6 +43,8 @@ module eb_drain_dwrr
   pair_t                   hold_pair_d;
   pair_t                   hold_pair_q;
 
+  logic     [NumPairs-1:0] favour_q;
+  logic     [NumPairs-1:0] wants;
   logic     [NumPairs-1:0] req;
   logic     [NumPairs-1:0] use_dwr;
   logic     [   CostW-1:0] line_cost   [NumPairs];
@@ -60,7 +63,7 @@ module eb_drain_dwrr
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
       use_dwr[p]   = dwr_valid_i[p] && !dwr_busy_i;
-      req[p]       = cand_valid_i[p] || use_dwr[p];
+      wants[p]     = cand_valid_i[p] || use_dwr[p];
       line_cost[p] = CostW'(cand_i[p].last - cand_i[p].first) + 1'b1;
       if (use_dwr[p]) begin
         cost[p] = CostW'(dwr_i[p].len[BeatIdxW-1:0]) + 1'b1;
@@ -75,6 +78,9 @@ module eb_drain_dwrr
       end
     end
   end
+
+  // while a pair is starved only the pairs that hold borrowed lines compete
+  assign req = (|(wants & favour_q)) ? (wants & favour_q) : wants;
 
   // next requester after the current pair, the current pair last
   always_comb begin
@@ -121,7 +127,7 @@ module eb_drain_dwrr
     hold_d      = hold_q;
     hold_pair_d = hold_pair_q;
 
-    if (!req[cur_q] && !hold_q) begin
+    if (!wants[cur_q] && !hold_q) begin
       deficit_d[cur_q] = '0;
     end
 
@@ -141,11 +147,13 @@ module eb_drain_dwrr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      favour_q    <= '0;
       deficit_q   <= '0;
       cur_q       <= '0;
       hold_q      <= 1'b0;
       hold_pair_q <= '0;
     end else begin
+      favour_q    <= favour_i;
       deficit_q   <= deficit_d;
       cur_q       <= cur_d;
       hold_q      <= hold_d;

@@ -436,6 +436,7 @@ module eb_top
       .mgr_rsp_i      (mgr_rsp_i),
       .cfg_i          (pair_cfg),
       .fw_i           (fw),
+      .favour_i       (reclaim_close),
       .cand_valid_i   (drain_avail),
       .cand_i         (drain_cand),
       .pick_valid_o   (drain_pick_valid),

@@ -85,6 +85,7 @@ module tb_drain;
   mgr_rsp_t                                  mgr_rsp;
   pair_cfg_t   [NumPairs-1:0]                cfg;
   fw_table_t                                 fw;
+  logic        [NumPairs-1:0]                favour;
   logic        [NumPairs-1:0]                cand_valid;
   drain_cand_t [NumPairs-1:0]                cand;
   logic                                      pick_valid;
@@ -122,6 +123,7 @@ module tb_drain;
       .mgr_rsp_i      (mgr_rsp),
       .cfg_i          (cfg),
       .fw_i           (fw),
+      .favour_i       (favour),
       .cand_valid_i   (cand_valid),
       .cand_i         (cand),
       .pick_valid_o   (pick_valid),
@@ -212,6 +214,19 @@ module tb_drain;
   int              lines_done;
   int              dwr_done;
   int              reads_done;
+  int              grant_wait    [NumPairs];
+  int              grant_wait_max[NumPairs];
+  int              debt          [NumPairs];
+  int              overtakes;
+
+  // the turn bound of the manager port section, in counted cycles
+  function automatic int grant_bound(int p);
+    int bound = 12 * BeatsPerLine + 16;
+    for (int q = 0; q < NumPairs; q++) begin
+      if (q != p) bound += 4 * ((cfg[q].weight == '0) ? 1 : int'(cfg[q].weight)) + BeatsPerLine - 1;
+    end
+    return bound;
+  endfunction
 
   // pages of the line space
   localparam int LinePages = 256;
@@ -536,6 +551,8 @@ module tb_drain;
       bus_drained[p] = 0;
       dut_drained[p] = 0;
       model_drained[p] = 0;
+      grant_wait[p] = 0;
+      debt[p] = 0;
       if (frd_cur[p] >= 0 && !rds.exists(frd_cur[p])) frd_cur[p] = -1;
       if (ird_cur[p] >= 0 && !rds.exists(ird_cur[p])) ird_cur[p] = -1;
     end
@@ -557,6 +574,27 @@ module tb_drain;
     int id;
     bit [NumPairs-1:0] rd_waiting;
     bit [NumPairs-1:0] rd_granted;
+    bit stalled;
+
+    // turn bound, counting only cycles that the manager, the trackers and the store buffer leave free
+    stalled = (mgr_req.aw_valid && !mgr_rsp.aw_ready) || (mgr_req.w_valid && !mgr_rsp.w_ready) ||
+        wr_of_id.num() >= MgrWrites || (pick_valid && !pick_ready) || favour != '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      bit granted;
+      granted = (pick_valid && pick_ready && int'(pick) == p) || dwr_ready[p];
+      if (!(cand_valid[p] || dwr_valid[p]) || granted) begin
+        grant_wait[p] = 0;
+      end else if (!stalled) begin
+        grant_wait[p]++;
+        if (grant_wait[p] > grant_wait_max[p]) grant_wait_max[p] = grant_wait[p];
+        if (grant_wait[p] == grant_bound(p) + 1)
+          fail($sformatf("pair %0d waited over %0d cycles for the port", p, grant_bound(p)));
+      end
+    end
+
+    // while borrowers are favoured, another pair is picked only from a pick held before
+    if (favour != '0 && pick_valid && pick_ready && !favour[pick] && (cand_valid & favour) != '0)
+      overtakes++;
 
     // the first cycle after a reset takes a transfer
     if (check_first) begin
@@ -680,6 +718,7 @@ module tb_drain;
           model_drained[wrs[id].pair] += longint'(popcnt(wrs[id].beat_strb[k]));
         end
         if (wrs[id].pass) lines_done++;
+        if (debt[wrs[id].pair] > 0) debt[wrs[id].pair]--;
         retire_write(id);
       end
     end
@@ -868,6 +907,7 @@ module tb_drain;
       end
     end
     pick_ready <= chance(kn.pick_ready);
+    for (int p = 0; p < NumPairs; p++) favour[p] <= rst_n && debt[p] > 0;
     if (sb_pipe.size() > 0 && sb_pipe[0].due <= cycle) begin
       wr_rec_t r = wrs[sb_pipe[0].rec];
       line_valid <= 1'b1;
@@ -1211,7 +1251,10 @@ module tb_drain;
       cfg[p].rd_credits = CreditW'(DefaultRdCredits);
       rd_open_max[p] = 0;
       ar_count[p] = 0;
+      grant_wait_max[p] = 0;
     end
+    overtakes = 0;
+    favour = '0;
     set_firewall();
     kn = quiet_knobs();
     mgr_rsp = '0;
@@ -1339,10 +1382,62 @@ module tb_drain;
     quiesce("shares 1:1:2:4");
     set_weights(1, 1, 1, 1);
 
+    // turns against heavy pairs, for the wait bound
+    kn = quiet_knobs();
+    kn.line_backlog = 6;
+    kn.len_mode = 1;
+    set_weights(1, 40 + rnd(200), 40 + rnd(200), 40 + rnd(200));
+    run(6000, 1'b1, 1'b0);
+    quiesce("turns against heavy pairs");
+    set_weights(1, 1, 1, 1);
+
     // write beat utilisation with a ready memory
     measure_util("utilisation, full lines", 1);
     measure_util("utilisation, random lines", 0);
     measure_util("utilisation, one-beat lines", 3);
+
+    // borrowed lines while a pair is starved, against the quota section's bound with committed lines
+    if (NumPairs >= 2) begin
+      int borrowers;
+      int total;
+      int latency;
+      int start;
+      int bound;
+      int left;
+      kn = quiet_knobs();
+      kn.line_backlog = 6;
+      kn.len_mode = 1;
+      latency = 20 + rnd(200);
+      kn.b_delay = latency;
+      borrowers = 1 + rnd(2);
+      set_weights(1, (borrowers > 1) ? 1 : 255, 255, 255);
+      run(600, 1'b1, 1'b0);
+      total = 0;
+      for (int p = 0; p < borrowers; p++) begin
+        int lines = 16 + rnd(112);
+        for (int n = 0; n < lines; n++) add_line(p);
+        total += lines;
+      end
+      @(negedge clk);
+      for (int p = 0; p < borrowers; p++) debt[p] = lines_q[p].size();
+      start = cycle;
+      bound = 4 * total + ((total + 31) / 32 + 3) * latency + 512;
+      do begin
+        run(1, 1'b1, 1'b0);
+        left = 0;
+        for (int p = 0; p < borrowers; p++) left += debt[p];
+      end while (left > 0 && cycle - start <= bound);
+      $display("borrowed lines: %0d of %0d pairs returned in %0d cycles, latency %0d, bound %0d",
+               total, borrowers, cycle - start, latency, bound);
+      if (left > 0) fail($sformatf("%0d borrowed lines left after %0d cycles", left, bound));
+      $display("borrowed lines: %0d picks of other pairs while borrowers waited", overtakes);
+      if (overtakes > 2) fail("other pairs were picked ahead of the borrowers");
+      quiesce("borrowed lines");
+      set_weights(1, 1, 1, 1);
+    end
+
+    for (int p = 0; p < NumPairs; p++)
+    $display("turns: pair %0d waited at most %0d counted cycles", p, grant_wait_max[p]);
 
     $display(
         "%0d lines and %0d device writes drained, %0d refused, %0d reads answered, %0d refused, %0d error responses",
