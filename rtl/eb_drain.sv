@@ -206,6 +206,11 @@ module eb_drain
   logic                                          rd_err_gnt;
   err_evt_t                                      rd_err;
 
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
+
   // pair selection
   assign room = rst_ni && (inflight_q < InflightW'(LineBufDepth));
 
@@ -246,7 +251,7 @@ module eb_drain
     end
   end
 
-  assign dwr_fire = dwr_valid_i[asm_pair_q] && dwr_ready_o[asm_pair_q];
+  assign dwr_fire = dwr_valid_i[in_build(asm_pair_q)] && dwr_ready_o[in_build(asm_pair_q)];
   assign asm_push = asm_full_q && !line_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,7 +270,7 @@ module eb_drain
         asm_full_q <= 1'b0;
       end else if (dwr_fire) begin
         asm_cnt_q <= asm_cnt_q + 1'b1;
-        if (dwr_i[asm_pair_q].last) begin
+        if (dwr_i[in_build(asm_pair_q)].last) begin
           asm_full_q <= 1'b1;
         end
       end
@@ -274,17 +279,17 @@ module eb_drain
 
   always_ff @(posedge clk_i) begin
     if (dwr_fire) begin
-      asm_data_q[asm_cnt_q].data <= dwr_i[asm_pair_q].data;
-      asm_data_q[asm_cnt_q].strb <= dwr_i[asm_pair_q].strb;
+      asm_data_q[asm_cnt_q].data <= dwr_i[in_build(asm_pair_q)].data;
+      asm_data_q[asm_cnt_q].strb <= dwr_i[in_build(asm_pair_q)].strb;
       if (asm_cnt_q == '0) begin
         asm_meta_q.dev   <= 1'b1;
         asm_meta_q.pair  <= asm_pair_q;
         asm_meta_q.line  <= '0;
-        asm_meta_q.tag   <= dwr_i[asm_pair_q].tag;
-        asm_meta_q.addr  <= dwr_i[asm_pair_q].addr;
-        asm_meta_q.len   <= dwr_i[asm_pair_q].len[BeatIdxW-1:0];
-        asm_meta_q.size  <= dwr_i[asm_pair_q].size;
-        asm_meta_q.burst <= dwr_i[asm_pair_q].burst;
+        asm_meta_q.tag   <= dwr_i[in_build(asm_pair_q)].tag;
+        asm_meta_q.addr  <= dwr_i[in_build(asm_pair_q)].addr;
+        asm_meta_q.len   <= dwr_i[in_build(asm_pair_q)].len[BeatIdxW-1:0];
+        asm_meta_q.size  <= dwr_i[in_build(asm_pair_q)].size;
+        asm_meta_q.burst <= dwr_i[in_build(asm_pair_q)].burst;
       end
     end
   end
@@ -344,7 +349,7 @@ module eb_drain
   eb_drain_fw u_fw (
       .fw_i    (fw_i),
       .page_i  (f1_q.addr[AddrW-1:RegionGranW]),
-      .domain_i(cfg_i[f1_q.pair].domain),
+      .domain_i(cfg_i[in_build(f1_q.pair)].domain),
       .hit_o   (hit),
       .allow_o (allow)
   );

@@ -31,11 +31,12 @@ module eb_drain_dwrr
 
   localparam int unsigned DeficitW = WeightW + 3;
   localparam int unsigned CostW = BeatIdxW + 1;
+  localparam int unsigned PairSlots = 2 ** PairW;
 
   typedef logic [DeficitW-1:0] deficit_t;
 
-  deficit_t [NumPairs-1:0] deficit_d;
-  deficit_t [NumPairs-1:0] deficit_q;
+  deficit_t [PairSlots-1:0] deficit_d;
+  deficit_t [PairSlots-1:0] deficit_q;
   pair_t                   cur_d;
   pair_t                   cur_q;
   logic                    hold_d;
@@ -44,12 +45,12 @@ module eb_drain_dwrr
   pair_t                   hold_pair_q;
 
   logic     [NumPairs-1:0] favour_q;
-  logic     [NumPairs-1:0] wants;
-  logic     [NumPairs-1:0] req;
-  logic     [NumPairs-1:0] use_dwr;
-  logic     [   CostW-1:0] line_cost   [NumPairs];
-  logic     [   CostW-1:0] cost        [NumPairs];
-  deficit_t [NumPairs-1:0] quantum;
+  logic     [PairSlots-1:0] wants;
+  logic     [PairSlots-1:0] req;
+  logic     [PairSlots-1:0] use_dwr;
+  logic     [   CostW-1:0] line_cost   [PairSlots];
+  logic     [   CostW-1:0] cost        [PairSlots];
+  deficit_t [PairSlots-1:0] quantum;
 
   logic                    next_valid;
   pair_t                   next_pair;
@@ -59,8 +60,13 @@ module eb_drain_dwrr
   logic                    stay;
   deficit_t                sel_cost;
 
-  // per pair request, cost and quantum
+  // per pair request, cost and quantum, with idle entries for pair numbers past the build
   always_comb begin
+    wants     = '0;
+    use_dwr   = '0;
+    line_cost = '{default: '0};
+    cost      = '{default: '0};
+    quantum   = '0;
     for (int p = 0; p < NumPairs; p++) begin
       use_dwr[p]   = dwr_valid_i[p] && !dwr_busy_i;
       wants[p]     = cand_valid_i[p] || use_dwr[p];
@@ -80,7 +86,7 @@ module eb_drain_dwrr
   end
 
   // while a pair is starved only the pairs that hold borrowed lines compete
-  assign req = (|(wants & favour_q)) ? (wants & favour_q) : wants;
+  assign req = (|(wants & PairSlots'(favour_q))) ? (wants & PairSlots'(favour_q)) : wants;
 
   // next requester after the current pair, the current pair last
   always_comb begin

@@ -114,6 +114,11 @@ module eb_drain_rd
   logic      [  NumPairs-1:0]                 out_inc;
   logic      [  NumPairs-1:0]                 out_dec;
 
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
+
   // round robin among pairs holding a credit
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
@@ -138,7 +143,7 @@ module eb_drain_rd
     frd_ready_o = '0;
     ird_ready_o = '0;
     if (accept && rst_ni) begin
-      if (ird_valid_i[sel]) begin
+      if (ird_valid_i[in_build(sel)]) begin
         ird_ready_o[sel] = 1'b1;
       end else begin
         frd_ready_o[sel] = 1'b1;
@@ -150,7 +155,7 @@ module eb_drain_rd
   eb_drain_fw u_fw (
       .fw_i    (fw_i),
       .page_i  (s1_q.req.addr[AddrW-1:RegionGranW]),
-      .domain_i(cfg_i[s1_q.pair].domain),
+      .domain_i(cfg_i[in_build(s1_q.pair)].domain),
       .hit_o   (hit),
       .allow_o (allow)
   );
@@ -212,9 +217,9 @@ module eb_drain_rd
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s1_q.dev  <= ird_valid_i[sel];
+      s1_q.dev  <= ird_valid_i[in_build(sel)];
       s1_q.pair <= sel;
-      s1_q.req  <= ird_valid_i[sel] ? ird_i[sel] : frd_i[sel];
+      s1_q.req  <= ird_valid_i[in_build(sel)] ? ird_i[in_build(sel)] : frd_i[in_build(sel)];
     end
     if (s1_move) begin
       s2_q       <= s1_q;

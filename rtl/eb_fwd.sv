@@ -54,6 +54,11 @@ module eb_fwd
   typedef logic [ByteEndW-1:0] byte_end_t;
   typedef logic [RecvW-1:0] recv_t;
 
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
+
   // request fields kept while a tracker is busy
   typedef struct packed {
     pair_t      pair;
@@ -169,7 +174,7 @@ module eb_fwd
   assign accept = rst_ni && req_any && alloc_avail && lk_free;
   assign req_ready_o = (rst_ni && alloc_avail && lk_free) ? req_gnt : '0;
   // verilator lint_on SYNCASYNCNET
-  assign req_sel = req_i[req_pair];
+  assign req_sel = req_i[in_build(req_pair)];
 
   // byte range and beat order of the request within its line
   always_comb begin
@@ -297,7 +302,7 @@ module eb_fwd
   end
 
   assign ovd_cover = ((ovd_mask_q & ovd_want) == ovd_want);
-  assign ovd_stale = stale_q[ovd_tag_q] || discard_i[ovd_pair];
+  assign ovd_stale = stale_q[ovd_tag_q] || discard_i[in_build(ovd_pair)];
   assign ovd_miss  = ovd_valid_q && !ovd_stale && !ovd_cover;
 
   always_comb begin
@@ -452,13 +457,13 @@ module eb_fwd
   );
 
   assign out_issue = out_any;
-  assign out_tag   = order_head[out_pair];
-  assign out_beat  = beat_line[out_pair];
+  assign out_tag   = order_head[in_build(out_pair)];
+  assign out_beat  = beat_line[in_build(out_pair)];
 
   always_comb begin
     order_pop = '0;
     trk_out_last = '0;
-    if (out_issue && beat_final[out_pair]) begin
+    if (out_issue && beat_final[in_build(out_pair)]) begin
       order_pop[out_pair]   = 1'b1;
       trk_out_last[out_tag] = 1'b1;
     end
@@ -491,7 +496,7 @@ module eb_fwd
       rd_pair_q <= out_pair;
       rd_id_q   <= info_q[out_tag].id;
       rd_gen_q  <= info_q[out_tag].gen;
-      rd_last_q <= beat_final[out_pair];
+      rd_last_q <= beat_final[in_build(out_pair)];
       rd_hit_q  <= hit_q[out_tag];
       rd_beat_q <= out_beat;
     end
@@ -584,7 +589,7 @@ module eb_fwd
   // tracker updates
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      trk_discard[t] = busy_q[t] && discard_i[info_q[t].pair];
+      trk_discard[t] = busy_q[t] && discard_i[in_build(info_q[t].pair)];
       trk_mrd_drop[t] = trk_discard[t] && mrd_wait_q[t];
       trk_unpin_set[t] = (trk_ov[t] && (ovd_stale || ovd_cover)) || trk_mrd_drop[t] ||
                          trk_last_beat[t];

@@ -30,6 +30,11 @@ module eb_quota
 
   typedef logic [SumW-1:0] sum_t;
 
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
+
   localparam line_cnt_t Reserved = line_cnt_t'(ResvLines);
   localparam sum_t TotalLines = sum_t'(NumLines);
   localparam sum_t ReservedSum = sum_t'(ResvLines);
@@ -203,7 +208,7 @@ module eb_quota
       end
 
       // the pool sum rises by one if this cycle's allocation is ours or lands above a reservation
-      pool_step = alloc_i.valid && ((alloc_i.pair == pair_t'(p)) || occ_grows[alloc_i.pair]);
+      pool_step = alloc_i.valid && ((alloc_i.pair == pair_t'(p)) || occ_grows[in_build(alloc_i.pair)]);
       pool_ok = pool_step ? (pool_sum < TotalLines - sum_t'(1)) : (pool_sum < TotalLines);
 
       borrow_inflight = borrowed_q[p] + line_cnt_t'(alloc_hit[p] && borrow_only_q[p]);
