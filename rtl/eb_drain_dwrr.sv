@@ -37,28 +37,28 @@ module eb_drain_dwrr
 
   deficit_t [PairSlots-1:0] deficit_d;
   deficit_t [PairSlots-1:0] deficit_q;
-  pair_t                   cur_d;
-  pair_t                   cur_q;
-  logic                    hold_d;
-  logic                    hold_q;
-  pair_t                   hold_pair_d;
-  pair_t                   hold_pair_q;
+  pair_t                    cur_d;
+  pair_t                    cur_q;
+  logic                     hold_d;
+  logic                     hold_q;
+  pair_t                    hold_pair_d;
+  pair_t                    hold_pair_q;
 
-  logic     [NumPairs-1:0] favour_q;
+  logic     [ NumPairs-1:0] favour_q;
   logic     [PairSlots-1:0] wants;
   logic     [PairSlots-1:0] req;
   logic     [PairSlots-1:0] use_dwr;
-  logic     [   CostW-1:0] line_cost   [PairSlots];
-  logic     [   CostW-1:0] cost        [PairSlots];
+  logic     [    CostW-1:0] line_cost   [PairSlots];
+  logic     [    CostW-1:0] cost        [PairSlots];
   deficit_t [PairSlots-1:0] quantum;
 
-  logic                    next_valid;
-  pair_t                   next_pair;
-  logic                    sel_valid;
-  pair_t                   sel;
-  logic                    sel_dwr;
-  logic                    stay;
-  deficit_t                sel_cost;
+  logic                     next_valid;
+  pair_t                    next_pair;
+  logic                     sel_valid;
+  pair_t                    sel;
+  logic                     sel_dwr;
+  logic                     stay;
+  deficit_t                 sel_cost;
 
   // per pair request, cost and quantum, with idle entries for pair numbers past the build
   always_comb begin

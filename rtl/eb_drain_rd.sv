@@ -24,6 +24,7 @@ module eb_drain_rd
     output logic                    frd_rsp_valid_o,
     output pair_t                   frd_rsp_pair_o,
     output mrd_rsp_t                frd_rsp_o,
+    output logic                    frd_rsp_refused_o,
 
     // device reads for eb_io
     input  logic     [NumPairs-1:0] ird_valid_i,
@@ -105,6 +106,7 @@ module eb_drain_rd
   logic                                       r_fire;
   logic                                       rsp_valid_q;
   logic                                       rsp_dev_q;
+  logic                                       rsp_refused_q;
   pair_t                                      rsp_pair_q;
   mrd_rsp_t                                   rsp_q;
 
@@ -179,20 +181,20 @@ module eb_drain_rd
       .idx_o  (free_idx)
   );
 
-  assign ar_free         = !ar_valid_q || ar_ready_i;
-  assign ar_load         = s2_valid_q && s2_pass && ar_free && free_valid;
-  assign fail_start      = s2_valid_q && !s2_pass && !fail_active_q && err_gnt_i;
-  assign s2_move         = ar_load || fail_start;
-  assign s1_move         = s1_valid_q && (!s2_valid_q || s2_move);
+  assign ar_free          = !ar_valid_q || ar_ready_i;
+  assign ar_load          = s2_valid_q && s2_pass && ar_free && free_valid;
+  assign fail_start       = s2_valid_q && !s2_pass && !fail_active_q && err_gnt_i;
+  assign s2_move          = ar_load || fail_start;
+  assign s1_move          = s1_valid_q && (!s2_valid_q || s2_move);
 
-  assign err_req_o       = s2_valid_q && !s2_pass && !fail_active_q;
-  assign err_o.valid     = err_req_o;
-  assign err_o.kind      = ErrFirewall;
-  assign err_o.pair      = s2_q.pair;
-  assign err_o.addr      = s2_q.req.addr;
-  assign err_o.syndrome  = '0;
-  assign err_o.corrected = 1'b0;
-  assign err_o.multi     = 1'b0;
+  assign err_req_o        = s2_valid_q && !s2_pass && !fail_active_q;
+  assign err_o.valid      = err_req_o;
+  assign err_o.kind       = ErrFirewall;
+  assign err_o.pair       = s2_q.pair;
+  assign err_o.addr       = s2_q.req.addr;
+  assign err_o.syndrome   = '0;
+  assign err_o.corrected  = 1'b0;
+  assign err_o.multi      = 1'b0;
   assign err_o.corr_extra = '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -307,12 +309,14 @@ module eb_drain_rd
   // response routing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_dev_q   <= 1'b0;
-      rsp_pair_q  <= '0;
-      rsp_q       <= '0;
+      rsp_valid_q   <= 1'b0;
+      rsp_dev_q     <= 1'b0;
+      rsp_refused_q <= 1'b0;
+      rsp_pair_q    <= '0;
+      rsp_q         <= '0;
     end else begin
-      rsp_valid_q <= r_fire || fail_active_q;
+      rsp_valid_q   <= r_fire || fail_active_q;
+      rsp_refused_q <= !r_fire && fail_active_q;
       if (r_fire) begin
         rsp_dev_q  <= trk_dev_q[r_trk];
         rsp_pair_q <= trk_pair_q[r_trk];
@@ -331,12 +335,13 @@ module eb_drain_rd
     end
   end
 
-  assign frd_rsp_valid_o = rsp_valid_q && !rsp_dev_q;
-  assign frd_rsp_pair_o  = rsp_pair_q;
-  assign frd_rsp_o       = rsp_q;
-  assign ird_rsp_valid_o = rsp_valid_q && rsp_dev_q;
-  assign ird_rsp_pair_o  = rsp_pair_q;
-  assign ird_rsp_o       = rsp_q;
+  assign frd_rsp_valid_o   = rsp_valid_q && !rsp_dev_q;
+  assign frd_rsp_pair_o    = rsp_pair_q;
+  assign frd_rsp_o         = rsp_q;
+  assign frd_rsp_refused_o = rsp_refused_q;
+  assign ird_rsp_valid_o   = rsp_valid_q && rsp_dev_q;
+  assign ird_rsp_pair_o    = rsp_pair_q;
+  assign ird_rsp_o         = rsp_q;
 
   // outstanding reads per pair
   always_comb begin

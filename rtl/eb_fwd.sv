@@ -30,6 +30,7 @@ module eb_fwd
     input  logic                    mrd_rsp_valid_i,
     input  pair_t                   mrd_rsp_pair_i,
     input  mrd_rsp_t                mrd_rsp_i,
+    input  logic                    mrd_rsp_refused_i,
 
     // rollback marks the pair's reads stale
     input logic [NumPairs-1:0] discard_i,
@@ -359,6 +360,7 @@ module eb_fwd
   // manager data, written by tracker and beat of the line
   logic                     rsp_valid_q;
   mrd_rsp_t                 rsp_q;
+  logic                     rsp_refused_q;
   beat_idx_t                rsp_beat;
   logic      [DataRamW-1:0] mem_rdata;
 
@@ -372,7 +374,8 @@ module eb_fwd
 
   always_ff @(posedge clk_i) begin
     if (mrd_rsp_valid_i) begin
-      rsp_q <= mrd_rsp_i;
+      rsp_q         <= mrd_rsp_i;
+      rsp_refused_q <= mrd_rsp_refused_i;
     end
   end
 
@@ -511,6 +514,7 @@ module eb_fwd
     strb_t      beat_mask;
     data_t      beat_data;
     data_t      mem_data;
+    axi_resp_e  mem_resp;
 
     {ov_mask, ov_data} = ov_rdata;
     beat_mask = ov_mask[rd_beat_q*StrbW+:StrbW];
@@ -520,8 +524,15 @@ module eb_fwd
     for (int b = 0; b < StrbW; b++) begin
       merged.data[8*b+:8] = beat_mask[b] ? beat_data[8*b+:8] : mem_data[8*b+:8];
     end
-    merged.id   = rd_id_q;
-    merged.resp = rd_hit_q ? RespOkay : axi_resp_e'(mem_rdata[DataW+:RespW]);
+    merged.id = rd_id_q;
+    mem_resp  = axi_resp_e'(mem_rdata[DataW+:RespW]);
+    if (rd_hit_q) begin
+      merged.resp = RespOkay;
+    end else if ((mem_resp == RespSlvErr) || (mem_resp == RespDecErr)) begin
+      merged.resp = RespSlvErr;
+    end else begin
+      merged.resp = mem_resp;
+    end
     merged.last = rd_last_q;
     merged.gen  = rd_gen_q;
   end
@@ -667,6 +678,44 @@ module eb_fwd
     end
   end
 
+  // manager error records, one for the first failing beat of each read
+  logic     [NumTrk-1:0] err_seen_q;
+  logic                  rsp_err;
+  err_evt_t              err_d;
+  err_evt_t              err_q;
+
+  // the drain answers a read that its firewall refused with slverr and records it itself
+  assign rsp_err = rsp_valid_q && !rsp_refused_q && !err_seen_q[rsp_q.tag] &&
+                   ((rsp_q.resp == RespSlvErr) || (rsp_q.resp == RespDecErr));
+
+  always_comb begin
+    err_d = '0;
+    if (rsp_err) begin
+      err_d.valid = 1'b1;
+      err_d.kind  = ErrMgrResp;
+      err_d.pair  = info_q[rsp_q.tag].pair;
+      err_d.addr  = {info_q[rsp_q.tag].line, info_q[rsp_q.tag].first, BeatOffW'(0)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_seen_q <= '0;
+      err_q      <= '0;
+    end else begin
+      err_q <= err_d;
+      for (int t = 0; t < NumTrk; t++) begin
+        if (trk_alloc[t]) begin
+          err_seen_q[t] <= 1'b0;
+        end else if (rsp_err && (rsp_q.tag == trk_t'(t))) begin
+          err_seen_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
   // checks
   for (genvar p = 0; p < NumPairs; p++) begin : gen_checks
     `EB_ASSERT(ReqBurstLegal,
@@ -695,8 +744,7 @@ module eb_fwd
   `EB_ASSERT(UnpinOfBusy, (trk_unpin_emit & ~busy_q) == '0)
   `EB_ASSERT(FreeAfterUnpin, (trk_free & unpin_pend_q) == '0)
   `EB_ASSERT(AllocOfIdle, (trk_alloc & busy_q) == '0)
+  `EB_ASSERT(ErrOfIssued, rsp_err |-> busy_q[rsp_q.tag] && mrd_out_q[rsp_q.tag])
 
-  // manager errors are not reported yet
-  assign err_o = '0;
 
 endmodule

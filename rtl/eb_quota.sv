@@ -208,7 +208,8 @@ module eb_quota
       end
 
       // the pool sum rises by one if this cycle's allocation is ours or lands above a reservation
-      pool_step = alloc_i.valid && ((alloc_i.pair == pair_t'(p)) || occ_grows[in_build(alloc_i.pair)]);
+      pool_step = alloc_i.valid &&
+          ((alloc_i.pair == pair_t'(p)) || occ_grows[in_build(alloc_i.pair)]);
       pool_ok = pool_step ? (pool_sum < TotalLines - sum_t'(1)) : (pool_sum < TotalLines);
 
       borrow_inflight = borrowed_q[p] + line_cnt_t'(alloc_hit[p] && borrow_only_q[p]);

@@ -29,7 +29,9 @@ module tb_fwd;
   logic                        mrd_rsp_valid;
   pair_t                       mrd_rsp_pair;
   mrd_rsp_t                    mrd_rsp;
+  logic                        mrd_rsp_refused;
   logic         [NumPairs-1:0] discard;
+  err_evt_t                    err;
 
   eb_fwd dut (
       .clk_i          (clk),
@@ -53,7 +55,9 @@ module tb_fwd;
       .mrd_rsp_valid_i(mrd_rsp_valid),
       .mrd_rsp_pair_i (mrd_rsp_pair),
       .mrd_rsp_i      (mrd_rsp),
-      .discard_i      (discard)
+      .mrd_rsp_refused_i(mrd_rsp_refused),
+      .discard_i      (discard),
+      .err_o          (err)
   );
 
   initial begin
@@ -111,7 +115,18 @@ module tb_fwd;
     int tag;
     int beats;
     int sent;
+    bit refused;
+    bit err_seen;
   } mrd_item_t;
+
+  // manager error records due from the unit, two cycles after the failing beat
+  typedef struct {
+    int               due;
+    int               pair;
+    logic [AddrW-1:0] addr;
+  } err_item_t;
+  err_item_t err_exp[$];
+  int cov_err_rec, cov_refused, cov_err_stale;
   mrd_item_t mrd_out[$];
   int mrd_count[NumPairs];
   int mrd_max_seen[NumPairs];
@@ -323,12 +338,14 @@ module tb_fwd;
     lk_q.delete();
     ov_pend.delete();
     mrd_out.delete();
+    err_exp.delete();
     for (int t = 0; t < MgrReads; t++) tag_busy[t] = 0;
     req_valid = '0;
     lk_ready = 1'b0;
     ov_valid = 1'b0;
     mrd_ready = '0;
     mrd_rsp_valid = 1'b0;
+    mrd_rsp_refused = 1'b0;
     rsp_ready = '0;
     discard = '0;
   endtask
@@ -401,6 +418,10 @@ module tb_fwd;
       lb = reads[s].first_beat + mrd_out[i].sent;
       resp = ($urandom_range(99, 0) < k_err_pct) ? RespSlvErr : RespOkay;
       if ($urandom_range(99, 0) < k_err_pct / 2 + 1 && resp != RespOkay) resp = RespDecErr;
+      // a read that the drain's firewall refused comes back as slverr on every beat
+      if (mrd_out[i].sent == 0) mrd_out[i].refused = $urandom_range(99, 0) < k_err_pct / 2;
+      if (mrd_out[i].refused) resp = RespSlvErr;
+      mrd_rsp_refused = mrd_out[i].refused;
       for (int b = 0; b < StrbW; b++) begin
         mrd_rsp.data[8*b+:8] =
             mem_byte({reads[s].addr[AddrW-1:LineOffW], LineOffW'(0)} + AddrW'(lb * StrbW + b));
@@ -464,6 +485,23 @@ module tb_fwd;
 
   // transfers that take place at the coming clock edge
   task automatic sample ();
+    // manager error records: exactly one per failing read, in its cycle
+    if (err_exp.size() > 0 && err_exp[0].due < cycle) begin
+      fail($sformatf("pair %0d manager error record at %h missing", err_exp[0].pair, err_exp[0].addr));
+      void'(err_exp.pop_front());
+    end
+    if (err.valid) begin
+      if (err_exp.size() == 0 || err_exp[0].due != cycle) begin
+        fail($sformatf("unexpected error record of pair %0d at %h", err.pair, err.addr));
+      end else begin
+        if (err.kind != ErrMgrResp || int'(err.pair) != err_exp[0].pair || err.addr !== err_exp[0].addr ||
+            err.multi || err.corrected || err.corr_extra != '0 || err.syndrome != '0)
+          fail($sformatf("error record kind %0d pair %0d addr %h, expected pair %0d addr %h",
+                         err.kind, err.pair, err.addr, err_exp[0].pair, err_exp[0].addr));
+        void'(err_exp.pop_front());
+        cov_err_rec++;
+      end
+    end
     // discard marks every read of the pair stale
     for (int p = 0; p < NumPairs; p++) begin
       if (discard[p]) begin
@@ -561,7 +599,8 @@ module tb_fwd;
           end
           reads[s].issued = 1;
           mrd_out.push_back('{serial: s, pair: p, tag: t,
-                            beats: reads[s].last_beat - reads[s].first_beat + 1, sent: 0});
+                            beats: reads[s].last_beat - reads[s].first_beat + 1, sent: 0,
+                            refused: 0, err_seen: 0});
           mrd_count[p]++;
           if (mrd_count[p] > mrd_max_seen[p]) mrd_max_seen[p] = mrd_count[p];
         end
@@ -574,10 +613,18 @@ module tb_fwd;
       int lb;
       s = mrd_out[beat_pick].serial;
       lb = reads[s].first_beat + mrd_out[beat_pick].sent;
-      reads[s].beat_resp[lb] = mrd_rsp.resp;
+      // the core sees slverr for any manager error
+      reads[s].beat_resp[lb] = (mrd_rsp.resp == RespOkay) ? RespOkay : RespSlvErr;
       reads[s].beat_back[lb] = 1;
       reads[s].beats_back++;
       if (mrd_rsp.resp != RespOkay) cov_err++;
+      if (mrd_rsp_refused) cov_refused++;
+      if (mrd_rsp.resp != RespOkay && !mrd_rsp_refused && !mrd_out[beat_pick].err_seen) begin
+        mrd_out[beat_pick].err_seen = 1;
+        err_exp.push_back('{due: cycle + 2, pair: mrd_out[beat_pick].pair,
+                            addr: {reads[s].addr[AddrW-1:LineOffW], LineOffW'(reads[s].first_beat * StrbW)}});
+        if (reads[s].stale) cov_err_stale++;
+      end
       mrd_out[beat_pick].sent++;
       if (mrd_out[beat_pick].sent == mrd_out[beat_pick].beats) begin
         reads[s].last_back_cycle = cycle;
@@ -642,7 +689,7 @@ module tb_fwd;
 
   task automatic check_idle_in_reset();
     if (req_ready !== '0 || lk_valid !== 1'b0 || rsp_valid !== '0 || mrd_valid !== '0 ||
-        unpin_valid !== 1'b0)
+        unpin_valid !== 1'b0 || err.valid !== 1'b0)
       fail("an output is active in reset");
   endtask
 
@@ -736,6 +783,7 @@ module tb_fwd;
         busy = (lk_q.size() > 0) || (ov_pend.size() > 0) || (mrd_out.size() > 0);
         for (int p = 0; p < NumPairs; p++) busy |= (exp_q[p].size() > 0);
         for (int t = 0; t < MgrReads; t++) busy |= tag_busy[t];
+        busy |= (err_exp.size() > 0);
         if (!busy) break;
         if (cycle > Cycles + 5000) begin
           fail("reads still outstanding after the drain period");
@@ -755,6 +803,8 @@ module tb_fwd;
              cov_discard_ov, cov_discard_mrd, cov_discard_rsp);
     $display("fwd coverage: stale after issue %0d, stale before issue %0d", cov_stale_issued,
              cov_stale_unissued);
+    $display("fwd coverage: manager error records %0d, of stale reads %0d, refused beats %0d",
+             cov_err_rec, cov_err_stale, cov_refused);
     for (int p = 0; p < NumPairs; p++)
     $display("fwd coverage: pair %0d most manager reads in flight %0d", p, mrd_max_seen[p]);
     if (cov_discard_ov == 0 || cov_discard_mrd == 0 || cov_discard_rsp == 0 ||
@@ -762,7 +812,7 @@ module tb_fwd;
       fail("a discard case was never exercised");
     end
     if (cov_hit == 0 || cov_miss == 0 || cov_stale == 0 || cov_wrap == 0 || cov_narrow == 0 ||
-        cov_err == 0 || cov_reset_first < 3) begin
+        cov_err == 0 || cov_reset_first < 3 || cov_err_rec == 0 || cov_refused == 0) begin
       fail("a case was never exercised");
     end
     if (stream_cycles == 0 || stream_lookups * 100 < stream_cycles * 90) begin
