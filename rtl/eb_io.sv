@@ -86,31 +86,6 @@ module eb_io
     output logic     fatal_o
 );
 
-  typedef enum logic [4:0] {
-    HIdle,
-    HLook,
-    HWait,
-    HOut,
-    HOutWait,
-    HRead,
-    HReadWait,
-    HCalc,
-    HWrite,
-    HShWait,
-    HShLog,
-    HShLogWait,
-    HShPre,
-    HShLock,
-    HShRead,
-    HShReadWait,
-    HShCalc,
-    HShWrite,
-    HShClose,
-    HRsp
-  } head_state_e;
-
-  typedef logic [IoLogIdxW-1:0] log_idx_t;
-
   // request decode
   logic req_dw;
   logic req_head;
@@ -232,160 +207,11 @@ module eb_io
 
   // a write that finds the queue full closes the epoch that holds the queued writes
   assign close_front_o = req_dw && !halt_i && !dw_room && hold_has_open;
-
-  // head access: device reads, atomics and exclusives, one at a time
-  head_state_e state_q, state_d;
-  io_kind_e kind_q;
-  core_id_t id_q;
-  addr_t addr_q;
-  logic [7:0] len_q;
-  logic [2:0] size_q;
-  logic [AtopW-1:0] atop_q;
-  data_t operand_q;
-  logic gen_q;
-  count_t count_q;
-  beat_idx_t beat_q;
-  log_idx_t idx_q;
-  data_t old_q;
-  axi_resp_e resp_q;
-  logic r_owed_q;
-  logic b_owed_q;
-  axi_resp_e b_resp_q;
-  logic wr_en_q;
-  data_t wr_data_q;
-  strb_t wr_strb_q;
-  logic replay_q;
-  logic sc_ok_q;
-  logic lock_own_q;
-  logic lock_logged_q;
-  count_t lock_count_q;
-  logic log_put;
-  addr_t ird_rsp_addr;
-  logic sh_write_need;
-  data_t put_data;
-  axi_resp_e put_resp;
-  logic lock_free_now;
-
-  // log
-  logic log_hit;
-  log_idx_t log_hit_idx;
-  logic log_hit_done;
-  logic [7:0] log_hit_len;
-  logic log_free;
-  logic log_alloc;
-  log_idx_t log_alloc_idx;
-  logic log_rd;
-  logic log_rd_valid;
-  data_t log_rd_data;
-  axi_resp_e log_rd_resp;
-  logic log_rd_fatal;
-  logic log_busy_unused;
-  err_evt_t log_err;
-
-  // reservation of private exclusives
-  logic res_valid_q;
-  line_addr_t res_line_q;
-
-  // fwd read steering
+  // fwd reads of the head, answered in order with the capture's own reads
   logic [3:0] ahead_q;
   logic [3:0] skip_q;
   logic rd_wait_q;
   logic cap_last;
-
-  // atomic result
-  data_t alu_new;
-  strb_t alu_strb;
-  logic alu_write;
-  logic alu_returns;
-
-  eb_io_alu u_alu (
-      .atop_i   (atop_q),
-      .size_i   (size_q),
-      .offset_i (addr_q[BeatOffW-1:0]),
-      .old_i    (old_q),
-      .operand_i(operand_q),
-      .new_o    (alu_new),
-      .strb_o   (alu_strb),
-      .write_o  (alu_write),
-      .returns_o(alu_returns)
-  );
-
-  // issue conditions of a device read (I1, I2)
-  logic issue_ok;
-
-  // the store buffer counts a commit's lines in the cycle after the commit, so the undrained
-  // count is trusted only once no commit is that recent
-  logic commit_seen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_seen_q <= 1'b0;
-    end else begin
-      commit_seen_q <= view_i.commit;
-    end
-  end
-
-  assign issue_ok = view_i.running && !halt_i && (view_i.commit_count == count_q) &&
-                    !view_i.commit && !commit_seen_q && !cmp_i.pend_valid &&
-                    (undrained_i == '0) && hold_idle && log_free;
-
-  // request acceptance by the head
-  logic head_accept;
-  logic head_take;
-  logic sc_holds;
-
-  assign sc_holds = res_valid_q && (res_line_q == io_req_i.addr[AddrW-1:LineOffW]) && !excl_shared;
-
-  always_comb begin
-    head_accept = 1'b0;
-    if (req_head && !halt_i) begin
-      if (state_q == HIdle) begin
-        unique case (io_req_i.kind)
-          IoAtomPriv:  head_accept = 1'b0;
-          IoExclWrite: head_accept = !sc_holds;
-          default:     head_accept = 1'b1;
-        endcase
-      end else if (state_q == HWrite) begin
-        head_accept = !wr_en_q || amo_wr_ready_i;
-      end
-    end
-  end
-
-  assign head_take = req_head && !halt_i && (state_q == HIdle);
-  assign io_req_ready_o = rst_ni && (dw_accept || head_accept);
-
-  // the private write enters the buffer in the cycle the access is accepted, so both carry the
-  // same epoch
-  // a shared write first allocates its line with no byte enabled, before the lock is taken
-  logic sh_pre;
-  logic sh_write;
-
-  assign sh_pre = (state_q == HShPre) && !halt_i;
-  assign sh_write = (state_q == HShWrite) && !halt_i;
-  assign amo_wr_valid_o = ((state_q == HWrite) && req_head && !halt_i && wr_en_q) || sh_pre ||
-                          sh_write;
-  always_comb begin
-    amo_wr_o = '{addr: addr_q, data: wr_data_q, strb: wr_strb_q, epoch: io_req_i.epoch};
-    if (sh_pre || sh_write) begin
-      amo_wr_o.epoch = epoch_i;
-    end
-    if (sh_pre) begin
-      amo_wr_o.data = '0;
-      amo_wr_o.strb = '0;
-    end
-  end
-
-  // fwd read of the whole beat that holds the element
-  assign amo_rd_valid_o = ((state_q == HRead) || (state_q == HShRead)) && !halt_i;
-  assign amo_rd_o = '{
-          id: id_q,
-          addr: {addr_q[AddrW-1:BeatOffW], BeatOffW'(0)},
-          len: 8'd0,
-          size: 3'(BeatOffW),
-          burst: BurstIncr,
-          epoch: io_req_i.epoch,
-          gen: gen_q
-      };
 
   assign cap_last = rd_rsp_valid_i && cap_rsp_ready_i && rd_rsp_i.last && !amo_rsp_take_o;
   assign amo_rsp_take_o = rd_wait_q && (skip_q == '0) && rd_rsp_valid_i && !halt_i;
@@ -412,419 +238,65 @@ module eb_io
     end
   end
 
-  // head sequencing
-  logic shared_req;
+  // head access: device reads, atomics and exclusives, one at a time
+  logic     head_accept;
+  err_evt_t log_err;
+  addr_t    ird_rsp_addr;
 
-  assign shared_req = (io_req_i.kind == IoAtomShared) ||
-                      (((io_req_i.kind == IoExclRead) || (io_req_i.kind == IoExclWrite)) &&
-                       excl_shared);
-
-  always_comb begin
-    state_d = state_q;
-    log_alloc = 1'b0;
-    log_rd = 1'b0;
-    rsp_push_head = 1'b0;
-    rsp_head = '0;
-    rsp_head.id = id_q;
-    rsp_head.gen = gen_q;
-    rsp_head.last = 1'b1;
-
-    unique case (state_q)
-      HIdle: begin
-        if (head_take) begin
-          if (shared_req) begin
-            state_d = HShWait;
-          end else begin
-            unique case (io_req_i.kind)
-              IoDevRead:   state_d = HLook;
-              IoAtomPriv:  state_d = HRead;
-              IoExclRead:  state_d = HRead;
-              IoExclWrite: state_d = sc_holds ? HWrite : HRsp;
-              default:     state_d = HIdle;
-            endcase
-          end
-        end
-      end
-      HLook: begin
-        if (log_hit) begin
-          if (log_hit_done) begin
-            state_d = HOut;
-          end
-        end else if (issue_ok) begin
-          log_alloc = 1'b1;
-          state_d   = HWait;
-        end
-      end
-      HWait: begin
-        if (log_hit && log_hit_done) begin
-          state_d = HOut;
-        end
-      end
-      HOut: begin
-        if (rsp_room) begin
-          log_rd  = 1'b1;
-          state_d = HOutWait;
-        end
-      end
-      HOutWait: begin
-        if (log_rd_valid && !log_rd_fatal) begin
-          // a logged load-reserved answers like a device read
-          rsp_push_head = !rsp_push_dw;
-          rsp_head.data = log_rd_data;
-          rsp_head.resp = log_rd_resp;
-          rsp_head.last = (8'(beat_q) == len_q);
-          if (rsp_push_head) begin
-            state_d = rsp_head.last ? HIdle : HOut;
-          end
-        end else if (log_rd_valid) begin
-          state_d = HIdle;
-        end
-      end
-      HRead: begin
-        if (amo_rd_valid_o && amo_rd_ready_i) begin
-          state_d = HReadWait;
-        end
-      end
-      HReadWait: begin
-        if (amo_rsp_take_o) begin
-          state_d = (kind_q == IoExclRead) ? HRsp : HCalc;
-        end
-      end
-      HShWait: begin
-        if (log_hit) begin
-          if (log_hit_done) begin
-            state_d = (kind_q == IoExclRead) ? HOut : HShLog;
-          end
-        end else if (issue_ok) begin
-          state_d = (kind_q == IoExclRead) ? HShRead : HShPre;
-        end
-      end
-      HShLog: begin
-        log_rd  = 1'b1;
-        state_d = HShLogWait;
-      end
-      HShLogWait: begin
-        if (log_rd_valid) begin
-          state_d = log_rd_fatal ? HIdle : HShCalc;
-        end
-      end
-      HShPre: begin
-        if (amo_wr_ready_i) begin
-          state_d = HShLock;
-        end
-      end
-      HShLock: begin
-        if (lock_held_i) begin
-          if (replay_q) begin
-            state_d = HShWrite;
-          end else begin
-            state_d = (kind_q == IoExclWrite) ? HShCalc : HShRead;
-          end
-        end
-      end
-      HShRead: begin
-        if (amo_rd_valid_o && amo_rd_ready_i) begin
-          state_d = HShReadWait;
-        end
-      end
-      HShReadWait: begin
-        if (amo_rsp_take_o) begin
-          state_d   = (kind_q == IoExclRead) ? HRsp : HShCalc;
-          log_alloc = (kind_q == IoExclRead);
-        end
-      end
-      HShCalc: begin
-        log_alloc = !replay_q;
-        if (!sh_write_need) begin
-          state_d = HRsp;
-        end else begin
-          state_d = replay_q ? HShPre : HShWrite;
-        end
-      end
-      HShWrite: begin
-        if (amo_wr_ready_i) begin
-          state_d = HShClose;
-        end
-      end
-      HShClose: begin
-        if (view_i.boundary <= count_q + 1'b1) begin
-          state_d = HRsp;
-        end
-      end
-      HCalc: begin
-        state_d = HWrite;
-      end
-      HWrite: begin
-        if (head_accept) begin
-          state_d = HRsp;
-        end
-      end
-      HRsp: begin
-        if (r_owed_q) begin
-          rsp_push_head = !rsp_push_dw && rsp_room;
-          rsp_head.data = old_q;
-          rsp_head.resp = resp_q;
-        end else if (b_owed_q) begin
-          rsp_push_head = !rsp_push_dw && rsp_room;
-          rsp_head.is_b = 1'b1;
-          rsp_head.resp = b_resp_q;
-          if (rsp_push_head) begin
-            state_d = HIdle;
-          end
-        end else begin
-          state_d = HIdle;
-        end
-      end
-      default: state_d = HIdle;
-    endcase
-
-    // a halt drops the head, the log entry of an issued read still takes its data
-    if (halt_i && (state_q != HOutWait) && (state_q != HShLogWait)) begin
-      state_d = HIdle;
-      rsp_push_head = 1'b0;
-      log_alloc = 1'b0;
-    end
-    if (halt_i && (state_q == HShLogWait)) begin
-      state_d = HIdle;
-    end
-  end
-
-  // new value of a shared access, from the read under the lock or from the log on a replay
-
-  always_comb begin
-    if (kind_q == IoExclWrite) begin
-      sh_write_need = replay_q ? (resp_q == RespExOkay) : sc_ok_q;
-    end else begin
-      sh_write_need = alu_write && (resp_q == RespOkay);
-    end
-  end
-
-  assign log_put = log_alloc && ((state_q == HShCalc) || (state_q == HShReadWait));
-
-  // head registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q     <= HIdle;
-      kind_q      <= IoDevRead;
-      id_q        <= '0;
-      addr_q      <= '0;
-      len_q       <= '0;
-      size_q      <= '0;
-      atop_q      <= '0;
-      operand_q   <= '0;
-      gen_q       <= 1'b0;
-      count_q     <= '0;
-      beat_q      <= '0;
-      idx_q       <= '0;
-      old_q       <= '0;
-      resp_q      <= RespOkay;
-      r_owed_q    <= 1'b0;
-      b_owed_q    <= 1'b0;
-      b_resp_q    <= RespOkay;
-      wr_en_q     <= 1'b0;
-      wr_data_q   <= '0;
-      wr_strb_q   <= '0;
-      res_valid_q <= 1'b0;
-      res_line_q  <= '0;
-    end else begin
-      state_q <= state_d;
-
-      if (head_take) begin
-        kind_q    <= io_req_i.kind;
-        id_q      <= io_req_i.id;
-        addr_q    <= io_req_i.addr;
-        len_q     <= io_req_i.len;
-        size_q    <= io_req_i.size;
-        atop_q    <= io_req_i.atop;
-        operand_q <= io_req_i.data;
-        gen_q     <= io_req_i.gen;
-        count_q   <= retired_i;
-        beat_q    <= '0;
-        old_q     <= '0;
-        r_owed_q  <= 1'b0;
-        b_owed_q  <= 1'b0;
-        resp_q    <= RespOkay;
-        b_resp_q  <= RespOkay;
-        wr_en_q   <= 1'b0;
-        replay_q  <= 1'b0;
-        sc_ok_q   <= 1'b0;
-        if (shared_req) begin
-          wr_data_q <= io_req_i.data;
-          wr_strb_q <= io_req_i.strb;
-        end else if (io_req_i.kind == IoExclWrite) begin
-          // a store-conditional without its reservation fails and writes nothing
-          b_owed_q    <= 1'b1;
-          b_resp_q    <= sc_holds ? RespExOkay : RespOkay;
-          wr_en_q     <= sc_holds;
-          wr_data_q   <= io_req_i.data;
-          wr_strb_q   <= io_req_i.strb;
-          res_valid_q <= 1'b0;
-        end
-      end
-
-      // shared access found in the log
-      if ((state_q == HShWait) && log_hit && log_hit_done) begin
-        replay_q <= 1'b1;
-      end
-      if ((state_q == HShLogWait) && log_rd_valid) begin
-        old_q  <= log_rd_data;
-        resp_q <= log_rd_resp;
-      end
-      if ((state_q == HShLock) && lock_held_i && !replay_q && (kind_q == IoExclWrite)) begin
-        sc_ok_q <= res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW]);
-        resp_q <= (res_valid_i && (res_line_i == addr_q[AddrW-1:LineOffW])) ? RespExOkay : RespOkay;
-      end
-      if (state_q == HShCalc) begin
-        b_owed_q <= 1'b1;
-        b_resp_q <= resp_q;
-        if (kind_q == IoExclWrite) begin
-          wr_en_q <= sh_write_need;
-        end else begin
-          wr_en_q   <= sh_write_need;
-          wr_data_q <= alu_new;
-          wr_strb_q <= alu_strb;
-          r_owed_q  <= alu_returns;
-        end
-      end
-
-      // old value of a private atomic or exclusive
-      if (amo_rsp_take_o) begin
-        old_q  <= rd_rsp_i.data;
-        resp_q <= (rd_rsp_i.resp == RespOkay) ? RespOkay : RespSlvErr;
-        if (kind_q == IoExclRead) begin
-          r_owed_q <= 1'b1;
-          if (rd_rsp_i.resp == RespOkay) begin
-            resp_q <= RespExOkay;
-            if (state_q == HReadWait) begin
-              res_valid_q <= 1'b1;
-              res_line_q  <= addr_q[AddrW-1:LineOffW];
-            end
-          end
-        end
-      end
-
-      // new value of a private atomic, nothing is written after a read error
-      if (state_q == HCalc) begin
-        wr_en_q   <= alu_write && (resp_q == RespOkay);
-        wr_data_q <= alu_new;
-        wr_strb_q <= alu_strb;
-        r_owed_q  <= alu_returns;
-        b_owed_q  <= 1'b1;
-        b_resp_q  <= resp_q;
-      end
-
-      if ((state_q == HLook) || (state_q == HShWait)) begin
-        idx_q <= log_alloc ? log_alloc_idx : log_hit_idx;
-      end
-
-      if (rsp_push_head && (state_q == HOutWait)) begin
-        beat_q <= beat_q + 1'b1;
-      end
-      if (rsp_push_head && (state_q == HRsp) && r_owed_q) begin
-        r_owed_q <= 1'b0;
-      end
-
-      if (discard_i) begin
-        res_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  eb_io_log #(
+  eb_io_head #(
       .Pair(Pair)
-  ) u_log (
+  ) u_head (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .look_count_i   (count_q),
-      .hit_o          (log_hit),
-      .hit_idx_o      (log_hit_idx),
-      .hit_done_o     (log_hit_done),
-      .hit_len_o      (log_hit_len),
-      .free_o         (log_free),
-      .alloc_i        (log_alloc),
-      .alloc_issue_i  (state_q == HLook),
-      .alloc_count_i  (count_q),
-      .alloc_req_i    ('{addr: addr_q, len: len_q, size: size_q, burst: BurstIncr, tag: '0}),
-      .alloc_idx_o    (log_alloc_idx),
+      .req_head_i     (req_head),
+      .io_req_i       (io_req_i),
+      .excl_shared_i  (excl_shared),
+      .head_accept_o  (head_accept),
+      .retired_i      (retired_i),
+      .epoch_i        (epoch_i),
+      .cmp_i          (cmp_i),
+      .view_i         (view_i),
+      .halt_i         (halt_i),
+      .discard_i      (discard_i),
+      .fenced_i       (fenced_i),
+      .undrained_i    (undrained_i),
+      .hold_idle_i    (hold_idle),
+      .rsp_room_i     (rsp_room),
+      .rsp_push_dw_i  (rsp_push_dw),
+      .rsp_push_o     (rsp_push_head),
+      .rsp_o          (rsp_head),
       .ird_valid_o    (ird_valid_o),
       .ird_o          (ird_o),
       .ird_ready_i    (ird_ready_i),
       .ird_rsp_valid_i(ird_rsp_valid_i),
       .ird_rsp_i      (ird_rsp_i),
       .ird_rsp_addr_o (ird_rsp_addr),
-      .put_i          (log_put),
-      .put_idx_i      (log_alloc_idx),
-      .put_data_i     (put_data),
-      .put_resp_i     (put_resp),
-      .rd_i           (log_rd),
-      .rd_idx_i       (idx_q),
-      .rd_beat_i      (beat_q),
-      .rd_valid_o     (log_rd_valid),
-      .rd_data_o      (log_rd_data),
-      .rd_resp_o      (log_rd_resp),
-      .rd_fatal_o     (log_rd_fatal),
-      .view_i         (view_i),
-      .fenced_i       (fenced_i),
-      .busy_o         (log_busy_unused),
+      .amo_rd_valid_o (amo_rd_valid_o),
+      .amo_rd_o       (amo_rd_o),
+      .amo_rd_ready_i (amo_rd_ready_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .amo_rsp_take_i (amo_rsp_take_o),
+      .amo_wr_valid_o (amo_wr_valid_o),
+      .amo_wr_o       (amo_wr_o),
+      .amo_wr_ready_i (amo_wr_ready_i),
+      .lock_req_o     (lock_req_o),
+      .lock_line_o    (lock_line_o),
+      .lock_release_o (lock_release_o),
+      .lock_held_i    (lock_held_i),
+      .res_set_o      (res_set_o),
+      .res_line_o     (res_line_o),
+      .res_clear_o    (res_clear_o),
+      .res_valid_i    (res_valid_i),
+      .res_line_i     (res_line_i),
+      .close_after_o  (close_after_o),
+      .after_count_o  (after_count_o),
       .inj_i          (inj_i),
       .inj_done_o     (inj_done_o),
-      .err_o          (log_err)
+      .log_err_o      (log_err),
+      .fatal_o        (fatal_o)
   );
 
-  assign fatal_o = log_rd_fatal;
-
-  // lock and reservation of shared accesses
-
-  always_comb begin
-    if (state_q == HShReadWait) begin
-      put_data = rd_rsp_i.data;
-      put_resp = (rd_rsp_i.resp == RespOkay) ? RespExOkay : RespSlvErr;
-    end else begin
-      put_data = old_q;
-      put_resp = resp_q;
-    end
-  end
-
-  assign lock_req_o = (state_q == HShLock) && !halt_i;
-  assign lock_line_o = addr_q[AddrW-1:LineOffW];
-  assign lock_free_now = lock_own_q &&
-      (((state_q == HShCalc) && !replay_q && !sh_write_need) ||
-       (view_i.commit && (view_i.commit_count > lock_count_q)) || fenced_i ||
-       (halt_i && !lock_logged_q));
-  assign lock_release_o = lock_free_now;
-  assign res_set_o = (state_q == HShReadWait) && amo_rsp_take_o && (kind_q == IoExclRead) &&
-                     (rd_rsp_i.resp == RespOkay);
-  assign res_line_o = addr_q[AddrW-1:LineOffW];
-  assign res_clear_o = (state_q == HShCalc) && !replay_q && (kind_q == IoExclWrite);
-  // the count behind the access is formed ahead of the close, off the epoch decision path
-  assign close_after_o = (state_q == HShClose) && !halt_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      after_count_o <= '0;
-    end else begin
-      after_count_o <= count_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_own_q    <= 1'b0;
-      lock_logged_q <= 1'b0;
-      lock_count_q  <= '0;
-    end else begin
-      if (lock_free_now) begin
-        lock_own_q <= 1'b0;
-      end else if ((state_q == HShLock) && lock_held_i && !lock_own_q) begin
-        lock_own_q    <= 1'b1;
-        lock_logged_q <= replay_q;
-        lock_count_q  <= count_q;
-      end
-      if (log_put) begin
-        lock_logged_q <= 1'b1;
-      end
-    end
-  end
+  assign io_req_ready_o = rst_ni && (dw_accept || head_accept);
 
   // responses
   assign rsp_in = rsp_push_dw ? io_rsp_t
@@ -881,20 +353,11 @@ module eb_io
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused = ^{cmp_i, excl_err_unused, excl_resp_unused, log_hit_len, log_busy_unused,
-                    rd_rsp_i.id, rd_rsp_i.gen, rd_rsp_i.last, idx_q};
+  assign unused = ^{excl_err_unused, excl_resp_unused};
 
-  `EB_ASSERT(
-      CountStableWhileWaiting,
-      ((state_q == HLook) || (state_q == HWait)) && !halt_i && !view_i.restart |-> retired_i == count_q)
-  `EB_ASSERT(AmoWriteWithAccept,
-             amo_wr_valid_o && amo_wr_ready_i && (state_q == HWrite) |-> io_req_ready_o)
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)
-  `EB_ASSERT(TakeOnlyWhenWaiting,
-             amo_rsp_take_o |-> rd_wait_q && ((state_q == HReadWait) || (state_q == HShReadWait)))
-  `EB_ASSERT(LockOwnHeld, lock_own_q |-> lock_held_i)
-  `EB_ASSERT(SharedWriteLocked, sh_write |-> lock_held_i)
   `EB_ASSERT(ErrHoldNotLost, log_err.valid |-> !err_hold_q.valid)
+  `EB_ASSERT(TakeOnlyWhenWaiting, amo_rsp_take_o |-> rd_wait_q)
   `EB_ASSERT(AheadNoWrap, !(ahead_q == '1 && cap_rd_fire_i))
 
 endmodule

@@ -33,6 +33,7 @@ rtl/eb_fwd.sv
 rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv
 rtl/eb_io_log.sv
+rtl/eb_io_head.sv
 rtl/eb_io.sv
 rtl/eb_irq.sv
 rtl/eb_irq_pair.sv

@@ -10,5 +10,6 @@ rtl/eb_capture_class.sv
 rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv
 rtl/eb_io_log.sv
+rtl/eb_io_head.sv
 rtl/eb_io.sv
 dv/unit/io/tb_io.sv
