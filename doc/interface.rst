@@ -768,6 +768,11 @@ read credit. A pair has PAIR_CREDITS outstanding reads (8 by default, 32 in
 all). A read has the shape of the core read that caused it, INCR or WRAP, at
 most 4 beats, inside one line.
 
+A fwd read answered with SLVERR or DECERR on any beat is recorded once, as
+ErrMgrResp of its pair with the address of the manager read, and each such
+beat reaches the core as SLVERR. A fwd read that the drain's firewall refuses
+is recorded as a firewall error only.
+
 Writes
 ------
 
