@@ -57,6 +57,8 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$options {*}$sources
 link_design $top
 read_sdc $sdc
+# gatesyn spends all spare time on area, so it is told to leave 150 ps of the 2083 ps period for layout
+set_layout_estimate -figures {aim 0.928}
 synthesize
 
 report_results
