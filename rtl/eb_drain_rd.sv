@@ -24,7 +24,7 @@ module eb_drain_rd
     output logic                    frd_rsp_valid_o,
     output pair_t                   frd_rsp_pair_o,
     output mrd_rsp_t                frd_rsp_o,
-    output logic                    frd_rsp_refused_o,
+    output logic                    frd_rsp_deny_o,
 
     // device reads for eb_io
     input  logic     [NumPairs-1:0] ird_valid_i,
@@ -106,7 +106,7 @@ module eb_drain_rd
   logic                                       r_fire;
   logic                                       rsp_valid_q;
   logic                                       rsp_dev_q;
-  logic                                       rsp_refused_q;
+  logic                                       rsp_deny_q;
   pair_t                                      rsp_pair_q;
   mrd_rsp_t                                   rsp_q;
 
@@ -309,14 +309,14 @@ module eb_drain_rd
   // response routing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q   <= 1'b0;
-      rsp_dev_q     <= 1'b0;
-      rsp_refused_q <= 1'b0;
-      rsp_pair_q    <= '0;
-      rsp_q         <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_dev_q   <= 1'b0;
+      rsp_deny_q  <= 1'b0;
+      rsp_pair_q  <= '0;
+      rsp_q       <= '0;
     end else begin
-      rsp_valid_q   <= r_fire || fail_active_q;
-      rsp_refused_q <= !r_fire && fail_active_q;
+      rsp_valid_q <= r_fire || fail_active_q;
+      rsp_deny_q  <= !r_fire && fail_active_q;
       if (r_fire) begin
         rsp_dev_q  <= trk_dev_q[r_trk];
         rsp_pair_q <= trk_pair_q[r_trk];
@@ -335,13 +335,13 @@ module eb_drain_rd
     end
   end
 
-  assign frd_rsp_valid_o   = rsp_valid_q && !rsp_dev_q;
-  assign frd_rsp_pair_o    = rsp_pair_q;
-  assign frd_rsp_o         = rsp_q;
-  assign frd_rsp_refused_o = rsp_refused_q;
-  assign ird_rsp_valid_o   = rsp_valid_q && rsp_dev_q;
-  assign ird_rsp_pair_o    = rsp_pair_q;
-  assign ird_rsp_o         = rsp_q;
+  assign frd_rsp_valid_o = rsp_valid_q && !rsp_dev_q;
+  assign frd_rsp_pair_o  = rsp_pair_q;
+  assign frd_rsp_o       = rsp_q;
+  assign frd_rsp_deny_o  = rsp_deny_q;
+  assign ird_rsp_valid_o = rsp_valid_q && rsp_dev_q;
+  assign ird_rsp_pair_o  = rsp_pair_q;
+  assign ird_rsp_o       = rsp_q;
 
   // outstanding reads per pair
   always_comb begin

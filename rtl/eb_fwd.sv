@@ -30,7 +30,7 @@ module eb_fwd
     input  logic                    mrd_rsp_valid_i,
     input  pair_t                   mrd_rsp_pair_i,
     input  mrd_rsp_t                mrd_rsp_i,
-    input  logic                    mrd_rsp_refused_i,
+    input  logic                    mrd_rsp_deny_i,
 
     // rollback marks the pair's reads stale
     input logic [NumPairs-1:0] discard_i,
@@ -360,7 +360,7 @@ module eb_fwd
   // manager data, written by tracker and beat of the line
   logic                     rsp_valid_q;
   mrd_rsp_t                 rsp_q;
-  logic                     rsp_refused_q;
+  logic                     rsp_deny_q;
   beat_idx_t                rsp_beat;
   logic      [DataRamW-1:0] mem_rdata;
 
@@ -374,8 +374,8 @@ module eb_fwd
 
   always_ff @(posedge clk_i) begin
     if (mrd_rsp_valid_i) begin
-      rsp_q         <= mrd_rsp_i;
-      rsp_refused_q <= mrd_rsp_refused_i;
+      rsp_q      <= mrd_rsp_i;
+      rsp_deny_q <= mrd_rsp_deny_i;
     end
   end
 
@@ -685,7 +685,7 @@ module eb_fwd
   err_evt_t              err_q;
 
   // the drain answers a read that its firewall refused with slverr and records it itself
-  assign rsp_err = rsp_valid_q && !rsp_refused_q && !err_seen_q[rsp_q.tag] &&
+  assign rsp_err = rsp_valid_q && !rsp_deny_q && !err_seen_q[rsp_q.tag] &&
                    ((rsp_q.resp == RespSlvErr) || (rsp_q.resp == RespDecErr));
 
   always_comb begin

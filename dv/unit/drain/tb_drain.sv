@@ -107,7 +107,7 @@ module tb_drain;
   logic                                      frd_rsp_valid;
   pair_t                                     frd_rsp_pair;
   mrd_rsp_t                                  frd_rsp;
-  logic                                      frd_rsp_refused;
+  logic                                      frd_rsp_deny;
   logic        [NumPairs-1:0]                ird_valid;
   mrd_req_t    [NumPairs-1:0]                ird;
   logic        [NumPairs-1:0]                ird_ready;
@@ -146,7 +146,7 @@ module tb_drain;
       .frd_rsp_valid_o(frd_rsp_valid),
       .frd_rsp_pair_o (frd_rsp_pair),
       .frd_rsp_o      (frd_rsp),
-      .frd_rsp_refused_o(frd_rsp_refused),
+      .frd_rsp_deny_o(frd_rsp_deny),
       .ird_valid_i    (ird_valid),
       .ird_i          (ird),
       .ird_ready_o    (ird_ready),
@@ -867,7 +867,7 @@ module tb_drain;
     end
     if (rsp.data != exp_data) fail($sformatf("read %h beat %0d data", rds[id].addr, rds[id].rcvd));
     if (rsp.resp != exp_resp) fail($sformatf("read %h beat %0d resp", rds[id].addr, rds[id].rcvd));
-    if (src == 0 && frd_rsp_refused != !rds[id].pass)
+    if (src == 0 && frd_rsp_deny != !rds[id].pass)
       fail($sformatf("read %h beat %0d refused flag", rds[id].addr, rds[id].rcvd));
     if (rsp.last != (rds[id].rcvd == rds[id].len)) fail("read last");
     rds[id].rcvd++;

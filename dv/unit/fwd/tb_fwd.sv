@@ -29,7 +29,7 @@ module tb_fwd;
   logic                        mrd_rsp_valid;
   pair_t                       mrd_rsp_pair;
   mrd_rsp_t                    mrd_rsp;
-  logic                        mrd_rsp_refused;
+  logic                        mrd_rsp_deny;
   logic         [NumPairs-1:0] discard;
   err_evt_t                    err;
 
@@ -55,7 +55,7 @@ module tb_fwd;
       .mrd_rsp_valid_i(mrd_rsp_valid),
       .mrd_rsp_pair_i (mrd_rsp_pair),
       .mrd_rsp_i      (mrd_rsp),
-      .mrd_rsp_refused_i(mrd_rsp_refused),
+      .mrd_rsp_deny_i(mrd_rsp_deny),
       .discard_i      (discard),
       .err_o          (err)
   );
@@ -345,7 +345,7 @@ module tb_fwd;
     ov_valid = 1'b0;
     mrd_ready = '0;
     mrd_rsp_valid = 1'b0;
-    mrd_rsp_refused = 1'b0;
+    mrd_rsp_deny = 1'b0;
     rsp_ready = '0;
     discard = '0;
   endtask
@@ -421,7 +421,7 @@ module tb_fwd;
       // a read that the drain's firewall refused comes back as slverr on every beat
       if (mrd_out[i].sent == 0) mrd_out[i].refused = $urandom_range(99, 0) < k_err_pct / 2;
       if (mrd_out[i].refused) resp = RespSlvErr;
-      mrd_rsp_refused = mrd_out[i].refused;
+      mrd_rsp_deny = mrd_out[i].refused;
       for (int b = 0; b < StrbW; b++) begin
         mrd_rsp.data[8*b+:8] =
             mem_byte({reads[s].addr[AddrW-1:LineOffW], LineOffW'(0)} + AddrW'(lb * StrbW + b));
@@ -618,8 +618,8 @@ module tb_fwd;
       reads[s].beat_back[lb] = 1;
       reads[s].beats_back++;
       if (mrd_rsp.resp != RespOkay) cov_err++;
-      if (mrd_rsp_refused) cov_refused++;
-      if (mrd_rsp.resp != RespOkay && !mrd_rsp_refused && !mrd_out[beat_pick].err_seen) begin
+      if (mrd_rsp_deny) cov_refused++;
+      if (mrd_rsp.resp != RespOkay && !mrd_rsp_deny && !mrd_out[beat_pick].err_seen) begin
         mrd_out[beat_pick].err_seen = 1;
         err_exp.push_back('{due: cycle + 2, pair: mrd_out[beat_pick].pair,
                             addr: {reads[s].addr[AddrW-1:LineOffW], LineOffW'(reads[s].first_beat * StrbW)}});
