@@ -1391,7 +1391,11 @@ module tb_drain;
     kn.line_backlog = 6;
     kn.len_mode = 1;
     set_weights(1, 40 + rnd(200), 40 + rnd(200), 40 + rnd(200));
+    for (int p = 0; p < NumPairs; p++) grant_wait_max[p] = 0;
     run(6000, 1'b1, 1'b0);
+    for (int p = 0; p < NumPairs; p++)
+    $display("turns against heavy pairs: pair %0d weight %0d waited at most %0d of %0d cycles", p,
+             cfg[p].weight, grant_wait_max[p], grant_bound(p));
     quiesce("turns against heavy pairs");
     set_weights(1, 1, 1, 1);
 
