@@ -851,7 +851,8 @@ only sets overflow. When several errors reach one empty record in the same
 cycle, the record takes the first in this order of reports and sets overflow:
 for each pair in turn the main core port, the checker port, the compare unit,
 corrected compare FIFO words, epoch control and the I/O unit, then the store
-buffer, the checkpoint store, the drain and the interrupt unit. Every
+buffer, the checkpoint store, the drain, read forwarding and the interrupt
+unit. Every
 corrected error that reaches the RAS unit is counted, also while the record is
 held. A cleared record keeps its last contents until the next error.
 
@@ -975,7 +976,9 @@ are. Its acknowledge lowers ``nmi_o[p]`` but not ``fault_no``.
 Step                                                                  Cycle
 ====================================================================  =============================
 error report reaches the RAS unit                                     t
-record readable, RAS interrupt pulse                                  t + 2
+record readable                                                       t + 2
+RAS interrupt pulse of an uncorrected or fatal error                  t + 2
+RAS interrupt pulse of a count threshold or bucket limit reached      t + 3
 ``nmi_o`` and ``fault_no`` of a fatal error                           t + 2
 ``nmi_o`` of an unacknowledged uncorrected error                      t + 2 + nmi_delay
 ``fault_no`` after that NMI, unacknowledged                           t + 2 + nmi_delay + fault_delay

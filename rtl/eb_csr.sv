@@ -38,6 +38,7 @@ module eb_csr
   localparam int unsigned DefaultWeight = 1;
   localparam int unsigned DefaultLineLimit = NumLines / (2 * NumPairs);
   localparam int unsigned DefaultHeadroom = 24;
+  localparam int unsigned LowW = 8;
 
   typedef enum logic [4:0] {
     RegNone,
@@ -101,6 +102,31 @@ module eb_csr
   logic                                        lo_read_q;
   pair_t                                       lo_pair_q;
   logic        [  StatCntW-1:0]                hi_snap_q;
+  logic                                        hi_carry_q;
+  logic        [  NumPairs-1:0]                commits_c_q;
+  logic        [  NumPairs-1:0]                rollbacks_c_q;
+  logic        [  NumPairs-1:0]                drained_c_q;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] commits_now;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] rollbacks_now;
+  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_lo_now;
+  logic        [  NumPairs-1:0]                drained_hi_carry;
+
+  // written values
+  logic                    wr_lock;
+  word_t [ NumPairs-1:0]   wr_ctrl;
+  word_t [ NumPairs-1:0]   wr_budget;
+  word_t [ NumPairs-1:0]   wr_weight;
+  word_t [ NumPairs-1:0]   wr_credits;
+  word_t [ NumPairs-1:0]   wr_line;
+  word_t [ NumPairs-1:0]   wr_borrow;
+  word_t [ NumPairs-1:0]   wr_headroom;
+  word_t [ NumPairs-1:0]   wr_timeout;
+  word_t [NumRegions-1:0] wr_base;
+  word_t [NumRegions-1:0] wr_limit;
+  word_t [NumRegions-1:0] wr_allow;
+  word_t [NumRegions-1:0] wr_attr;
+  word_t [  NumIrqs-1:0]   wr_route;
+  word_t                   wr_inject;
 
   // access decode
   reg_e                                        kind;
@@ -109,10 +135,7 @@ module eb_csr
   logic        [RegionIdxW-1:0]                region_idx;
   irq_id_t                                     irq_idx;
   word_t                                       cur;
-  word_t                                       wmask;
-  word_t                                       lmask;
   word_t                                       bytes;
-  word_t                                       next;
   logic                                        read_only;
   logic                                        bad_value;
   logic                                        err;
@@ -123,7 +146,6 @@ module eb_csr
   logic                                        err_q;
   ras_state_e                                  ras_state_d;
   ras_state_e                                  ras_state_q;
-  regwin_req_t                                 ras_req_q;
 
   // registers of the addressed pair, selected by comparison so that no build reads past its pairs
   logic                                        sel_enable;
@@ -141,6 +163,7 @@ module eb_csr
   logic        [  StatCntW-1:0]                sel_rollbacks;
   logic        [  StatCntW-1:0]                sel_drained_lo;
   logic        [  StatCntW-1:0]                sel_drained_hi;
+  logic                                        sel_hi_carry;
   logic        [  StatCntW-1:0]                sel_latch;
 
   // address map
@@ -205,10 +228,13 @@ module eb_csr
     end
   end
 
-  // protection attributes are not checked, and the pair events only feed the counters
+  // protection attributes are not checked, the pair events only feed the counters, and the
+  // injection register has reserved bits
   logic unused_pprot;
 
-  assign unused_pprot = ^{apb_req_i.pprot, sel_stat.commit, sel_stat.rollback, sel_stat.drained};
+  assign unused_pprot = ^{apb_req_i.pprot, sel_stat.commit, sel_stat.rollback, sel_stat.drained,
+                          wr_inject[31:23], wr_inject[15:14], wr_inject[11:10], wr_inject[7],
+                          wr_inject[3:1], wr_inject[9]};
 
   assign pair_idx   = pair_t'(index);
   assign region_idx = index[RegionIdxW-1:0];
@@ -230,6 +256,7 @@ module eb_csr
     sel_rollbacks    = '0;
     sel_drained_lo   = '0;
     sel_drained_hi   = '0;
+    sel_hi_carry     = 1'b0;
     sel_latch        = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_idx == pair_t'(p)) begin
@@ -244,20 +271,19 @@ module eb_csr
         sel_headroom     = headroom_q[p];
         sel_timeout      = timeout_q[p];
         sel_stat         = pair_stat_i[p];
-        sel_commits      = commits_q[p];
-        sel_rollbacks    = rollbacks_q[p];
-        sel_drained_lo   = drained_lo_q[p];
-        sel_drained_hi   = drained_hi_q[p] + StatCntW'(drained_carry_q[p]);
+        sel_commits      = commits_now[p];
+        sel_rollbacks    = rollbacks_now[p];
+        sel_drained_lo   = drained_lo_now[p];
+        sel_drained_hi   = drained_hi_q[p];
+        sel_hi_carry     = drained_hi_carry[p];
         sel_latch        = drained_latch_q[p];
       end
     end
   end
 
-  // current value, writable and locked bits
+  // current value
   always_comb begin
     cur       = '0;
-    wmask     = '0;
-    lmask     = '0;
     read_only = 1'b0;
     unique case (kind)
       RegId: begin
@@ -272,48 +298,32 @@ module eb_csr
       end
       RegLock: begin
         cur[0]   = lock_q;
-        wmask[0] = 1'b1;
       end
       RegPairCtrl: begin
         cur[0]     = sel_enable;
         cur[7:4]   = sel_domain;
-        wmask[1:0] = 2'b11;
-        wmask[7:4] = '1;
-        lmask[7:4] = '1;
       end
       RegPairBudget: begin
         cur[BudgetW-1:0]   = sel_budget;
-        wmask[BudgetW-1:0] = '1;
       end
       RegPairWeight: begin
         cur[WeightW-1:0]   = sel_weight;
-        wmask[WeightW-1:0] = '1;
-        lmask[WeightW-1:0] = '1;
       end
       RegPairCredits: begin
         cur[CreditW-1:0]   = sel_credits;
-        wmask[CreditW-1:0] = '1;
-        lmask[CreditW-1:0] = '1;
       end
       RegPairLineLimit: begin
         cur[LineCntW-1:0]   = sel_line_limit;
-        wmask[LineCntW-1:0] = '1;
-        lmask[LineCntW-1:0] = '1;
       end
       RegPairBorrow: begin
         cur[LineCntW-1:0]   = sel_borrow_limit;
         cur[16]             = sel_borrow_en;
-        wmask[LineCntW-1:0] = '1;
-        wmask[16]           = 1'b1;
-        lmask               = wmask;
       end
       RegPairHeadroom: begin
         cur[HeadroomW-1:0]   = sel_headroom;
-        wmask[HeadroomW-1:0] = '1;
       end
       RegPairTimeout: begin
         cur[TimeoutW-1:0]   = sel_timeout;
-        wmask[TimeoutW-1:0] = '1;
       end
       RegPairStatus: begin
         cur[0]            = sel_stat.enabled;
@@ -343,31 +353,21 @@ module eb_csr
       end
       RegFwBase: begin
         cur[PageW-1:0]   = fw_q[region_idx].base;
-        wmask[PageW-1:0] = '1;
-        lmask            = wmask;
       end
       RegFwLimit: begin
         cur[PageW-1:0]   = fw_q[region_idx].limit;
-        wmask[PageW-1:0] = '1;
-        lmask            = wmask;
       end
       RegFwAllow: begin
         cur[NumDomains-1:0]   = fw_q[region_idx].allow;
-        wmask[NumDomains-1:0] = '1;
-        lmask                 = wmask;
       end
       RegFwAttr: begin
         cur[0]     = fw_q[region_idx].en;
         cur[1]     = fw_q[region_idx].device;
         cur[2]     = fw_q[region_idx].shared;
-        wmask[2:0] = '1;
-        lmask      = wmask;
       end
       RegIrqRoute: begin
         cur[0]                 = irq_q[irq_idx].en;
         cur[IrqPairLsb+:PairW] = irq_q[irq_idx].pair;
-        wmask[0]               = 1'b1;
-        wmask[IrqPairLsb+:2]   = '1;
       end
       RegInject: begin
         cur[0]        = inj_q.arm;
@@ -376,11 +376,6 @@ module eb_csr
         cur[12]       = inj_q.core;
         cur[13]       = inj_q.double_bit;
         cur[22:16]    = inj_q.bit_pos;
-        wmask[0]      = 1'b1;
-        wmask[6:4]    = '1;
-        wmask[9:8]    = '1;
-        wmask[13:12]  = '1;
-        wmask[22:16]  = '1;
       end
       default: begin
         cur = '0;
@@ -395,21 +390,87 @@ module eb_csr
     end
   end
 
-  assign next = ((cur & ~bytes) | (apb_req_i.pwdata & bytes)) & wmask;
+  // a byte whose strobe is low keeps the old value of the field
+  function automatic word_t merge(word_t old, word_t wdata, word_t keep);
+    return (old & ~keep) | (wdata & keep);
+  endfunction
 
+
+  // a stored pair number is always valid, so only written bytes can hold a bad one
   always_comb begin
     bad_value = 1'b0;
     if (kind == RegIrqRoute) begin
-      bad_value = 32'(next[IrqPairLsb+:2]) >= NumPairs;
+      bad_value = apb_req_i.pstrb[1] && (32'(apb_req_i.pwdata[IrqPairLsb+:2]) >= NumPairs);
     end else if (kind == RegInject) begin
-      bad_value = 32'(next[9:8]) >= NumPairs;
+      bad_value = apb_req_i.pstrb[1] && (32'(apb_req_i.pwdata[9:8]) >= NumPairs);
     end
+  end
+
+  // locked fields that the write would change, found for every register in parallel so that
+  // the address selects only the result
+  function automatic logic differs(word_t value, word_t wdata, word_t keep, word_t field);
+    return ((value ^ wdata) & keep & field) != '0;
+  endfunction
+
+  logic [  NumPairs-1:0] chg_ctrl;
+  logic [  NumPairs-1:0] chg_weight;
+  logic [  NumPairs-1:0] chg_credits;
+  logic [  NumPairs-1:0] chg_line;
+  logic [  NumPairs-1:0] chg_borrow;
+  logic [NumRegions-1:0] chg_base;
+  logic [NumRegions-1:0] chg_limit;
+  logic [NumRegions-1:0] chg_allow;
+  logic [NumRegions-1:0] chg_attr;
+  logic                  chg_pair;
+  logic                  chg_region;
+  logic                  lock_change;
+
+  always_comb begin
+    word_t wdata;
+    wdata = apb_req_i.pwdata;
+    for (int p = 0; p < NumPairs; p++) begin
+      chg_ctrl[p]    = differs(word_t'(domain_q[p]) << 4, wdata, bytes, 32'hf0);
+      chg_weight[p]  = differs(word_t'(weight_q[p]), wdata, bytes, word_t'({WeightW{1'b1}}));
+      chg_credits[p] = differs(word_t'(credits_q[p]), wdata, bytes, word_t'({CreditW{1'b1}}));
+      chg_line[p]    = differs(word_t'(line_limit_q[p]), wdata, bytes,
+                               word_t'({LineCntW{1'b1}}));
+      chg_borrow[p]  = differs(word_t'(borrow_limit_q[p]) | (word_t'(borrow_en_q[p]) << 16),
+                               wdata, bytes, word_t'({LineCntW{1'b1}}) | 32'h1_0000);
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      chg_base[r]  = differs(word_t'(fw_q[r].base), wdata, bytes, word_t'({PageW{1'b1}}));
+      chg_limit[r] = differs(word_t'(fw_q[r].limit), wdata, bytes, word_t'({PageW{1'b1}}));
+      chg_allow[r] = differs(word_t'(fw_q[r].allow), wdata, bytes, word_t'({NumDomains{1'b1}}));
+      chg_attr[r]  = differs({29'b0, fw_q[r].shared, fw_q[r].device, fw_q[r].en}, wdata, bytes,
+                             32'h7);
+    end
+
+    chg_pair = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_idx == pair_t'(p)) begin
+        unique case (kind)
+          RegPairCtrl:      chg_pair = chg_ctrl[p];
+          RegPairWeight:    chg_pair = chg_weight[p];
+          RegPairCredits:   chg_pair = chg_credits[p];
+          RegPairLineLimit: chg_pair = chg_line[p];
+          RegPairBorrow:    chg_pair = chg_borrow[p];
+          default:          chg_pair = 1'b0;
+        endcase
+      end
+    end
+    unique case (kind)
+      RegFwBase:  chg_region = chg_base[region_idx];
+      RegFwLimit: chg_region = chg_limit[region_idx];
+      RegFwAllow: chg_region = chg_allow[region_idx];
+      RegFwAttr:  chg_region = chg_attr[region_idx];
+      default:    chg_region = 1'b0;
+    endcase
+    lock_change = chg_pair || chg_region;
   end
 
   // the lock bit itself never errs, writing it as zero is ignored
   assign err = (kind == RegNone) ||
-               (apb_req_i.pwrite && (read_only || bad_value ||
-                                     (lock_q && (((next ^ cur) & lmask) != '0))));
+               (apb_req_i.pwrite && (read_only || bad_value || (lock_q && lock_change)));
 
   // an access phase whose setup fell in reset is taken as a late setup and answered a cycle later
   logic armed_q;
@@ -462,21 +523,23 @@ module eb_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ras_state_q <= RasIdle;
-      ras_req_q   <= '0;
     end else begin
-      ras_state_q     <= ras_state_d;
-      ras_req_q.valid <= 1'b0;
-      if (setup && kind == RegRas) begin
-        ras_req_q.valid <= 1'b1;
-        ras_req_q.write <= apb_req_i.pwrite;
-        ras_req_q.addr  <= apb_req_i.paddr[RegWinW-1:0];
-        ras_req_q.wdata <= apb_req_i.pwdata;
-        ras_req_q.strb  <= apb_req_i.pstrb;
-      end
+      ras_state_q <= ras_state_d;
     end
   end
 
-  assign ras_req_o = ras_req_q;
+  // the request leaves in the setup cycle, and eb_ras registers it to act in the first access
+  // cycle
+  always_comb begin
+    ras_req_o       = '0;
+    ras_req_o.valid = setup && (kind == RegRas);
+    if (ras_req_o.valid) begin
+      ras_req_o.write = apb_req_i.pwrite;
+      ras_req_o.addr  = apb_req_i.paddr[RegWinW-1:0];
+      ras_req_o.wdata = apb_req_i.pwdata;
+      ras_req_o.strb  = apb_req_i.pstrb;
+    end
+  end
 
   always_comb begin
     apb_rsp_o.pready  = rst_ni && armed_q && (ras_state_q != RasRequest);
@@ -486,6 +549,38 @@ module eb_csr
       apb_rsp_o.prdata  = ras_rsp_i.rdata;
       apb_rsp_o.pslverr = ras_rsp_i.err;
     end
+  end
+
+  // written values, each merged with the bytes of its own register rather than the read value
+
+  always_comb begin
+    word_t wdata;
+    wdata = apb_req_i.pwdata;
+    wr_lock = apb_req_i.pstrb[0] ? wdata[0] : lock_q;
+    for (int p = 0; p < NumPairs; p++) begin
+      wr_ctrl[p]     = merge((word_t'(domain_q[p]) << 4) | word_t'(enable_q[p]), wdata, bytes);
+      wr_budget[p]   = merge(word_t'(budget_q[p]), wdata, bytes);
+      wr_weight[p]   = merge(word_t'(weight_q[p]), wdata, bytes);
+      wr_credits[p]  = merge(word_t'(credits_q[p]), wdata, bytes);
+      wr_line[p]     = merge(word_t'(line_limit_q[p]), wdata, bytes);
+      wr_borrow[p]   = merge(word_t'(borrow_limit_q[p]) | (word_t'(borrow_en_q[p]) << 16), wdata,
+                             bytes);
+      wr_headroom[p] = merge(word_t'(headroom_q[p]), wdata, bytes);
+      wr_timeout[p]  = merge(word_t'(timeout_q[p]), wdata, bytes);
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      wr_base[r]  = merge(word_t'(fw_q[r].base), wdata, bytes);
+      wr_limit[r] = merge(word_t'(fw_q[r].limit), wdata, bytes);
+      wr_allow[r] = merge(word_t'(fw_q[r].allow), wdata, bytes);
+      wr_attr[r]  = merge({29'b0, fw_q[r].shared, fw_q[r].device, fw_q[r].en}, wdata, bytes);
+    end
+    for (int i = 0; i < NumIrqs; i++) begin
+      wr_route[i] = merge((word_t'(irq_q[i].pair) << IrqPairLsb) | word_t'(irq_q[i].en), wdata,
+                          bytes);
+    end
+    wr_inject = merge((word_t'(inj_q.bit_pos) << 16) | (word_t'(inj_q.double_bit) << 13) |
+                      (word_t'(inj_q.core) << 12) | (word_t'(inj_q.pair) << 8) |
+                      (word_t'(inj_q.target) << 4) | word_t'(inj_q.arm), wdata, bytes);
   end
 
   // configuration registers
@@ -515,37 +610,37 @@ module eb_csr
       fence_clear_q <= '0;
       if (write_en) begin
         if (kind == RegLock) begin
-          lock_q <= lock_q || next[0];
+          lock_q <= lock_q || wr_lock;
         end
         for (int p = 0; p < NumPairs; p++) begin
           if (pair_idx == pair_t'(p)) begin
             unique case (kind)
               RegPairCtrl: begin
-                enable_q[p]      <= next[0];
-                fence_clear_q[p] <= next[1];
-                domain_q[p]      <= next[7:4];
+                enable_q[p]      <= wr_ctrl[p][0];
+                fence_clear_q[p] <= wr_ctrl[p][1];
+                domain_q[p]      <= wr_ctrl[p][7:4];
               end
               RegPairBudget: begin
-                budget_q[p] <= next[BudgetW-1:0];
+                budget_q[p] <= wr_budget[p][BudgetW-1:0];
               end
               RegPairWeight: begin
-                weight_q[p] <= next[WeightW-1:0];
+                weight_q[p] <= wr_weight[p][WeightW-1:0];
               end
               RegPairCredits: begin
-                credits_q[p] <= next[CreditW-1:0];
+                credits_q[p] <= wr_credits[p][CreditW-1:0];
               end
               RegPairLineLimit: begin
-                line_limit_q[p] <= next[LineCntW-1:0];
+                line_limit_q[p] <= wr_line[p][LineCntW-1:0];
               end
               RegPairBorrow: begin
-                borrow_limit_q[p] <= next[LineCntW-1:0];
-                borrow_en_q[p]    <= next[16];
+                borrow_limit_q[p] <= wr_borrow[p][LineCntW-1:0];
+                borrow_en_q[p]    <= wr_borrow[p][16];
               end
               RegPairHeadroom: begin
-                headroom_q[p] <= next[HeadroomW-1:0];
+                headroom_q[p] <= wr_headroom[p][HeadroomW-1:0];
               end
               RegPairTimeout: begin
-                timeout_q[p] <= next[TimeoutW-1:0];
+                timeout_q[p] <= wr_timeout[p][TimeoutW-1:0];
               end
               default: begin
               end
@@ -563,22 +658,42 @@ module eb_csr
     end else if (write_en) begin
       unique case (kind)
         RegFwBase: begin
-          fw_q[region_idx].base <= next[PageW-1:0];
+          for (int r = 0; r < NumRegions; r++) begin
+            if (region_idx == RegionIdxW'(r)) begin
+              fw_q[r].base <= wr_base[r][PageW-1:0];
+            end
+          end
         end
         RegFwLimit: begin
-          fw_q[region_idx].limit <= next[PageW-1:0];
+          for (int r = 0; r < NumRegions; r++) begin
+            if (region_idx == RegionIdxW'(r)) begin
+              fw_q[r].limit <= wr_limit[r][PageW-1:0];
+            end
+          end
         end
         RegFwAllow: begin
-          fw_q[region_idx].allow <= next[NumDomains-1:0];
+          for (int r = 0; r < NumRegions; r++) begin
+            if (region_idx == RegionIdxW'(r)) begin
+              fw_q[r].allow <= wr_allow[r][NumDomains-1:0];
+            end
+          end
         end
         RegFwAttr: begin
-          fw_q[region_idx].en     <= next[0];
-          fw_q[region_idx].device <= next[1];
-          fw_q[region_idx].shared <= next[2];
+          for (int r = 0; r < NumRegions; r++) begin
+            if (region_idx == RegionIdxW'(r)) begin
+              fw_q[r].en     <= wr_attr[r][0];
+              fw_q[r].device <= wr_attr[r][1];
+              fw_q[r].shared <= wr_attr[r][2];
+            end
+          end
         end
         RegIrqRoute: begin
-          irq_q[irq_idx].en   <= next[0];
-          irq_q[irq_idx].pair <= next[IrqPairLsb+:PairW];
+          for (int i = 0; i < NumIrqs; i++) begin
+            if (irq_idx == IrqIdW'(i)) begin
+              irq_q[i].en   <= wr_route[i][0];
+              irq_q[i].pair <= wr_route[i][IrqPairLsb+:PairW];
+            end
+          end
         end
         default: begin
         end
@@ -591,37 +706,65 @@ module eb_csr
     if (!rst_ni) begin
       inj_q <= '0;
     end else if (write_en && kind == RegInject) begin
-      inj_q.arm        <= next[0];
-      inj_q.target     <= inj_target_e'(next[6:4]);
-      inj_q.pair       <= next[8+:PairW];
-      inj_q.core       <= next[12];
-      inj_q.double_bit <= next[13];
-      inj_q.bit_pos    <= next[22:16];
+      inj_q.arm        <= wr_inject[0];
+      inj_q.target     <= inj_target_e'(wr_inject[6:4]);
+      inj_q.pair       <= wr_inject[8+:PairW];
+      inj_q.core       <= wr_inject[12];
+      inj_q.double_bit <= wr_inject[13];
+      inj_q.bit_pos    <= wr_inject[22:16];
     end else if (inj_done_i) begin
       inj_q.arm <= 1'b0;
     end
   end
 
-  // event counters, the drained carry is registered into the high word
+  // event counters; the low byte takes the event, and its carry reaches the bits above in the
+  // next cycle, so no carry runs from an input through a whole word. A read adds the carry
+  // still on its way
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      commits_now[p] = {commits_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(commits_c_q[p]),
+                        commits_q[p][LowW-1:0]};
+      rollbacks_now[p] = {rollbacks_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(rollbacks_c_q[p]),
+                          rollbacks_q[p][LowW-1:0]};
+      drained_lo_now[p] = {drained_lo_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(drained_c_q[p]),
+                           drained_lo_q[p][LowW-1:0]};
+      drained_hi_carry[p] = drained_carry_q[p] ||
+                            (drained_c_q[p] && (&drained_lo_q[p][StatCntW-1:LowW]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commits_q       <= '0;
       rollbacks_q     <= '0;
       drained_lo_q    <= '0;
       drained_hi_q    <= '0;
+      commits_c_q     <= '0;
+      rollbacks_c_q   <= '0;
+      drained_c_q     <= '0;
       drained_carry_q <= '0;
       drained_latch_q <= '0;
     end else begin
       for (int p = 0; p < NumPairs; p++) begin
-        commits_q[p] <= commits_q[p] + StatCntW'(pair_stat_i[p].commit);
-        rollbacks_q[p] <= rollbacks_q[p] + StatCntW'(pair_stat_i[p].rollback);
-        {drained_carry_q[p], drained_lo_q[p]} <=
-            (StatCntW + 1)'(drained_lo_q[p]) + (StatCntW + 1)'(pair_stat_i[p].drained);
+        {commits_c_q[p], commits_q[p][LowW-1:0]} <=
+            (LowW + 1)'(commits_q[p][LowW-1:0]) + (LowW + 1)'(pair_stat_i[p].commit);
+        commits_q[p][StatCntW-1:LowW] <=
+            commits_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(commits_c_q[p]);
+        {rollbacks_c_q[p], rollbacks_q[p][LowW-1:0]} <=
+            (LowW + 1)'(rollbacks_q[p][LowW-1:0]) + (LowW + 1)'(pair_stat_i[p].rollback);
+        rollbacks_q[p][StatCntW-1:LowW] <=
+            rollbacks_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(rollbacks_c_q[p]);
+        {drained_c_q[p], drained_lo_q[p][LowW-1:0]} <=
+            (LowW + 1)'(drained_lo_q[p][LowW-1:0]) + (LowW + 1)'(pair_stat_i[p].drained);
+        drained_lo_q[p][StatCntW-1:LowW] <=
+            drained_lo_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(drained_c_q[p]);
+        drained_carry_q[p] <= drained_c_q[p] && (&drained_lo_q[p][StatCntW-1:LowW]);
         drained_hi_q[p] <= drained_hi_q[p] + StatCntW'(drained_carry_q[p]);
       end
       for (int p = 0; p < NumPairs; p++) begin
         if (access && lo_read_q && (lo_pair_q == pair_t'(p))) begin
-          drained_latch_q[p] <= hi_snap_q;
+          drained_latch_q[p] <= hi_snap_q + StatCntW'(hi_carry_q);
         end
       end
     end
@@ -634,10 +777,12 @@ module eb_csr
       lo_read_q <= 1'b0;
       lo_pair_q <= '0;
       hi_snap_q <= '0;
+      hi_carry_q <= 1'b0;
     end else if (setup) begin
       lo_read_q <= !apb_req_i.pwrite && (kind == RegPairDrainedLo);
       lo_pair_q <= pair_idx;
       hi_snap_q <= sel_drained_hi;
+      hi_carry_q <= sel_hi_carry;
     end
   end
 
@@ -671,7 +816,7 @@ module eb_csr
   `EB_ASSERT(lock_sticky, lock_q |=> lock_q)
   `EB_ASSERT(fence_clear_pulse, fence_clear_q != '0 |=> fence_clear_q == '0 || !$stable
                                 (fence_clear_q))
-  `EB_ASSERT(ras_request_in_access, ras_req_o.valid |-> apb_req_i.psel && apb_req_i.penable)
+  `EB_ASSERT(ras_request_in_setup, ras_req_o.valid |=> apb_req_i.psel && apb_req_i.penable)
   `EB_ASSERT_KNOWN(pready_known, apb_rsp_o.pready)
 
 endmodule

@@ -136,6 +136,7 @@ module eb_irq
   logic [ BitPosW-1:0] inj_pos;
   logic [ BitPosW-1:0] inj_pos_next;
   logic [    LogW-1:0] inj_mask;
+  logic                inj_double;
   logic                inj_armed;
   logic                inj_used_q;
   logic                inj_done_q;
@@ -148,6 +149,10 @@ module eb_irq
       inj_mask[b] = (inj_pos == BitPosW'(b)) || (inj_i.double_bit && (inj_pos_next == BitPosW'(b)));
     end
   end
+
+  // two flips land in one word unless they straddle the end of the count or the id word
+  assign inj_double = inj_i.double_bit && (inj_pos != BitPosW'(EccCodeW - 1))
+      && (inj_pos != BitPosW'(LogW - 1));
 
   assign inj_armed = inj_i.arm && (inj_i.target == InjIrqLog) && !inj_used_q;
 
@@ -190,6 +195,7 @@ module eb_irq
         .limit_chk_i   (limit_i[2*p+1]),
         .inj_armed_i   (inj_armed && (inj_i.pair == pair_t'(p))),
         .inj_mask_i    (inj_mask),
+        .inj_double_i  (inj_double),
         .inj_hit_o     (inj_hit[p]),
         .err_o         (err[p]),
         .err_double_o  (err_double[p]),

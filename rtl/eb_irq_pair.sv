@@ -26,6 +26,7 @@ module eb_irq_pair
     // error injection into the next log write
     input  logic            inj_armed_i,
     input  logic [LogW-1:0] inj_mask_i,
+    input  logic            inj_double_i,
     output logic            inj_hit_o,
 
     // log ecc, reported and repaired when served
@@ -114,7 +115,13 @@ module eb_irq_pair
   assign err_double_o = ent_valid_q && (count_double || id_double);
   assign err_word_o = !(count_single || count_double) || (id_double && !count_double);
   assign err_syndrome_o = err_word_o ? id_syn : count_syn;
-  assign usable = ent_valid_q && !err_double_o;
+
+  // whether the entry can be used is registered, so that no decoder lies on the paths to the
+  // cores and the epoch unit; a new entry is unusable only when the injection put both of its
+  // flips into one word
+  logic usable_q, usable_d;
+
+  assign usable = usable_q;
 
   // delivery at the boundary of the oldest open epoch once a core stands at it; waiting for a
   // core there, rather than delivering at the close, covers a close that is lowered again by
@@ -145,8 +152,10 @@ module eb_irq_pair
   irq_id_t                id_wr;
   logic    [    LogW-1:0] wr_mask;
 
-  assign count_wr = deliver ? new_count : count_data;
-  assign id_wr = deliver ? cand_id_i : id_data[IrqIdW-1:0];
+  // a repair encodes the entry registered from the decoders in the last cycle, which holds the
+  // same corrected value and keeps the decoders and encoders apart
+  assign count_wr = deliver ? new_count : ent_count_q;
+  assign id_wr = deliver ? cand_id_i : ent_id_q;
   assign inj_hit_o = deliver && inj_armed_i;
   assign wr_mask = inj_hit_o ? inj_mask_i : '0;
 
@@ -241,6 +250,12 @@ module eb_irq_pair
       chk_seen_d = 1'b0;
       blocked_d = 1'b0;
     end
+
+    if (deliver) begin
+      usable_d = ent_valid_d && !(inj_hit_o && inj_double_i);
+    end else begin
+      usable_d = ent_valid_d && (serve_i || !err_double_o);
+    end
   end
 
   // pending interrupts close the open epoch, also while the log is full; the cycles after a
@@ -259,6 +274,7 @@ module eb_irq_pair
       blocked_q <= 1'b0;
       ent_count_q <= '0;
       ent_id_q <= '0;
+      usable_q <= 1'b0;
       irq_valid_q <= 1'b0;
       irq_id_q <= '0;
       irq_count_q <= '0;
@@ -277,8 +293,9 @@ module eb_irq_pair
       inside_q <= inside_d;
       chk_seen_q <= chk_seen_d;
       blocked_q <= blocked_d;
-      ent_count_q <= count_wr;
-      ent_id_q <= id_wr;
+      ent_count_q <= deliver ? new_count : count_data;
+      ent_id_q <= deliver ? cand_id_i : id_data[IrqIdW-1:0];
+      usable_q <= usable_d;
       irq_valid_q <= irq_valid_d;
       irq_id_q <= irq_id_d;
       irq_count_q <= irq_count_d;
@@ -315,6 +332,9 @@ module eb_irq_pair
   assign unused = ^{id_data[EccDataW-1:IrqIdW], id_enc[EccDataW-1:0], view_i.commit_epoch,
                     view_i.closed};
 
+  `EB_ASSERT(UsableMatchesDecode, usable_q == (ent_valid_q && !err_double_o))
+  `EB_ASSERT(RepairFromRegisters, serve_i && !err_double_o
+             |-> ent_count_q == count_data && ent_id_q == id_data[IrqIdW-1:0])
   `EB_ASSERT(DeliverOnce, irq_valid_q |-> !(owed_q && view_i.restart))
   `EB_ASSERT(AtOrAboveCounts,
              irq_valid_q |-> (irq_count_o >= retired_main_i) && (irq_count_o >= retired_chk_i))

@@ -35,9 +35,11 @@ module eb_ras
   localparam int unsigned SbufPort = PortsPerPair * NumPairs;
   localparam int unsigned CkptPort = SbufPort + 1;
   localparam int unsigned DrainPort = SbufPort + 2;
-  localparam int unsigned IrqPort = SbufPort + 3;
-  localparam int unsigned NumPorts = SbufPort + 4;
-  localparam int unsigned CorrW = $clog2(NumPorts + 1);
+  localparam int unsigned FwdPort = SbufPort + 3;
+  localparam int unsigned IrqPort = SbufPort + 4;
+  localparam int unsigned NumPorts = SbufPort + 5;
+  localparam int unsigned EvtCorrW = ErrCntW + 1;
+  localparam int unsigned CorrW = $clog2(NumPorts * (2 ** ErrCntW) + 1);
   localparam int unsigned DelayW = 16;
   localparam int unsigned RegIdxW = 3;
   localparam int unsigned CtrlSlot = RasNumSrc;
@@ -50,6 +52,7 @@ module eb_ras
   typedef logic [RasNumSrc-1:0] src_vec_t;
   typedef logic [ApbDataW-1:0] word_t;
   typedef logic [DelayW-1:0] delay_t;
+  typedef logic [CorrW-1:0] corr_t;
 
   // window registers of the unit
   typedef enum logic [RegIdxW-1:0] {
@@ -59,25 +62,37 @@ module eb_ras
     CtrlStatus = 3'd3
   } ctrl_reg_e;
 
-  // cycle counter, the stamp is the count of the cycle an event arrives
-  logic [RasStampW-1:0] cycle_q;
+  // cycle counter, the stamp is the count of the cycle an event arrives; the high half steps
+  // on a flag set the cycle before the low half is all ones, so that no carry runs through
+  // all 64 bits
+  localparam int unsigned HalfW = RasStampW / 2;
+
+  logic [    HalfW-1:0] cycle_lo_q;
+  logic [    HalfW-1:0] cycle_hi_q;
+  logic                 lo_full_q;
   logic [RasStampW-1:0] stamp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_q <= '0;
-      stamp_q <= '0;
+      cycle_lo_q <= '0;
+      cycle_hi_q <= '0;
+      lo_full_q  <= 1'b0;
+      stamp_q    <= '0;
     end else begin
-      cycle_q <= cycle_q + 1'b1;
-      stamp_q <= cycle_q;
+      cycle_lo_q <= cycle_lo_q + 1'b1;
+      cycle_hi_q <= cycle_hi_q + HalfW'(lo_full_q);
+      lo_full_q  <= cycle_lo_q == {{(HalfW - 1) {1'b1}}, 1'b0};
+      stamp_q    <= {cycle_hi_q, cycle_lo_q};
     end
   end
 
   // routing of every port to its source, severity and pair
-  port_vec_t                              ev_valid;
-  ras_evt_t  [NumPorts-1:0]               ev;
-  src_vec_t  [NumPorts-1:0]               ev_src;
-  logic      [NumPorts-1:0][NumPairs-1:0] ev_pair;
+  port_vec_t                                ev_valid;
+  port_vec_t                                ev_multi;
+  ras_evt_t  [NumPorts-1:0]                 ev;
+  src_vec_t  [NumPorts-1:0]                 ev_src;
+  logic      [NumPorts-1:0][  NumPairs-1:0] ev_pair;
+  logic      [NumPorts-1:0][  EvtCorrW-1:0] ev_corr;
 
   function automatic src_vec_t src_hot(int unsigned src);
     src_vec_t hot;
@@ -110,6 +125,7 @@ module eb_ras
     raw[SbufPort]  = sbuf_ecc_i;
     raw[CkptPort]  = ckpt_ecc_i;
     raw[DrainPort] = drain_err_i;
+    raw[FwdPort]   = fwd_err_i;
     raw[IrqPort]   = irq_ecc_i;
   end
 
@@ -180,8 +196,9 @@ module eb_ras
     ev[CkptPort].sev = ckpt_ecc_i.corrected ? SevCorrected : SevFatal;
     ev_pair[CkptPort] = pair_hot(ckpt_ecc_i.pair);
 
-    // drain responses and the firewall at issue
+    // drain responses and the firewall at issue, manager errors of reads
     ev_pair[DrainPort] = pair_hot(drain_err_i.pair);
+    ev_pair[FwdPort] = pair_hot(fwd_err_i.pair);
 
     // interrupt log words
     ev[IrqPort].sev = irq_ecc_i.corrected ? SevCorrected : SevFatal;
@@ -197,18 +214,28 @@ module eb_ras
         ev_src[DrainPort] =
             src_hot(src + ((drain_err_i.kind == ErrMgrResp) ? RasSrcMgr : RasSrcFirewall));
       end
+      if (fwd_err_i.pair == pair_t'(p)) begin
+        ev_src[FwdPort] = src_hot(src + RasSrcMgr);
+      end
       if (irq_ecc_i.pair == pair_t'(p)) begin
         ev_src[IrqPort] = src_hot(src + RasSrcIoLog);
       end
     end
+
+    // a report stands for more than one error when its unit saw several, and every corrected
+    // one among them is counted
+    for (int i = 0; i < NumPorts; i++) begin
+      ev_multi[i] = raw[i].multi || (raw[i].corr_extra != '0);
+      ev_corr[i]  = EvtCorrW'(ev[i].sev == SevCorrected) + EvtCorrW'(raw[i].corr_extra);
+    end
   end
 
-  // the checkpoint kind is fixed, a drain error is never corrected, and per-pair ports carry
-  // their own pair
+  // the checkpoint kind is fixed, drain and fwd errors are never corrected, and per-pair ports
+  // carry their own pair
   logic unused_fields;
 
   always_comb begin
-    unused_fields = ^{ckpt_ecc_i.kind, drain_err_i.corrected, fwd_err_i};
+    unused_fields = ^{ckpt_ecc_i.kind, drain_err_i.corrected, fwd_err_i.corrected};
     for (int p = 0; p < NumPairs; p++) begin
       unused_fields ^= ^{main_err_i[p].pair, main_err_i[p].corrected, chk_err_i[p].pair,
                          chk_err_i[p].corrected, mismatch_i[p].pair, mismatch_i[p].corrected,
@@ -217,38 +244,11 @@ module eb_ras
     end
   end
 
-  // events are taken into registers first, detection timing counts from here
-  port_vec_t                              in_valid_q;
-  ras_evt_t  [NumPorts-1:0]               in_evt_q;
-  src_vec_t  [NumPorts-1:0]               in_src_q;
-  logic      [NumPorts-1:0][NumPairs-1:0] in_pair_q;
-  logic      [NumPairs-1:0]               in_fatal_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_valid_q <= '0;
-      in_evt_q   <= '0;
-      in_src_q   <= '0;
-      in_pair_q  <= '0;
-      in_fatal_q <= '0;
-    end else begin
-      in_valid_q <= ev_valid;
-      in_fatal_q <= fatal_i;
-      for (int i = 0; i < NumPorts; i++) begin
-        in_src_q[i]  <= ev_valid[i] ? ev_src[i] : '0;
-        in_pair_q[i] <= ev_valid[i] ? ev_pair[i] : '0;
-        if (ev_valid[i]) begin
-          in_evt_q[i] <= ev[i];
-        end
-      end
-    end
-  end
-
-  // per source: the lowest port wins the record, corrected errors are all counted
-  src_vec_t                            src_hit;
-  src_vec_t                            src_multi;
-  ras_evt_t [RasNumSrc-1:0]            src_evt;
-  logic     [RasNumSrc-1:0][CorrW-1:0] src_corr;
+  // per source: the lowest port wins the record, every error of the cycle is counted
+  src_vec_t                 src_hit;
+  src_vec_t                 src_multi;
+  ras_evt_t [RasNumSrc-1:0] src_evt;
+  corr_t    [RasNumSrc-1:0] src_corr;
 
   always_comb begin
     src_hit   = '0;
@@ -257,16 +257,15 @@ module eb_ras
     src_corr  = '0;
     for (int s = 0; s < RasNumSrc; s++) begin
       for (int i = 0; i < NumPorts; i++) begin
-        if (in_src_q[i][s]) begin
+        if (ev_valid[i] && ev_src[i][s]) begin
           if (src_hit[s]) begin
             src_multi[s] = 1'b1;
           end else begin
             src_hit[s] = 1'b1;
-            src_evt[s] = in_evt_q[i];
+            src_evt[s] = ev[i];
           end
-          if (in_evt_q[i].sev == SevCorrected) begin
-            src_corr[s] = src_corr[s] + 1'b1;
-          end
+          src_multi[s] = src_multi[s] || ev_multi[i];
+          src_corr[s]  = src_corr[s] + CorrW'(ev_corr[i]);
         end
       end
     end
@@ -278,16 +277,122 @@ module eb_ras
 
   always_comb begin
     uncorr = '0;
-    fatal  = in_fatal_q;
+    fatal  = fatal_i;
     for (int i = 0; i < NumPorts; i++) begin
-      if (in_valid_q[i] && (in_evt_q[i].sev != SevCorrected)) begin
-        uncorr = uncorr | in_pair_q[i];
+      if (ev_valid[i] && (ev[i].sev != SevCorrected)) begin
+        uncorr = uncorr | ev_pair[i];
       end
-      if (in_valid_q[i] && (in_evt_q[i].sev == SevFatal)) begin
-        fatal = fatal | in_pair_q[i];
+      if (ev_valid[i] && (ev[i].sev == SevFatal)) begin
+        fatal = fatal | ev_pair[i];
       end
     end
     uncorr = uncorr | fatal;
+  end
+
+  // events are taken into registers first, detection timing counts from here
+  src_vec_t                 hit_q;
+  src_vec_t                 multi_q;
+  ras_evt_t [RasNumSrc-1:0] evt_q;
+  corr_t    [RasNumSrc-1:0] corr_q;
+  logic     [ NumPairs-1:0] uncorr_q;
+  logic     [ NumPairs-1:0] fatal_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q    <= '0;
+      multi_q  <= '0;
+      evt_q    <= '0;
+      corr_q   <= '0;
+      uncorr_q <= '0;
+      fatal_q  <= '0;
+    end else begin
+      hit_q    <= src_hit;
+      multi_q  <= src_multi;
+      corr_q   <= src_corr;
+      uncorr_q <= uncorr;
+      fatal_q  <= fatal;
+      for (int s = 0; s < RasNumSrc; s++) begin
+        if (src_hit[s]) begin
+          evt_q[s] <= src_evt[s];
+        end
+      end
+    end
+  end
+
+  // window requests come in the setup cycle, are checked there and act in the next cycle; the
+  // unit's registers cannot change between the two, since the next request is two cycles away
+  logic     [RasSrcW-1:0] in_slot;
+  ras_reg_e               in_reg;
+  logic                   in_rec_slot;
+  logic                   in_ctrl_slot;
+  logic                   in_read_only;
+  logic                   in_err;
+  src_vec_t               in_sel;
+
+  assign in_slot = req_i.addr[RegWinW-1:RegWinW-RasSrcW];
+  assign in_reg = ras_reg_e'(req_i.addr[RegIdxW+1:2]);
+  assign in_rec_slot = 32'(in_slot) < RasNumSrc;
+  assign in_ctrl_slot = 32'(in_slot) == CtrlSlot;
+
+  // a stored interrupt pair is always valid, so only a written byte can hold a bad one
+  always_comb begin
+    in_read_only = 1'b0;
+    in_err       = 1'b0;
+    if (req_i.addr[1:0] != 2'b00) begin
+      in_err = 1'b1;
+    end else if (in_rec_slot) begin
+      in_read_only = ((32'(in_slot) < RasSrcPerPair * NumPairs) || (32'(in_slot) >= RasSrcSbuf))
+          && (in_reg inside {RecAddrLo, RecAddrHi, RecSyndrome, RecTimeLo, RecTimeHi});
+      in_err = req_i.write && in_read_only;
+    end else if (in_ctrl_slot) begin
+      unique case (ctrl_reg_e'(in_reg))
+        CtrlRas:    in_err = req_i.write && req_i.strb[0] && (32'(req_i.wdata[1:0]) >= NumPairs);
+        CtrlEscal:  in_err = 1'b0;
+        CtrlAck:    in_err = 1'b0;
+        CtrlStatus: in_err = req_i.write;
+        default:    in_err = 1'b1;
+      endcase
+    end else begin
+      in_err = 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < RasNumSrc; s++) begin : g_in_sel
+    assign in_sel[s] = req_i.valid && !in_err && (32'(in_slot) == s);
+  end
+
+  regwin_req_t req_q;
+  logic        win_err;
+  src_vec_t    rec_sel;
+  logic        wr_status_q;
+  logic        wr_count_q;
+  logic        wr_bucket_q;
+  logic        rd_time_lo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q        <= '0;
+      win_err      <= 1'b0;
+      rec_sel      <= '0;
+      wr_status_q  <= 1'b0;
+      wr_count_q   <= 1'b0;
+      wr_bucket_q  <= 1'b0;
+      rd_time_lo_q <= 1'b0;
+    end else begin
+      req_q.valid <= req_i.valid;
+      rec_sel     <= in_sel;
+      if (req_i.valid) begin
+        req_q.write  <= req_i.write;
+        req_q.addr   <= req_i.addr;
+        req_q.wdata  <= req_i.wdata;
+        req_q.strb   <= req_i.strb;
+        win_err      <= in_err;
+        wr_status_q  <= req_i.write && (in_reg == RecStatus);
+        wr_count_q   <= req_i.write && (in_reg == RecCount);
+        wr_bucket_q  <= req_i.write && (in_reg == RecBucket);
+        rd_time_lo_q <= !req_i.write && (in_reg == RecTimeLo);
+      end
+    end
   end
 
   // window decode
@@ -295,25 +400,19 @@ module eb_ras
   ras_reg_e                 reg_idx;
   word_t                    wmask;
   logic                     rec_slot;
-  logic                     rec_exists;
   logic                     ctrl_slot;
-  logic                     read_only;
-  logic                     win_err;
   logic                     win_write;
-  src_vec_t                 rec_sel;
   word_t    [RasNumSrc-1:0] rec_rdata;
   src_vec_t                 rec_irq;
 
-  assign slot = req_i.addr[RegWinW-1:RegWinW-RasSrcW];
-  assign reg_idx = ras_reg_e'(req_i.addr[RegIdxW+1:2]);
+  assign slot = req_q.addr[RegWinW-1:RegWinW-RasSrcW];
+  assign reg_idx = ras_reg_e'(req_q.addr[RegIdxW+1:2]);
   assign rec_slot = 32'(slot) < RasNumSrc;
-  assign rec_exists = rec_slot && ((32'(slot) < RasSrcPerPair * NumPairs) ||
-                                   (32'(slot) >= RasSrcSbuf));
   assign ctrl_slot = 32'(slot) == CtrlSlot;
 
   always_comb begin
     for (int b = 0; b < ApbDataW / 8; b++) begin
-      wmask[8*b+:8] = {8{req_i.strb[b]}};
+      wmask[8*b+:8] = {8{req_q.strb[b]}};
     end
   end
 
@@ -329,7 +428,6 @@ module eb_ras
   logic                  irq_q;
   word_t                 ctrl_cur;
   word_t                 ctrl_next;
-  logic                  ctrl_bad;
   logic   [NumPairs-1:0] ack;
 
   always_comb begin
@@ -352,37 +450,14 @@ module eb_ras
     endcase
   end
 
-  assign ctrl_next = (ctrl_cur & ~wmask) | (req_i.wdata & wmask);
-  assign ctrl_bad  = (ctrl_reg_e'(reg_idx) == CtrlRas) && (32'(ctrl_next[1:0]) >= NumPairs);
+  assign ctrl_next = (ctrl_cur & ~wmask) | (req_q.wdata & wmask);
 
-  always_comb begin
-    read_only = 1'b0;
-    win_err   = 1'b0;
-    if (req_i.addr[1:0] != 2'b00) begin
-      win_err = 1'b1;
-    end else if (rec_slot) begin
-      read_only = rec_exists && (reg_idx inside {RecAddrLo, RecAddrHi, RecSyndrome, RecTimeLo,
-                                                  RecTimeHi});
-      win_err = req_i.write && read_only;
-    end else if (ctrl_slot) begin
-      unique case (ctrl_reg_e'(reg_idx))
-        CtrlRas:    win_err = req_i.write && ctrl_bad;
-        CtrlEscal:  win_err = 1'b0;
-        CtrlAck:    win_err = 1'b0;
-        CtrlStatus: win_err = req_i.write;
-        default:    win_err = 1'b1;
-      endcase
-    end else begin
-      win_err = 1'b1;
-    end
-  end
-
-  assign win_write = req_i.valid && req_i.write && !win_err;
+  assign win_write = req_q.valid && req_q.write && !win_err;
 
   always_comb begin
     ack = '0;
     if (win_write && ctrl_slot && (ctrl_reg_e'(reg_idx) == CtrlAck)) begin
-      ack = NumPairs'(req_i.wdata[AckW-1:0] & wmask[AckW-1:0]);
+      ack = NumPairs'(req_q.wdata[AckW-1:0] & wmask[AckW-1:0]);
     end
   end
 
@@ -406,22 +481,23 @@ module eb_ras
   // records
   for (genvar s = 0; s < RasNumSrc; s++) begin : g_src
     if ((s < RasSrcPerPair * NumPairs) || (s >= RasSrcSbuf)) begin : g_rec
-      assign rec_sel[s] = req_i.valid && !win_err && (32'(slot) == s);
-
       eb_ras_rec #(
           .CorrW(CorrW)
       ) u_rec (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .hit_i  (src_hit[s]),
-          .multi_i(src_multi[s]),
-          .evt_i  (src_evt[s]),
-          .corr_i (src_corr[s]),
+          .hit_i  (hit_q[s]),
+          .multi_i(multi_q[s]),
+          .evt_i  (evt_q[s]),
+          .corr_i (corr_q[s]),
           .stamp_i(stamp_q),
           .sel_i  (rec_sel[s]),
-          .write_i(req_i.write),
+          .wr_status_i (wr_status_q),
+          .wr_count_i  (wr_count_q),
+          .wr_bucket_i (wr_bucket_q),
+          .rd_time_lo_i(rd_time_lo_q),
           .reg_i  (reg_idx),
-          .wdata_i(req_i.wdata),
+          .wdata_i(req_q.wdata),
           .wmask_i(wmask),
           .rdata_o(rec_rdata[s]),
           .irq_o  (rec_irq[s])
@@ -429,8 +505,7 @@ module eb_ras
     end else begin : g_absent
       logic unused_src;
 
-      assign unused_src   = ^{src_hit[s], src_multi[s], src_evt[s], src_corr[s], rec_sel[s]};
-      assign rec_sel[s]   = 1'b0;
+      assign unused_src   = ^{hit_q[s], multi_q[s], evt_q[s], corr_q[s], rec_sel[s]};
       assign rec_rdata[s] = '0;
       assign rec_irq[s]   = 1'b0;
     end
@@ -473,7 +548,7 @@ module eb_ras
       end
 
       // a new error after the acknowledge starts again
-      if (uncorr[p] && !pend_d[p]) begin
+      if (uncorr_q[p] && !pend_d[p]) begin
         pend_d[p]    = 1'b1;
         esc_cnt_d[p] = '0;
         if (nmi_delay_q == '0) begin
@@ -485,7 +560,7 @@ module eb_ras
       end
 
       // fatal errors skip both delays
-      if (fatal[p]) begin
+      if (fatal_q[p]) begin
         pend_d[p] = 1'b1;
         nmi_d[p]  = 1'b1;
         fault_d   = 1'b1;
@@ -505,7 +580,7 @@ module eb_ras
       nmi_q     <= nmi_d;
       esc_cnt_q <= esc_cnt_d;
       fault_q   <= fault_d;
-      irq_q     <= irq_en_q && ((uncorr != '0) || (rec_irq != '0));
+      irq_q     <= irq_en_q && ((uncorr_q != '0) || (rec_irq != '0));
     end
   end
 
@@ -530,10 +605,10 @@ module eb_ras
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_q <= '0;
-    end else if (req_i.valid) begin
+    end else if (req_q.valid) begin
       rsp_q.err   <= win_err;
       rsp_q.rdata <= '0;
-      if (!req_i.write && !win_err) begin
+      if (!req_q.write && !win_err) begin
         rsp_q.rdata <= rec_slot ? rec_word : ctrl_cur;
       end
     end
@@ -542,9 +617,11 @@ module eb_ras
   assign rsp_o = rsp_q;
 
   `EB_ASSERT(FaultSticky, fault_q |=> fault_q)
+  `EB_ASSERT(LowFullFlag, lo_full_q == (cycle_lo_q == '1))
   `EB_ASSERT(NmiPending, nmi_q != '0 |-> (nmi_q & ~pend_q) == '0)
   `EB_ASSERT(IrqPulseEnabled, irq_q |-> $past(irq_en_q))
-  `EB_ASSERT(FatalNmiNext, fatal != '0 |=> (nmi_q & $past(fatal)) == $past(fatal) && fault_q)
+  `EB_ASSERT(FatalNmiNext,
+             fatal_q != '0 |=> (nmi_q & $past(fatal_q)) == $past(fatal_q) && fault_q)
   `EB_ASSERT_KNOWN(NmiKnown, nmi_o)
   `EB_ASSERT_KNOWN(FaultKnown, fault_no)
   `EB_ASSERT_KNOWN(IrqKnown, ras_irq_o)
@@ -557,8 +634,8 @@ module eb_ras
   end
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_port_chk
-    `EB_ASSERT(OneSource, $onehot0(in_src_q[i]))
-    `EB_ASSERT(RoutedWhenValid, in_valid_q[i] |-> $onehot(in_src_q[i]) || (i >= CkptPort))
+    `EB_ASSERT(OneSource, $onehot0(ev_src[i]))
+    `EB_ASSERT(RoutedWhenValid, ev_valid[i] |-> $onehot(ev_src[i]) || (i >= CkptPort))
   end
 
 endmodule

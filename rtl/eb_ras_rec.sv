@@ -15,15 +15,19 @@ module eb_ras_rec
     input logic     [    CorrW-1:0] corr_i,
     input logic     [RasStampW-1:0] stamp_i,
 
-    // register access, the read value is that of reg_i
+    // register access, the read value is that of reg_i; the write and latch strobes are
+    // decoded ahead for every record and taken where sel_i is set
     input  logic                    sel_i,
-    input  logic                    write_i,
+    input  logic                    wr_status_i,
+    input  logic                    wr_count_i,
+    input  logic                    wr_bucket_i,
+    input  logic                    rd_time_lo_i,
     input  ras_reg_e                reg_i,
     input  logic     [ApbDataW-1:0] wdata_i,
     input  logic     [ApbDataW-1:0] wmask_i,
     output logic     [ApbDataW-1:0] rdata_o,
 
-    // count threshold or bucket limit reached
+    // count threshold or bucket limit reached, registered
     output logic irq_o
 );
 
@@ -61,6 +65,8 @@ module eb_ras_rec
   logic     [   TimerW-1:0] timer_q;
   logic     [   TimerW-1:0] timer_d;
   logic                     leak_now;
+  logic                     due_q;
+  logic                     due_d;
   logic                     count_irq;
   logic                     bucket_irq;
 
@@ -73,10 +79,10 @@ module eb_ras_rec
   logic     [ ApbDataW-1:0] bucket_word;
   logic     [          1:0] clear;
 
-  assign wr_status   = sel_i && write_i && (reg_i == RecStatus);
-  assign wr_count    = sel_i && write_i && (reg_i == RecCount);
-  assign wr_bucket   = sel_i && write_i && (reg_i == RecBucket);
-  assign rd_time_lo  = sel_i && !write_i && (reg_i == RecTimeLo);
+  assign wr_status   = sel_i && wr_status_i;
+  assign wr_count    = sel_i && wr_count_i;
+  assign wr_bucket   = sel_i && wr_bucket_i;
+  assign rd_time_lo  = sel_i && rd_time_lo_i;
   assign clear       = wr_status ? (wdata_i[1:0] & wmask_i[1:0]) : '0;
 
   assign count_word  = {threshold_q, count_q};
@@ -119,8 +125,7 @@ module eb_ras_rec
                (wdata_i[ApbDataW-1:CntW] & wmask_i[ApbDataW-1:CntW]);
     limit_d = wr_bucket ? next[CntW+:LimitW] : limit_q;
     leak_d = wr_bucket ? next[CntW+LimitW+:LeakW] : leak_q;
-    leak_now = (level_q != '0) && (leak_q != '0) &&
-               ((TimerW + 1)'(timer_q) + 1'b1 >= (TimerW + 1)'({leak_q, LeakStepW'(0)}));
+    leak_now = (level_q != '0) && (leak_q != '0) && due_q;
     sum = (CntW + 2)'(level_q) + (CntW + 2)'(corr_i) - (CntW + 2)'(leak_now);
     level_d = sum[CntW] ? '1 : sum[CntW-1:0];
     if (leak_now || (level_q == '0) || (leak_q == '0)) begin
@@ -128,11 +133,14 @@ module eb_ras_rec
     end else begin
       timer_d = timer_q + 1'b1;
     end
+    due_d = (TimerW + 1)'(timer_d) + 1'b1 >= (TimerW + 1)'({leak_d, LeakStepW'(0)});
     bucket_irq = (corr_i != '0) && (limit_d != '0) && (level_q < CntW'(limit_d)) &&
                  (level_d >= CntW'(limit_d));
   end
 
-  assign irq_o = count_irq || bucket_irq;
+  logic irq_q;
+
+  assign irq_o = irq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,6 +155,8 @@ module eb_ras_rec
       limit_q     <= '0;
       leak_q      <= '0;
       timer_q     <= '0;
+      due_q       <= 1'b1;
+      irq_q       <= 1'b0;
     end else begin
       valid_q     <= valid_d;
       overflow_q  <= overflow_d;
@@ -156,6 +166,8 @@ module eb_ras_rec
       limit_q     <= limit_d;
       leak_q      <= leak_d;
       timer_q     <= timer_d;
+      due_q       <= due_d;
+      irq_q       <= count_irq || bucket_irq;
       if (take) begin
         evt_q   <= evt_i;
         stamp_q <= stamp_i;
@@ -191,6 +203,8 @@ module eb_ras_rec
   `EB_ASSERT(RecordFrozen, valid_q && !hit_i && !wr_status |=> $stable(evt_q) && $stable(stamp_q))
   `EB_ASSERT(LevelMoves, level_q != '1 |=> (level_q <= $past(level_q) + CntW'($past(corr_i))))
   `EB_ASSERT(TimerIdleAtZero, level_q == '0 |-> timer_q == '0)
+  `EB_ASSERT(DueMatchesTimer,
+             due_q == ((TimerW + 1)'(timer_q) + 1'b1 >= (TimerW + 1)'({leak_q, LeakStepW'(0)})))
   `EB_ASSERT_KNOWN(IrqKnown, irq_o)
 
 endmodule

@@ -36,6 +36,7 @@ module tb_csr;
   logic                                      inj_done;
   regwin_req_t                               ras_req;
   regwin_rsp_t                               ras_rsp;
+  regwin_req_t                               ras_req_q;
   pair_stat_t  [NumPairs-1:0]                pair_stat;
   pair_stat_t  [NumPairs-1:0]                status;
   logic        [NumPairs-1:0]                ev_commit;
@@ -361,15 +362,17 @@ module tb_csr;
       end
       if (ras_req.valid) begin
         ras_reqs++;
-        if (!(apb_req.psel && apb_req.penable)) fail("ras request outside an access phase");
+        if (!(apb_req.psel && !apb_req.penable)) fail("ras request outside a setup phase");
         if (ras_req.addr != apb_req.paddr[RegWinW-1:0] || ras_req.write != apb_req.pwrite ||
             (apb_req.pwrite && (ras_req.wdata != apb_req.pwdata || ras_req.strb != apb_req.pstrb)))
           fail("ras request fields");
       end
     end
-    // ras model: answers the cycle after the request, errs unless the window is open
-    ras_rsp.err   <= !ras_open || ras_req.addr[2];
-    ras_rsp.rdata <= {22'h2a_5a5a, ras_req.addr};
+    // ras model: registers the request and answers in the cycle after that, errs unless the
+    // window is open
+    ras_req_q     <= ras_req;
+    ras_rsp.err   <= !ras_open || ras_req_q.addr[2];
+    ras_rsp.rdata <= {22'h2a_5a5a, ras_req_q.addr};
     if (events_on) begin
       for (int p = 0; p < NumPairs; p++) begin
         ev_commit[p]   <= ($urandom % 4) == 0;
@@ -466,6 +469,7 @@ module tb_csr;
     apb_req = '0;
     inj_done = 1'b0;
     ras_rsp = '0;
+    ras_req_q = '0;
     status = '0;
     ev_commit = '0;
     ev_rollback = '0;

@@ -4,11 +4,12 @@ module tb_ras;
   import eb_pkg::*;
 
   localparam int unsigned MaxCycles = 400000;
-  localparam int NumPorts = 6 * NumPairs + 4;
+  localparam int NumPorts = 6 * NumPairs + 5;
   localparam int SbufPort = 6 * NumPairs;
   localparam int CkptPort = SbufPort + 1;
   localparam int DrainPort = SbufPort + 2;
-  localparam int IrqPort = SbufPort + 3;
+  localparam int FwdPort = SbufPort + 3;
+  localparam int IrqPort = SbufPort + 4;
   localparam int CtrlSlot = 30;
   localparam int Corrected = 0;
   localparam int Uncorrected = 1;
@@ -32,6 +33,7 @@ module tb_ras;
   err_evt_t                   sbuf_ecc;
   err_evt_t                   ckpt_ecc;
   err_evt_t                   drain_err;
+  err_evt_t                   fwd_err;
   err_evt_t                   irq_ecc;
   logic        [NumPairs-1:0] fatal_in;
   logic        [NumPairs-1:0] nmi;
@@ -53,6 +55,7 @@ module tb_ras;
       .sbuf_ecc_i (sbuf_ecc),
       .ckpt_ecc_i (ckpt_ecc),
       .drain_err_i(drain_err),
+      .fwd_err_i  (fwd_err),
       .irq_ecc_i  (irq_ecc),
       .fatal_i    (fatal_in),
       .nmi_o      (nmi),
@@ -88,6 +91,8 @@ module tb_ras;
     int              kind;
     longint unsigned addr;
     int              syndrome;
+    bit              multi;
+    int              extra;
   } hit_t;
 
   rec_t                   rec           [      30];
@@ -105,6 +110,10 @@ module tb_ras;
   longint unsigned        nmi_since     [NumPairs];
   bit                     m_fault;
   bit                     m_irq;
+  bit                     limit_irq;
+
+  // the window registers a request and acts on it at the next edge
+  regwin_req_t            req_m;
 
   // expected answer of the request of the last cycle
   bit                     rsp_due;
@@ -153,6 +162,8 @@ module tb_ras;
     h.syndrome = int'(e.syndrome);
     h.kind     = int'(e.kind);
     h.sev      = Uncorrected;
+    h.multi    = e.multi || (e.corr_extra != 0);
+    h.extra    = int'(e.corr_extra);
     if (port < SbufPort) begin
       p = port / 6;
       h.pair = p;
@@ -195,6 +206,7 @@ module tb_ras;
           h.sev  = e.corrected ? Corrected : Fatal;
         end
         DrainPort: h.src = 7 * h.pair + ((e.kind == ErrMgrResp) ? 6 : 3);
+        FwdPort: h.src = 7 * h.pair + 6;
         default: begin
           h.src = 7 * h.pair + 5;
           h.sev = e.corrected ? Corrected : Fatal;
@@ -219,6 +231,7 @@ module tb_ras;
       SbufPort:  return sbuf_ecc;
       CkptPort:  return ckpt_ecc;
       DrainPort: return drain_err;
+      FwdPort:   return fwd_err;
       default:   return irq_ecc;
     endcase
   endfunction
@@ -288,7 +301,9 @@ module tb_ras;
     fault_delay = 256;
     m_fault = 0;
     m_irq = 0;
+    limit_irq = 0;
     rsp_due = 0;
+    req_m = '0;
   endfunction
 
   // one clock edge of the model: the request of this cycle, then the errors of the last one
@@ -310,6 +325,7 @@ module tb_ras;
     bit          rd_lo           [      30];
     logic [31:0] wval            [      30];
     bit          irq_now;
+    bit          irq_limit_now;
     bit          irq_en_old;
     int          nmi_delay_old;
     int          fault_delay_old;
@@ -333,23 +349,23 @@ module tb_ras;
 
     // register request
     rsp_due = 0;
-    if (req.valid) begin
-      slot     = int'(req.addr[9:5]);
-      r        = int'(req.addr[4:2]);
+    if (req_m.valid) begin
+      slot     = int'(req_m.addr[9:5]);
+      r        = int'(req_m.addr[4:2]);
       cur      = reg_value(slot, r);
-      mask     = byte_mask(req.strb);
-      merged   = (cur & ~mask) | (req.wdata & mask);
-      wr       = req.write;
-      err      = reg_error(slot, r, wr, merged, int'(req.addr));
+      mask     = byte_mask(req_m.strb);
+      merged   = (cur & ~mask) | (req_m.wdata & mask);
+      wr       = req_m.write;
+      err      = reg_error(slot, r, wr, merged, int'(req_m.addr));
       rsp_due  = 1;
       rsp_err  = err;
       rsp_data = (wr || err) ? '0 : cur;
-      rsp_addr = int'(req.addr);
+      rsp_addr = int'(req_m.addr);
       if (!err && slot < 30 && exists(slot)) begin
         if (!wr && r == 4) rd_lo[slot] = 1;
         if (wr && r == 0) begin
-          clr_valid[slot] = req.wdata[0] && mask[0];
-          clr_over[slot]  = req.wdata[1] && mask[1];
+          clr_valid[slot] = req_m.wdata[0] && mask[0];
+          clr_over[slot]  = req_m.wdata[1] && mask[1];
         end
         if (wr && r == 6) begin
           wr_count[slot] = 1;
@@ -370,14 +386,15 @@ module tb_ras;
             nmi_delay   = int'(merged[15:0]);
             fault_delay = int'(merged[31:16]);
           end
-          2: for (int p = 0; p < NumPairs; p++) ack[p] = req.wdata[p] && mask[p];
+          2: for (int p = 0; p < NumPairs; p++) ack[p] = req_m.wdata[p] && mask[p];
           default: ;
         endcase
       end
     end
 
-    // records
-    irq_now = 0;
+    // records; a threshold or limit reached raises the interrupt a cycle after the record
+    irq_now = limit_irq;
+    irq_limit_now = 0;
     for (int s = 0; s < 30; s++) begin
       int hits;
       int first;
@@ -393,8 +410,10 @@ module tb_ras;
       for (int i = 0; i < NumPorts; i++) begin
         if (prev[i].valid && prev[i].src == s) begin
           hits++;
+          if (prev[i].multi) hits++;
           if (first < 0) first = i;
           if (prev[i].sev == Corrected) ncorr++;
+          ncorr += prev[i].extra;
         end
       end
       if (rd_lo[s]) rec[s].hi_latch = rec[s].stamp[63:32];
@@ -423,7 +442,7 @@ module tb_ras;
       rec[s].count = (base + ncorr > 65535) ? 65535 : base + ncorr;
       if (ncorr > 0 && rec[s].threshold != 0 && base < rec[s].threshold &&
           rec[s].count >= rec[s].threshold)
-        irq_now = 1;
+        irq_limit_now = 1;
 
       // bucket
       old_level = rec[s].level;
@@ -439,7 +458,7 @@ module tb_ras;
       end
       rec[s].limit = new_limit;
       if (ncorr > 0 && new_limit != 0 && old_level < new_limit && rec[s].level >= new_limit)
-        irq_now = 1;
+        irq_limit_now = 1;
     end
 
     // escalation, with the times at which each step becomes visible
@@ -485,10 +504,12 @@ module tb_ras;
       end
     end
     m_irq = irq_en_old && irq_now;
+    limit_irq = irq_limit_now;
 
     // errors of this cycle reach the records at the next edge
     for (int i = 0; i < NumPorts; i++) prev[i] = route(i, port_evt(i));
     for (int p = 0; p < NumPairs; p++) prev_fatal[p] = fatal_in[p];
+    req_m = req;
     prev_stamp = cyc;
     cyc++;
   endfunction
@@ -556,6 +577,7 @@ module tb_ras;
 
   task automatic read(int addr, output logic [31:0] data);
     access (addr, 1'b0, '0);
+    @(negedge clk);
     data = rsp.rdata;
   endtask
 
@@ -621,11 +643,20 @@ module tb_ras;
           e.corrected = rnd(100) < corr_bias;
         end
         DrainPort: e.kind = (rnd(2) == 0) ? ErrMgrResp : ErrFirewall;
+        FwdPort: e.kind = ErrMgrResp;
         default: begin
           e.kind = ErrIoLogEcc;
           e.corrected = rnd(100) < corr_bias;
         end
       endcase
+    end
+
+    // further errors of the same unit and cycle
+    if (rnd(4) == 0) begin
+      e.multi = 1'b1;
+      if (port >= SbufPort ? (port == SbufPort || port == CkptPort) :
+                             (port % 6 == 3 || (port % 6 == 5 && e.kind == ErrIoLogEcc)))
+        e.corr_extra = ErrCntW'(rnd(2 ** ErrCntW));
     end
     return e;
   endfunction
@@ -643,6 +674,7 @@ module tb_ras;
     sbuf_ecc  <= '0;
     ckpt_ecc  <= '0;
     drain_err <= '0;
+    fwd_err   <= '0;
     irq_ecc   <= '0;
     fatal_in  <= '0;
     if (traffic) begin
@@ -666,6 +698,7 @@ module tb_ras;
               SbufPort:  sbuf_ecc <= e;
               CkptPort:  ckpt_ecc <= e;
               DrainPort: drain_err <= e;
+              FwdPort:   fwd_err <= e;
               default:   irq_ecc <= e;
             endcase
           end
@@ -699,6 +732,7 @@ module tb_ras;
         SbufPort:  sbuf_ecc = e;
         CkptPort:  ckpt_ecc = e;
         DrainPort: drain_err = e;
+        FwdPort:   fwd_err = e;
         default:   irq_ecc = e;
       endcase
     end
@@ -816,6 +850,14 @@ module tb_ras;
     foreach (ports[k]) if (ports[k] == 0) fail($sformatf("fatal kind %0d never drawn", k));
   endtask
 
+  function automatic void drive_ack(int p);
+    req.valid = 1'b1;
+    req.write = 1'b1;
+    req.addr  = RegWinW'('h3c8);
+    req.wdata = 32'(1) << p;
+    req.strb  = 4'h1;
+  endfunction
+
   // escalation with chosen delays, acknowledged or not
   task automatic test_escalation();
     for (int n = 0; n < 30; n++) begin
@@ -839,18 +881,14 @@ module tb_ras;
       @(negedge clk);
       rise = -1;
       fall = -1;
+
+      // the window acts on a request at the edge after it takes it, so the acknowledge of
+      // cycle ack_at is driven a cycle ahead
+      if (ack_at == 1) drive_ack(p);
       for (t = 1; t < nd + fd + 40; t++) begin
-        if (t == ack_at) begin
-          @(negedge clk);
-          req.valid = 1'b1;
-          req.write = 1'b1;
-          req.addr  = RegWinW'('h3c8);
-          req.wdata = 32'(1) << p;
-          req.strb  = 4'h1;
-        end else begin
-          @(negedge clk);
-          req = '0;
-        end
+        @(negedge clk);
+        if (t + 1 == ack_at) drive_ack(p);
+        else req = '0;
         if (nmi[p] && rise < 0) rise = t;
         if (!fault_n && fall < 0) fall = t;
       end
@@ -993,6 +1031,179 @@ module tb_ras;
     end
   endtask
 
+  // one report standing for several errors, and corrected reports of two units for one record
+  task automatic test_several();
+    logic [31:0] data;
+    int          kinds[4] = '{0, 0, 0, 0};
+    for (int n = 0; n < 48; n++) begin
+      int       p;
+      int       q;
+      int       s;
+      int       port;
+      int       second;
+      int       total;
+      int       pulses_before;
+      bit       corrected;
+      err_evt_t e;
+      err_evt_t e_second;
+      do_reset(2);
+      p = rnd(NumPairs);
+      corrected = rnd(3) != 0;
+      second = -1;
+      kinds[n%4]++;
+      case (n % 4)
+        0: begin
+          port = SbufPort;
+          s = 28;
+          e = evt(ErrSbufEcc, p, corrected);
+        end
+        1: begin
+          port = CkptPort;
+          s = 7 * p + 4;
+          e = evt(ErrCkptEcc, p, corrected);
+        end
+        2: begin
+          port = 6 * p + 5;
+          s = 7 * p + 5;
+          e = evt(ErrIoLogEcc, p, corrected);
+        end
+        default: begin
+          q = (NumPairs == 1) ? p : (p + 1 + rnd(NumPairs - 1)) % NumPairs;
+          port = 6 * p + 3;
+          s = 29;
+          e = evt(ErrFifoEcc, p, 1);
+          corrected = 1;
+          if (q != p) begin
+            second = 6 * q + 3;
+            e_second = evt(ErrFifoEcc, q, 1);
+            e_second.corr_extra = ErrCntW'(rnd(2 ** ErrCntW));
+            e_second.multi = e_second.corr_extra != 0;
+          end
+        end
+      endcase
+      e.corr_extra = ErrCntW'(1 + rnd(2 ** ErrCntW - 1));
+      e.multi = 1'b1;
+      total = int'(corrected) + int'(e.corr_extra);
+      if (second >= 0) total += 1 + int'(e_second.corr_extra);
+
+      // threshold and limit at the total, so this one cycle crosses both
+      write('h3c4, 32'hffff_ffff);
+      write('h3c0, 32'(p) | 32'h100);
+      write(rec_addr(s, 6), 32'(total) << 16);
+      write(rec_addr(s, 7), 32'(total) << 16);
+      pulses_before = irq_pulses;
+      @(negedge clk);
+      #0.1;
+      set_port(port, e);
+      if (second >= 0) set_port(second, e_second);
+      @(negedge clk);
+      #0.1;
+      set_port(port, '0);
+      if (second >= 0) set_port(second, '0);
+      idle(3);
+
+      // one pulse for the threshold and limit reached together, one before it for an
+      // uncorrectable error
+      if (irq_pulses - pulses_before != (corrected ? 1 : 2))
+        fail($sformatf("%0d interrupt pulses for %0d errors of one cycle at the threshold",
+                       irq_pulses - pulses_before, total));
+      read(rec_addr(s, 6), data);
+      if (int'(data[15:0]) != total)
+        fail($sformatf("source %0d count %0d after one cycle of %0d corrected errors", s,
+                       data[15:0], total));
+      read(rec_addr(s, 7), data);
+      if (int'(data[15:0]) != total)
+        fail($sformatf("source %0d bucket level %0d, expected %0d", s, data[15:0], total));
+      read(rec_addr(s, 0), data);
+      if (data[1:0] != 2'b11 || int'(data[8:4]) != int'(e.kind))
+        fail($sformatf("source %0d status %h after several errors in one cycle", s, data));
+      read(rec_addr(s, 1), data);
+      if (data != ((second >= 0 && second < port) ? e_second.addr[31:0] : e.addr[31:0]))
+        fail($sformatf("source %0d address %h", s, data));
+
+      // a single corrected error on a held record adds one and keeps overflow
+      write(rec_addr(s, 0), 32'h2);
+      e = evt((s == 28) ? ErrSbufEcc : (s == 29) ? ErrFifoEcc :
+              (s % 7 == 4) ? ErrCkptEcc : ErrIoLogEcc, p, 1);
+      inject(port, e);
+      inject(port, '0);
+      idle(2);
+      read(rec_addr(s, 6), data);
+      if (int'(data[15:0]) != total + 1)
+        fail($sformatf("source %0d count %0d, expected %0d", s, data[15:0], total + 1));
+      read(rec_addr(s, 0), data);
+      if (data[1:0] != 2'b11) fail($sformatf("source %0d status %h on a held record", s, data));
+    end
+    foreach (kinds[k]) if (kinds[k] == 0) fail($sformatf("case %0d of several errors not run", k));
+  endtask
+
+  // manager errors of reads through fwd go to the manager source of their pair
+  task automatic test_fwd();
+    logic [31:0] data;
+    for (int n = 0; n < 24; n++) begin
+      int       p;
+      int       q;
+      int       s;
+      int       other;
+      err_evt_t e_fwd;
+      err_evt_t e_other;
+      do_reset(2);
+      idle(rnd(40));
+      p = rnd(NumPairs);
+      q = (NumPairs == 1) ? p : (p + 1 + rnd(NumPairs - 1)) % NumPairs;
+      s = 7 * p + 6;
+      e_fwd = evt(ErrMgrResp, p, 0);
+      other = -1;
+      case (n % 4)
+        1: begin
+          other   = DrainPort;
+          e_other = evt(ErrMgrResp, p, 0);
+        end
+        2: begin
+          other   = 6 * p + 5;
+          e_other = evt(ErrMgrResp, p, 0);
+        end
+        3: begin
+          other   = DrainPort;
+          e_other = evt(ErrMgrResp, q, 0);
+        end
+        default: ;
+      endcase
+      @(negedge clk);
+      #0.1;
+      fwd_err = e_fwd;
+      if (other >= 0) set_port(other, e_other);
+      @(negedge clk);
+      #0.1;
+      fwd_err = '0;
+      if (other >= 0) set_port(other, '0);
+      idle(2);
+      for (int r = 0; r < 8; r++) begin
+        read(rec_addr(s, r), data);
+        if (data !== reg_value(s, r))
+          fail($sformatf("fwd error: source %0d register %0d %h, expected %h", s, r, data,
+                         reg_value(s, r)));
+      end
+      read(rec_addr(s, 0), data);
+      if (n % 4 == 0 || (n % 4 == 3 && q != p)) begin
+        // alone in its record
+        if (data[1:0] != 2'b01 || data[8:4] != 5'(ErrMgrResp) || data[3:2] != 2'(Uncorrected))
+          fail($sformatf("fwd error alone: status %h", data));
+        read(rec_addr(s, 1), data);
+        if (data != e_fwd.addr[31:0]) fail($sformatf("fwd error address %h", data));
+        read(rec_addr(s, 2), data);
+        if (data[7:0] != e_fwd.addr[39:32]) fail($sformatf("fwd error address high %h", data));
+      end else begin
+        // two errors of the record: the drain or i/o report is kept, overflow is set
+        if (data[1:0] != 2'b11) fail($sformatf("fwd and port %0d in one cycle: status %h", other,
+                                               data));
+        read(rec_addr(s, 1), data);
+        if (data != e_other.addr[31:0])
+          fail($sformatf("fwd and port %0d in one cycle: address %h", other, data));
+      end
+    end
+  endtask
+
   // the high time word is the one latched by the low read
   task automatic test_time();
     logic [31:0] lo;
@@ -1072,6 +1283,7 @@ module tb_ras;
     sbuf_ecc = '0;
     ckpt_ecc = '0;
     drain_err = '0;
+    fwd_err = '0;
     irq_ecc = '0;
     fatal_in = '0;
     rst_n = 1'b0;
@@ -1083,6 +1295,8 @@ module tb_ras;
     test_time();
     test_corrected();
     test_same_cycle();
+    test_several();
+    test_fwd();
     test_fatal();
     test_escalation();
     do_reset(2);
