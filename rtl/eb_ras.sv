@@ -361,36 +361,37 @@ module eb_ras
     assign in_sel[s] = req_i.valid && !in_err && (32'(in_slot) == s);
   end
 
-  regwin_req_t req_q;
-  logic        win_err;
-  src_vec_t    rec_sel;
-  logic        wr_status_q;
-  logic        wr_count_q;
-  logic        wr_bucket_q;
-  logic        rd_time_lo_q;
+  // write strobes of the records, one for each written byte
+  regwin_req_t                      req_q;
+  logic                             win_err;
+  src_vec_t                         wr_status_q;
+  logic        [RasNumSrc-1:0][3:0] wr_count_q;
+  logic        [RasNumSrc-1:0][1:0] wr_bucket_q;
+  src_vec_t                         rd_time_lo_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q        <= '0;
       win_err      <= 1'b0;
-      rec_sel      <= '0;
-      wr_status_q  <= 1'b0;
-      wr_count_q   <= 1'b0;
-      wr_bucket_q  <= 1'b0;
-      rd_time_lo_q <= 1'b0;
+      wr_status_q  <= '0;
+      wr_count_q   <= '0;
+      wr_bucket_q  <= '0;
+      rd_time_lo_q <= '0;
     end else begin
       req_q.valid <= req_i.valid;
-      rec_sel     <= in_sel;
+      for (int s = 0; s < RasNumSrc; s++) begin
+        wr_status_q[s] <= in_sel[s] && req_i.write && (in_reg == RecStatus) && req_i.strb[0];
+        wr_count_q[s] <= (in_sel[s] && req_i.write && (in_reg == RecCount)) ? req_i.strb : '0;
+        wr_bucket_q[s] <= (in_sel[s] && req_i.write && (in_reg == RecBucket)) ?
+            req_i.strb[3:2] : '0;
+        rd_time_lo_q[s] <= in_sel[s] && !req_i.write && (in_reg == RecTimeLo);
+      end
       if (req_i.valid) begin
-        req_q.write  <= req_i.write;
-        req_q.addr   <= req_i.addr;
-        req_q.wdata  <= req_i.wdata;
-        req_q.strb   <= req_i.strb;
-        win_err      <= in_err;
-        wr_status_q  <= req_i.write && (in_reg == RecStatus);
-        wr_count_q   <= req_i.write && (in_reg == RecCount);
-        wr_bucket_q  <= req_i.write && (in_reg == RecBucket);
-        rd_time_lo_q <= !req_i.write && (in_reg == RecTimeLo);
+        req_q.write <= req_i.write;
+        req_q.addr  <= req_i.addr;
+        req_q.wdata <= req_i.wdata;
+        req_q.strb  <= req_i.strb;
+        win_err     <= in_err;
       end
     end
   end
@@ -491,21 +492,20 @@ module eb_ras
           .evt_i  (evt_q[s]),
           .corr_i (corr_q[s]),
           .stamp_i(stamp_q),
-          .sel_i  (rec_sel[s]),
-          .wr_status_i (wr_status_q),
-          .wr_count_i  (wr_count_q),
-          .wr_bucket_i (wr_bucket_q),
-          .rd_time_lo_i(rd_time_lo_q),
+          .wr_status_i (wr_status_q[s]),
+          .wr_count_i  (wr_count_q[s]),
+          .wr_bucket_i (wr_bucket_q[s]),
+          .rd_time_lo_i(rd_time_lo_q[s]),
           .reg_i  (reg_idx),
           .wdata_i(req_q.wdata),
-          .wmask_i(wmask),
           .rdata_o(rec_rdata[s]),
           .irq_o  (rec_irq[s])
       );
     end else begin : g_absent
       logic unused_src;
 
-      assign unused_src   = ^{hit_q[s], multi_q[s], evt_q[s], corr_q[s], rec_sel[s]};
+      assign unused_src   = ^{hit_q[s], multi_q[s], evt_q[s], corr_q[s], wr_status_q[s],
+                              wr_count_q[s], wr_bucket_q[s], rd_time_lo_q[s]};
       assign rec_rdata[s] = '0;
       assign rec_irq[s]   = 1'b0;
     end

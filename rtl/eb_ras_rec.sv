@@ -15,19 +15,17 @@ module eb_ras_rec
     input logic     [    CorrW-1:0] corr_i,
     input logic     [RasStampW-1:0] stamp_i,
 
-    // register access, the read value is that of reg_i; the write and latch strobes are
-    // decoded ahead for every record and taken where sel_i is set
-    input  logic                    sel_i,
+    // register access, the read value is that of reg_i; the write strobes of this record come
+    // from registers, one for each written byte
     input  logic                    wr_status_i,
-    input  logic                    wr_count_i,
-    input  logic                    wr_bucket_i,
+    input  logic     [         3:0] wr_count_i,
+    input  logic     [         1:0] wr_bucket_i,
     input  logic                    rd_time_lo_i,
     input  ras_reg_e                reg_i,
     input  logic     [ApbDataW-1:0] wdata_i,
-    input  logic     [ApbDataW-1:0] wmask_i,
     output logic     [ApbDataW-1:0] rdata_o,
 
-    // count threshold or bucket limit reached, registered
+    // count threshold or bucket limit reached in the last cycle
     output logic irq_o
 );
 
@@ -67,26 +65,26 @@ module eb_ras_rec
   logic                     leak_now;
   logic                     due_q;
   logic                     due_d;
-  logic                     count_irq;
-  logic                     bucket_irq;
+  logic                     below_count_q;
+  logic                     below_count_d;
+  logic                     below_limit_q;
+  logic                     below_limit_d;
 
   // register writes
-  logic                     wr_status;
-  logic                     wr_count;
-  logic                     wr_bucket;
-  logic                     rd_time_lo;
   logic     [ ApbDataW-1:0] count_word;
   logic     [ ApbDataW-1:0] bucket_word;
+  logic     [ ApbDataW-1:0] count_next;
   logic     [          1:0] clear;
 
-  assign wr_status   = sel_i && wr_status_i;
-  assign wr_count    = sel_i && wr_count_i;
-  assign wr_bucket   = sel_i && wr_bucket_i;
-  assign rd_time_lo  = sel_i && rd_time_lo_i;
-  assign clear       = wr_status ? (wdata_i[1:0] & wmask_i[1:0]) : '0;
-
+  assign clear       = wr_status_i ? wdata_i[1:0] : '0;
   assign count_word  = {threshold_q, count_q};
   assign bucket_word = {leak_q, limit_q, level_q};
+
+  always_comb begin
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      count_next[8*b+:8] = wr_count_i[b] ? wdata_i[8*b+:8] : count_word[8*b+:8];
+    end
+  end
 
   // first error kept, later ones only mark the overflow
   always_comb begin
@@ -106,25 +104,19 @@ module eb_ras_rec
 
   // corrected count, saturating
   always_comb begin
-    logic [ApbDataW-1:0] next;
     logic [CntW:0] sum;
-    next = (count_word & ~wmask_i) | (wdata_i & wmask_i);
-    count_base = wr_count ? next[CntW-1:0] : count_q;
-    threshold_d = wr_count ? next[ApbDataW-1:CntW] : threshold_q;
+    count_base = count_next[CntW-1:0];
+    threshold_d = count_next[ApbDataW-1:CntW];
     sum = {1'b0, count_base} + (CntW + 1)'(corr_i);
     count_d = sum[CntW] ? '1 : sum[CntW-1:0];
-    count_irq   = (corr_i != '0) && (threshold_d != '0) && (count_base < threshold_d) &&
-                  (count_d >= threshold_d);
+    below_count_d = (corr_i != '0) && (threshold_d != '0) && (count_base < threshold_d);
   end
 
   // leaky bucket, the timer runs while the level is above zero
   always_comb begin
-    logic [ApbDataW-1:CntW] next;
     logic [CntW+1:0] sum;
-    next     = (bucket_word[ApbDataW-1:CntW] & ~wmask_i[ApbDataW-1:CntW]) |
-               (wdata_i[ApbDataW-1:CntW] & wmask_i[ApbDataW-1:CntW]);
-    limit_d = wr_bucket ? next[CntW+:LimitW] : limit_q;
-    leak_d = wr_bucket ? next[CntW+LimitW+:LeakW] : leak_q;
+    limit_d = wr_bucket_i[0] ? wdata_i[CntW+:LimitW] : limit_q;
+    leak_d = wr_bucket_i[1] ? wdata_i[CntW+LimitW+:LeakW] : leak_q;
     leak_now = (level_q != '0) && (leak_q != '0) && due_q;
     sum = (CntW + 2)'(level_q) + (CntW + 2)'(corr_i) - (CntW + 2)'(leak_now);
     level_d = sum[CntW] ? '1 : sum[CntW-1:0];
@@ -134,13 +126,13 @@ module eb_ras_rec
       timer_d = timer_q + 1'b1;
     end
     due_d = (TimerW + 1)'(timer_d) + 1'b1 >= (TimerW + 1)'({leak_d, LeakStepW'(0)});
-    bucket_irq = (corr_i != '0) && (limit_d != '0) && (level_q < CntW'(limit_d)) &&
-                 (level_d >= CntW'(limit_d));
+    below_limit_d = (corr_i != '0) && (limit_d != '0) && (level_q < CntW'(limit_d));
   end
 
-  logic irq_q;
-
-  assign irq_o = irq_q;
+  // the interrupt compares the new count and level in the cycle after they are written, with
+  // the flags of the cycle that wrote them, so the adders and the compares are never in series
+  assign irq_o = (below_count_q && (count_q >= threshold_q)) ||
+                 (below_limit_q && (level_q >= CntW'(limit_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,7 +148,8 @@ module eb_ras_rec
       leak_q      <= '0;
       timer_q     <= '0;
       due_q       <= 1'b1;
-      irq_q       <= 1'b0;
+      below_count_q <= 1'b0;
+      below_limit_q <= 1'b0;
     end else begin
       valid_q     <= valid_d;
       overflow_q  <= overflow_d;
@@ -167,12 +160,13 @@ module eb_ras_rec
       leak_q      <= leak_d;
       timer_q     <= timer_d;
       due_q       <= due_d;
-      irq_q       <= count_irq || bucket_irq;
+      below_count_q <= below_count_d;
+      below_limit_q <= below_limit_d;
       if (take) begin
         evt_q   <= evt_i;
         stamp_q <= stamp_i;
       end
-      if (rd_time_lo) begin
+      if (rd_time_lo_i) begin
         stamp_hi_q <= stamp_q[RasStampW-1:HalfW];
       end
     end
@@ -200,7 +194,7 @@ module eb_ras_rec
   end
 
   `EB_ASSERT(OverflowNeedsError, !overflow_q ##1 overflow_q |-> $past(hit_i))
-  `EB_ASSERT(RecordFrozen, valid_q && !hit_i && !wr_status |=> $stable(evt_q) && $stable(stamp_q))
+  `EB_ASSERT(RecordFrozen, valid_q && !hit_i && !wr_status_i |=> $stable(evt_q) && $stable(stamp_q))
   `EB_ASSERT(LevelMoves, level_q != '1 |=> (level_q <= $past(level_q) + CntW'($past(corr_i))))
   `EB_ASSERT(TimerIdleAtZero, level_q == '0 |-> timer_q == '0)
   `EB_ASSERT(DueMatchesTimer,
