@@ -76,95 +76,95 @@ module eb_csr
   typedef logic [ApbDataW-1:0] word_t;
 
   // registers
-  logic                                        lock_q;
-  logic        [  NumPairs-1:0]                enable_q;
-  domain_t     [  NumPairs-1:0]                domain_q;
-  logic        [  NumPairs-1:0][  BudgetW-1:0] budget_q;
-  logic        [  NumPairs-1:0][  WeightW-1:0] weight_q;
-  logic        [  NumPairs-1:0][  CreditW-1:0] credits_q;
-  line_cnt_t   [  NumPairs-1:0]                line_limit_q;
-  line_cnt_t   [  NumPairs-1:0]                borrow_limit_q;
-  logic        [  NumPairs-1:0]                borrow_en_q;
-  logic        [  NumPairs-1:0][HeadroomW-1:0] headroom_q;
-  logic        [  NumPairs-1:0][ TimeoutW-1:0] timeout_q;
-  logic        [  NumPairs-1:0]                fence_clear_q;
-  fw_table_t                                   fw_q;
-  irq_route_t  [   NumIrqs-1:0]                irq_q;
-  inj_cfg_t                                    inj_q;
+  logic                                       lock_q;
+  logic       [  NumPairs-1:0]                enable_q;
+  domain_t    [  NumPairs-1:0]                domain_q;
+  logic       [  NumPairs-1:0][  BudgetW-1:0] budget_q;
+  logic       [  NumPairs-1:0][  WeightW-1:0] weight_q;
+  logic       [  NumPairs-1:0][  CreditW-1:0] credits_q;
+  line_cnt_t  [  NumPairs-1:0]                line_limit_q;
+  line_cnt_t  [  NumPairs-1:0]                borrow_limit_q;
+  logic       [  NumPairs-1:0]                borrow_en_q;
+  logic       [  NumPairs-1:0][HeadroomW-1:0] headroom_q;
+  logic       [  NumPairs-1:0][ TimeoutW-1:0] timeout_q;
+  logic       [  NumPairs-1:0]                fence_clear_q;
+  fw_table_t                                  fw_q;
+  irq_route_t [   NumIrqs-1:0]                irq_q;
+  inj_cfg_t                                   inj_q;
 
   // counters
-  logic        [  NumPairs-1:0][ StatCntW-1:0] commits_q;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] rollbacks_q;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_lo_q;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_hi_q;
-  logic        [  NumPairs-1:0]                drained_carry_q;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_latch_q;
-  logic                                        lo_read_q;
-  pair_t                                       lo_pair_q;
-  logic        [  StatCntW-1:0]                hi_snap_q;
-  logic                                        hi_carry_q;
-  logic        [  NumPairs-1:0]                commits_c_q;
-  logic        [  NumPairs-1:0]                rollbacks_c_q;
-  logic        [  NumPairs-1:0]                drained_c_q;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] commits_now;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] rollbacks_now;
-  logic        [  NumPairs-1:0][ StatCntW-1:0] drained_lo_now;
-  logic        [  NumPairs-1:0]                drained_hi_carry;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] commits_q;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] rollbacks_q;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] drained_lo_q;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] drained_hi_q;
+  logic       [  NumPairs-1:0]                drained_carry_q;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] drained_latch_q;
+  logic                                       lo_read_q;
+  pair_t                                      lo_pair_q;
+  logic       [  StatCntW-1:0]                hi_snap_q;
+  logic                                       hi_carry_q;
+  logic       [  NumPairs-1:0]                commits_c_q;
+  logic       [  NumPairs-1:0]                rollbacks_c_q;
+  logic       [  NumPairs-1:0]                drained_c_q;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] commits_now;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] rollbacks_now;
+  logic       [  NumPairs-1:0][ StatCntW-1:0] drained_lo_now;
+  logic       [  NumPairs-1:0]                drained_hi_carry;
 
   // written values
-  logic                    wr_lock;
-  word_t [ NumPairs-1:0]   wr_ctrl;
-  word_t [ NumPairs-1:0]   wr_budget;
-  word_t [ NumPairs-1:0]   wr_weight;
-  word_t [ NumPairs-1:0]   wr_credits;
-  word_t [ NumPairs-1:0]   wr_line;
-  word_t [ NumPairs-1:0]   wr_borrow;
-  word_t [ NumPairs-1:0]   wr_headroom;
-  word_t [ NumPairs-1:0]   wr_timeout;
-  word_t [NumRegions-1:0] wr_base;
-  word_t [NumRegions-1:0] wr_limit;
-  word_t [NumRegions-1:0] wr_allow;
-  word_t [NumRegions-1:0] wr_attr;
-  word_t [  NumIrqs-1:0]   wr_route;
-  word_t                   wr_inject;
+  logic                                       wr_lock;
+  word_t      [  NumPairs-1:0]                wr_ctrl;
+  word_t      [  NumPairs-1:0]                wr_budget;
+  word_t      [  NumPairs-1:0]                wr_weight;
+  word_t      [  NumPairs-1:0]                wr_credits;
+  word_t      [  NumPairs-1:0]                wr_line;
+  word_t      [  NumPairs-1:0]                wr_borrow;
+  word_t      [  NumPairs-1:0]                wr_headroom;
+  word_t      [  NumPairs-1:0]                wr_timeout;
+  word_t      [NumRegions-1:0]                wr_base;
+  word_t      [NumRegions-1:0]                wr_limit;
+  word_t      [NumRegions-1:0]                wr_allow;
+  word_t      [NumRegions-1:0]                wr_attr;
+  word_t      [   NumIrqs-1:0]                wr_route;
+  word_t                                      wr_inject;
 
   // access decode
-  reg_e                                        kind;
-  logic        [    IndexW-1:0]                index;
-  pair_t                                       pair_idx;
-  logic        [RegionIdxW-1:0]                region_idx;
-  irq_id_t                                     irq_idx;
-  word_t                                       cur;
-  word_t                                       bytes;
-  logic                                        read_only;
-  logic                                        bad_value;
-  logic                                        err;
-  logic                                        setup;
-  logic                                        access;
-  logic                                        write_en;
-  word_t                                       rdata_q;
-  logic                                        err_q;
-  ras_state_e                                  ras_state_d;
-  ras_state_e                                  ras_state_q;
+  reg_e                                       kind;
+  logic       [    IndexW-1:0]                index;
+  pair_t                                      pair_idx;
+  logic       [RegionIdxW-1:0]                region_idx;
+  irq_id_t                                    irq_idx;
+  word_t                                      cur;
+  word_t                                      bytes;
+  logic                                       read_only;
+  logic                                       bad_value;
+  logic                                       err;
+  logic                                       setup;
+  logic                                       access;
+  logic                                       write_en;
+  word_t                                      rdata_q;
+  logic                                       err_q;
+  ras_state_e                                 ras_state_d;
+  ras_state_e                                 ras_state_q;
 
   // registers of the addressed pair, selected by comparison so that no build reads past its pairs
-  logic                                        sel_enable;
-  domain_t                                     sel_domain;
-  logic        [   BudgetW-1:0]                sel_budget;
-  logic        [   WeightW-1:0]                sel_weight;
-  logic        [   CreditW-1:0]                sel_credits;
-  line_cnt_t                                   sel_line_limit;
-  line_cnt_t                                   sel_borrow_limit;
-  logic                                        sel_borrow_en;
-  logic        [ HeadroomW-1:0]                sel_headroom;
-  logic        [  TimeoutW-1:0]                sel_timeout;
-  pair_stat_t                                  sel_stat;
-  logic        [  StatCntW-1:0]                sel_commits;
-  logic        [  StatCntW-1:0]                sel_rollbacks;
-  logic        [  StatCntW-1:0]                sel_drained_lo;
-  logic        [  StatCntW-1:0]                sel_drained_hi;
-  logic                                        sel_hi_carry;
-  logic        [  StatCntW-1:0]                sel_latch;
+  logic                                       sel_enable;
+  domain_t                                    sel_domain;
+  logic       [   BudgetW-1:0]                sel_budget;
+  logic       [   WeightW-1:0]                sel_weight;
+  logic       [   CreditW-1:0]                sel_credits;
+  line_cnt_t                                  sel_line_limit;
+  line_cnt_t                                  sel_borrow_limit;
+  logic                                       sel_borrow_en;
+  logic       [ HeadroomW-1:0]                sel_headroom;
+  logic       [  TimeoutW-1:0]                sel_timeout;
+  pair_stat_t                                 sel_stat;
+  logic       [  StatCntW-1:0]                sel_commits;
+  logic       [  StatCntW-1:0]                sel_rollbacks;
+  logic       [  StatCntW-1:0]                sel_drained_lo;
+  logic       [  StatCntW-1:0]                sel_drained_hi;
+  logic                                       sel_hi_carry;
+  logic       [  StatCntW-1:0]                sel_latch;
 
   // address map
   always_comb begin
@@ -236,9 +236,9 @@ module eb_csr
                           wr_inject[31:23], wr_inject[15:14], wr_inject[11:10], wr_inject[7],
                           wr_inject[3:1], wr_inject[9]};
 
-  assign pair_idx   = pair_t'(index);
+  assign pair_idx = pair_t'(index);
   assign region_idx = index[RegionIdxW-1:0];
-  assign irq_idx    = irq_id_t'(index);
+  assign irq_idx = irq_id_t'(index);
 
   always_comb begin
     sel_enable       = 1'b0;
@@ -297,33 +297,33 @@ module eb_csr
         read_only  = 1'b1;
       end
       RegLock: begin
-        cur[0]   = lock_q;
+        cur[0] = lock_q;
       end
       RegPairCtrl: begin
-        cur[0]     = sel_enable;
-        cur[7:4]   = sel_domain;
+        cur[0]   = sel_enable;
+        cur[7:4] = sel_domain;
       end
       RegPairBudget: begin
-        cur[BudgetW-1:0]   = sel_budget;
+        cur[BudgetW-1:0] = sel_budget;
       end
       RegPairWeight: begin
-        cur[WeightW-1:0]   = sel_weight;
+        cur[WeightW-1:0] = sel_weight;
       end
       RegPairCredits: begin
-        cur[CreditW-1:0]   = sel_credits;
+        cur[CreditW-1:0] = sel_credits;
       end
       RegPairLineLimit: begin
-        cur[LineCntW-1:0]   = sel_line_limit;
+        cur[LineCntW-1:0] = sel_line_limit;
       end
       RegPairBorrow: begin
-        cur[LineCntW-1:0]   = sel_borrow_limit;
-        cur[16]             = sel_borrow_en;
+        cur[LineCntW-1:0] = sel_borrow_limit;
+        cur[16]           = sel_borrow_en;
       end
       RegPairHeadroom: begin
-        cur[HeadroomW-1:0]   = sel_headroom;
+        cur[HeadroomW-1:0] = sel_headroom;
       end
       RegPairTimeout: begin
-        cur[TimeoutW-1:0]   = sel_timeout;
+        cur[TimeoutW-1:0] = sel_timeout;
       end
       RegPairStatus: begin
         cur[0]            = sel_stat.enabled;
@@ -352,18 +352,18 @@ module eb_csr
         read_only = 1'b1;
       end
       RegFwBase: begin
-        cur[PageW-1:0]   = fw_q[region_idx].base;
+        cur[PageW-1:0] = fw_q[region_idx].base;
       end
       RegFwLimit: begin
-        cur[PageW-1:0]   = fw_q[region_idx].limit;
+        cur[PageW-1:0] = fw_q[region_idx].limit;
       end
       RegFwAllow: begin
-        cur[NumDomains-1:0]   = fw_q[region_idx].allow;
+        cur[NumDomains-1:0] = fw_q[region_idx].allow;
       end
       RegFwAttr: begin
-        cur[0]     = fw_q[region_idx].en;
-        cur[1]     = fw_q[region_idx].device;
-        cur[2]     = fw_q[region_idx].shared;
+        cur[0] = fw_q[region_idx].en;
+        cur[1] = fw_q[region_idx].device;
+        cur[2] = fw_q[region_idx].shared;
       end
       RegIrqRoute: begin
         cur[0]                 = irq_q[irq_idx].en;
@@ -429,20 +429,23 @@ module eb_csr
     word_t wdata;
     wdata = apb_req_i.pwdata;
     for (int p = 0; p < NumPairs; p++) begin
-      chg_ctrl[p]    = differs(word_t'(domain_q[p]) << 4, wdata, bytes, 32'hf0);
-      chg_weight[p]  = differs(word_t'(weight_q[p]), wdata, bytes, word_t'({WeightW{1'b1}}));
+      chg_ctrl[p] = differs(word_t'(domain_q[p]) << 4, wdata, bytes, 32'hf0);
+      chg_weight[p] = differs(word_t'(weight_q[p]), wdata, bytes, word_t'({WeightW{1'b1}}));
       chg_credits[p] = differs(word_t'(credits_q[p]), wdata, bytes, word_t'({CreditW{1'b1}}));
-      chg_line[p]    = differs(word_t'(line_limit_q[p]), wdata, bytes,
-                               word_t'({LineCntW{1'b1}}));
-      chg_borrow[p]  = differs(word_t'(borrow_limit_q[p]) | (word_t'(borrow_en_q[p]) << 16),
-                               wdata, bytes, word_t'({LineCntW{1'b1}}) | 32'h1_0000);
+      chg_line[p] = differs(word_t'(line_limit_q[p]), wdata, bytes, word_t'({LineCntW{1'b1}}));
+      chg_borrow[p] = differs(
+        word_t'(borrow_limit_q[p]) | (word_t'(borrow_en_q[p]) << 16),
+        wdata,
+        bytes,
+        word_t'({LineCntW{1'b1}}) | 32'h1_0000
+      );
     end
     for (int r = 0; r < NumRegions; r++) begin
-      chg_base[r]  = differs(word_t'(fw_q[r].base), wdata, bytes, word_t'({PageW{1'b1}}));
+      chg_base[r] = differs(word_t'(fw_q[r].base), wdata, bytes, word_t'({PageW{1'b1}}));
       chg_limit[r] = differs(word_t'(fw_q[r].limit), wdata, bytes, word_t'({PageW{1'b1}}));
       chg_allow[r] = differs(word_t'(fw_q[r].allow), wdata, bytes, word_t'({NumDomains{1'b1}}));
-      chg_attr[r]  = differs({29'b0, fw_q[r].shared, fw_q[r].device, fw_q[r].en}, wdata, bytes,
-                             32'h7);
+      chg_attr[r] =
+          differs({29'b0, fw_q[r].shared, fw_q[r].device, fw_q[r].en}, wdata, bytes, 32'h7);
     end
 
     chg_pair = 1'b0;
@@ -555,18 +558,18 @@ module eb_csr
 
   always_comb begin
     word_t wdata;
-    wdata = apb_req_i.pwdata;
+    wdata   = apb_req_i.pwdata;
     wr_lock = apb_req_i.pstrb[0] ? wdata[0] : lock_q;
     for (int p = 0; p < NumPairs; p++) begin
-      wr_ctrl[p]     = merge((word_t'(domain_q[p]) << 4) | word_t'(enable_q[p]), wdata, bytes);
-      wr_budget[p]   = merge(word_t'(budget_q[p]), wdata, bytes);
-      wr_weight[p]   = merge(word_t'(weight_q[p]), wdata, bytes);
-      wr_credits[p]  = merge(word_t'(credits_q[p]), wdata, bytes);
-      wr_line[p]     = merge(word_t'(line_limit_q[p]), wdata, bytes);
-      wr_borrow[p]   = merge(word_t'(borrow_limit_q[p]) | (word_t'(borrow_en_q[p]) << 16), wdata,
-                             bytes);
+      wr_ctrl[p] = merge((word_t'(domain_q[p]) << 4) | word_t'(enable_q[p]), wdata, bytes);
+      wr_budget[p] = merge(word_t'(budget_q[p]), wdata, bytes);
+      wr_weight[p] = merge(word_t'(weight_q[p]), wdata, bytes);
+      wr_credits[p] = merge(word_t'(credits_q[p]), wdata, bytes);
+      wr_line[p] = merge(word_t'(line_limit_q[p]), wdata, bytes);
+      wr_borrow[p] =
+          merge(word_t'(borrow_limit_q[p]) | (word_t'(borrow_en_q[p]) << 16), wdata, bytes);
       wr_headroom[p] = merge(word_t'(headroom_q[p]), wdata, bytes);
-      wr_timeout[p]  = merge(word_t'(timeout_q[p]), wdata, bytes);
+      wr_timeout[p] = merge(word_t'(timeout_q[p]), wdata, bytes);
     end
     for (int r = 0; r < NumRegions; r++) begin
       wr_base[r]  = merge(word_t'(fw_q[r].base), wdata, bytes);
@@ -575,12 +578,16 @@ module eb_csr
       wr_attr[r]  = merge({29'b0, fw_q[r].shared, fw_q[r].device, fw_q[r].en}, wdata, bytes);
     end
     for (int i = 0; i < NumIrqs; i++) begin
-      wr_route[i] = merge((word_t'(irq_q[i].pair) << IrqPairLsb) | word_t'(irq_q[i].en), wdata,
-                          bytes);
+      wr_route[i] =
+          merge((word_t'(irq_q[i].pair) << IrqPairLsb) | word_t'(irq_q[i].en), wdata, bytes);
     end
-    wr_inject = merge((word_t'(inj_q.bit_pos) << 16) | (word_t'(inj_q.double_bit) << 13) |
+    wr_inject = merge(
+      (word_t'(inj_q.bit_pos) << 16) | (word_t'(inj_q.double_bit) << 13) |
                       (word_t'(inj_q.core) << 12) | (word_t'(inj_q.pair) << 8) |
-                      (word_t'(inj_q.target) << 4) | word_t'(inj_q.arm), wdata, bytes);
+                      (word_t'(inj_q.target) << 4) | word_t'(inj_q.arm),
+      wdata,
+      bytes
+    );
   end
 
   // configuration registers
@@ -723,12 +730,17 @@ module eb_csr
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
-      commits_now[p] = {commits_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(commits_c_q[p]),
-                        commits_q[p][LowW-1:0]};
-      rollbacks_now[p] = {rollbacks_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(rollbacks_c_q[p]),
-                          rollbacks_q[p][LowW-1:0]};
-      drained_lo_now[p] = {drained_lo_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(drained_c_q[p]),
-                           drained_lo_q[p][LowW-1:0]};
+      commits_now[p] = {
+        commits_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(commits_c_q[p]), commits_q[p][LowW-1:0]
+      };
+      rollbacks_now[p] = {
+        rollbacks_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(rollbacks_c_q[p]),
+        rollbacks_q[p][LowW-1:0]
+      };
+      drained_lo_now[p] = {
+        drained_lo_q[p][StatCntW-1:LowW] + (StatCntW - LowW)'(drained_c_q[p]),
+        drained_lo_q[p][LowW-1:0]
+      };
       drained_hi_carry[p] = drained_carry_q[p] ||
                             (drained_c_q[p] && (&drained_lo_q[p][StatCntW-1:LowW]));
     end
@@ -774,14 +786,14 @@ module eb_csr
   // address decode off the latch enables
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lo_read_q <= 1'b0;
-      lo_pair_q <= '0;
-      hi_snap_q <= '0;
+      lo_read_q  <= 1'b0;
+      lo_pair_q  <= '0;
+      hi_snap_q  <= '0;
       hi_carry_q <= 1'b0;
     end else if (setup) begin
-      lo_read_q <= !apb_req_i.pwrite && (kind == RegPairDrainedLo);
-      lo_pair_q <= pair_idx;
-      hi_snap_q <= sel_drained_hi;
+      lo_read_q  <= !apb_req_i.pwrite && (kind == RegPairDrainedLo);
+      lo_pair_q  <= pair_idx;
+      hi_snap_q  <= sel_drained_hi;
       hi_carry_q <= sel_hi_carry;
     end
   end

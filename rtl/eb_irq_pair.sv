@@ -333,8 +333,9 @@ module eb_irq_pair
                     view_i.closed};
 
   `EB_ASSERT(UsableMatchesDecode, usable_q == (ent_valid_q && !err_double_o))
-  `EB_ASSERT(RepairFromRegisters, serve_i && !err_double_o
-             |-> ent_count_q == count_data && ent_id_q == id_data[IrqIdW-1:0])
+  `EB_ASSERT(
+      RepairFromRegisters,
+      serve_i && !err_double_o |-> ent_count_q == count_data && ent_id_q == id_data[IrqIdW-1:0])
   `EB_ASSERT(DeliverOnce, irq_valid_q |-> !(owed_q && view_i.restart))
   `EB_ASSERT(AtOrAboveCounts,
              irq_valid_q |-> (irq_count_o >= retired_main_i) && (irq_count_o >= retired_chk_i))

@@ -87,12 +87,12 @@ module eb_ras
   end
 
   // routing of every port to its source, severity and pair
-  port_vec_t                                ev_valid;
-  port_vec_t                                ev_multi;
-  ras_evt_t  [NumPorts-1:0]                 ev;
-  src_vec_t  [NumPorts-1:0]                 ev_src;
-  logic      [NumPorts-1:0][  NumPairs-1:0] ev_pair;
-  logic      [NumPorts-1:0][  EvtCorrW-1:0] ev_corr;
+  port_vec_t                              ev_valid;
+  port_vec_t                              ev_multi;
+  ras_evt_t  [NumPorts-1:0]               ev;
+  src_vec_t  [NumPorts-1:0]               ev_src;
+  logic      [NumPorts-1:0][NumPairs-1:0] ev_pair;
+  logic      [NumPorts-1:0][EvtCorrW-1:0] ev_corr;
 
   function automatic src_vec_t src_hot(int unsigned src);
     src_vec_t hot;
@@ -319,8 +319,7 @@ module eb_ras
     end
   end
 
-  // window requests come in the setup cycle, are checked there and act in the next cycle; the
-  // unit's registers cannot change between the two, since the next request is two cycles away
+  // window requests come in the setup cycle, are checked there and act in the next cycle
   logic     [RasSrcW-1:0] in_slot;
   ras_reg_e               in_reg;
   logic                   in_rec_slot;
@@ -485,21 +484,21 @@ module eb_ras
       eb_ras_rec #(
           .CorrW(CorrW)
       ) u_rec (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .hit_i  (hit_q[s]),
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .hit_i(hit_q[s]),
           .multi_i(multi_q[s]),
-          .evt_i  (evt_q[s]),
-          .corr_i (corr_q[s]),
+          .evt_i(evt_q[s]),
+          .corr_i(corr_q[s]),
           .stamp_i(stamp_q),
-          .wr_status_i (wr_status_q[s]),
-          .wr_count_i  (wr_count_q[s]),
-          .wr_bucket_i (wr_bucket_q[s]),
+          .wr_status_i(wr_status_q[s]),
+          .wr_count_i(wr_count_q[s]),
+          .wr_bucket_i(wr_bucket_q[s]),
           .rd_time_lo_i(rd_time_lo_q[s]),
-          .reg_i  (reg_idx),
+          .reg_i(reg_idx),
           .wdata_i(req_q.wdata),
           .rdata_o(rec_rdata[s]),
-          .irq_o  (rec_irq[s])
+          .irq_o(rec_irq[s])
       );
     end else begin : g_absent
       logic unused_src;
@@ -507,7 +506,7 @@ module eb_ras
       assign unused_src   = ^{hit_q[s], multi_q[s], evt_q[s], corr_q[s], wr_status_q[s],
                               wr_count_q[s], wr_bucket_q[s], rd_time_lo_q[s]};
       assign rec_rdata[s] = '0;
-      assign rec_irq[s]   = 1'b0;
+      assign rec_irq[s] = 1'b0;
     end
   end
 
@@ -620,8 +619,7 @@ module eb_ras
   `EB_ASSERT(LowFullFlag, lo_full_q == (cycle_lo_q == '1))
   `EB_ASSERT(NmiPending, nmi_q != '0 |-> (nmi_q & ~pend_q) == '0)
   `EB_ASSERT(IrqPulseEnabled, irq_q |-> $past(irq_en_q))
-  `EB_ASSERT(FatalNmiNext,
-             fatal_q != '0 |=> (nmi_q & $past(fatal_q)) == $past(fatal_q) && fault_q)
+  `EB_ASSERT(FatalNmiNext, fatal_q != '0 |=> (nmi_q & $past(fatal_q)) == $past(fatal_q) && fault_q)
   `EB_ASSERT_KNOWN(NmiKnown, nmi_o)
   `EB_ASSERT_KNOWN(FaultKnown, fault_no)
   `EB_ASSERT_KNOWN(IrqKnown, ras_irq_o)

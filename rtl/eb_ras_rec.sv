@@ -125,6 +125,7 @@ module eb_ras_rec
     end else begin
       timer_d = timer_q + 1'b1;
     end
+    // the leak compare is made a cycle ahead, on the next timer and leak
     due_d = (TimerW + 1)'(timer_d) + 1'b1 >= (TimerW + 1)'({leak_d, LeakStepW'(0)});
     below_limit_d = (corr_i != '0) && (limit_d != '0) && (level_q < CntW'(limit_d));
   end
@@ -136,30 +137,30 @@ module eb_ras_rec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= 1'b0;
-      overflow_q  <= 1'b0;
-      evt_q       <= '0;
-      stamp_q     <= '0;
-      stamp_hi_q  <= '0;
-      count_q     <= '0;
-      threshold_q <= '0;
-      level_q     <= '0;
-      limit_q     <= '0;
-      leak_q      <= '0;
-      timer_q     <= '0;
-      due_q       <= 1'b1;
+      valid_q       <= 1'b0;
+      overflow_q    <= 1'b0;
+      evt_q         <= '0;
+      stamp_q       <= '0;
+      stamp_hi_q    <= '0;
+      count_q       <= '0;
+      threshold_q   <= '0;
+      level_q       <= '0;
+      limit_q       <= '0;
+      leak_q        <= '0;
+      timer_q       <= '0;
+      due_q         <= 1'b1;
       below_count_q <= 1'b0;
       below_limit_q <= 1'b0;
     end else begin
-      valid_q     <= valid_d;
-      overflow_q  <= overflow_d;
-      count_q     <= count_d;
-      threshold_q <= threshold_d;
-      level_q     <= level_d;
-      limit_q     <= limit_d;
-      leak_q      <= leak_d;
-      timer_q     <= timer_d;
-      due_q       <= due_d;
+      valid_q       <= valid_d;
+      overflow_q    <= overflow_d;
+      count_q       <= count_d;
+      threshold_q   <= threshold_d;
+      level_q       <= level_d;
+      limit_q       <= limit_d;
+      leak_q        <= leak_d;
+      timer_q       <= timer_d;
+      due_q         <= due_d;
       below_count_q <= below_count_d;
       below_limit_q <= below_limit_d;
       if (take) begin

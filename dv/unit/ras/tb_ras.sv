@@ -206,7 +206,7 @@ module tb_ras;
           h.sev  = e.corrected ? Corrected : Fatal;
         end
         DrainPort: h.src = 7 * h.pair + ((e.kind == ErrMgrResp) ? 6 : 3);
-        FwdPort: h.src = 7 * h.pair + 6;
+        FwdPort:   h.src = 7 * h.pair + 6;
         default: begin
           h.src = 7 * h.pair + 5;
           h.sev = e.corrected ? Corrected : Fatal;
@@ -643,7 +643,7 @@ module tb_ras;
           e.corrected = rnd(100) < corr_bias;
         end
         DrainPort: e.kind = (rnd(2) == 0) ? ErrMgrResp : ErrFirewall;
-        FwdPort: e.kind = ErrMgrResp;
+        FwdPort:   e.kind = ErrMgrResp;
         default: begin
           e.kind = ErrIoLogEcc;
           e.corrected = rnd(100) < corr_bias;
@@ -1105,12 +1105,15 @@ module tb_ras;
       // one pulse for the threshold and limit reached together, one before it for an
       // uncorrectable error
       if (irq_pulses - pulses_before != (corrected ? 1 : 2))
-        fail($sformatf("%0d interrupt pulses for %0d errors of one cycle at the threshold",
-                       irq_pulses - pulses_before, total));
+        fail($sformatf(
+             "%0d interrupt pulses for %0d errors of one cycle at the threshold",
+             irq_pulses - pulses_before,
+             total
+             ));
       read(rec_addr(s, 6), data);
       if (int'(data[15:0]) != total)
-        fail($sformatf("source %0d count %0d after one cycle of %0d corrected errors", s,
-                       data[15:0], total));
+        fail($sformatf(
+             "source %0d count %0d after one cycle of %0d corrected errors", s, data[15:0], total));
       read(rec_addr(s, 7), data);
       if (int'(data[15:0]) != total)
         fail($sformatf("source %0d bucket level %0d, expected %0d", s, data[15:0], total));
@@ -1123,8 +1126,11 @@ module tb_ras;
 
       // a single corrected error on a held record adds one and keeps overflow
       write(rec_addr(s, 0), 32'h2);
-      e = evt((s == 28) ? ErrSbufEcc : (s == 29) ? ErrFifoEcc :
-              (s % 7 == 4) ? ErrCkptEcc : ErrIoLogEcc, p, 1);
+      e = evt(
+          (s == 28) ? ErrSbufEcc : (s == 29) ? ErrFifoEcc : (s % 7 == 4) ? ErrCkptEcc : ErrIoLogEcc,
+          p,
+          1
+      );
       inject(port, e);
       inject(port, '0);
       idle(2);
@@ -1181,8 +1187,8 @@ module tb_ras;
       for (int r = 0; r < 8; r++) begin
         read(rec_addr(s, r), data);
         if (data !== reg_value(s, r))
-          fail($sformatf("fwd error: source %0d register %0d %h, expected %h", s, r, data,
-                         reg_value(s, r)));
+          fail($sformatf(
+               "fwd error: source %0d register %0d %h, expected %h", s, r, data, reg_value(s, r)));
       end
       read(rec_addr(s, 0), data);
       if (n % 4 == 0 || (n % 4 == 3 && q != p)) begin
@@ -1195,8 +1201,8 @@ module tb_ras;
         if (data[7:0] != e_fwd.addr[39:32]) fail($sformatf("fwd error address high %h", data));
       end else begin
         // two errors of the record: the drain or i/o report is kept, overflow is set
-        if (data[1:0] != 2'b11) fail($sformatf("fwd and port %0d in one cycle: status %h", other,
-                                               data));
+        if (data[1:0] != 2'b11)
+          fail($sformatf("fwd and port %0d in one cycle: status %h", other, data));
         read(rec_addr(s, 1), data);
         if (data != e_other.addr[31:0])
           fail($sformatf("fwd and port %0d in one cycle: address %h", other, data));
