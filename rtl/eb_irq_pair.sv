@@ -72,7 +72,9 @@ module eb_irq_pair
 
   // boundary plus one, one cycle behind the view
   count_t                 bnd_prev_q;
-  count_t                 bnd_inc_q;
+  logic    [  CountW/2:0] bnd_lo_inc_q;
+  logic    [CountW/2-1:0] bnd_hi_inc_q;
+  count_t                 bnd_inc;
   logic                   bnd_front_q;
 
   // entry read
@@ -140,33 +142,49 @@ module eb_irq_pair
   assign below = (limit_main_i <= bnd) && (limit_chk_i <= bnd)
       && (retired_main_i <= bnd) && (retired_chk_i <= bnd);
   assign inc_ok = !front || (bnd_prev_q == bnd);
-  assign new_count = front ? bnd_inc_q : bnd;
+  assign new_count = front ? bnd_inc : bnd;
+
+  // the boundary plus one is formed from two halves, each incremented on its own and joined
+  // by the carry of the low half
+  assign bnd_inc = {
+    bnd_lo_inc_q[CountW/2] ? bnd_hi_inc_q : bnd_prev_q[CountW-1:CountW/2],
+    bnd_lo_inc_q[CountW/2-1:0]
+  };
   assign deliver = view_i.running && !view_i.restart && !halt_i && cand_valid_i && !take_q
       && !ent_valid_q && !blocked_q && at_bnd && below && inc_ok;
   assign take_o = deliver;
 
-  // log write, with the injection applied to the stored bits
-  logic    [EccCodeW-1:0] count_enc;
-  logic    [EccCodeW-1:0] id_enc;
-  logic    [EccDataW-1:0] count_wr;
-  irq_id_t                id_wr;
-  logic    [    LogW-1:0] wr_mask;
+  // log write, with the injection applied to the stored bits; the words of a delivery are
+  // encoded every cycle, so the decision to deliver only selects them
+  logic [EccCodeW-1:0] count_enc;
+  logic [EccCodeW-1:0] id_enc;
+  logic [EccCodeW-1:0] count_fix;
+  logic [EccCodeW-1:0] id_fix;
+  logic [    LogW-1:0] wr_mask;
 
-  // a repair encodes the entry registered from the decoders in the last cycle, which holds the
-  // same corrected value and keeps the decoders and encoders apart
-  assign count_wr = deliver ? new_count : ent_count_q;
-  assign id_wr = deliver ? cand_id_i : ent_id_q;
   assign inj_hit_o = deliver && inj_armed_i;
-  assign wr_mask = inj_hit_o ? inj_mask_i : '0;
+  assign wr_mask   = inj_hit_o ? inj_mask_i : '0;
 
   eb_secded_enc u_count_enc (
-      .data_i(count_wr),
+      .data_i(EccDataW'(new_count)),
       .code_o(count_enc)
   );
 
   eb_secded_enc u_id_enc (
-      .data_i(EccDataW'(id_wr)),
+      .data_i(EccDataW'(cand_id_i)),
       .code_o(id_enc)
+  );
+
+  // a repair encodes the entry registered from the decoders in the last cycle, which holds the
+  // same corrected value and keeps the decoders and encoders apart
+  eb_secded_enc u_count_fix (
+      .data_i(EccDataW'(ent_count_q)),
+      .code_o(count_fix)
+  );
+
+  eb_secded_enc u_id_fix (
+      .data_i(EccDataW'(ent_id_q)),
+      .code_o(id_fix)
   );
 
   always_comb begin
@@ -206,7 +224,7 @@ module eb_irq_pair
     if (deliver) begin
       ent_valid_d = 1'b1;
       count_code_d = count_enc ^ wr_mask[EccCodeW-1:0];
-      id_code_d = {id_enc[EccCodeW-1:EccDataW], id_wr} ^ wr_mask[LogW-1:EccCodeW];
+      id_code_d = {id_enc[EccCodeW-1:EccDataW], cand_id_i} ^ wr_mask[LogW-1:EccCodeW];
       irq_valid_d = 1'b1;
       irq_id_d = cand_id_i;
       irq_count_d = new_count;
@@ -223,8 +241,8 @@ module eb_irq_pair
         blocked_d = 1'b1;
         fatal_d = 1'b1;
       end else begin
-        count_code_d = count_enc;
-        id_code_d = {id_enc[EccCodeW-1:EccDataW], id_wr};
+        count_code_d = count_fix;
+        id_code_d = {id_fix[EccCodeW-1:EccDataW], ent_id_q};
       end
     end
 
@@ -282,7 +300,8 @@ module eb_irq_pair
       take_q <= 1'b0;
       fatal_q <= 1'b0;
       bnd_prev_q <= '0;
-      bnd_inc_q <= '0;
+      bnd_lo_inc_q <= (CountW / 2 + 1)'(1);
+      bnd_hi_inc_q <= '0;
       bnd_front_q <= 1'b0;
     end else begin
       ent_valid_q <= ent_valid_d;
@@ -303,7 +322,8 @@ module eb_irq_pair
       take_q <= deliver;
       fatal_q <= fatal_d;
       bnd_prev_q <= bnd;
-      bnd_inc_q <= bnd + 1'b1;
+      bnd_lo_inc_q <= (CountW / 2 + 1)'(bnd[CountW/2-1:0]) + 1'b1;
+      bnd_hi_inc_q <= bnd[CountW-1:CountW/2] + 1'b1;
       // a rollback clears the view's front flag but keeps the boundary, so the flag is kept
       // here until the boundary moves
       if (view_i.commit || (bnd != bnd_prev_q) || fenced_i) begin
@@ -329,9 +349,10 @@ module eb_irq_pair
   // the id word has no data above the id; the commit epoch is not needed with count keys, and
   // a core at the boundary is a stronger condition than a close
   logic unused;
-  assign unused = ^{id_data[EccDataW-1:IrqIdW], id_enc[EccDataW-1:0], view_i.commit_epoch,
-                    view_i.closed};
+  assign unused = ^{id_data[EccDataW-1:IrqIdW], id_enc[EccDataW-1:0], id_fix[EccDataW-1:0],
+                    view_i.commit_epoch, view_i.closed};
 
+  `EB_ASSERT(BoundaryPlusOne, bnd_inc == bnd_prev_q + 1'b1)
   `EB_ASSERT(UsableMatchesDecode, usable_q == (ent_valid_q && !err_double_o))
   `EB_ASSERT(
       RepairFromRegisters,
