@@ -545,7 +545,7 @@ module eb_csr
   end
 
   always_comb begin
-    apb_rsp_o.pready  = rst_ni && armed_q && (ras_state_q != RasRequest);
+    apb_rsp_o.pready  = armed_q && (ras_state_q != RasRequest);
     apb_rsp_o.prdata  = rdata_q;
     apb_rsp_o.pslverr = err_q;
     if (ras_state_q == RasAnswer) begin
