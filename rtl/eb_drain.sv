@@ -13,6 +13,7 @@ module eb_drain
     // configuration
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input fw_table_t                fw_i,
+    input logic      [NumPairs-1:0] favour_i,
 
     // committed lines
     input  logic        [NumPairs-1:0] cand_valid_i,
@@ -40,6 +41,7 @@ module eb_drain
     output logic                    frd_rsp_valid_o,
     output pair_t                   frd_rsp_pair_o,
     output mrd_rsp_t                frd_rsp_o,
+    output logic                    frd_rsp_deny_o,
 
     // device reads for eb_io
     input  logic     [NumPairs-1:0] ird_valid_i,
@@ -205,6 +207,11 @@ module eb_drain
   logic                                          rd_err_gnt;
   err_evt_t                                      rd_err;
 
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
+
   // pair selection
   assign room = rst_ni && (inflight_q < InflightW'(LineBufDepth));
 
@@ -213,6 +220,7 @@ module eb_drain
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
       .room_i      (room),
+      .favour_i    (favour_i),
       .cand_valid_i(cand_valid_i),
       .cand_i      (cand_i),
       .dwr_valid_i (dwr_valid_i),
@@ -244,7 +252,7 @@ module eb_drain
     end
   end
 
-  assign dwr_fire = dwr_valid_i[asm_pair_q] && dwr_ready_o[asm_pair_q];
+  assign dwr_fire = dwr_valid_i[in_build(asm_pair_q)] && dwr_ready_o[in_build(asm_pair_q)];
   assign asm_push = asm_full_q && !line_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,7 +271,7 @@ module eb_drain
         asm_full_q <= 1'b0;
       end else if (dwr_fire) begin
         asm_cnt_q <= asm_cnt_q + 1'b1;
-        if (dwr_i[asm_pair_q].last) begin
+        if (dwr_i[in_build(asm_pair_q)].last) begin
           asm_full_q <= 1'b1;
         end
       end
@@ -272,17 +280,17 @@ module eb_drain
 
   always_ff @(posedge clk_i) begin
     if (dwr_fire) begin
-      asm_data_q[asm_cnt_q].data <= dwr_i[asm_pair_q].data;
-      asm_data_q[asm_cnt_q].strb <= dwr_i[asm_pair_q].strb;
+      asm_data_q[asm_cnt_q].data <= dwr_i[in_build(asm_pair_q)].data;
+      asm_data_q[asm_cnt_q].strb <= dwr_i[in_build(asm_pair_q)].strb;
       if (asm_cnt_q == '0) begin
         asm_meta_q.dev   <= 1'b1;
         asm_meta_q.pair  <= asm_pair_q;
         asm_meta_q.line  <= '0;
-        asm_meta_q.tag   <= dwr_i[asm_pair_q].tag;
-        asm_meta_q.addr  <= dwr_i[asm_pair_q].addr;
-        asm_meta_q.len   <= dwr_i[asm_pair_q].len[BeatIdxW-1:0];
-        asm_meta_q.size  <= dwr_i[asm_pair_q].size;
-        asm_meta_q.burst <= dwr_i[asm_pair_q].burst;
+        asm_meta_q.tag   <= dwr_i[in_build(asm_pair_q)].tag;
+        asm_meta_q.addr  <= dwr_i[in_build(asm_pair_q)].addr;
+        asm_meta_q.len   <= dwr_i[in_build(asm_pair_q)].len[BeatIdxW-1:0];
+        asm_meta_q.size  <= dwr_i[in_build(asm_pair_q)].size;
+        asm_meta_q.burst <= dwr_i[in_build(asm_pair_q)].burst;
       end
     end
   end
@@ -342,7 +350,7 @@ module eb_drain
   eb_drain_fw u_fw (
       .fw_i    (fw_i),
       .page_i  (f1_q.addr[AddrW-1:RegionGranW]),
-      .domain_i(cfg_i[f1_q.pair].domain),
+      .domain_i(cfg_i[in_build(f1_q.pair)].domain),
       .hit_o   (hit),
       .allow_o (allow)
   );
@@ -646,6 +654,7 @@ module eb_drain
       .frd_rsp_valid_o(frd_rsp_valid_o),
       .frd_rsp_pair_o (frd_rsp_pair_o),
       .frd_rsp_o      (frd_rsp_o),
+      .frd_rsp_deny_o (frd_rsp_deny_o),
       .ird_valid_i    (ird_valid_i),
       .ird_i          (ird_i),
       .ird_ready_o    (ird_ready_o),

@@ -8,6 +8,7 @@ module eb_drain_dwrr
 
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input logic                     room_i,
+    input logic      [NumPairs-1:0] favour_i,
 
     // requests
     input logic        [NumPairs-1:0] cand_valid_i,
@@ -30,37 +31,45 @@ module eb_drain_dwrr
 
   localparam int unsigned DeficitW = WeightW + 3;
   localparam int unsigned CostW = BeatIdxW + 1;
+  localparam int unsigned PairSlots = 2 ** PairW;
 
   typedef logic [DeficitW-1:0] deficit_t;
 
-  deficit_t [NumPairs-1:0] deficit_d;
-  deficit_t [NumPairs-1:0] deficit_q;
-  pair_t                   cur_d;
-  pair_t                   cur_q;
-  logic                    hold_d;
-  logic                    hold_q;
-  pair_t                   hold_pair_d;
-  pair_t                   hold_pair_q;
+  deficit_t [PairSlots-1:0] deficit_d;
+  deficit_t [PairSlots-1:0] deficit_q;
+  pair_t                    cur_d;
+  pair_t                    cur_q;
+  logic                     hold_d;
+  logic                     hold_q;
+  pair_t                    hold_pair_d;
+  pair_t                    hold_pair_q;
 
-  logic     [NumPairs-1:0] req;
-  logic     [NumPairs-1:0] use_dwr;
-  logic     [   CostW-1:0] line_cost   [NumPairs];
-  logic     [   CostW-1:0] cost        [NumPairs];
-  deficit_t [NumPairs-1:0] quantum;
+  logic     [ NumPairs-1:0] favour_q;
+  logic     [PairSlots-1:0] wants;
+  logic     [PairSlots-1:0] req;
+  logic     [PairSlots-1:0] use_dwr;
+  logic     [    CostW-1:0] line_cost   [PairSlots];
+  logic     [    CostW-1:0] cost        [PairSlots];
+  deficit_t [PairSlots-1:0] quantum;
 
-  logic                    next_valid;
-  pair_t                   next_pair;
-  logic                    sel_valid;
-  pair_t                   sel;
-  logic                    sel_dwr;
-  logic                    stay;
-  deficit_t                sel_cost;
+  logic                     next_valid;
+  pair_t                    next_pair;
+  logic                     sel_valid;
+  pair_t                    sel;
+  logic                     sel_dwr;
+  logic                     stay;
+  deficit_t                 sel_cost;
 
-  // per pair request, cost and quantum
+  // per pair request, cost and quantum, with idle entries for pair numbers past the build
   always_comb begin
+    wants     = '0;
+    use_dwr   = '0;
+    line_cost = '{default: '0};
+    cost      = '{default: '0};
+    quantum   = '0;
     for (int p = 0; p < NumPairs; p++) begin
       use_dwr[p]   = dwr_valid_i[p] && !dwr_busy_i;
-      req[p]       = cand_valid_i[p] || use_dwr[p];
+      wants[p]     = cand_valid_i[p] || use_dwr[p];
       line_cost[p] = CostW'(cand_i[p].last - cand_i[p].first) + 1'b1;
       if (use_dwr[p]) begin
         cost[p] = CostW'(dwr_i[p].len[BeatIdxW-1:0]) + 1'b1;
@@ -75,6 +84,9 @@ module eb_drain_dwrr
       end
     end
   end
+
+  // while a pair is starved only the pairs that hold borrowed lines compete
+  assign req = (|(wants & PairSlots'(favour_q))) ? (wants & PairSlots'(favour_q)) : wants;
 
   // next requester after the current pair, the current pair last
   always_comb begin
@@ -121,7 +133,7 @@ module eb_drain_dwrr
     hold_d      = hold_q;
     hold_pair_d = hold_pair_q;
 
-    if (!req[cur_q] && !hold_q) begin
+    if (!wants[cur_q] && !hold_q) begin
       deficit_d[cur_q] = '0;
     end
 
@@ -141,11 +153,13 @@ module eb_drain_dwrr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      favour_q    <= '0;
       deficit_q   <= '0;
       cur_q       <= '0;
       hold_q      <= 1'b0;
       hold_pair_q <= '0;
     end else begin
+      favour_q    <= favour_i;
       deficit_q   <= deficit_d;
       cur_q       <= cur_d;
       hold_q      <= hold_d;

@@ -24,6 +24,7 @@ module eb_drain_rd
     output logic                    frd_rsp_valid_o,
     output pair_t                   frd_rsp_pair_o,
     output mrd_rsp_t                frd_rsp_o,
+    output logic                    frd_rsp_deny_o,
 
     // device reads for eb_io
     input  logic     [NumPairs-1:0] ird_valid_i,
@@ -105,6 +106,7 @@ module eb_drain_rd
   logic                                       r_fire;
   logic                                       rsp_valid_q;
   logic                                       rsp_dev_q;
+  logic                                       rsp_deny_q;
   pair_t                                      rsp_pair_q;
   mrd_rsp_t                                   rsp_q;
 
@@ -113,6 +115,11 @@ module eb_drain_rd
   logic      [  NumPairs-1:0][CreditCntW-1:0] out_q;
   logic      [  NumPairs-1:0]                 out_inc;
   logic      [  NumPairs-1:0]                 out_dec;
+
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
 
   // round robin among pairs holding a credit
   always_comb begin
@@ -138,7 +145,7 @@ module eb_drain_rd
     frd_ready_o = '0;
     ird_ready_o = '0;
     if (accept && rst_ni) begin
-      if (ird_valid_i[sel]) begin
+      if (ird_valid_i[in_build(sel)]) begin
         ird_ready_o[sel] = 1'b1;
       end else begin
         frd_ready_o[sel] = 1'b1;
@@ -150,7 +157,7 @@ module eb_drain_rd
   eb_drain_fw u_fw (
       .fw_i    (fw_i),
       .page_i  (s1_q.req.addr[AddrW-1:RegionGranW]),
-      .domain_i(cfg_i[s1_q.pair].domain),
+      .domain_i(cfg_i[in_build(s1_q.pair)].domain),
       .hit_o   (hit),
       .allow_o (allow)
   );
@@ -174,20 +181,20 @@ module eb_drain_rd
       .idx_o  (free_idx)
   );
 
-  assign ar_free         = !ar_valid_q || ar_ready_i;
-  assign ar_load         = s2_valid_q && s2_pass && ar_free && free_valid;
-  assign fail_start      = s2_valid_q && !s2_pass && !fail_active_q && err_gnt_i;
-  assign s2_move         = ar_load || fail_start;
-  assign s1_move         = s1_valid_q && (!s2_valid_q || s2_move);
+  assign ar_free          = !ar_valid_q || ar_ready_i;
+  assign ar_load          = s2_valid_q && s2_pass && ar_free && free_valid;
+  assign fail_start       = s2_valid_q && !s2_pass && !fail_active_q && err_gnt_i;
+  assign s2_move          = ar_load || fail_start;
+  assign s1_move          = s1_valid_q && (!s2_valid_q || s2_move);
 
-  assign err_req_o       = s2_valid_q && !s2_pass && !fail_active_q;
-  assign err_o.valid     = err_req_o;
-  assign err_o.kind      = ErrFirewall;
-  assign err_o.pair      = s2_q.pair;
-  assign err_o.addr      = s2_q.req.addr;
-  assign err_o.syndrome  = '0;
-  assign err_o.corrected = 1'b0;
-  assign err_o.multi     = 1'b0;
+  assign err_req_o        = s2_valid_q && !s2_pass && !fail_active_q;
+  assign err_o.valid      = err_req_o;
+  assign err_o.kind       = ErrFirewall;
+  assign err_o.pair       = s2_q.pair;
+  assign err_o.addr       = s2_q.req.addr;
+  assign err_o.syndrome   = '0;
+  assign err_o.corrected  = 1'b0;
+  assign err_o.multi      = 1'b0;
   assign err_o.corr_extra = '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,9 +219,9 @@ module eb_drain_rd
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      s1_q.dev  <= ird_valid_i[sel];
+      s1_q.dev  <= ird_valid_i[in_build(sel)];
       s1_q.pair <= sel;
-      s1_q.req  <= ird_valid_i[sel] ? ird_i[sel] : frd_i[sel];
+      s1_q.req  <= ird_valid_i[in_build(sel)] ? ird_i[in_build(sel)] : frd_i[in_build(sel)];
     end
     if (s1_move) begin
       s2_q       <= s1_q;
@@ -304,10 +311,12 @@ module eb_drain_rd
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
       rsp_dev_q   <= 1'b0;
+      rsp_deny_q  <= 1'b0;
       rsp_pair_q  <= '0;
       rsp_q       <= '0;
     end else begin
       rsp_valid_q <= r_fire || fail_active_q;
+      rsp_deny_q  <= !r_fire && fail_active_q;
       if (r_fire) begin
         rsp_dev_q  <= trk_dev_q[r_trk];
         rsp_pair_q <= trk_pair_q[r_trk];
@@ -329,6 +338,7 @@ module eb_drain_rd
   assign frd_rsp_valid_o = rsp_valid_q && !rsp_dev_q;
   assign frd_rsp_pair_o  = rsp_pair_q;
   assign frd_rsp_o       = rsp_q;
+  assign frd_rsp_deny_o  = rsp_deny_q;
   assign ird_rsp_valid_o = rsp_valid_q && rsp_dev_q;
   assign ird_rsp_pair_o  = rsp_pair_q;
   assign ird_rsp_o       = rsp_q;

@@ -30,6 +30,7 @@ module eb_fwd
     input  logic                    mrd_rsp_valid_i,
     input  pair_t                   mrd_rsp_pair_i,
     input  mrd_rsp_t                mrd_rsp_i,
+    input  logic                    mrd_rsp_deny_i,
 
     // rollback marks the pair's reads stale
     input logic [NumPairs-1:0] discard_i,
@@ -53,6 +54,11 @@ module eb_fwd
   typedef logic [LineOffW-1:0] line_off_t;
   typedef logic [ByteEndW-1:0] byte_end_t;
   typedef logic [RecvW-1:0] recv_t;
+
+  // a pair number past the build reads entry 0
+  function automatic pair_t in_build(pair_t pair);
+    return (32'(pair) < NumPairs) ? pair : pair_t'(0);
+  endfunction
 
   // request fields kept while a tracker is busy
   typedef struct packed {
@@ -169,7 +175,7 @@ module eb_fwd
   assign accept = rst_ni && req_any && alloc_avail && lk_free;
   assign req_ready_o = (rst_ni && alloc_avail && lk_free) ? req_gnt : '0;
   // verilator lint_on SYNCASYNCNET
-  assign req_sel = req_i[req_pair];
+  assign req_sel = req_i[in_build(req_pair)];
 
   // byte range and beat order of the request within its line
   always_comb begin
@@ -297,7 +303,7 @@ module eb_fwd
   end
 
   assign ovd_cover = ((ovd_mask_q & ovd_want) == ovd_want);
-  assign ovd_stale = stale_q[ovd_tag_q] || discard_i[ovd_pair];
+  assign ovd_stale = stale_q[ovd_tag_q] || discard_i[in_build(ovd_pair)];
   assign ovd_miss  = ovd_valid_q && !ovd_stale && !ovd_cover;
 
   always_comb begin
@@ -354,6 +360,7 @@ module eb_fwd
   // manager data, written by tracker and beat of the line
   logic                     rsp_valid_q;
   mrd_rsp_t                 rsp_q;
+  logic                     rsp_deny_q;
   beat_idx_t                rsp_beat;
   logic      [DataRamW-1:0] mem_rdata;
 
@@ -367,7 +374,8 @@ module eb_fwd
 
   always_ff @(posedge clk_i) begin
     if (mrd_rsp_valid_i) begin
-      rsp_q <= mrd_rsp_i;
+      rsp_q      <= mrd_rsp_i;
+      rsp_deny_q <= mrd_rsp_deny_i;
     end
   end
 
@@ -452,13 +460,13 @@ module eb_fwd
   );
 
   assign out_issue = out_any;
-  assign out_tag   = order_head[out_pair];
-  assign out_beat  = beat_line[out_pair];
+  assign out_tag   = order_head[in_build(out_pair)];
+  assign out_beat  = beat_line[in_build(out_pair)];
 
   always_comb begin
     order_pop = '0;
     trk_out_last = '0;
-    if (out_issue && beat_final[out_pair]) begin
+    if (out_issue && beat_final[in_build(out_pair)]) begin
       order_pop[out_pair]   = 1'b1;
       trk_out_last[out_tag] = 1'b1;
     end
@@ -491,7 +499,7 @@ module eb_fwd
       rd_pair_q <= out_pair;
       rd_id_q   <= info_q[out_tag].id;
       rd_gen_q  <= info_q[out_tag].gen;
-      rd_last_q <= beat_final[out_pair];
+      rd_last_q <= beat_final[in_build(out_pair)];
       rd_hit_q  <= hit_q[out_tag];
       rd_beat_q <= out_beat;
     end
@@ -506,6 +514,7 @@ module eb_fwd
     strb_t      beat_mask;
     data_t      beat_data;
     data_t      mem_data;
+    axi_resp_e  mem_resp;
 
     {ov_mask, ov_data} = ov_rdata;
     beat_mask = ov_mask[rd_beat_q*StrbW+:StrbW];
@@ -515,8 +524,15 @@ module eb_fwd
     for (int b = 0; b < StrbW; b++) begin
       merged.data[8*b+:8] = beat_mask[b] ? beat_data[8*b+:8] : mem_data[8*b+:8];
     end
-    merged.id   = rd_id_q;
-    merged.resp = rd_hit_q ? RespOkay : axi_resp_e'(mem_rdata[DataW+:RespW]);
+    merged.id = rd_id_q;
+    mem_resp  = axi_resp_e'(mem_rdata[DataW+:RespW]);
+    if (rd_hit_q) begin
+      merged.resp = RespOkay;
+    end else if ((mem_resp == RespSlvErr) || (mem_resp == RespDecErr)) begin
+      merged.resp = RespSlvErr;
+    end else begin
+      merged.resp = mem_resp;
+    end
     merged.last = rd_last_q;
     merged.gen  = rd_gen_q;
   end
@@ -584,7 +600,7 @@ module eb_fwd
   // tracker updates
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      trk_discard[t] = busy_q[t] && discard_i[info_q[t].pair];
+      trk_discard[t] = busy_q[t] && discard_i[in_build(info_q[t].pair)];
       trk_mrd_drop[t] = trk_discard[t] && mrd_wait_q[t];
       trk_unpin_set[t] = (trk_ov[t] && (ovd_stale || ovd_cover)) || trk_mrd_drop[t] ||
                          trk_last_beat[t];
@@ -662,6 +678,44 @@ module eb_fwd
     end
   end
 
+  // manager error records, one for the first failing beat of each read
+  logic     [NumTrk-1:0] err_seen_q;
+  logic                  rsp_err;
+  err_evt_t              err_d;
+  err_evt_t              err_q;
+
+  // the drain answers a read that its firewall refused with slverr and records it itself
+  assign rsp_err = rsp_valid_q && !rsp_deny_q && !err_seen_q[rsp_q.tag] &&
+                   ((rsp_q.resp == RespSlvErr) || (rsp_q.resp == RespDecErr));
+
+  always_comb begin
+    err_d = '0;
+    if (rsp_err) begin
+      err_d.valid = 1'b1;
+      err_d.kind  = ErrMgrResp;
+      err_d.pair  = info_q[rsp_q.tag].pair;
+      err_d.addr  = {info_q[rsp_q.tag].line, info_q[rsp_q.tag].first, BeatOffW'(0)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_seen_q <= '0;
+      err_q      <= '0;
+    end else begin
+      err_q <= err_d;
+      for (int t = 0; t < NumTrk; t++) begin
+        if (trk_alloc[t]) begin
+          err_seen_q[t] <= 1'b0;
+        end else if (rsp_err && (rsp_q.tag == trk_t'(t))) begin
+          err_seen_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
   // checks
   for (genvar p = 0; p < NumPairs; p++) begin : gen_checks
     `EB_ASSERT(ReqBurstLegal,
@@ -690,8 +744,7 @@ module eb_fwd
   `EB_ASSERT(UnpinOfBusy, (trk_unpin_emit & ~busy_q) == '0)
   `EB_ASSERT(FreeAfterUnpin, (trk_free & unpin_pend_q) == '0)
   `EB_ASSERT(AllocOfIdle, (trk_alloc & busy_q) == '0)
+  `EB_ASSERT(ErrOfIssued, rsp_err |-> busy_q[rsp_q.tag] && mrd_out_q[rsp_q.tag])
 
-  // manager errors are not reported yet
-  assign err_o = '0;
 
 endmodule

@@ -89,6 +89,7 @@ module eb_top
   logic frd_rsp_valid;
   pair_t frd_rsp_pair;
   mrd_rsp_t frd_rsp;
+  logic frd_rsp_deny;
 
   // drain
   logic [NumPairs-1:0] drain_avail;
@@ -424,6 +425,7 @@ module eb_top
       .mrd_rsp_valid_i(frd_rsp_valid),
       .mrd_rsp_pair_i (frd_rsp_pair),
       .mrd_rsp_i      (frd_rsp),
+      .mrd_rsp_deny_i (frd_rsp_deny),
       .discard_i      (discard),
       .err_o          (fwd_err)
   );
@@ -436,6 +438,7 @@ module eb_top
       .mgr_rsp_i      (mgr_rsp_i),
       .cfg_i          (pair_cfg),
       .fw_i           (fw),
+      .favour_i       (reclaim_close),
       .cand_valid_i   (drain_avail),
       .cand_i         (drain_cand),
       .pick_valid_o   (drain_pick_valid),
@@ -457,6 +460,7 @@ module eb_top
       .frd_rsp_valid_o(frd_rsp_valid),
       .frd_rsp_pair_o (frd_rsp_pair),
       .frd_rsp_o      (frd_rsp),
+      .frd_rsp_deny_o (frd_rsp_deny),
       .ird_valid_i    (ird_valid),
       .ird_i          (ird),
       .ird_ready_o    (ird_ready),
