@@ -40,12 +40,13 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_TIE_CELLS := TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
 
-# pnr_synth TOP FILELIST DIR: netlist DIR/TOP.v with its stages for the equivalence check
+# pnr_synth TOP FILELIST DIR: netlist DIR/TOP.v with its stages for the equivalence check, aiming
+# like synth.tcl at 0.928 of the period so that 150 ps are left for layout
 define pnr_synth
 	rm -rf $(3) && mkdir -p $(3)
 	gatesyn --top $(1) --threads $(PNR_CORES) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') --tie-cells $(PNR_TIE_CELLS) \
-	  --same-polarity --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
+	  --same-polarity --figures 'aim 0.928' --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
 	  -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }
 	grep 'FLOW-040' $(3)/synth.log
 endef
