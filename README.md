@@ -124,11 +124,20 @@ to HB4xp67) usable and repairs hold again after the clock tree with a higher buf
 | eb_epoch | 6,808 | 844 | 104.4 / 492.6 | 50.5 / 7.9 | 0 | 6,693 of 6,693 | proved |
 | eb_csr | 16,112 | 2,043 | 155.8 / 778.9 | 68.9 / 5.2 | 0 | 15,593 of 15,593 | proved |
 | eb_ckpt (16 macros) | 19,371 | 10,335 | 75.8 / 490.1 | 68.6 / 4.4 | 0 | 16,735 of 16,735 | proved |
+| eb_capture | 14,119 | 1,525 | 76.5 / 471.1 | 50.0 / 6.9 | 0 | 15,275 of 15,275 | differs (see below) |
+| eb_compare (11 macros) | | | | | 700 | | not run |
 
 The small build (288,480 cells and 63 macros from synthesis) did not get past the clock tree. Its
 tree for 56,118 sinks has a latency of 308 to 575 ps (266 ps of skew). After the tree, setup
 repair ended at -563 ps (worst end `core_rsp_o`), and hold repair stopped at its cap of 68,166
 buffers with 22,815 ends still missing hold, so the run was stopped there.
+
+eb_capture is not proved equal to its RTL, and neither is its synthesized netlist: synthesis
+turned 16 register bits that no reset sets (such as `u_rsp.u_wr_track.entry_q[102]`) into
+constants of their assumed power-up value, and the check finds `cmp_rd_o[17]` different in the
+14th cycle after reset. Those bits need a reset for the proof. eb_compare ended detailed routing
+with 700 violations (metal spacing and shorts on M4 along a macro's pin edge), so no parasitics
+were extracted and it has no timing figures.
 
 eb_ckpt fails its check on one slew violation (a hold buffer, 371.5 ps against the limit of
 320 ps), measured before the flow repaired slew again on the global routes. Cells count every
