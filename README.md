@@ -126,7 +126,7 @@ to HB4xp67) usable and repairs hold again after the clock tree with a higher buf
 | eb_ckpt (16 macros) | 19,371 | 10,335 | 75.8 / 490.1 | 68.6 / 4.4 | 0 | 16,735 of 16,735 | proved |
 | eb_capture | 14,119 | 1,525 | 76.5 / 471.1 | 50.0 / 6.9 | 0 | 15,275 of 15,275 | differs (see below) |
 | eb_compare (11 macros) | | | | | 700 | | not run |
-| eb_fwd (macros) | | | | | 379 | | not run |
+| eb_fwd (16 macros) | | | | | 379 | | not run |
 | eb_io | 42,172 | 5,139 | 65.6 / 471.0 | 0.5 / -23.8 | 0 | 42,547 of 42,547 | see below |
 
 The small build (288,480 cells and 63 macros from synthesis) did not get past the clock tree. Its
@@ -138,9 +138,10 @@ eb_capture is not proved equal to its RTL, and neither is its synthesized netlis
 turned 16 register bits that no reset sets (such as `u_rsp.u_wr_track.entry_q[102]`) into
 constants of their assumed power-up value, and the check finds `cmp_rd_o[17]` different in the
 14th cycle after reset. Those bits need a reset for the proof. eb_compare ended detailed routing
-with 700 violations (metal spacing and shorts on M4 along a macro's pin edge), so no parasitics
-were extracted and it has no timing figures. eb_fwd ended the same way with 379 violations,
-all on M4 along one vertical line (x = 108 um) beside its macros. eb_io misses hold at the fast
+with 700 violations (mostly metal spacing and shorts, on M4 along the vertical line x = 57.5 um),
+so no parasitics were extracted and it has no timing figures. eb_fwd ended the same way with 379
+violations, all on M4 along the right edge of a fakeregfile_128x64 macro (x = 108.7 um). Both
+units hold fakeregfile macros, which the other blocks lack. eb_io misses hold at the fast
 corner by 23.8 ps on 28 ends (worst `io_req_i[99]` to `u_hold.beat_q[906]`), because the hold
 margin of 5 ps given to repair does not cover the change from placement to routed wires.
 
