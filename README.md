@@ -141,7 +141,7 @@ constants of their assumed power-up value, and the check finds `cmp_rd_o[17]` di
 with 700 violations (mostly metal spacing and shorts, on M4 along the vertical line x = 57.5 um),
 so no parasitics were extracted and it has no timing figures. eb_fwd ended the same way with 379
 violations, all on M4 along the right edge of a fakeregfile_128x64 macro (x = 108.7 um). Both
-units hold fakeregfile macros, which the other blocks lack. eb_io misses hold at the fast
+units hold fakeregfile macros, which no other routed block has. eb_io misses hold at the fast
 corner by 23.8 ps on 28 ends (worst `io_req_i[99]` to `u_hold.beat_q[906]`), because the hold
 margin of 5 ps given to repair does not cover the change from placement to routed wires.
 
