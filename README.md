@@ -128,6 +128,9 @@ to HB4xp67) usable and repairs hold again after the clock tree with a higher buf
 | eb_compare (11 macros) | | | | | 700 | | not run |
 | eb_fwd (16 macros) | | | | | 379 | | not run |
 | eb_io | 42,172 | 5,139 | 65.6 / 471.0 | 0.5 / -23.8 | 0 | 42,547 of 42,547 | see below |
+| eb_drain | 69,218 | 8,615 | 152.0 / 532.0 | 14.5 / -15.7 | 0 | 70,493 of 70,493 | see below |
+| eb_irq | 19,436 | 2,357 | 34.9 / 493.1 | 73.3 / 8.2 | 0 | 20,471 of 20,471 | not run |
+| eb_sbuf | | | | | | | not run |
 
 The small build (288,480 cells and 63 macros from synthesis) did not get past the clock tree. Its
 tree for 56,118 sinks has a latency of 308 to 575 ps (266 ps of skew). After the tree, setup
@@ -142,8 +145,9 @@ with 700 violations (mostly metal spacing and shorts, on M4 along the vertical l
 so no parasitics were extracted and it has no timing figures. eb_fwd ended the same way with 379
 violations, all on M4 along the right edge of a fakeregfile_128x64 macro (x = 108.7 um). Both
 units hold fakeregfile macros, which no other routed block has. eb_io misses hold at the fast
-corner by 23.8 ps on 28 ends (worst `io_req_i[99]` to `u_hold.beat_q[906]`), because the hold
-margin of 5 ps given to repair does not cover the change from placement to routed wires.
+corner by 23.8 ps on 28 ends (worst `io_req_i[99]` to `u_hold.beat_q[906]`), and eb_drain by
+15.7 ps on 6 ends, because the hold margin of 5 ps given to repair does not cover the change
+from placement to routed wires.
 
 eb_ckpt fails its check on one slew violation (a hold buffer, 371.5 ps against the limit of
 320 ps), measured before the flow repaired slew again on the global routes. Cells count every
