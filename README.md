@@ -166,6 +166,7 @@ area is that of the cells and macros.
 | Fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
 | Write acceptance within a line | 1 beat per cycle | one pair streams 32 consecutive lines at one beat per cycle with no stall (tb_sbuf) | `make test` |
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs while 64 lines of other sets are freed (tb_sbuf) | `make test` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch and eb_csr; eb_ckpt (one slew violation), eb_capture (not proved equal), eb_io and eb_drain (hold at BC), eb_compare and eb_fwd (router DRC) and the small build (stopped behind the clock tree) miss it, see Layout | `make pnr-BLOCK` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,967 cycles (the RTL run takes the same count), no unknown control output | `make pnr-gates` |
 | Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 37 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, whole large build, by the synthesis estimate of the layout | 480 MHz (2,083 ps) | missed by 617 ps: 1,084,871 cells, 151,608 registers | `make synth` |
