@@ -191,6 +191,7 @@ module eb_epoch
   logic                  after_ok;
   logic                  margin_ok;
   logic   [         1:0] retries_eff;
+  logic   [NumRoles-1:0] limit_we;
   logic                  has_ckpt_eff;
   logic   [NumRoles-1:0] marker_run;
 
@@ -224,9 +225,11 @@ module eb_epoch
   assign has_ckpt_eff = has_ckpt_q || commit_now;
   assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit - 1))
       && !((acked_q[Main] || ack[Main]) && (acked_q[Chk] || ack[Chk]));
+  // with no committed checkpoint every detection is a failed replay of the first epoch
   assign fence_now = (state_q != StFenced)
       && (fatal_i
-          || (detect && ((retries_eff == 2'(MaxRetries)) || !has_ckpt_eff))
+          || (detect && ((retries_eff == 2'(MaxRetries))
+                         || (!has_ckpt_eff && (retries_eff == 2'(MaxRetries - 1)))))
           || halt_timeout
           || ((state_q == StRestore) && restore_err_i));
   assign rollback_now = detect && !fence_now;
@@ -343,6 +346,7 @@ module eb_epoch
     err_d = '0;
     fence_rec_d = 1'b0;
     lim_a_we = 1'b0;
+    limit_we = '0;
 
     if (sig_now_ok && (ahead_q[Main] != 2'd0) && (ahead_q[Chk] != 2'd0)) begin
       sig_ok_d = 1'b1;
@@ -375,7 +379,8 @@ module eb_epoch
       lim_a_d  = early_count;
       lim_a_we = 1'b1;
       if (early_partner) begin
-        limit_d[early_role^1'b1] = early_count;
+        limit_d[early_role^1'b1]  = early_count;
+        limit_we[early_role^1'b1] = 1'b1;
       end
     end
 
@@ -384,6 +389,7 @@ module eb_epoch
         ahead_d[r] = ahead_d[r] + 1'b1;
         issued_d[r] = 1'b0;
         limit_d[r] = count[r];
+        limit_we[r] = 1'b1;
         saw_free_d[r] = free[r];
       end
     end
@@ -397,9 +403,11 @@ module eb_epoch
         if (ahead_q[r] == 2'd0) begin
           issued_d[r] = 1'b1;
           limit_d[r]  = lim_a_q;
+          limit_we[r] = 1'b1;
         end else if ((ahead_q[r] == 2'd1) && lim_b_avail && (saw_free_q[r] || free[r])) begin
           issued_d[r] = 1'b1;
           limit_d[r] = lim_b_eff;
+          limit_we[r] = 1'b1;
           lim_b_d = lim_b_eff;
           lim_b_fixed_d = 1'b1;
         end
@@ -414,6 +422,7 @@ module eb_epoch
       lim_a_we = 1'b1;
       limit_d[Main] = lim_a_d;
       limit_d[Chk] = lim_a_d;
+      limit_we = '1;
     end
     if (front_ok || after_ok || (closable && margin_pend_q)) begin
       closed_a_d = 1'b1;
@@ -429,9 +438,10 @@ module eb_epoch
         if (halt_cnt_q != '0) begin
           acked_d = acked_q | ack;
         end
+        // before the first commit the cores still hold their reset state, so nothing is restored
         if (&acked_d) begin
-          restore_start_d = 1'b1;
-          rs_done_d = 1'b0;
+          restore_start_d = has_ckpt_q;
+          rs_done_d = !has_ckpt_q;
           state_d = StRestore;
         end
       end
@@ -441,9 +451,8 @@ module eb_epoch
           restart_d = 1'b1;
           halt_d = 1'b0;
           state_d = StRun;
-          for (int r = 0; r < NumRoles; r++) begin
-            limit_d[r] = lim_a_q;
-          end
+          limit_d  = {NumRoles{lim_a_q}};
+          limit_we = '1;
         end
       end
       StFenced: begin
@@ -464,6 +473,7 @@ module eb_epoch
           ahead_d = '0;
           issued_d = '1;
           limit_d = '0;
+          limit_we = '1;
           mark_seen_d = '0;
           cnt_ok_d = '0;
           sig_ok_d = 1'b0;
@@ -610,21 +620,73 @@ module eb_epoch
     end
   end
 
+  // retire permission, one cycle ahead
+  // a count rises by at most 2 a cycle (rule K3), so the count of this cycle plus 0, 1 and 2 is
+  // compared with the limit now, and the next cycle only selects by the 2-bit step of its count.
+  // A cycle that follows a limit write, or the restart after which the count jumps, is refused.
+  function automatic logic sum_equal(count_t a, count_t k, count_t b);
+    count_t carry_in;
+    count_t carry_out;
+    carry_in  = a ^ k ^ b;
+    carry_out = (a & k) | ((a | k) & ~b);
+    return (carry_in == {carry_out[CountW-2:0], 1'b0}) && !carry_out[CountW-1];
+  endfunction
+
+  logic   [NumRoles-1:0][1:0] count_low_q;
+  logic   [NumRoles-1:0][2:0] below_q;
+  logic   [NumRoles-1:0]      settled_q;
+  logic   [         2:0]      front_q;
+  logic                       front_settled_q;
+  logic   [NumRoles-1:0][1:0] step;
+  logic   [NumRoles-1:0]      below;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_low_q <= '0;
+      below_q <= '0;
+      settled_q <= '0;
+      front_q <= '0;
+      front_settled_q <= 1'b0;
+    end else begin
+      for (int r = 0; r < NumRoles; r++) begin
+        count_low_q[r] <= count[r][1:0];
+        below_q[r][0] <= count[r] < limit_q[r];
+        below_q[r][1] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r]);
+        below_q[r][2] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r])
+            && !sum_equal(count[r], count_t'(2), limit_q[r]);
+        settled_q[r] <= !limit_we[r] && !restart_q;
+      end
+      for (int k = 0; k < 3; k++) begin
+        front_q[k] <= ((ahead_q[Main] == 2'd0) && sum_equal(count[Main], count_t'(k), start_a_q))
+            || ((ahead_q[Main] == 2'd1) && sum_equal(count[Main], count_t'(k), lim_a_q));
+      end
+      front_settled_q <= !limit_we[Main] && !lim_a_we && !commit_now && !restart_q;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumRoles; r++) begin
+      step[r] = count[r][1:0] - count_low_q[r];
+      case (step[r])
+        2'd0: below[r] = settled_q[r] && below_q[r][0];
+        2'd1: below[r] = settled_q[r] && below_q[r][1];
+        2'd2: below[r] = settled_q[r] && below_q[r][2];
+        default: below[r] = 1'b0;
+      endcase
+    end
+  end
+
   // outputs
-  // a core's limit falls to its count in its marker cycle, so an early end is never
-  // taken for a new limit
-  assign limit_main_o = marker_run[Main] ? count[Main] : limit_q[Main];
-  assign limit_chk_o = marker_run[Chk] ? count[Chk] : limit_q[Chk];
+  assign limit_main_o = limit_q[Main];
+  assign limit_chk_o = limit_q[Chk];
   assign close_req_o = running && closed_a_q && both_in_a;
   assign halt_o = halt_q;
   assign restart_o = restart_q;
   assign epoch_main_o = ep_a_q + epoch_t'(ahead_q[Main]);
   assign epoch_chk_o = ep_a_q + epoch_t'(ahead_q[Chk]);
   assign active_o = cfg_i.enable && (state_q != StFenced);
-  assign retire_ok_main_o = active_o && running && !halt_q && !marker[Main]
-      && (count[Main] < limit_q[Main]);
-  assign retire_ok_chk_o = active_o && running && !halt_q && !marker[Chk]
-      && (count[Chk] < limit_q[Chk]);
+  assign retire_ok_main_o = active_o && running && !halt_q && !marker[Main] && below[Main];
+  assign retire_ok_chk_o = active_o && running && !halt_q && !marker[Chk] && below[Chk];
   assign flush_o = flush_q;
   assign commit_o = commit_q;
   assign commit_epoch_o = commit_epoch_q;
@@ -636,9 +698,8 @@ module eb_epoch
   assign err_o = err_q;
 
   // the main core stands at the first instruction of its epoch
-  assign front_clear_o = retire_ok_main_o
-      && (((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
-          || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q)));
+  assign front_clear_o = retire_ok_main_o && front_settled_q && (step[Main] != 2'd3)
+      && front_q[step[Main]];
 
   assign view_o = '{
           running: running && active_o,
@@ -695,6 +756,8 @@ module eb_epoch
   `EB_ASSERT(RestartPulse, restart_o |=> !restart_o)
   `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
   `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
+  `EB_ASSERT(MainStep, (running && !halt_q && settled_q[Main]) |-> step[Main] != 2'd3)
+  `EB_ASSERT(ChkStep, (running && !halt_q && settled_q[Chk]) |-> step[Chk] != 2'd3)
   `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))
 `endif
 

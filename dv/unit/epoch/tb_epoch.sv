@@ -64,6 +64,7 @@ module tb_epoch;
   logic              fenced;
   logic              restoring;
   logic        [1:0] retries;
+  logic              front_clear;
   err_evt_t          err;
 
   eb_epoch #(
@@ -117,7 +118,7 @@ module tb_epoch;
       .fenced_o        (fenced),
       .restoring_o     (restoring),
       .retries_o       (retries),
-      .front_clear_o   (),
+      .front_clear_o   (front_clear),
       .view_o          (),
       .err_o           (err)
   );
@@ -223,6 +224,10 @@ module tb_epoch;
   bit          fault_marker_pending;
   bit          same_cycle_armed;
   longint      restore_count;
+  longint      prev_limit           [2];
+  bit          prev_restart;
+  int          n_no_restore;
+  int          n_late_ok;
 
   assign ctrl_main.retired = count_t'(cnt[Main]);
   assign ctrl_main.marker = mk[Main];
@@ -341,14 +346,35 @@ module tb_epoch;
     bit cond;
     int k;
 
-    // retire gate
+    // retire gate, which may stay low in the cycle after a new limit and in the two cycles
+    // that start at a restart
     for (int r = 0; r < 2; r++) begin
       bit exp_ok;
       bit got;
+      bit late_ok;
       exp_ok = (cnt[r] < limit_of(r)) && active && !halt && !mk[r];
       got = (r == Main) ? retire_ok_main : retire_ok_chk;
-      if (got !== exp_ok)
-        fail($sformatf("retire_ok of core %0d is %0b, expected %0b", r, got, exp_ok));
+      late_ok = (limit_of(r) != prev_limit[r]) || restart || prev_restart;
+      if (got === 1'b1 && !exp_ok)
+        fail($sformatf("retire_ok of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)));
+      if (got !== 1'b1 && exp_ok) begin
+        if (late_ok) n_late_ok++;
+        else fail($sformatf("retire_ok of core %0d is %0b, expected 1", r, got));
+      end
+      if (r == Main) begin
+        bit at_front;
+        at_front = (ep[Main] - int'(mk[Main]) == committed + 1
+                    && cnt[Main] == ((committed < 0) ? 0 : end_cnt[Main][committed]))
+            || (ep[Main] - int'(mk[Main]) == committed + 2 && has_end(Main, committed + 1)
+                && cnt[Main] == end_cnt[Main][committed+1]);
+        if (front_clear === 1'b1 && !(exp_ok && at_front))
+          fail($sformatf("front clear at count %0d, epoch %0d", cnt[Main], ep[Main]));
+        if (front_clear !== 1'b1 && exp_ok && at_front && !late_ok)
+          fail($sformatf("front clear missing at count %0d, epoch %0d", cnt[Main], ep[Main]));
+      end
+      prev_limit[r] = limit_of(r);
+      if (committed < 0 && !halt && limit_of(r) != 0)
+        fail($sformatf("limit %0d of core %0d before the first commit", limit_of(r), r));
       if (!halt && cst[r] != CoreHalt && limit_of(r) < cnt[r])
         fail($sformatf("limit %0d of core %0d below its count %0d", limit_of(r), r, cnt[r]));
       if (!halt && !restart && ((r == Main) ? epoch_main : epoch_chk) !== e16(ep[r] - int'(mk[r])))
@@ -363,6 +389,7 @@ module tb_epoch;
       if (ep[r] - committed > 3 || (cst[r] == CoreRun && !halt && ep[r] - committed > 2))
         fail($sformatf("core %0d in epoch %0d with %0d committed", r, ep[r], committed));
     end
+    prev_restart = restart;
     if (limit_main !== limit_chk && ep[Main] == ep[Chk] && cst[Main] == CoreRun && cst[Chk] == CoreRun
         && !halt && !mk[Main] && !mk[Chk] && !wfi_hit[Main] && !wfi_hit[Chk])
       fail($sformatf("cores in one epoch with limits %0d and %0d", limit_main, limit_chk));
@@ -446,7 +473,9 @@ module tb_epoch;
             fail("fenced early");
           end
         end
-        if (restore_start) begin
+        if (restore_start && committed < 0) begin
+          fail("restore_start with no committed checkpoint");
+        end else if (restore_start) begin
           if (expect_fence || acks_at < 0 || cycle != acks_at + 1)
             fail($sformatf("restore_start at %0d, acks at %0d", cycle, acks_at));
           rb = RbRestore;
@@ -455,6 +484,13 @@ module tb_epoch;
           rs_err_at = restore_fail ? cycle + 40 : -1;
           done_at = -1;
           restart_due = -1;
+        end else if (acks_at >= 0 && cycle == acks_at + 1 && !expect_fence && committed < 0) begin
+          // the cores keep their reset state and restart with no restore words
+          rb = RbRestore;
+          start_at = cycle;
+          done_at = cycle;
+          restart_due = (main_idle && chk_idle) ? cycle + 1 : -1;
+          n_no_restore++;
         end else if (acks_at >= 0 && cycle == acks_at + 1 && !expect_fence) begin
           fail("no restore_start after both acks");
         end
@@ -498,7 +534,9 @@ module tb_epoch;
       det_at = cycle;
       acks_at = -1;
       rb = RbHalt;
-      expect_fence = (rollbacks == MaxRetries && !(cond_prev)) || timeout_case;
+      // before the first commit the first detection is already a failed replay
+      expect_fence = (!cond_prev && (rollbacks == ((committed < 0) ? MaxRetries - 1 : MaxRetries)))
+          || timeout_case;
       fence_due = timeout_case ? cycle + HaltAckLimit + 1 : cycle + 1;
       if (same_cycle_armed) begin
         if (!cond_prev) fail("same-cycle case without commit conditions");
@@ -552,10 +590,11 @@ module tb_epoch;
           end
         end
         CoreWait: begin
+          // the limit of the marker cycle is still that of the ended epoch (rule K4)
           if (halt) begin
             cst[r] = CoreHalt;
             ack_wait[r] = 1 + (rnd() % ack_max);
-          end else if (lim > cnt[r]) begin
+          end else if (lim > cnt[r] && !mk[r]) begin
             if (!free_seen[r] && committed < ep[r] - 1)
               fail($sformatf("core %0d got a limit with no free checkpoint buffer", r));
             if (lim_of.exists(ep[r]) && lim_of[ep[r]] != lim)
@@ -963,6 +1002,35 @@ module tb_epoch;
     rb = RbIdle;
   endtask
 
+  // unequal reset checkpoints, then a mismatch and an uncorrectable error while the commit of
+  // the reset checkpoint is held back
+  task automatic first_epoch_failures();
+    int guard;
+    if (committed >= 0) fail("first epoch case after a commit");
+    sig_bad_next = 1;
+    guard = 0;
+    while (!halt && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!halt) fail("unequal reset checkpoints not detected");
+    else n_sig_bad++;
+    wait_rollback_end();
+    sig_bad_next = 0;
+    if (fenced || retries != 2'd1) fail($sformatf("first failure left retries %0d", retries));
+    commit_defer = 1'b1;
+    for (int i = 2; i <= MaxRetries; i++) begin
+      repeat (3 + rnd() % 120) @(negedge clk);
+      if (committed >= 0) fail("reset checkpoint committed under deferral");
+      detect_once((i == 2) ? 0 : 2);
+      wait_rollback_end();
+      if (i < MaxRetries && (fenced || retries != 2'(i)))
+        fail($sformatf("failure %0d before the first commit left retries %0d", i, retries));
+    end
+    if (!fenced) fail("third failure before the first commit did not fence");
+    commit_defer = 1'b0;
+  endtask
+
   task automatic mid_reset();
     @(negedge clk);
     repeat (rnd() % 5) #1;
@@ -995,6 +1063,11 @@ module tb_epoch;
     n_exact = 0;
     n_sig_bad = 0;
     n_marker_bad = 0;
+    n_no_restore = 0;
+    n_late_ok = 0;
+    prev_limit[Main] = 0;
+    prev_limit[Chk] = 0;
+    prev_restart = 0;
     fault_marker = 0;
     marker_fault_seen = 0;
     same_cycle_armed = 0;
@@ -1025,6 +1098,11 @@ module tb_epoch;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // detections before the first commit restart without restore, and the third fences
+    first_epoch_failures();
+    clear_fence();
+    wait_commits(2);
 
     // normal epochs by budget, cores at different speeds
     wait_commits(6);
@@ -1193,21 +1271,22 @@ module tb_epoch;
     wait_commits(3);
 
     if (n_same_cycle == 0 || n_wfi == 0 || n_front == 0 || n_margin == 0 || n_exact == 0
-        || n_fences < 4 || n_sig_bad == 0 || n_marker_bad == 0) begin
+        || n_fences < 5 || n_sig_bad < 2 || n_marker_bad == 0 || n_no_restore < 2) begin
       fail($sformatf(
-           "coverage hole: same %0d wfi %0d front %0d margin %0d exact %0d fences %0d",
+           "coverage hole: same %0d wfi %0d front %0d margin %0d exact %0d fences %0d no restore %0d",
            n_same_cycle,
            n_wfi,
            n_front,
            n_margin,
            n_exact,
-           n_fences
+           n_fences,
+           n_no_restore
            ));
     end
     $display(
-        "commits %0d rollbacks %0d (signature %0d, marker %0d) fences %0d same-cycle %0d wfi %0d front %0d margin %0d exact %0d max restart %0d cycles",
-        n_commits, n_rollbacks, n_sig_bad, n_marker_bad, n_fences, n_same_cycle, n_wfi, n_front,
-        n_margin, n_exact, max_restart);
+        "commits %0d rollbacks %0d (signature %0d, marker %0d, no restore %0d) fences %0d same-cycle %0d wfi %0d front %0d margin %0d exact %0d late retire %0d max restart %0d cycles",
+        n_commits, n_rollbacks, n_sig_bad, n_marker_bad, n_no_restore, n_fences, n_same_cycle,
+        n_wfi, n_front, n_margin, n_exact, n_late_ok, max_restart);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
