@@ -296,16 +296,25 @@ module eb_ckpt
   assign inj_hit = |inj_core;
   assign inj_done_o = inj_done_q;
 
-  // ecc report, uncorrectable first, then the lowest core
+  // ecc report, uncorrectable first, then the lowest core, with the further errors counted
   err_evt_t ecc_d;
   err_evt_t ecc_q;
+  logic [NumCores-1:0] ecc_double;
+  logic [NumCores-1:0] ecc_single;
 
   always_comb begin
     logic found;
+    logic [ErrCntW:0] seen;
+    logic [ErrCntW:0] corrected;
+    for (int c = 0; c < NumCores; c++) begin
+      ecc_double[c] = rd_valid_q[c/2] && dec_double[c];
+      ecc_single[c] = rd_valid_q[c/2] && dec_single[c];
+    end
+
     found = 1'b0;
     ecc_d = '0;
     for (int c = 0; c < NumCores; c++) begin
-      if (!found && rd_valid_q[c/2] && dec_double[c]) begin
+      if (!found && ecc_double[c]) begin
         found = 1'b1;
         ecc_d.valid = 1'b1;
         ecc_d.pair = pair_t'(c / 2);
@@ -315,7 +324,7 @@ module eb_ckpt
       end
     end
     for (int c = 0; c < NumCores; c++) begin
-      if (!found && rd_valid_q[c/2] && dec_single[c]) begin
+      if (!found && ecc_single[c]) begin
         found = 1'b1;
         ecc_d.valid = 1'b1;
         ecc_d.pair = pair_t'(c / 2);
@@ -325,6 +334,15 @@ module eb_ckpt
       end
     end
     ecc_d.kind = ecc_d.valid ? ErrCkptEcc : ErrNone;
+
+    seen = '0;
+    corrected = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      seen = seen + (ErrCntW + 1)'(ecc_double[c] || ecc_single[c]);
+      corrected = corrected + (ErrCntW + 1)'(ecc_single[c]);
+    end
+    ecc_d.multi = seen > (ErrCntW + 1)'(1);
+    ecc_d.corr_extra = ErrCntW'(ecc_d.corrected ? corrected - 1'b1 : corrected);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -93,6 +93,8 @@ module tb_ckpt;
   int         m_rs_stop     [NumPairs];
   int         rs_count      [NumPairs];
   int         rs_corrected;
+  int         rs_multi;
+  int         rs_mixed;
   int         rs_uncorr;
   int         commits;
   int         stalls_seen;
@@ -178,9 +180,13 @@ module tb_ckpt;
     int exp_ecc_core;
     bit exp_ecc_double;
     int exp_ecc_word;
+    int exp_seen;
+    int exp_corr;
     exp_ecc_core   = -1;
     exp_ecc_double = 0;
     exp_ecc_word   = 0;
+    exp_seen       = 0;
+    exp_corr       = 0;
 
     for (int p = 0; p < NumPairs; p++) begin
       bit exp_done;
@@ -242,6 +248,8 @@ module tb_ckpt;
           for (int r = 0; r < 2; r++) begin
             int c;
             c = 2 * p + r;
+            if (m_com_flip[c][k] == FlipDouble || m_com_flip[c][k] == FlipSingle) exp_seen++;
+            if (m_com_flip[c][k] == FlipSingle) exp_corr++;
             if (m_com_flip[c][k] == FlipDouble && (exp_ecc_core < 0 || !exp_ecc_double)) begin
               if (exp_ecc_core < 0 || !exp_ecc_double || c < exp_ecc_core) begin
                 exp_ecc_core   = c;
@@ -300,6 +308,17 @@ module tb_ckpt;
         $error("ecc report %p expected core %0d word %0d double %0b", ecc, exp_ecc_core,
                exp_ecc_word, exp_ecc_double);
         errors++;
+      end
+      // further errors of the cycle
+      if (ecc.multi !== (exp_seen > 1)
+          || int'(ecc.corr_extra) != exp_corr - (exp_ecc_double ? 0 : 1)) begin
+        $error("ecc report multi %0b extra %0d, expected %0d errors with %0d corrected", ecc.multi,
+               ecc.corr_extra, exp_seen, exp_corr);
+        errors++;
+      end
+      if (exp_seen > 1) begin
+        rs_multi++;
+        if (exp_ecc_double && exp_corr > 0) rs_mixed++;
       end
       if (exp_ecc_double) begin
         rs_uncorr++;
@@ -587,6 +606,8 @@ module tb_ckpt;
     stalls_seen = 0;
     rs_corrected = 0;
     rs_uncorr = 0;
+    rs_multi = 0;
+    rs_mixed = 0;
     inj_lock = new(1);
     rst_n = 1'b0;
     commit = '0;
@@ -667,13 +688,15 @@ module tb_ckpt;
       $error("inj_done seen %0d times for %0d injections", inj_seen, inj_expected);
       errors++;
     end
-    if (rs_corrected == 0 || rs_uncorr == 0 || stalls_seen == 0) begin
-      $error("coverage hole: corrected %0d uncorrectable %0d stalls %0d", rs_corrected, rs_uncorr,
-             stalls_seen);
+    if (rs_corrected == 0 || rs_uncorr == 0 || stalls_seen == 0 || rs_multi == 0 || rs_mixed == 0)
+        begin
+      $error("coverage hole: corrected %0d uncorrectable %0d stalls %0d multi %0d mixed %0d",
+             rs_corrected, rs_uncorr, stalls_seen, rs_multi, rs_mixed);
       errors++;
     end
-    $display("commits %0d restores %0p corrected %0d uncorrectable %0d stall cycles %0d", commits,
-             rs_count, rs_corrected, rs_uncorr, stalls_seen);
+    $display(
+        "commits %0d restores %0p corrected %0d uncorrectable %0d several %0d mixed %0d stall cycles %0d",
+        commits, rs_count, rs_corrected, rs_uncorr, rs_multi, rs_mixed, stalls_seen);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end
