@@ -584,7 +584,31 @@ module eb_compare
     end
   end
 
+  // fifo words of this cycle, uncorrectable and corrected
+  logic [2:0] fifo_double;
+  logic [2:0] fifo_single;
+  logic [1:0] fifo_double_count;
+  logic [1:0] fifo_single_count;
+  logic       detect_several;
+
+  assign fifo_double = {r_ecc_valid && r_ecc_double, rec_ecc_valid && rec_ecc_double,
+                        skew_ecc_valid && skew_ecc_double};
+  assign fifo_single = {r_ecc_valid && !r_ecc_double, rec_ecc_valid && !rec_ecc_double,
+                        skew_ecc_valid && !skew_ecc_double};
+  assign fifo_double_count = 2'(fifo_double[0]) + 2'(fifo_double[1]) + 2'(fifo_double[2]);
+  assign fifo_single_count = 2'(fifo_single[0]) + 2'(fifo_single[1]) + 2'(fifo_single[2]);
+
+  // more than one detection in this cycle
+  always_comb begin
+    logic [3:0] count;
+    count = 4'(fifo_double_count) + 4'(force_q) + 4'(sig_done && !sig_count_eq)
+        + 4'(sig_done && sig_count_eq && !sig_crc_eq) + 4'(wr2_valid_q && !wr2_equal)
+        + 4'(rd2_valid_q && !rd2_equal_q) + 4'(timeout_q);
+    detect_several = count > 4'd1;
+  end
+
   // mismatch report, the first one freezes the pair until discard
+  // an uncorrectable fifo word also carries the corrected words of its cycle
   err_evt_t mismatch;
 
   always_comb begin
@@ -597,15 +621,15 @@ module eb_compare
       mismatch.kind = ErrMmMarker;
     end else if (sig_done && !sig_crc_eq) begin
       mismatch.kind = ErrMmSig;
-    end else if (skew_ecc_valid && skew_ecc_double) begin
+    end else if (fifo_double[0]) begin
       mismatch.kind     = ErrFifoEcc;
       mismatch.addr     = skew_ecc_data.addr;
       mismatch.syndrome = skew_ecc_syn;
-    end else if (rec_ecc_valid && rec_ecc_double) begin
+    end else if (fifo_double[1]) begin
       mismatch.kind     = ErrFifoEcc;
       mismatch.addr     = rec_ecc_data.addr;
       mismatch.syndrome = rec_ecc_syn;
-    end else if (r_ecc_valid && r_ecc_double) begin
+    end else if (fifo_double[2]) begin
       mismatch.kind     = ErrFifoEcc;
       mismatch.syndrome = r_ecc_syn;
     end else if (wr2_valid_q && !wr2_equal) begin
@@ -630,6 +654,12 @@ module eb_compare
     end else begin
       mismatch.valid = 1'b0;
     end
+    if (mismatch.kind == ErrFifoEcc) begin
+      mismatch.multi = detect_several || (fifo_single != '0);
+      mismatch.corr_extra = ErrCntW'(fifo_single_count);
+    end else begin
+      mismatch.multi = detect_several;
+    end
     if (failed_q || flush) begin
       mismatch.valid = 1'b0;
     end
@@ -650,23 +680,30 @@ module eb_compare
     end
   end
 
-  // corrected errors
+  // corrected errors, unless the mismatch report already carries them
   always_comb begin
     ecc_o = '0;
     ecc_o.pair = Pair;
     ecc_o.kind = ErrFifoEcc;
     ecc_o.corrected = 1'b1;
-    if (skew_ecc_valid && !skew_ecc_double) begin
+    ecc_o.multi = fifo_single_count > 2'd1;
+    ecc_o.corr_extra = ErrCntW'(fifo_single_count - 2'd1);
+    if (fifo_single[0]) begin
       ecc_o.valid    = 1'b1;
       ecc_o.addr     = skew_ecc_data.addr;
       ecc_o.syndrome = skew_ecc_syn;
-    end else if (rec_ecc_valid && !rec_ecc_double) begin
+    end else if (fifo_single[1]) begin
       ecc_o.valid    = 1'b1;
       ecc_o.addr     = rec_ecc_data.addr;
       ecc_o.syndrome = rec_ecc_syn;
-    end else if (r_ecc_valid && !r_ecc_double) begin
+    end else if (fifo_single[2]) begin
       ecc_o.valid    = 1'b1;
       ecc_o.syndrome = r_ecc_syn;
+    end
+    if (!ecc_o.valid || (mismatch.valid && (mismatch.kind == ErrFifoEcc))) begin
+      ecc_o.valid = 1'b0;
+      ecc_o.multi = 1'b0;
+      ecc_o.corr_extra = '0;
     end
   end
 

@@ -839,6 +839,104 @@ module tb_compare;
     inj = '0;
   endtask
 
+  // errors in the skew, record and replication fifos of one cycle, forced at the decoders
+  // kind per fifo: 0 none, 1 corrected, 2 uncorrectable
+  task automatic ecc_cycle(int skew_kind, int rec_kind, int repl_kind);
+    int kinds[3];
+    addr_t addrs[3];
+    logic [EccSynW-1:0] syns[3];
+    cmp_wr_t wr;
+    cmp_rd_t rd;
+    int first_double;
+    int first_single;
+    int singles;
+    int total;
+    string what;
+    kinds = '{skew_kind, rec_kind, repl_kind};
+    what = $sformatf("ecc skew %0d record %0d replication %0d", skew_kind, rec_kind, repl_kind);
+    do_discard();
+    wr = '0;
+    rd = '0;
+    wr.addr = addr_t'({$urandom, $urandom});
+    rd.addr = addr_t'({$urandom, $urandom});
+    addrs = '{wr.addr, rd.addr, '0};
+    for (int f = 0; f < 3; f++) syns[f] = EccSynW'($urandom);
+
+    // expected report from the rules: uncorrectable first, then the lowest fifo
+    first_double = -1;
+    first_single = -1;
+    singles = 0;
+    total = 0;
+    for (int f = 0; f < 3; f++) begin
+      if (kinds[f] == 2 && first_double < 0) first_double = f;
+      if (kinds[f] == 1 && first_single < 0) first_single = f;
+      if (kinds[f] == 1) singles++;
+      if (kinds[f] != 0) total++;
+    end
+
+    @(negedge clk);
+    force dut.skew_ecc_valid = kinds[0] != 0;
+    force dut.skew_ecc_double = kinds[0] == 2;
+    force dut.skew_ecc_syn = syns[0];
+    force dut.skew_ecc_data = wr;
+    force dut.rec_ecc_valid = kinds[1] != 0;
+    force dut.rec_ecc_double = kinds[1] == 2;
+    force dut.rec_ecc_syn = syns[1];
+    force dut.rec_ecc_data = rd;
+    force dut.r_ecc_valid = kinds[2] != 0;
+    force dut.r_ecc_double = kinds[2] == 2;
+    force dut.r_ecc_syn = syns[2];
+    #1;
+    if (first_double >= 0) begin
+      if (mismatch.valid !== 1'b1 || mismatch.kind != ErrFifoEcc || mismatch.corrected !== 1'b0
+          || mismatch.addr !== addrs[first_double] || mismatch.syndrome !== syns[first_double]
+          || mismatch.multi !== (total > 1) || int'(mismatch.corr_extra) != singles) begin
+        $error("%s: mismatch report %p", what, mismatch);
+        errors++;
+      end
+      if (ecc.valid !== 1'b0) begin
+        $error("%s: corrected report %p beside the uncorrectable one", what, ecc);
+        errors++;
+      end
+    end else begin
+      if (mismatch.valid !== 1'b0) begin
+        $error("%s: mismatch report %p for corrected words", what, mismatch);
+        errors++;
+      end
+      if (ecc.valid !== 1'b1 || ecc.kind != ErrFifoEcc || ecc.corrected !== 1'b1
+          || ecc.addr !== addrs[first_single] || ecc.syndrome !== syns[first_single]
+          || ecc.multi !== (singles > 1) || int'(ecc.corr_extra) != singles - 1) begin
+        $error("%s: corrected report %p", what, ecc);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    release dut.skew_ecc_valid;
+    release dut.skew_ecc_double;
+    release dut.skew_ecc_syn;
+    release dut.skew_ecc_data;
+    release dut.rec_ecc_valid;
+    release dut.rec_ecc_double;
+    release dut.rec_ecc_syn;
+    release dut.rec_ecc_data;
+    release dut.r_ecc_valid;
+    release dut.r_ecc_double;
+    release dut.r_ecc_syn;
+    do_discard();
+  endtask
+
+  task automatic test_ecc_several();
+    for (int skew_kind = 0; skew_kind < 3; skew_kind++) begin
+      for (int rec_kind = 0; rec_kind < 3; rec_kind++) begin
+        for (int repl_kind = 0; repl_kind < 3; repl_kind++) begin
+          if ((skew_kind != 0) + (rec_kind != 0) + (repl_kind != 0) >= 1) begin
+            ecc_cycle(skew_kind, rec_kind, repl_kind);
+          end
+        end
+      end
+    end
+  endtask
+
   // a difference of (a, crc(a)) in the last two words leaves an ecma-182 signature unchanged
   task automatic send_ckpt(bit differ_word, bit differ_count, epoch_t ep, bit collide = 0);
     logic [63:0] words[$];
@@ -1192,6 +1290,7 @@ module tb_compare;
     test_ecc(0, 1);
     test_ecc(1, 0);
     test_ecc(1, 1);
+    test_ecc_several();
     test_signatures();
     test_force();
     test_discard_mid();
