@@ -297,63 +297,74 @@ module eb_ckpt
   assign inj_done_o = inj_done_q;
 
   // ecc report, uncorrectable first, then the lowest core, with the further errors counted
-  err_evt_t ecc_d;
-  err_evt_t ecc_q;
-  logic [NumCores-1:0] ecc_double;
-  logic [NumCores-1:0] ecc_single;
+  // the decoder flags are registered first, so the report is built in the cycle after the word
+  // left the ram, where it is due, and not behind the ram read
+  logic       [NumCores-1:0] ecc_double_q;
+  logic       [NumCores-1:0] ecc_single_q;
+  logic       [ EccSynW-1:0] ecc_syndrome_q [NumCores];
+  word_idx_t  [NumPairs-1:0] ecc_word_q;
+  err_evt_t                  ecc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_double_q <= '0;
+      ecc_single_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCores; c++) begin
+        ecc_double_q[c] <= rd_valid_q[c/2] && dec_double[c];
+        ecc_single_q[c] <= rd_valid_q[c/2] && dec_single[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCores; c++) begin
+      ecc_syndrome_q[c] <= dec_syndrome[c];
+    end
+    for (int p = 0; p < NumPairs; p++) begin
+      ecc_word_q[p] <= rd_word_q[p];
+    end
+  end
 
   always_comb begin
     logic found;
     logic [ErrCntW:0] seen;
     logic [ErrCntW:0] corrected;
-    for (int c = 0; c < NumCores; c++) begin
-      ecc_double[c] = rd_valid_q[c/2] && dec_double[c];
-      ecc_single[c] = rd_valid_q[c/2] && dec_single[c];
-    end
-
     found = 1'b0;
-    ecc_d = '0;
+    ecc = '0;
     for (int c = 0; c < NumCores; c++) begin
-      if (!found && ecc_double[c]) begin
+      if (!found && ecc_double_q[c]) begin
         found = 1'b1;
-        ecc_d.valid = 1'b1;
-        ecc_d.pair = pair_t'(c / 2);
-        ecc_d.addr = addr_t'({CoreIdxW'(c), rd_word_q[c/2]});
-        ecc_d.syndrome = dec_syndrome[c];
-        ecc_d.corrected = 1'b0;
+        ecc.valid = 1'b1;
+        ecc.pair = pair_t'(c / 2);
+        ecc.addr = addr_t'({CoreIdxW'(c), ecc_word_q[c/2]});
+        ecc.syndrome = ecc_syndrome_q[c];
+        ecc.corrected = 1'b0;
       end
     end
     for (int c = 0; c < NumCores; c++) begin
-      if (!found && ecc_single[c]) begin
+      if (!found && ecc_single_q[c]) begin
         found = 1'b1;
-        ecc_d.valid = 1'b1;
-        ecc_d.pair = pair_t'(c / 2);
-        ecc_d.addr = addr_t'({CoreIdxW'(c), rd_word_q[c/2]});
-        ecc_d.syndrome = dec_syndrome[c];
-        ecc_d.corrected = 1'b1;
+        ecc.valid = 1'b1;
+        ecc.pair = pair_t'(c / 2);
+        ecc.addr = addr_t'({CoreIdxW'(c), ecc_word_q[c/2]});
+        ecc.syndrome = ecc_syndrome_q[c];
+        ecc.corrected = 1'b1;
       end
     end
-    ecc_d.kind = ecc_d.valid ? ErrCkptEcc : ErrNone;
+    ecc.kind = ecc.valid ? ErrCkptEcc : ErrNone;
 
     seen = '0;
     corrected = '0;
     for (int c = 0; c < NumCores; c++) begin
-      seen = seen + (ErrCntW + 1)'(ecc_double[c] || ecc_single[c]);
-      corrected = corrected + (ErrCntW + 1)'(ecc_single[c]);
+      seen = seen + (ErrCntW + 1)'(ecc_double_q[c] || ecc_single_q[c]);
+      corrected = corrected + (ErrCntW + 1)'(ecc_single_q[c]);
     end
-    ecc_d.multi = seen > (ErrCntW + 1)'(1);
-    ecc_d.corr_extra = ErrCntW'(ecc_d.corrected ? corrected - 1'b1 : corrected);
+    ecc.multi = seen > (ErrCntW + 1)'(1);
+    ecc.corr_extra = ErrCntW'(ecc.corrected ? corrected - 1'b1 : corrected);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_q <= '0;
-    end else begin
-      ecc_q <= ecc_d;
-    end
-  end
-
-  assign ecc_o = ecc_q;
+  assign ecc_o = ecc;
 
   `EB_ASSERT(InjOnce, inj_done_o |=> !inj_done_o)
   `EB_ASSERT(EccKnown, !$isunknown(ecc_o.valid))
