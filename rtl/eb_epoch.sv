@@ -256,7 +256,28 @@ module eb_epoch
   logic                  early_partner;
   logic                  early_role;
   count_t                early_count;
-  count_t                lim_a_s;
+
+  // count compares against both choices of a commit in this cycle, so the commit decision
+  // only selects among their results
+  logic   [NumRoles-1:0] off_lim_a;
+  logic   [NumRoles-1:0] off_lim_b;
+  logic   [NumRoles-1:0] at_mark_a;
+  logic   [NumRoles-1:0] at_mark_b;
+  logic                  counts_equal;
+  logic                  chk_le_main;
+  logic                  main_le_chk;
+
+  always_comb begin
+    for (int r = 0; r < NumRoles; r++) begin
+      off_lim_a[r] = count[r] != lim_a_q;
+      off_lim_b[r] = count[r] != lim_b_eff;
+      at_mark_a[r] = count[r] == mark_cnt_q[0];
+      at_mark_b[r] = count[r] == mark_cnt_q[1];
+    end
+    counts_equal = count[Main] == count[Chk];
+    chk_le_main  = count[Chk] <= count[Main];
+    main_le_chk  = count[Main] <= count[Chk];
+  end
 
   always_comb begin
     for (int r = 0; r < NumRoles; r++) begin
@@ -265,7 +286,6 @@ module eb_epoch
     seen_s = commit_now ? {1'b0, mark_seen_q[1]} : mark_seen_q;
     mark_cnt_s = commit_now ? {mark_cnt_q[1], mark_cnt_q[1]} : mark_cnt_q;
     cnt_ok_s = commit_now ? {1'b0, cnt_ok_q[1]} : cnt_ok_q;
-    lim_a_s = commit_now ? lim_b_eff : lim_a_q;
 
     seen_m = seen_s;
     mark_cnt_m = mark_cnt_s;
@@ -280,31 +300,36 @@ module eb_epoch
       logic   [NumRoles-1:0] hit;
       logic                  role;
       count_t                mark_count;
+      logic                  mark_equal;
+      logic                  mark_off_limit;
+      logic                  partner_behind;
       for (int r = 0; r < NumRoles; r++) begin
         hit[r] = marker_run[r] && (ahead_s[r] == 2'(s));
       end
       role = hit[Chk] && !hit[Main];
       mark_count = count[role];
+      mark_equal = (commit_now || (s == 1)) ? at_mark_b[role] : at_mark_a[role];
+      mark_off_limit = commit_now ? off_lim_b[role] : off_lim_a[role];
+      partner_behind = role ? main_le_chk : chk_le_main;
 
       if (&hit) begin
         seen_m[s] = 1'b1;
         mark_cnt_m[s] = count[Main];
-        cnt_ok_m[s] = count[Main] == count[Chk];
-        marker_bad = marker_bad || (count[Main] != count[Chk]);
+        cnt_ok_m[s] = counts_equal;
+        marker_bad = marker_bad || !counts_equal;
       end else if (|hit) begin
         if (!seen_s[s]) begin
           seen_m[s] = 1'b1;
           mark_cnt_m[s] = mark_count;
         end else begin
-          cnt_ok_m[s] = mark_count == mark_cnt_s[s];
-          marker_bad  = marker_bad || (mark_count != mark_cnt_s[s]);
+          cnt_ok_m[s] = mark_equal;
+          marker_bad  = marker_bad || !mark_equal;
         end
       end
 
       // an early end at wfi becomes the limit of the partner; a partner already past that
       // count cannot follow, so the limit is kept and the marker counts will differ
-      if ((s == 0) && (|hit) && !seen_s[0] && (mark_count != lim_a_s)
-          && ((&hit) || (count[!role] <= mark_count))) begin
+      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && ((&hit) || partner_behind)) begin
         early_we = 1'b1;
         early_role = role;
         early_count = mark_count;
@@ -588,6 +613,19 @@ module eb_epoch
     end
   end
 
+  // increment in 16-bit pieces, each selected by the and of the pieces below it, so no carry
+  // ripples through more than one piece
+  function automatic count_t increment(count_t value);
+    count_t result;
+    logic   carry;
+    carry = 1'b1;
+    for (int piece = 0; piece < CountW / 16; piece++) begin
+      result[16*piece+:16] = carry ? value[16*piece+:16] + 16'd1 : value[16*piece+:16];
+      carry = carry && (&value[16*piece+:16]);
+    end
+    return result;
+  endfunction
+
   // next limit, split add to keep the carry chain short
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -600,7 +638,10 @@ module eb_epoch
       budget_q <= cfg_i.budget;
       next_low_q <= {1'b0, lim_a_q[BudgetW-1:0]} + {1'b0, budget_eff};
       next_high_q <= lim_a_q[CountW-1:BudgetW];
-      next_q <= {next_high_q + HighW'(next_low_q[BudgetW]), next_low_q[BudgetW-1:0]};
+      next_q <= {
+        next_low_q[BudgetW] ? HighW'(increment(count_t'(next_high_q))) : next_high_q,
+        next_low_q[BudgetW-1:0]
+      };
       if (lim_a_we || (cfg_i.budget != budget_q)) begin
         next_age_q <= '0;
       end else if (next_age_q != 2'd2) begin
@@ -610,13 +651,19 @@ module eb_epoch
   end
 
   // margin close target, two cycles behind the counts
+  localparam int unsigned MarginShift = $clog2(CloseMargin);
+
+  logic [CountW-MarginShift-1:0] margin_sum;
+
+  assign margin_sum = (CountW - MarginShift)'(increment(max_q >> MarginShift));
+  `EB_ASSERT_INIT(MarginPowerOfTwo, CloseMargin == (1 << MarginShift))
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       max_q <= '0;
       margin_q <= '0;
     end else begin
       max_q <= (count[Main] > count[Chk]) ? count[Main] : count[Chk];
-      margin_q <= max_q + count_t'(CloseMargin);
+      margin_q <= {margin_sum, max_q[MarginShift-1:0]};
     end
   end
 
