@@ -63,9 +63,36 @@ module eb_compare_sig
   logic       [         1:0] res_cnt;
   logic       [    ResW-1:0] res_data;
 
+  // taps registered ahead of the crc, which is too deep to follow the port in one cycle
+  logic       marker_q;
+  count_t     count_q;
+  epoch_t     epoch_q;
+  logic       word_valid_q;
+  ckpt_word_t word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_q     <= 1'b0;
+      word_valid_q <= 1'b0;
+    end else begin
+      marker_q     <= marker_i && !flush_i;
+      word_valid_q <= word_valid_i && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (marker_i) begin
+      count_q <= count_i;
+      epoch_q <= epoch_i;
+    end
+    if (word_valid_i) begin
+      word_q <= word_i;
+    end
+  end
+
   // words that arrive with no marker waiting are the rest of a stream that a discard cut off
-  assign word_take = word_valid_i && (mark_valid || marker_i) && !flush_i;
-  assign crc_next  = crc_step(crc_q, word_i);
+  assign word_take = word_valid_q && (mark_valid || marker_q) && !flush_i;
+  assign crc_next  = crc_step(crc_q, word_q);
   assign last_word = word_take && (word_cnt_q == WordCntW'(CkptWords - 1));
 
   // markers waiting for their stream
@@ -76,8 +103,8 @@ module eb_compare_sig
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
-      .push_valid_i(marker_i && !flush_i),
-      .push_data_i ({epoch_i, count_i}),
+      .push_valid_i(marker_q && !flush_i),
+      .push_data_i ({epoch_q, count_q}),
       .push_ready_o(mark_push_ready),
       .pop_valid_o (mark_valid),
       .pop_data_o  (mark_data),
@@ -117,9 +144,10 @@ module eb_compare_sig
     end
   end
 
-  assign busy_o = (word_cnt_q != '0) || (mark_cnt != '0) || (res_cnt != '0);
+  assign busy_o = marker_q || word_valid_q || (word_cnt_q != '0) || (mark_cnt != '0)
+      || (res_cnt != '0);
 
-  `EB_ASSERT(a_mark_room, marker_i && !flush_i |-> mark_push_ready)
+  `EB_ASSERT(a_mark_room, marker_q && !flush_i |-> mark_push_ready)
   `EB_ASSERT(a_res_room, last_word |-> res_push_ready)
   `EB_ASSERT(a_stream_has_marker, last_word |-> mark_valid)
 
