@@ -174,6 +174,9 @@ module eb_epoch
   // margin pipeline
   count_t                max_q;
   count_t                margin_q;
+  count_t                margin_use_q;
+  logic                  margin_below_q;
+  logic                  lim_a_we_q;
 
   // decisions
   logic                  running;
@@ -242,7 +245,9 @@ module eb_epoch
   assign after_ok = closable && close_after_i && !front_hold_i && (count[Main] >= start_a_q)
       && (count[Chk] <= count[Main]) && (count[Main] < after_count_i)
       && (after_count_i < lim_a_q);
-  assign margin_ok = closable && margin_pend_q && (margin_q < lim_a_q);
+  // the margin target is compared with the oldest limit a cycle early, which holds while that
+  // limit was not written in between
+  assign margin_ok = closable && margin_pend_q && !lim_a_we_q && margin_below_q;
 
   // marker view after a commit in the same cycle
   ahead_t [NumRoles-1:0] ahead_s;
@@ -440,16 +445,16 @@ module eb_epoch
     end
 
     // closes
-    margin_pend_d = (closable ? 1'b0 : margin_pend_q)
+    margin_pend_d = ((closable && !lim_a_we_q) ? 1'b0 : margin_pend_q)
         | close_margin_i | wm_close_i | reclaim_close_i | irq_close_i;
     if (front_ok || after_ok || margin_ok) begin
-      lim_a_d = front_ok ? count[Main] : after_ok ? after_count_i : margin_q;
+      lim_a_d = front_ok ? count[Main] : after_ok ? after_count_i : margin_use_q;
       lim_a_we = 1'b1;
       limit_d[Main] = lim_a_d;
       limit_d[Chk] = lim_a_d;
       limit_we = '1;
     end
-    if (front_ok || after_ok || (closable && margin_pend_q)) begin
+    if (front_ok || after_ok || (closable && margin_pend_q && !lim_a_we_q)) begin
       closed_a_d = 1'b1;
     end
     if (front_ok) begin
@@ -650,7 +655,7 @@ module eb_epoch
     end
   end
 
-  // margin close target, two cycles behind the counts
+  // margin close target, three cycles behind the counts, which rise by 6 at most in that time
   localparam int unsigned MarginShift = $clog2(CloseMargin);
 
   logic [CountW-MarginShift-1:0] margin_sum;
@@ -661,7 +666,13 @@ module eb_epoch
     if (!rst_ni) begin
       max_q <= '0;
       margin_q <= '0;
+      margin_use_q <= '0;
+      margin_below_q <= 1'b0;
+      lim_a_we_q <= 1'b0;
     end else begin
+      margin_use_q <= margin_q;
+      margin_below_q <= margin_q < lim_a_q;
+      lim_a_we_q <= lim_a_we;
       max_q <= (count[Main] > count[Chk]) ? count[Main] : count[Chk];
       margin_q <= {margin_sum, max_q[MarginShift-1:0]};
     end
