@@ -157,7 +157,13 @@ The main core's write beats, device accesses and atomics are accepted only
 while the core's retired count is below its epoch limit, the pair is active
 and not halted. A write beat is offered to the store buffer only under the
 same condition, so a line is never allocated for a beat that a marker then
-moves into the next epoch. Cacheable reads are not gated by the limit. A write
+moves into the next epoch. Cacheable reads are not gated by the limit. The
+block decides this permission from the count of the previous cycle. While a
+request waits at the port its count cannot move (K2), and a request that has
+just arrived is taken at once only when that count is at least 3 below the
+limit. The last two instructions of an epoch, a request in the first cycle
+after a new limit and a request that must be the first instruction of its
+epoch (see below) therefore wait one cycle after they arrive. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
 cycle for all pairs in round robin. The first beat of a cacheable write can be
