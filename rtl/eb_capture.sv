@@ -22,6 +22,7 @@ module eb_capture
     // epoch state of this core
     input  epoch_t epoch_i,
     input  logic   retire_ok_i,
+    input  logic   retire_any_i,
     input  logic   halt_i,
     input  logic   front_clear_i,
     input  logic   store_close_i,
@@ -120,6 +121,11 @@ module eb_capture
   err_evt_t         aw_evt;
   err_evt_t         ar_evt;
 
+  // permission of this cycle, see below
+  logic retire_ok;
+  logic front_clear;
+  logic count_held_q;
+
   // write address
   req_class_e       aw_cls;
   err_kind_e        aw_err;
@@ -175,7 +181,7 @@ module eb_capture
       .resp_o    (bypass_resp)
   );
 
-  assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok_i || halt_i);
+  assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok || halt_i);
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   logic aw_fifo_valid;
   aw_entry_t aw_fifo_head;
@@ -340,12 +346,12 @@ module eb_capture
   assign w_err = (aw_head.err != ErrNone);
   assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
   assign w_room = (!w_last || wr_room) && (!w_returns || rd_room);
-  assign w_live = w_head_valid && !halt_i && !w_err && retire_ok_i && w_room && !w_front_wait;
+  assign w_live = w_head_valid && !halt_i && !w_err && retire_ok && w_room && !w_front_wait;
 
   assign w_io_head = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
                      (aw_fifo_head.cls != ClsCache);
   assign w_io_last = (beat_q == aw_fifo_head.aw.len);
-  assign w_io_want = w_io_head && axi_req_i.w_valid && !halt_i && retire_ok_i &&
+  assign w_io_want = w_io_head && axi_req_i.w_valid && !halt_i && retire_ok &&
                      (!w_io_last || wr_room) &&
                      (!aw_fifo_head.aw.user[AtopW-1] || rd_room) && !w_io_front_wait;
 
@@ -355,15 +361,15 @@ module eb_capture
       if (halt_i) begin
         axi_rsp_o.w_ready = 1'b1;
       end else if (w_err) begin
-        axi_rsp_o.w_ready = retire_ok_i;
+        axi_rsp_o.w_ready = retire_ok;
       end else if (w_front_wait) begin
         axi_rsp_o.w_ready = 1'b0;
       end else if (Checker) begin
-        axi_rsp_o.w_ready = retire_ok_i && cmp_wr_ready_i;
+        axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i;
       end else if (w_to_sb) begin
-        axi_rsp_o.w_ready = retire_ok_i && cmp_wr_ready_i && sb_wr_ready_i;
+        axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i && sb_wr_ready_i;
       end else begin
-        axi_rsp_o.w_ready = aw_fifo_valid && retire_ok_i && cmp_wr_ready_i && io_req_ready_i;
+        axi_rsp_o.w_ready = aw_fifo_valid && retire_ok && cmp_wr_ready_i && io_req_ready_i;
       end
     end
   end
@@ -463,7 +469,7 @@ module eb_capture
   assign ar_cache = (ar_head.cls == ClsCache);
   assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room && !ar_front_wait &&
                    !ar_yield &&
-                   (ar_cache || (retire_ok_i && !w_io_want));
+                   (ar_cache || (retire_ok && !w_io_want));
 
   assign fwd_req_valid_o = !Checker && ar_live && ar_cache && cmp_rd_ready_i;
   assign fwd_req_o = '{
@@ -603,17 +609,35 @@ module eb_capture
                     ((ar_head.cls == ClsDevice) || (ar_head.cls == ClsAtomShared));
   assign w_front = !Checker && !w_err && (beat_q == '0) &&
                    ((aw_head.cls == ClsAtomShared) || (store_close_i && (aw_head.cls == ClsCache)));
-  assign ar_front_wait = ar_front && !front_clear_i;
-  assign w_front_wait = w_front && !front_clear_i;
-  assign w_io_front_wait = (beat_q == '0) && (aw_fifo_head.cls == ClsAtomShared) && !front_clear_i;
+  assign ar_front_wait = ar_front && !front_clear;
+  assign w_front_wait = w_front && !front_clear;
+  assign w_io_front_wait = (beat_q == '0) && (aw_fifo_head.cls == ClsAtomShared) && !front_clear;
 
   // the close is raised from the registered head, so a held write that came in this cycle
   // raises it one cycle later
   assign w_front_held = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
-                        (beat_q == '0) && !front_clear_i &&
+                        (beat_q == '0) && !front_clear &&
                         ((aw_fifo_head.cls == ClsAtomShared) ||
                          (store_close_i && (aw_fifo_head.cls == ClsCache)));
   assign close_front_o = !halt_i && ((ar_head_valid && ar_front_wait) || w_front_held);
+
+  // retire permission
+  // a write, or a read that waits for the limit, must be the core's oldest unretired
+  // instruction while it stands at this port (rule K2), so the count cannot have moved since the
+  // last cycle and the permission from that count holds as it is; a request that has just come
+  // takes the permission that allows for a rise of 2, which costs a cycle only at the limit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_held_q <= 1'b0;
+    end else begin
+      count_held_q <= ((axi_req_i.aw_valid || aw_fifo_valid || axi_req_i.w_valid)
+                       && !(w_fire && w_last))
+          || (ar_head_valid && !ar_cache && !ar_err_head);
+    end
+  end
+
+  assign retire_ok = count_held_q ? retire_ok_i : retire_any_i;
+  assign front_clear = count_held_q && front_clear_i;
 
   // request ordinals, restarted at every halt like the compare counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -708,9 +732,10 @@ module eb_capture
   `EB_ASSERT(a_one_read_alloc, !(ar_pop && w_rd_alloc))
   `EB_ASSERT(a_io_write_registered,
              io_req_valid_o && io_req_ready_i && w_io_want |-> aw_fifo_valid && w_fire)
-  `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear_i)
-  `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear_i)
-  `EB_ASSERT(a_front_no_close, front_clear_i |-> !close_front_o)
+  `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear)
+  `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear)
+  `EB_ASSERT(a_front_no_close, front_clear |-> !close_front_o)
+  `EB_ASSERT(a_any_within_ok, retire_any_i |-> retire_ok_i)
   `EB_ASSERT(a_w_after_aw, w_fire |-> w_head_valid)
   `EB_ASSERT(a_page_class,
              aw_fire && page_hit && $stable(fw_i) && $stable(domain_i)

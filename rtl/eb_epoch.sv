@@ -25,6 +25,8 @@ module eb_epoch
     output epoch_t epoch_chk_o,
     output logic   retire_ok_main_o,
     output logic   retire_ok_chk_o,
+    output logic   retire_any_main_o,
+    output logic   retire_any_chk_o,
     input  logic   main_idle_i,
     input  logic   chk_idle_i,
 
@@ -678,9 +680,9 @@ module eb_epoch
     end
   end
 
-  // retire permission, one cycle ahead
-  // a count rises by at most 2 a cycle (rule K3), so the count of this cycle plus 0, 1 and 2 is
-  // compared with the limit now, and the next cycle only selects by the 2-bit step of its count.
+  // retire permission, decided a cycle ahead from the count of this cycle
+  // held: the count has not moved since, which holds while the core waits with a request that
+  // must be the oldest unretired instruction (rule K2); any: the count rose by up to 2 (rule K3).
   // A cycle that follows a limit write, or the restart after which the count jumps, is refused.
   function automatic logic sum_equal(count_t a, count_t k, count_t b);
     count_t carry_in;
@@ -690,47 +692,29 @@ module eb_epoch
     return (carry_in == {carry_out[CountW-2:0], 1'b0}) && !carry_out[CountW-1];
   endfunction
 
-  logic   [NumRoles-1:0][1:0] count_low_q;
-  logic   [NumRoles-1:0][2:0] below_q;
-  logic   [NumRoles-1:0]      settled_q;
-  logic   [         2:0]      front_q;
-  logic                       front_settled_q;
-  logic   [NumRoles-1:0][1:0] step;
-  logic   [NumRoles-1:0]      below;
+  logic [NumRoles-1:0] below_held_q;
+  logic [NumRoles-1:0] below_any_q;
+  logic [NumRoles-1:0] settled_q;
+  logic                front_q;
+  logic                front_settled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_low_q <= '0;
-      below_q <= '0;
+      below_held_q <= '0;
+      below_any_q <= '0;
       settled_q <= '0;
-      front_q <= '0;
+      front_q <= 1'b0;
       front_settled_q <= 1'b0;
     end else begin
       for (int r = 0; r < NumRoles; r++) begin
-        count_low_q[r] <= count[r][1:0];
-        below_q[r][0] <= count[r] < limit_q[r];
-        below_q[r][1] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r]);
-        below_q[r][2] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r])
+        below_held_q[r] <= count[r] < limit_q[r];
+        below_any_q[r] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r])
             && !sum_equal(count[r], count_t'(2), limit_q[r]);
         settled_q[r] <= !limit_we[r] && !restart_q;
       end
-      for (int k = 0; k < 3; k++) begin
-        front_q[k] <= ((ahead_q[Main] == 2'd0) && sum_equal(count[Main], count_t'(k), start_a_q))
-            || ((ahead_q[Main] == 2'd1) && sum_equal(count[Main], count_t'(k), lim_a_q));
-      end
+      front_q <= ((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
+          || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q));
       front_settled_q <= !limit_we[Main] && !lim_a_we && !commit_now && !restart_q;
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NumRoles; r++) begin
-      step[r] = count[r][1:0] - count_low_q[r];
-      case (step[r])
-        2'd0: below[r] = settled_q[r] && below_q[r][0];
-        2'd1: below[r] = settled_q[r] && below_q[r][1];
-        2'd2: below[r] = settled_q[r] && below_q[r][2];
-        default: below[r] = 1'b0;
-      endcase
     end
   end
 
@@ -743,8 +727,10 @@ module eb_epoch
   assign epoch_main_o = ep_a_q + epoch_t'(ahead_q[Main]);
   assign epoch_chk_o = ep_a_q + epoch_t'(ahead_q[Chk]);
   assign active_o = cfg_i.enable && (state_q != StFenced);
-  assign retire_ok_main_o = active_o && running && !halt_q && !marker[Main] && below[Main];
-  assign retire_ok_chk_o = active_o && running && !halt_q && !marker[Chk] && below[Chk];
+  assign retire_ok_main_o = active_o && running && !halt_q && settled_q[Main] && below_held_q[Main];
+  assign retire_ok_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_held_q[Chk];
+  assign retire_any_main_o = active_o && running && !halt_q && settled_q[Main] && below_any_q[Main];
+  assign retire_any_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_any_q[Chk];
   assign flush_o = flush_q;
   assign commit_o = commit_q;
   assign commit_epoch_o = commit_epoch_q;
@@ -756,8 +742,7 @@ module eb_epoch
   assign err_o = err_q;
 
   // the main core stands at the first instruction of its epoch
-  assign front_clear_o = retire_ok_main_o && front_settled_q && (step[Main] != 2'd3)
-      && front_q[step[Main]];
+  assign front_clear_o = retire_ok_main_o && front_settled_q && front_q;
 
   assign view_o = '{
           running: running && active_o,
@@ -814,8 +799,11 @@ module eb_epoch
   `EB_ASSERT(RestartPulse, restart_o |=> !restart_o)
   `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
   `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
-  `EB_ASSERT(MainStep, (running && !halt_q && settled_q[Main]) |-> step[Main] != 2'd3)
-  `EB_ASSERT(ChkStep, (running && !halt_q && settled_q[Chk]) |-> step[Chk] != 2'd3)
+  `EB_ASSERT(CountStep, (running && !halt_q && !restart_q && !$past(restart_q))
+                        |-> (count[Main] - $past(count[Main]) <= count_t'(2))
+                            && (count[Chk] - $past(count[Chk]) <= count_t'(2)))
+  `EB_ASSERT(AnyWithinHeld, (!retire_any_main_o || retire_ok_main_o)
+                            && (!retire_any_chk_o || retire_ok_chk_o))
   `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))
 `endif
 

@@ -125,6 +125,8 @@ module eb_pair
   epoch_t epoch_chk;
   logic retire_ok_main;
   logic retire_ok_chk;
+  logic retire_any_main;
+  logic retire_any_chk;
   logic main_idle;
   logic chk_idle;
   logic close_front;
@@ -201,6 +203,7 @@ module eb_pair
       .domain_i       (cfg_i.domain),
       .epoch_i        (epoch_main),
       .retire_ok_i    (retire_ok_main),
+      .retire_any_i   (retire_any_main),
       .halt_i         (halt_o),
       .front_clear_i  (front_clear),
       .store_close_i  (store_close),
@@ -257,6 +260,7 @@ module eb_pair
       .domain_i       (cfg_i.domain),
       .epoch_i        (epoch_chk),
       .retire_ok_i    (retire_ok_chk),
+      .retire_any_i   (retire_any_chk),
       .halt_i         (halt_o),
       .front_clear_i  (1'b1),
       .store_close_i  (1'b0),
@@ -357,8 +361,10 @@ module eb_pair
       .restart_o       (restart),
       .epoch_main_o    (epoch_main),
       .epoch_chk_o     (epoch_chk),
-      .retire_ok_main_o(retire_ok_main),
-      .retire_ok_chk_o (retire_ok_chk),
+      .retire_ok_main_o (retire_ok_main),
+      .retire_ok_chk_o  (retire_ok_chk),
+      .retire_any_main_o(retire_any_main),
+      .retire_any_chk_o (retire_any_chk),
       .main_idle_i     (main_idle),
       .chk_idle_i      (chk_idle),
       .cfg_i           (cfg_i),

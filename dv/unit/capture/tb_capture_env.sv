@@ -17,6 +17,8 @@ module tb_capture_env
   domain_t   domain;
   epoch_t    epoch;
   logic      retire_ok;
+  logic      retire_any;
+  bit        held_model;
   logic      halt;
   logic      front_clear;
   logic      store_close;
@@ -68,6 +70,7 @@ module tb_capture_env
       .domain_i       (domain),
       .epoch_i        (epoch),
       .retire_ok_i    (retire_ok),
+      .retire_any_i   (retire_any),
       .halt_i         (halt),
       .front_clear_i  (front_clear),
       .store_close_i  (store_close),
@@ -429,6 +432,8 @@ module tb_capture_env
     req.r_ready = chance(rready_pct);
     req.b_ready = chance(bready_pct);
     retire_ok = chance(retire_pct) && !halt;
+    // near the limit only the permission for an unmoved count is given
+    retire_any = retire_ok && (retire_pct >= 100 || chance(50));
     sb_wr_ready = chance(sb_pct);
     cmp_wr_ready = chance(cmp_pct);
     cmp_rd_ready = chance(cmp_pct);
@@ -479,6 +484,7 @@ module tb_capture_env
   task automatic observe();
     bit aw_f;
     bit w_f;
+    bit held_now;
     bit ar_f;
     bit sb_f;
     bit cw_f;
@@ -487,6 +493,7 @@ module tb_capture_env
     bit io_f;
     aw_f = req.aw_valid && rsp.aw_ready;
     w_f = req.w_valid && rsp.w_ready;
+    held_now = (req.aw_valid || req.w_valid || aw_idx > w_burst) && !(w_f && req.w.last);
     ar_f = req.ar_valid && rsp.ar_ready;
     sb_f = sb_wr_valid && sb_wr_ready;
     cw_f = cmp_wr_valid && cmp_wr_ready;
@@ -502,15 +509,24 @@ module tb_capture_env
     io_rsp_fired = io_rsp_valid && io_rsp_ready;
     if (!rst_n) begin
       if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
+      held_model = 0;
       return;
     end
 
-    // never a close in front at the front itself, and never from the checker
-    if (close_front && (front_clear || Checker)) fail("close_front at the front of the epoch");
+    // a write that stood at the port in the last cycle holds the count (rule K2)
+    if (held_model && !dut.count_held_q) fail("count not held behind an open write");
+    held_model = held_now;
 
-    // gating by retire_ok
+    // never a close in front at the front itself, and never from the checker; a request that
+    // has just come may close for one cycle, since its count may have moved
+    if (close_front && ((front_clear && dut.count_held_q) || Checker))
+      fail("close_front at the front of the epoch");
+
+    // gating by retire_ok, and by the permission for a moved count where nothing held it
     if (!retire_ok && !halt && (rsp.aw_ready || rsp.w_ready))
       fail("write accepted without retire_ok");
+    if (!retire_any && !halt && !dut.count_held_q && (rsp.aw_ready || rsp.w_ready))
+      fail("write accepted for a count that may have moved");
     if (!retire_ok && !halt && (cw_f || sb_f)) fail("write beat sent without retire_ok");
     if (halt && (sb_f || cw_f || cr_f || fq_f || io_f)) fail("request sent on during halt");
 
@@ -942,6 +958,7 @@ module tb_capture_env
     @(negedge clk);
     halt = 1;
     retire_ok = 0;
+    retire_any = 0;
     #1;
     observe();
     set_policy(0, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
@@ -1044,7 +1061,8 @@ module tb_capture_env
     end
     front_pct = 100;
     repeat (2) cycle();
-    if (close_front) fail($sformatf("%s: close_front stays at the front", what));
+    if (close_front && dut.count_held_q)
+      fail($sformatf("%s: close_front stays at the front", what));
     // a held write of up to four beats is taken one beat a cycle
     for (int i = 0; i < 4 && !is_read && w_burst == wr_before; i++) cycle();
     if (is_read && rd_seq == rd_before)
@@ -1226,6 +1244,7 @@ module tb_capture_env
     rst_n = 0;
     halt = 0;
     front_clear = 1;
+    held_model = 0;
     store_close = 0;
     in_order = 0;
     front_pct = 100;

@@ -33,6 +33,8 @@ module tb_epoch;
   epoch_t            epoch_chk;
   logic              retire_ok_main;
   logic              retire_ok_chk;
+  logic              retire_any_main;
+  logic              retire_any_chk;
   logic              main_idle;
   logic              chk_idle;
   pair_cfg_t         cfg;
@@ -83,6 +85,8 @@ module tb_epoch;
       .epoch_chk_o     (epoch_chk),
       .retire_ok_main_o(retire_ok_main),
       .retire_ok_chk_o (retire_ok_chk),
+      .retire_any_main_o(retire_any_main),
+      .retire_any_chk_o (retire_any_chk),
       .main_idle_i     (main_idle),
       .chk_idle_i      (chk_idle),
       .cfg_i           (cfg),
@@ -225,6 +229,7 @@ module tb_epoch;
   bit          same_cycle_armed;
   longint      restore_count;
   longint      prev_limit           [2];
+  longint      prev_cnt             [2];
   bit          prev_restart;
   int          n_no_restore;
   int          n_late_ok;
@@ -346,20 +351,35 @@ module tb_epoch;
     bit cond;
     int k;
 
-    // retire gate, which may stay low in the cycle after a new limit and in the two cycles
-    // that start at a restart
+    // retire gates from the count of the last cycle: retire_ok for a count that has not moved
+    // since, retire_any for one that rose by up to 2; both may stay low in the cycle after a
+    // new limit and in the two cycles that start at a restart
     for (int r = 0; r < 2; r++) begin
       bit exp_ok;
+      bit exp_any;
       bit got;
+      bit got_any;
       bit late_ok;
-      exp_ok = (cnt[r] < limit_of(r)) && active && !halt && !mk[r];
+      exp_ok = (cnt[r] < limit_of(r)) && active && !halt;
+      exp_any = (prev_cnt[r] + 2 < limit_of(r)) && active && !halt;
       got = (r == Main) ? retire_ok_main : retire_ok_chk;
+      got_any = (r == Main) ? retire_any_main : retire_any_chk;
       late_ok = (limit_of(r) != prev_limit[r]) || restart || prev_restart;
-      if (got === 1'b1 && !exp_ok)
-        fail($sformatf("retire_ok of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)));
-      if (got !== 1'b1 && exp_ok) begin
-        if (late_ok) n_late_ok++;
-        else fail($sformatf("retire_ok of core %0d is %0b, expected 1", r, got));
+      if (got_any === 1'b1 && !exp_ok)
+        fail($sformatf("retire_any of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)
+             ));
+      if (got_any !== 1'b1 && exp_any && !late_ok)
+        fail($sformatf("retire_any of core %0d is %0b, expected 1", r, got_any));
+      if (got_any === 1'b1 && got !== 1'b1)
+        fail($sformatf("retire_any of core %0d without retire_ok", r));
+      if (cnt[r] == prev_cnt[r]) begin
+        if (got === 1'b1 && !exp_ok)
+          fail($sformatf(
+               "retire_ok of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)));
+        if (got !== 1'b1 && exp_ok) begin
+          if (late_ok) n_late_ok++;
+          else fail($sformatf("retire_ok of core %0d is %0b, expected 1", r, got));
+        end
       end
       if (r == Main) begin
         bit at_front;
@@ -367,12 +387,15 @@ module tb_epoch;
                     && cnt[Main] == ((committed < 0) ? 0 : end_cnt[Main][committed]))
             || (ep[Main] - int'(mk[Main]) == committed + 2 && has_end(Main, committed + 1)
                 && cnt[Main] == end_cnt[Main][committed+1]);
-        if (front_clear === 1'b1 && !(exp_ok && at_front))
-          fail($sformatf("front clear at count %0d, epoch %0d", cnt[Main], ep[Main]));
-        if (front_clear !== 1'b1 && exp_ok && at_front && !late_ok)
-          fail($sformatf("front clear missing at count %0d, epoch %0d", cnt[Main], ep[Main]));
+        if (cnt[Main] == prev_cnt[Main]) begin
+          if (front_clear === 1'b1 && !(exp_ok && at_front))
+            fail($sformatf("front clear at count %0d, epoch %0d", cnt[Main], ep[Main]));
+          if (front_clear !== 1'b1 && exp_ok && at_front && !late_ok)
+            fail($sformatf("front clear missing at count %0d, epoch %0d", cnt[Main], ep[Main]));
+        end
       end
       prev_limit[r] = limit_of(r);
+      prev_cnt[r] = cnt[r];
       if (committed < 0 && !halt && limit_of(r) != 0)
         fail($sformatf("limit %0d of core %0d before the first commit", limit_of(r), r));
       if (!halt && cst[r] != CoreHalt && limit_of(r) < cnt[r])
@@ -1067,6 +1090,8 @@ module tb_epoch;
     n_late_ok = 0;
     prev_limit[Main] = 0;
     prev_limit[Chk] = 0;
+    prev_cnt[Main] = 0;
+    prev_cnt[Chk] = 0;
     prev_restart = 0;
     fault_marker = 0;
     marker_fault_seen = 0;
