@@ -455,8 +455,22 @@ module eb_capture
     end
   end
 
-  assign close_margin_o = !Checker && w_fire && w_last && !halt_i && !w_err &&
-                          aw_fifo_valid && (aw_fifo_head.cls == ClsDevice);
+  // the margin close of a device write leaves from a register, a cycle after the last beat
+  logic close_margin;
+  logic close_margin_q;
+
+  assign close_margin = !Checker && w_fire && w_last && !halt_i && !w_err &&
+                        aw_fifo_valid && (aw_fifo_head.cls == ClsDevice);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_margin_q <= 1'b0;
+    end else begin
+      close_margin_q <= close_margin && !halt_i;
+    end
+  end
+
+  assign close_margin_o = close_margin_q && !halt_i;
 
   // read dispatch
   logic ar_err_head;

@@ -183,6 +183,29 @@ module eb_capture_rsp
     RSrcLocal
   } r_src_e;
 
+  // i/o responses wait in a short queue, so the ready towards the i/o unit comes from its count
+  // and not from the search of the tracking table
+  logic          io_rsp_valid;
+  io_rsp_t       io_rsp;
+  logic          io_rsp_pop;
+  logic    [1:0] io_queue_count;
+
+  eb_fifo #(
+      .Width($bits(io_rsp_t)),
+      .Depth(2)
+  ) u_io_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(io_rsp_valid_i),
+      .push_data_i (io_rsp_i),
+      .push_ready_o(io_rsp_ready_o),
+      .pop_valid_o (io_rsp_valid),
+      .pop_data_o  (io_rsp),
+      .pop_ready_i (io_rsp_pop),
+      .count_o     (io_queue_count)
+  );
+
   logic    r_valid_q;
   core_r_t r_q;
   seq_t    r_seq_q;
@@ -198,9 +221,9 @@ module eb_capture_rsp
 
   assign r_free = !r_valid_q || r_ready_i;
   assign fwd_stale = fwd_rsp_valid_i && (fwd_rsp_i.gen != gen_i);
-  assign io_stale = io_rsp_valid_i && (io_rsp_i.gen != gen_i);
-  assign io_r = io_rsp_valid_i && !io_stale && !io_rsp_i.is_b;
-  assign io_b = io_rsp_valid_i && !io_stale && io_rsp_i.is_b;
+  assign io_stale = io_rsp_valid && (io_rsp.gen != gen_i);
+  assign io_r = io_rsp_valid && !io_stale && !io_rsp.is_b;
+  assign io_b = io_rsp_valid && !io_stale && io_rsp.is_b;
 
   // search criteria per source, the local port answers everything during a halt
   always_comb begin
@@ -211,7 +234,7 @@ module eb_capture_rsp
     rd_dest[RdPortFwd]   = DestFwd;
     rd_dest[RdPortIo]    = DestIo;
     rd_use_id[RdPortIo]  = 1'b1;
-    rd_id[RdPortIo]      = io_rsp_i.id;
+    rd_id[RdPortIo]      = io_rsp.id;
     rd_dest[RdPortChk]   = DestCmp;
     rd_use_id[RdPortChk] = 1'b1;
     rd_id[RdPortChk]     = chk_r_i.id;
@@ -267,8 +290,8 @@ module eb_capture_rsp
           r_q.resp <= fwd_rsp_i.resp;
         end
         RSrcIo: begin
-          r_q.data <= io_rsp_i.data;
-          r_q.resp <= io_rsp_i.resp;
+          r_q.data <= io_rsp.data;
+          r_q.resp <= io_rsp.resp;
         end
         RSrcChk: begin
           r_q.data <= chk_r_i.data;
@@ -318,7 +341,7 @@ module eb_capture_rsp
     wr_id                = '0;
     wr_dest[WrPortIo]    = DestIo;
     wr_use_id[WrPortIo]  = 1'b1;
-    wr_id[WrPortIo]      = io_rsp_i.id;
+    wr_id[WrPortIo]      = io_rsp.id;
     wr_dest[WrPortChk]   = DestCmp;
     wr_use_id[WrPortChk] = 1'b1;
     wr_id[WrPortChk]     = chk_b_i.id;
@@ -366,7 +389,7 @@ module eb_capture_rsp
       b_q.id  <= wr_sel_id;
       b_seq_q <= wr_sel_seq;
       case (b_src)
-        BSrcIo:    b_q.resp <= io_rsp_i.resp;
+        BSrcIo:    b_q.resp <= io_rsp.resp;
         BSrcChk:   b_q.resp <= chk_b_i.resp;
         BSrcLocal: b_q.resp <= wr_sel_resp;
         default:   b_q.resp <= RespOkay;
@@ -383,8 +406,8 @@ module eb_capture_rsp
   assign fwd_rsp_ready_o = halt_i || fwd_stale || (r_load && (r_src == RSrcFwd));
   assign chk_r_ready_o = halt_i || (r_load && (r_src == RSrcChk));
   assign chk_b_ready_o = halt_i || (b_load && (b_src == BSrcChk));
-  assign io_rsp_ready_o = halt_i || io_stale || (r_load && (r_src == RSrcIo)) ||
-                          (b_load && (b_src == BSrcIo));
+  assign io_rsp_pop = halt_i || io_stale || (r_load && (r_src == RSrcIo)) ||
+                      (b_load && (b_src == BSrcIo));
 
   assign idle_o = rd_empty && wr_empty && !r_valid_q && !b_valid_q;
 
@@ -393,13 +416,13 @@ module eb_capture_rsp
   logic [RdPorts-1:0] rd_exists_unused;
   logic [WrPorts-1:0] wr_exists_unused;
   core_id_t fwd_id_unused;
-  logic [2:0] last_unused;
+  logic [3:0] last_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   assign rd_exists_unused = rd_exists;
   assign wr_exists_unused = wr_exists;
   assign fwd_id_unused = fwd_rsp_i.id;
-  assign last_unused = {chk_r_i.last, fwd_rsp_i.last, io_rsp_i.last};
+  assign last_unused = {chk_r_i.last, fwd_rsp_i.last, io_rsp.last, ^io_queue_count};
 
   // response handshakes
   `EB_ASSERT(a_r_hold, r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))

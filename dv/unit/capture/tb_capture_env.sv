@@ -19,6 +19,7 @@ module tb_capture_env
   logic      retire_ok;
   logic      retire_any;
   bit        held_model;
+  bit        margin_exp;
   logic      halt;
   logic      front_clear;
   logic      store_close;
@@ -510,6 +511,7 @@ module tb_capture_env
     if (!rst_n) begin
       if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
       held_model = 0;
+      margin_exp = 0;
       return;
     end
 
@@ -562,9 +564,15 @@ module tb_capture_env
     end
 
     // write beats, sbuf and compare in one acceptance
+    if (close_margin !== (margin_exp && !halt))
+      fail($sformatf("close_margin %0b, expected %0b a cycle after the last beat of a device write",
+                     close_margin, margin_exp && !halt));
+    margin_exp = 0;
     if (w_f) begin
       wreq_t q;
       q = aw_list[w_burst];
+      margin_exp = !halt && q.v.err == ErrNone && !Checker && q.v.cls == ClsDevice
+          && w_beat == int'(q.aw.len);
       if (!halt && q.v.err == ErrNone && !b_exp_halted(w_burst)) begin
         bit to_sb;
         to_sb = !Checker && q.v.cls == ClsCache;
@@ -575,9 +583,6 @@ module tb_capture_env
         if (!front_clear && w_beat == 0 &&
             (q.v.cls == ClsAtomShared || (q.v.cls == ClsCache && store_close))) begin
           fail("write that closes in front accepted away from the front of its epoch");
-        end
-        if (close_margin != (!Checker && q.v.cls == ClsDevice && w_beat == int'(q.aw.len))) begin
-          fail("close_margin does not mark the last beat of a device write");
         end
         if (beat_exp.size() == 0) begin
           fail("unexpected write beat");
@@ -1245,6 +1250,7 @@ module tb_capture_env
     halt = 0;
     front_clear = 1;
     held_model = 0;
+    margin_exp = 0;
     store_close = 0;
     in_order = 0;
     front_pct = 100;
