@@ -157,7 +157,13 @@ The main core's write beats, device accesses and atomics are accepted only
 while the core's retired count is below its epoch limit, the pair is active
 and not halted. A write beat is offered to the store buffer only under the
 same condition, so a line is never allocated for a beat that a marker then
-moves into the next epoch. Cacheable reads are not gated by the limit. A write
+moves into the next epoch. Cacheable reads are not gated by the limit. The
+block decides this permission from the count of the previous cycle. While a
+request waits at the port its count cannot move (K2), and a request that has
+just arrived is taken at once only when that count is at least 3 below the
+limit. The last two instructions of an epoch, a request in the first cycle
+after a new limit and a request that must be the first instruction of its
+epoch (see below) therefore wait one cycle after they arrive. A write
 beat is accepted in one cycle when it merges into the pair's gather register. A beat
 for another line waits for the buffer lookup, which serves one new line per
 cycle for all pairs in round robin. The first beat of a cacheable write can be
@@ -252,8 +258,9 @@ K4    The core ends its epoch when ``retired`` equals ``limit``, or earlier when
       WFI while ``close_req`` is high. It pulses ``marker`` and then sends its 80 checkpoint
       words (the state after its last retired instruction, taken as a snapshot) under
       ``ckpt_valid`` and ``ckpt_ready``. It retires nothing until ``limit`` is above
-      ``retired`` again. A request that was already presented stays presented and belongs
-      to the next epoch.
+      ``retired`` again, and it ignores ``limit`` in the cycle of its marker, which still
+      shows the limit of the ended epoch. A request that was already presented stays
+      presented and belongs to the next epoch.
 K5    A checkpoint stream is not interrupted. The next marker is sent only after the
       previous stream was accepted in full.
 K6    On ``halt`` the core stops retiring and presents no new request, and raises

@@ -25,6 +25,8 @@ module eb_epoch
     output epoch_t epoch_chk_o,
     output logic   retire_ok_main_o,
     output logic   retire_ok_chk_o,
+    output logic   retire_any_main_o,
+    output logic   retire_any_chk_o,
     input  logic   main_idle_i,
     input  logic   chk_idle_i,
 
@@ -174,6 +176,9 @@ module eb_epoch
   // margin pipeline
   count_t                max_q;
   count_t                margin_q;
+  count_t                margin_use_q;
+  logic                  margin_below_q;
+  logic                  lim_a_we_q;
 
   // decisions
   logic                  running;
@@ -191,6 +196,7 @@ module eb_epoch
   logic                  after_ok;
   logic                  margin_ok;
   logic   [         1:0] retries_eff;
+  logic   [NumRoles-1:0] limit_we;
   logic                  has_ckpt_eff;
   logic   [NumRoles-1:0] marker_run;
 
@@ -224,9 +230,11 @@ module eb_epoch
   assign has_ckpt_eff = has_ckpt_q || commit_now;
   assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit - 1))
       && !((acked_q[Main] || ack[Main]) && (acked_q[Chk] || ack[Chk]));
+  // with no committed checkpoint every detection is a failed replay of the first epoch
   assign fence_now = (state_q != StFenced)
       && (fatal_i
-          || (detect && ((retries_eff == 2'(MaxRetries)) || !has_ckpt_eff))
+          || (detect && ((retries_eff == 2'(MaxRetries))
+                         || (!has_ckpt_eff && (retries_eff == 2'(MaxRetries - 1)))))
           || halt_timeout
           || ((state_q == StRestore) && restore_err_i));
   assign rollback_now = detect && !fence_now;
@@ -239,7 +247,9 @@ module eb_epoch
   assign after_ok = closable && close_after_i && !front_hold_i && (count[Main] >= start_a_q)
       && (count[Chk] <= count[Main]) && (count[Main] < after_count_i)
       && (after_count_i < lim_a_q);
-  assign margin_ok = closable && margin_pend_q && (margin_q < lim_a_q);
+  // the margin target is compared with the oldest limit a cycle early, which holds while that
+  // limit was not written in between
+  assign margin_ok = closable && margin_pend_q && !lim_a_we_q && margin_below_q;
 
   // marker view after a commit in the same cycle
   ahead_t [NumRoles-1:0] ahead_s;
@@ -253,7 +263,28 @@ module eb_epoch
   logic                  early_partner;
   logic                  early_role;
   count_t                early_count;
-  count_t                lim_a_s;
+
+  // count compares against both choices of a commit in this cycle, so the commit decision
+  // only selects among their results
+  logic   [NumRoles-1:0] off_lim_a;
+  logic   [NumRoles-1:0] off_lim_b;
+  logic   [NumRoles-1:0] at_mark_a;
+  logic   [NumRoles-1:0] at_mark_b;
+  logic                  counts_equal;
+  logic                  chk_le_main;
+  logic                  main_le_chk;
+
+  always_comb begin
+    for (int r = 0; r < NumRoles; r++) begin
+      off_lim_a[r] = count[r] != lim_a_q;
+      off_lim_b[r] = count[r] != lim_b_eff;
+      at_mark_a[r] = count[r] == mark_cnt_q[0];
+      at_mark_b[r] = count[r] == mark_cnt_q[1];
+    end
+    counts_equal = count[Main] == count[Chk];
+    chk_le_main  = count[Chk] <= count[Main];
+    main_le_chk  = count[Main] <= count[Chk];
+  end
 
   always_comb begin
     for (int r = 0; r < NumRoles; r++) begin
@@ -262,7 +293,6 @@ module eb_epoch
     seen_s = commit_now ? {1'b0, mark_seen_q[1]} : mark_seen_q;
     mark_cnt_s = commit_now ? {mark_cnt_q[1], mark_cnt_q[1]} : mark_cnt_q;
     cnt_ok_s = commit_now ? {1'b0, cnt_ok_q[1]} : cnt_ok_q;
-    lim_a_s = commit_now ? lim_b_eff : lim_a_q;
 
     seen_m = seen_s;
     mark_cnt_m = mark_cnt_s;
@@ -277,31 +307,36 @@ module eb_epoch
       logic   [NumRoles-1:0] hit;
       logic                  role;
       count_t                mark_count;
+      logic                  mark_equal;
+      logic                  mark_off_limit;
+      logic                  partner_behind;
       for (int r = 0; r < NumRoles; r++) begin
         hit[r] = marker_run[r] && (ahead_s[r] == 2'(s));
       end
       role = hit[Chk] && !hit[Main];
       mark_count = count[role];
+      mark_equal = (commit_now || (s == 1)) ? at_mark_b[role] : at_mark_a[role];
+      mark_off_limit = commit_now ? off_lim_b[role] : off_lim_a[role];
+      partner_behind = role ? main_le_chk : chk_le_main;
 
       if (&hit) begin
         seen_m[s] = 1'b1;
         mark_cnt_m[s] = count[Main];
-        cnt_ok_m[s] = count[Main] == count[Chk];
-        marker_bad = marker_bad || (count[Main] != count[Chk]);
+        cnt_ok_m[s] = counts_equal;
+        marker_bad = marker_bad || !counts_equal;
       end else if (|hit) begin
         if (!seen_s[s]) begin
           seen_m[s] = 1'b1;
           mark_cnt_m[s] = mark_count;
         end else begin
-          cnt_ok_m[s] = mark_count == mark_cnt_s[s];
-          marker_bad  = marker_bad || (mark_count != mark_cnt_s[s]);
+          cnt_ok_m[s] = mark_equal;
+          marker_bad  = marker_bad || !mark_equal;
         end
       end
 
       // an early end at wfi becomes the limit of the partner; a partner already past that
       // count cannot follow, so the limit is kept and the marker counts will differ
-      if ((s == 0) && (|hit) && !seen_s[0] && (mark_count != lim_a_s)
-          && ((&hit) || (count[!role] <= mark_count))) begin
+      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && ((&hit) || partner_behind)) begin
         early_we = 1'b1;
         early_role = role;
         early_count = mark_count;
@@ -343,6 +378,7 @@ module eb_epoch
     err_d = '0;
     fence_rec_d = 1'b0;
     lim_a_we = 1'b0;
+    limit_we = '0;
 
     if (sig_now_ok && (ahead_q[Main] != 2'd0) && (ahead_q[Chk] != 2'd0)) begin
       sig_ok_d = 1'b1;
@@ -375,7 +411,8 @@ module eb_epoch
       lim_a_d  = early_count;
       lim_a_we = 1'b1;
       if (early_partner) begin
-        limit_d[early_role^1'b1] = early_count;
+        limit_d[early_role^1'b1]  = early_count;
+        limit_we[early_role^1'b1] = 1'b1;
       end
     end
 
@@ -384,6 +421,7 @@ module eb_epoch
         ahead_d[r] = ahead_d[r] + 1'b1;
         issued_d[r] = 1'b0;
         limit_d[r] = count[r];
+        limit_we[r] = 1'b1;
         saw_free_d[r] = free[r];
       end
     end
@@ -397,9 +435,11 @@ module eb_epoch
         if (ahead_q[r] == 2'd0) begin
           issued_d[r] = 1'b1;
           limit_d[r]  = lim_a_q;
+          limit_we[r] = 1'b1;
         end else if ((ahead_q[r] == 2'd1) && lim_b_avail && (saw_free_q[r] || free[r])) begin
           issued_d[r] = 1'b1;
           limit_d[r] = lim_b_eff;
+          limit_we[r] = 1'b1;
           lim_b_d = lim_b_eff;
           lim_b_fixed_d = 1'b1;
         end
@@ -407,15 +447,16 @@ module eb_epoch
     end
 
     // closes
-    margin_pend_d = (closable ? 1'b0 : margin_pend_q)
+    margin_pend_d = ((closable && !lim_a_we_q) ? 1'b0 : margin_pend_q)
         | close_margin_i | wm_close_i | reclaim_close_i | irq_close_i;
     if (front_ok || after_ok || margin_ok) begin
-      lim_a_d = front_ok ? count[Main] : after_ok ? after_count_i : margin_q;
+      lim_a_d = front_ok ? count[Main] : after_ok ? after_count_i : margin_use_q;
       lim_a_we = 1'b1;
       limit_d[Main] = lim_a_d;
       limit_d[Chk] = lim_a_d;
+      limit_we = '1;
     end
-    if (front_ok || after_ok || (closable && margin_pend_q)) begin
+    if (front_ok || after_ok || (closable && margin_pend_q && !lim_a_we_q)) begin
       closed_a_d = 1'b1;
     end
     if (front_ok) begin
@@ -429,9 +470,10 @@ module eb_epoch
         if (halt_cnt_q != '0) begin
           acked_d = acked_q | ack;
         end
+        // before the first commit the cores still hold their reset state, so nothing is restored
         if (&acked_d) begin
-          restore_start_d = 1'b1;
-          rs_done_d = 1'b0;
+          restore_start_d = has_ckpt_q;
+          rs_done_d = !has_ckpt_q;
           state_d = StRestore;
         end
       end
@@ -441,9 +483,8 @@ module eb_epoch
           restart_d = 1'b1;
           halt_d = 1'b0;
           state_d = StRun;
-          for (int r = 0; r < NumRoles; r++) begin
-            limit_d[r] = lim_a_q;
-          end
+          limit_d  = {NumRoles{lim_a_q}};
+          limit_we = '1;
         end
       end
       StFenced: begin
@@ -464,6 +505,7 @@ module eb_epoch
           ahead_d = '0;
           issued_d = '1;
           limit_d = '0;
+          limit_we = '1;
           mark_seen_d = '0;
           cnt_ok_d = '0;
           sig_ok_d = 1'b0;
@@ -578,6 +620,19 @@ module eb_epoch
     end
   end
 
+  // increment in 16-bit pieces, each selected by the and of the pieces below it, so no carry
+  // ripples through more than one piece
+  function automatic count_t increment(count_t value);
+    count_t result;
+    logic   carry;
+    carry = 1'b1;
+    for (int piece = 0; piece < CountW / 16; piece++) begin
+      result[16*piece+:16] = carry ? value[16*piece+:16] + 16'd1 : value[16*piece+:16];
+      carry = carry && (&value[16*piece+:16]);
+    end
+    return result;
+  endfunction
+
   // next limit, split add to keep the carry chain short
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -590,7 +645,10 @@ module eb_epoch
       budget_q <= cfg_i.budget;
       next_low_q <= {1'b0, lim_a_q[BudgetW-1:0]} + {1'b0, budget_eff};
       next_high_q <= lim_a_q[CountW-1:BudgetW];
-      next_q <= {next_high_q + HighW'(next_low_q[BudgetW]), next_low_q[BudgetW-1:0]};
+      next_q <= {
+        next_low_q[BudgetW] ? HighW'(increment(count_t'(next_high_q))) : next_high_q,
+        next_low_q[BudgetW-1:0]
+      };
       if (lim_a_we || (cfg_i.budget != budget_q)) begin
         next_age_q <= '0;
       end else if (next_age_q != 2'd2) begin
@@ -599,32 +657,80 @@ module eb_epoch
     end
   end
 
-  // margin close target, two cycles behind the counts
+  // margin close target, three cycles behind the counts, which rise by 6 at most in that time
+  localparam int unsigned MarginShift = $clog2(CloseMargin);
+
+  logic [CountW-MarginShift-1:0] margin_sum;
+
+  assign margin_sum = (CountW - MarginShift)'(increment(max_q >> MarginShift));
+  `EB_ASSERT_INIT(MarginPowerOfTwo, CloseMargin == (1 << MarginShift))
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       max_q <= '0;
       margin_q <= '0;
+      margin_use_q <= '0;
+      margin_below_q <= 1'b0;
+      lim_a_we_q <= 1'b0;
     end else begin
+      margin_use_q <= margin_q;
+      margin_below_q <= margin_q < lim_a_q;
+      lim_a_we_q <= lim_a_we;
       max_q <= (count[Main] > count[Chk]) ? count[Main] : count[Chk];
-      margin_q <= max_q + count_t'(CloseMargin);
+      margin_q <= {margin_sum, max_q[MarginShift-1:0]};
+    end
+  end
+
+  // retire permission, decided a cycle ahead from the count of this cycle
+  // held: the count has not moved since, which holds while the core waits with a request that
+  // must be the oldest unretired instruction (rule K2); any: the count rose by up to 2 (rule K3).
+  // A cycle that follows a limit write, or the restart after which the count jumps, is refused.
+  function automatic logic sum_equal(count_t a, count_t k, count_t b);
+    count_t carry_in;
+    count_t carry_out;
+    carry_in  = a ^ k ^ b;
+    carry_out = (a & k) | ((a | k) & ~b);
+    return (carry_in == {carry_out[CountW-2:0], 1'b0}) && !carry_out[CountW-1];
+  endfunction
+
+  logic [NumRoles-1:0] below_held_q;
+  logic [NumRoles-1:0] below_any_q;
+  logic [NumRoles-1:0] settled_q;
+  logic                front_q;
+  logic                front_settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      below_held_q <= '0;
+      below_any_q <= '0;
+      settled_q <= '0;
+      front_q <= 1'b0;
+      front_settled_q <= 1'b0;
+    end else begin
+      for (int r = 0; r < NumRoles; r++) begin
+        below_held_q[r] <= count[r] < limit_q[r];
+        below_any_q[r] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r])
+            && !sum_equal(count[r], count_t'(2), limit_q[r]);
+        settled_q[r] <= !limit_we[r] && !restart_q;
+      end
+      front_q <= ((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
+          || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q));
+      front_settled_q <= !limit_we[Main] && !lim_a_we && !commit_now && !restart_q;
     end
   end
 
   // outputs
-  // a core's limit falls to its count in its marker cycle, so an early end is never
-  // taken for a new limit
-  assign limit_main_o = marker_run[Main] ? count[Main] : limit_q[Main];
-  assign limit_chk_o = marker_run[Chk] ? count[Chk] : limit_q[Chk];
+  assign limit_main_o = limit_q[Main];
+  assign limit_chk_o = limit_q[Chk];
   assign close_req_o = running && closed_a_q && both_in_a;
   assign halt_o = halt_q;
   assign restart_o = restart_q;
   assign epoch_main_o = ep_a_q + epoch_t'(ahead_q[Main]);
   assign epoch_chk_o = ep_a_q + epoch_t'(ahead_q[Chk]);
   assign active_o = cfg_i.enable && (state_q != StFenced);
-  assign retire_ok_main_o = active_o && running && !halt_q && !marker[Main]
-      && (count[Main] < limit_q[Main]);
-  assign retire_ok_chk_o = active_o && running && !halt_q && !marker[Chk]
-      && (count[Chk] < limit_q[Chk]);
+  assign retire_ok_main_o = active_o && running && !halt_q && settled_q[Main] && below_held_q[Main];
+  assign retire_ok_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_held_q[Chk];
+  assign retire_any_main_o = active_o && running && !halt_q && settled_q[Main] && below_any_q[Main];
+  assign retire_any_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_any_q[Chk];
   assign flush_o = flush_q;
   assign commit_o = commit_q;
   assign commit_epoch_o = commit_epoch_q;
@@ -636,9 +742,7 @@ module eb_epoch
   assign err_o = err_q;
 
   // the main core stands at the first instruction of its epoch
-  assign front_clear_o = retire_ok_main_o
-      && (((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
-          || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q)));
+  assign front_clear_o = retire_ok_main_o && front_settled_q && front_q;
 
   assign view_o = '{
           running: running && active_o,
@@ -695,6 +799,11 @@ module eb_epoch
   `EB_ASSERT(RestartPulse, restart_o |=> !restart_o)
   `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
   `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
+  `EB_ASSERT(CountStep, (running && !halt_q && !restart_q && !$past(restart_q))
+                        |-> (count[Main] - $past(count[Main]) <= count_t'(2))
+                            && (count[Chk] - $past(count[Chk]) <= count_t'(2)))
+  `EB_ASSERT(AnyWithinHeld, (!retire_any_main_o || retire_ok_main_o)
+                            && (!retire_any_chk_o || retire_ok_chk_o))
   `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))
 `endif
 
