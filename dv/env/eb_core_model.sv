@@ -470,7 +470,10 @@ module eb_core_model
       if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
         ctl.ckpt_valid = 1'b0;
         ck_ptr++;
-        if (ck_ptr == CkptWords) ck_active = 0;
+        if (ck_ptr == CkptWords) begin
+          ck_active = 0;
+          if (ended_at == 0) ref_model.first_stream_done(IsChecker);
+        end
       end
 
       // responses
@@ -611,17 +614,32 @@ module eb_core_model
           rs_ptr++;
         end
         if (ctrl_i.restart) begin
-          check_restore();
-          for (int r = 1; r < NumRegs; r++) regs[r] = rs_words[r-1];
-          count = rs_words[CkptCountWord];
-          pos = rs_words[CkptPosWord];
-          restored_at[CoreIdx] = count;
-          stores_done = rs_words[CkptStoresWord];
-          loads_done = rs_words[CkptLoadsWord];
+          ref_model.restart_seen(IsChecker, rs_ptr);
+          if (rs_ptr == 0) begin
+            // no restore words: the core goes on from its reset state (K9)
+            if (count != 0 || pos != 0)
+              fail($sformatf(
+                   "core %0d restarted with no restore words after retiring %0d instructions",
+                   CoreIdx,
+                   count
+                   ));
+            restored_at[CoreIdx] = count;
+            ended_at = count;
+          end else begin
+            check_restore();
+            for (int r = 1; r < NumRegs; r++) regs[r] = rs_words[r-1];
+            count = rs_words[CkptCountWord];
+            pos = rs_words[CkptPosWord];
+            restored_at[CoreIdx] = count;
+            stores_done = rs_words[CkptStoresWord];
+            loads_done = rs_words[CkptLoadsWord];
 
-          // taken interrupts after the checkpoint are undone, a delivered one is dropped (K7)
-          while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord])
-          void'(irq_taken[CoreIdx].pop_back());
+            // taken interrupts after the checkpoint are undone
+            while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord])
+            void'(irq_taken[CoreIdx].pop_back());
+          end
+
+          // a delivered interrupt not yet taken is dropped (K7)
           irq_pend = 0;
           ctl.halt_ack = 1'b0;
           if (req.ar_valid || req.aw_valid || req.w_valid)
@@ -642,6 +660,7 @@ module eb_core_model
             if (took > RestartLimit)
               fail($sformatf("pair %0d restarted %0d cycles after detection", PairIdx, took));
             ref_model.fault_pending = 0;
+            ref_model.fault_first = 0;
           end
         end
       end
@@ -688,6 +707,8 @@ module eb_core_model
         end
       end
 
+      if (state == StOpen || state == StEnded) ref_model.limit_seen(IsChecker, ctrl_i.limit);
+
       // start after configuration
       if (state == StIdle && core_run[CoreIdx]) begin
         trace = traces[PairIdx];
@@ -696,6 +717,8 @@ module eb_core_model
         clear_port(req, ctl);
         state = StOpen;
         stall_next = 0;
+        ended_at = 0;
+        ref_model.first_begin(IsChecker);
       end
 
       // probe load in the first cycle out of reset, ahead of any program request
@@ -884,14 +907,15 @@ module eb_core_model
           ended_at = count;
           history[ended_at] = ck_words;
           marker_at[CoreIdx].push_back(count);
-          ref_model.marker(IsChecker, pos, budget[PairIdx]);
           if (fault_kind[CoreIdx] == FaultCkpt && (fault_armed[CoreIdx] || fault_every[CoreIdx]) &&
-              count >= fault_point[CoreIdx] && count > 0) begin
+              count >= fault_point[CoreIdx]) begin
             ck_words[fault_bit[CoreIdx]%CkptWords][fault_bit[CoreIdx]%64] ^= 1'b1;
             fault_armed[CoreIdx] = 0;
-            ref_model.injected(pos - 1);
+            if (count == 0) ref_model.injected_first();
+            else ref_model.injected(pos - 1);
             $display("[%0d] core %0d: checkpoint flip at count %0d", cycle, CoreIdx, count);
           end
+          ref_model.marker(IsChecker, pos, budget[PairIdx]);
           ck_active = 1;
           ck_ptr = 0;
           state = StEnded;

@@ -282,6 +282,14 @@ package eb_env_pkg;
     int unsigned     early_closes;
     longint unsigned last_marker;
 
+    // first epoch: the reset checkpoints of both cores commit before any limit above 0
+    bit              fault_first;
+    bit              first_sent[2];
+    bit              first_open;
+    bit              first_bad;
+    int unsigned     first_fails;
+    int unsigned     first_restarts;
+
     function new(int unsigned pair_index, eb_trace source, longint unsigned base,
                  longint unsigned size);
       longint unsigned bytes;
@@ -330,6 +338,9 @@ package eb_env_pkg;
       last_index.delete();
       horizon = 0;
       fault_pending = 0;
+      fault_first = 0;
+      first_bad = 0;
+      first_fails = 0;
       halted = 0;
       last_marker = 0;
       if (io != null) io.reset();
@@ -342,7 +353,7 @@ package eb_env_pkg;
         if (count > last_marker && count - last_marker < budget && count < trace.n) early_closes++;
         last_marker = count;
       end
-      if (fault_pending && count > fault_bound) return;
+      if (fault_pending && (fault_first || count > fault_bound)) return;
       if (from_checker) clean_chk[count] = 1;
       else clean_main[count] = 1;
       if (clean_main.exists(count) && clean_chk.exists(count) && count > horizon) horizon = count;
@@ -357,6 +368,66 @@ package eb_env_pkg;
         fault_bound = bound;
       end
       faults_injected++;
+    endfunction
+
+    // a flip in a reset checkpoint: nothing of this pass may commit
+    function void injected_first();
+      injected(0);
+      fault_first = 1;
+      first_bad   = 1;
+    endfunction
+
+    // a core starts from its reset state and sends its reset checkpoint
+    function void first_begin(bit from_checker);
+      first_sent[from_checker] = 0;
+      first_open = 0;
+    endfunction
+
+    function void first_stream_done(bit from_checker);
+      if (!first_open) first_sent[from_checker] = 1;
+    endfunction
+
+    // the limit leaves 0 only at the commit of both reset checkpoints
+    function void limit_seen(bit from_checker, longint unsigned limit);
+      if (limit == 0 || first_open) return;
+      if (!first_sent[0] || !first_sent[1])
+        fail($sformatf(
+             "pair %0d %s sees limit %0d before both reset checkpoints were accepted (main %0b, checker %0b)",
+             pair,
+             from_checker ? "checker" : "main core",
+             limit,
+             first_sent[0],
+             first_sent[1]
+             ));
+      else if (first_bad)
+        fail($sformatf("pair %0d limit raised to %0d although a reset checkpoint was upset", pair,
+                       limit));
+      first_open  = 1;
+      first_fails = 0;
+    endfunction
+
+    // a restart with no restore words belongs to a detection before the first commit, one with
+    // words needs a committed checkpoint
+    function void restart_seen(bit from_checker, int unsigned words);
+      if (words == 0) begin
+        if (first_open)
+          fail($sformatf("pair %0d %s restarted with no restore words after its first commit",
+                         pair, from_checker ? "checker" : "main core"));
+        first_sent[from_checker] = 0;
+        if (!from_checker) begin
+          first_fails++;
+          first_restarts++;
+          first_bad   = 0;
+          fault_first = 0;
+        end
+      end else if (!first_open && (!first_sent[0] || !first_sent[1] || first_bad)) begin
+        fail($sformatf(
+             "pair %0d %s restored %0d words before its reset checkpoints could commit",
+             pair,
+             from_checker ? "checker" : "main core",
+             words
+             ));
+      end
     endfunction
 
     // a byte at the manager port: a clean store of a closed epoch, in store order

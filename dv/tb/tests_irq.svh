@@ -15,6 +15,9 @@ bit              irq_watch;
 int unsigned     irq_upset_ids   [$];
 bit              irq_fenced_pair [NumPairs];
 
+// a restart with no restore words goes on from count 0
+bit              irq_restore_seen[NumPairs];
+
 initial begin
   irq_watch = 0;
   for (int i = 0; i < NumIrqs; i++) begin
@@ -31,6 +34,7 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
     if (!rst_n) begin
       io_restore_word[p] = 0;
       irq_due_valid[p]   = 0;
+      irq_restore_seen[p] = 0;
     end else if (irq_watch && refs[p] != null && refs[p].irq != null) begin
       if (ctrl_out[2*p].irq_valid != ctrl_out[2*p+1].irq_valid ||
           (ctrl_out[2*p].irq_valid && (ctrl_out[2*p].irq_id != ctrl_out[2*p+1].irq_id ||
@@ -49,10 +53,13 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
       if (ctrl_out[2*p].halt && !ctrl_out[2*p].restore_valid && io_restore_word[p] >= CkptWords)
         io_restore_word[p] = 0;
       if (ctrl_out[2*p].restore_valid) begin
+        irq_restore_seen[p] = 1;
         if (io_restore_word[p] == CkptCountWord) io_restored[p] = ctrl_out[2*p].restore_data;
         io_restore_word[p]++;
       end
       if (ctrl_out[2*p].restart) begin
+        if (!irq_restore_seen[p]) io_restored[p] = 0;
+        irq_restore_seen[p] = 0;
         io_restore_word[p] = 0;
         irq_due_valid[p]   = 0;
         foreach (irq_pair_of[i])
