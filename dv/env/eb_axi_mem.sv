@@ -21,6 +21,7 @@ module eb_axi_mem
     mgr_id_t         id;
     axi_resp_e       resp;
     longint unsigned due;
+    longint unsigned last_w;
   } bresp_t;
 
   burst_t          aw_q          [       $];
@@ -37,6 +38,10 @@ module eb_axi_mem
   longint unsigned writes_out;
   longint unsigned reads_out;
   longint unsigned last_activity;
+
+  // longest time from a burst's last W beat to its B, since the test last cleared it
+  longint unsigned b_latency_max;
+  longint unsigned b_last_w;
 
   assign mgr_rsp_o = rsp_q;
 
@@ -78,6 +83,7 @@ module eb_axi_mem
   endfunction
 
   function automatic int pick_b();
+    if (mgr_hold_b) return -1;
     for (int i = 0; i < b_q.size(); i++) begin
       bit older;
       older = 0;
@@ -107,6 +113,7 @@ module eb_axi_mem
       rsp_q <= '0;
       writes_out = 0;
       reads_out  = 0;
+      b_latency_max = 0;
     end else begin
       mgr_rsp_t rsp;
       rsp = rsp_q;
@@ -195,8 +202,9 @@ module eb_axi_mem
         if (aw_q[0].beat == aw_q[0].ax.len) begin
           bresp_t b;
           b.id   = aw_q[0].ax.id;
-          b.resp = aw_q[0].error ? RespSlvErr : RespOkay;
+          b.resp = aw_q[0].error ? mgr_error_resp : RespOkay;
           b.due  = cycle + $urandom_range(mgr_lat_max, 1);
+          b.last_w = cycle;
           b_q.push_back(b);
           void'(aw_q.pop_front());
         end else begin
@@ -208,6 +216,7 @@ module eb_axi_mem
       if (rsp.b_valid && mgr_req_i.b_ready) begin
         rsp.b_valid = 1'b0;
         writes_out--;
+        if (cycle - b_last_w > b_latency_max) b_latency_max = cycle - b_last_w;
       end
       if (!rsp.b_valid) begin
         int i;
@@ -216,6 +225,7 @@ module eb_axi_mem
           rsp.b.id = b_q[i].id;
           rsp.b.resp = b_q[i].resp;
           rsp.b_valid = 1'b1;
+          b_last_w = b_q[i].last_w;
           b_q.delete(i);
         end
       end
@@ -231,7 +241,11 @@ module eb_axi_mem
           rsp.r.id = ar_q[r_cur].ax.id;
           if (is_device(addr)) rsp.r.data = ar_q[r_cur].dev_data;
           else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
-          rsp.r.resp  = slverr_beat(addr) ? RespSlvErr : RespOkay;
+          rsp.r.resp = RespOkay;
+          if (slverr_beat(addr)) begin
+            rsp.r.resp = mgr_error_resp;
+            mgr_error_reads.push_back(cycle);
+          end
           rsp.r.last  = (ar_q[r_cur].beat == ar_q[r_cur].ax.len);
           rsp.r_valid = 1'b1;
           if (rsp.r.last) begin

@@ -139,6 +139,13 @@ package eb_env_pkg;
   longint unsigned mgr_slverr_addr[$];
   bit mgr_slverr_once;
 
+  // response given to those beats (SLVERR or DECERR), and the cycles of the erroneous R beats
+  axi_resp_e mgr_error_resp;
+  longint unsigned mgr_error_reads[$];
+
+  // B responses of the manager port are held while set
+  bit mgr_hold_b;
+
   // trace indices of a pair whose access is expected to be answered SLVERR
   longint unsigned expect_slverr_index[NumPairs][$];
 
@@ -1080,6 +1087,9 @@ package eb_env_pkg;
     cycle = 0;
     bp_pct = 0;
     mgr_lat_max = 4;
+    mgr_error_resp = RespSlvErr;
+    mgr_error_reads.delete();
+    mgr_hold_b = 0;
     ckpt_gap_pct = 0;
     merge_stores = 0;
     read_slots = LoadSlots;
