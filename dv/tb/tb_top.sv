@@ -614,6 +614,7 @@ module tb_top;
   `include "tests_core.svh"
   `include "tests_io.svh"
   `include "tests_irq.svh"
+  `include "tests_first.svh"
 
   initial begin
     init_env();
@@ -696,6 +697,12 @@ module tb_top;
       "irq_reset_pending": irq_reset_pending_test();
       "model_irq_front_close": model_irq_front_close_test();
       "model_irq_log_epoch_key": model_irq_log_epoch_key_test();
+      "first_ckpt_upset": first_ckpt_upset_test();
+      "first_chk_write_upset": first_chk_write_upset_test();
+      "first_fence": first_fence_test();
+      "ras_sbuf_copies": ras_sbuf_copies_test();
+      "io_mgr_err_fwd": io_mgr_err_fwd_test();
+      "reclaim_bound": reclaim_bound_test();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

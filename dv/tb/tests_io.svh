@@ -769,3 +769,118 @@ task automatic io_mgr_err_test(bit on_write);
     fail($sformatf("device read at position %0d was not answered SLVERR", index));
   io_expect_record(7 * 0 + RasSrcMgr, ErrMgrResp, 1, traces[0].recs[index].addr);
 endtask
+
+// error responses that each core saw on R
+int unsigned io_r_errors[NumCores];
+axi_resp_e   io_r_error_resp[NumCores];
+
+always @(posedge clk) begin
+  for (int c = 0; c < NumCores; c++) begin
+    if (!rst_n) io_r_errors[c] = 0;
+    else if (core_rsp[c].r_valid && core_req[c].r_ready &&
+             !(core_rsp[c].r.resp inside {RespOkay, RespExOkay})) begin
+      io_r_errors[c]++;
+      io_r_error_resp[c] = core_rsp[c].r.resp;
+    end
+  end
+end
+
+// a manager error response to one fwd read in the middle of a pair's program: both cores get
+// SLVERR for that load, the pair's manager record holds the read, and the pair and all others
+// run on to the ISA simulator's images
+task automatic io_mgr_err_fwd_test();
+  int unsigned pair, source;
+  longint signed index;
+  longint unsigned addr;
+  axi_resp_e resp;
+  string resp_name;
+  bit stored[longint unsigned];
+  bit read_before[longint unsigned];
+  longint signed picks[$];
+  ras_rec_t rec;
+  if (!$value$plusargs("pair=%d", pair)) pair = 0;
+  if (!$value$plusargs("resp=%s", resp_name)) resp_name = "slverr";
+  resp = (resp_name == "decerr") ? RespDecErr : RespSlvErr;
+  if (pair >= NumPairs) begin
+    fail($sformatf("pair %0d is not in the build", pair));
+    return;
+  end
+  select_pairs("io_dev", NumPairs);
+  io_prepare();
+
+  // a cacheable load of a beat that the program never stores and has not read before
+  for (int unsigned i = 0; i < traces[pair].n; i++) begin
+    rec_t step;
+    step = traces[pair].recs[i];
+    if (step.kind inside {KindStore, KindAmo, KindSc}) stored[step.addr>>4] = 1;
+  end
+  for (int unsigned i = 0; i < traces[pair].n; i++) begin
+    rec_t step;
+    step = traces[pair].recs[i];
+    if (!(step.kind inside {KindLoad, KindLoadU}) || is_device(step.addr)) continue;
+    if (!stored.exists(step.addr >> 4) && !read_before.exists(step.addr >> 4) && i > 0)
+      picks.push_back(longint'(i));
+    read_before[step.addr>>4] = 1;
+  end
+  if (picks.size() == 0) begin
+    fail("program io_dev has no load of a beat it never stores");
+    return;
+  end
+  index = picks[picks.size()/2];
+  addr  = traces[pair].recs[index].addr;
+  $display("pair %0d load at position %0d of 0x%0h gets %s from the manager port", pair, index,
+           addr, resp.name());
+  mgr_slverr_addr.push_back(addr & ~64'hf);
+  mgr_slverr_once = 1;
+  mgr_error_resp = resp;
+  expect_slverr_index[pair].push_back(index);
+  io_start();
+  set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
+  clear_marks();
+  io_finish();
+
+  if (mgr_error_reads.size() != 1)
+    fail($sformatf("%0d manager reads were answered %s, expected 1", mgr_error_reads.size(),
+                   resp.name()));
+  for (int c = 0; c < NumCores; c++) begin
+    int unsigned want;
+    want = (c / 2 == pair) ? 1 : 0;
+    if (io_r_errors[c] != want)
+      fail($sformatf("core %0d got %0d error responses on R, expected %0d", c, io_r_errors[c],
+                     want));
+    else if (want == 1 && io_r_error_resp[c] != RespSlvErr)
+      fail($sformatf("core %0d got %s for the failed fwd read, expected SLVERR", c,
+                     io_r_error_resp[c].name()));
+  end
+  for (int p = 0; p < NumPairs; p++) begin
+    source = 7 * p + SrcMgr;
+    read_record(source, rec);
+    if (p != pair) begin
+      if (rec.status[0]) fail($sformatf("pair %0d manager record holds an error", p));
+      continue;
+    end
+    expect_record(rec, source, ErrMgrResp, SevUncorrected);
+    if (!rec.status[0]) begin
+      for (int s = 0; s < 30; s++) begin
+        logic [31:0] status;
+        u_apb.read(rec_reg(s, OffErrStatus), status);
+        if (status[0])
+          $display("record %0d holds kind %0d (%s)", s, status[8:4], kind_name(status[8:4]));
+      end
+      continue;
+    end
+    if (rec.addr != addr)
+      fail($sformatf("manager record address 0x%0h, the read is at 0x%0h", rec.addr, addr));
+    if (rec.status[1]) fail("manager record shows overflow for one error");
+    if (mgr_error_reads.size() > 0 &&
+        (stamp_cycle(rec.stamp) < mgr_error_reads[0] ||
+         stamp_cycle(rec.stamp) > mgr_error_reads[0] + 16))
+      fail($sformatf("manager record stamped at cycle %0d, the error response came at %0d",
+                     stamp_cycle(rec.stamp), mgr_error_reads[0]));
+  end
+  for (int p = 0; p < NumPairs; p++) begin
+    if (refs[p].rollbacks != 0) fail($sformatf("pair %0d rolled back", p));
+    if (p != pair && nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose", p));
+  end
+  if (fault_fall != 0) fail("fault_no fell for a manager error");
+endtask

@@ -236,3 +236,107 @@
       fail($sformatf("borrower restarted %0d times before its fence, at least %0d expected",
                      restarts_seen[borrower], MaxRetries));
   endtask
+
+  // lines held by every pair, read one register after the other
+  task automatic read_lines(output int unsigned lines[NumPairs]);
+    logic [31:0] status;
+    for (int p = 0; p < NumPairs; p++) begin
+      u_apb.read(pair_reg(p, OffStatus), status);
+      lines[p] = status[26:16];
+    end
+  endtask
+
+  // an owner is starved while it holds fewer than its reserved lines and 128 lines are not
+  // left by the other pairs
+  function automatic bit owner_starved(int unsigned lines[NumPairs], int unsigned owner);
+    int unsigned others;
+    others = 0;
+    for (int p = 0; p < NumPairs; p++) if (p != owner) others += lines[p];
+    return lines[owner] < ResvLines && NumLines - others < ResvLines;
+  endfunction
+
+  // quota: a borrower fills the whole buffer while the owners are disabled; once they are
+  // enabled they are starved, and the borrowed lines must come back within the bound of the
+  // Quota section, with the slowest write response the testbench gives
+  task automatic reclaim_bound_test();
+    int unsigned borrower, borrow_limit, lines[NumPairs], total;
+    longint unsigned start, demand_at, starved_at, back_at, bound, latency, timeout;
+    logic [31:0] value;
+    bit starved;
+    if (NumPairs < 4) begin
+      fail("the reclaim bound run needs four pairs");
+      return;
+    end
+    borrower = 1;
+    borrow_limit = NumLines - ResvLines;
+    select_pairs("stream", NumPairs);
+    program_of[borrower] = "stream_long";
+    budget[borrower] = 16384;
+    line_limit_of[borrower] = 16;
+    mgr_lat_max = 1000;
+    start_run();
+    u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(borrow_limit));
+    u_apb.write(pair_reg(borrower, OffPairHeadroom), 32'h0);
+    for (int p = 0; p < NumPairs; p++)
+      if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'(p) << 4);
+    u_apb.read(pair_reg(borrower, OffTimeout), value);
+    timeout = value[15:0];
+    clear_marks();
+    core_run[2*borrower] = 1;
+    core_run[2*borrower+1] = 1;
+
+    // the borrower alone fills the buffer
+    start = cycle;
+    do begin
+      repeat (16) @(posedge clk);
+      read_lines(lines);
+    end while (lines[borrower] < NumLines && cycle - start < 60000);
+    $display("[%0d] borrower holds %0d of %0d lines", cycle, lines[borrower], NumLines);
+    if (lines[borrower] < NumLines) begin
+      fail($sformatf("test setup: the borrower filled only %0d of %0d lines", lines[borrower],
+                     NumLines));
+      finish_test();
+    end
+
+    // the owners' demand; the write response latency stays at its slowest
+    u_mem.b_latency_max = 0;
+    for (int p = 0; p < NumPairs; p++)
+      if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'h1 | (32'(p) << 4));
+    demand_at = cycle;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (p == borrower) continue;
+      core_run[2*p]   = 1;
+      core_run[2*p+1] = 1;
+    end
+    starved_at = 0;
+    back_at = 0;
+    while (back_at == 0 && cycle - demand_at < 200000) begin
+      read_lines(lines);
+      starved = 0;
+      for (int p = 0; p < NumPairs; p++) if (p != borrower && owner_starved(lines, p)) starved = 1;
+      if (starved && starved_at == 0) starved_at = cycle;
+      if (starved_at != 0 && (!starved || lines[borrower] <= ResvLines)) back_at = cycle;
+      repeat (4) @(posedge clk);
+    end
+    if (starved_at == 0) begin
+      fail("test setup: no owner was starved after the demand");
+      finish_test();
+    end
+    latency = u_mem.b_latency_max > mgr_lat_max ? u_mem.b_latency_max : mgr_lat_max;
+    bound = 2 * timeout + 4 * borrow_limit + ((borrow_limit + 31) / 32 + 3) * latency + 512;
+    if (back_at == 0) begin
+      fail($sformatf("owners still starved and borrowed lines held %0d cycles after the starvation began",
+                     cycle - starved_at));
+    end else begin
+      $display("starved %0d cycles after the demand, borrowed lines back or starvation over %0d cycles later; bound %0d (stall timeout %0d, %0d borrowable lines, write response latency %0d, of which %0d measured)",
+               starved_at - demand_at, back_at - starved_at, bound, timeout, borrow_limit, latency,
+               u_mem.b_latency_max);
+      if (back_at - starved_at > bound)
+        fail($sformatf("return took %0d cycles, the Quota section bounds it by %0d",
+                       back_at - starved_at, bound));
+    end
+    mgr_lat_max = 4;
+    wait_done();
+    check_memory();
+    read_counters();
+  endtask

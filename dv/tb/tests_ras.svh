@@ -933,3 +933,119 @@
       fail($sformatf("fence of pair %0d raised no NMI or fault_n (NMI at %0d, fault_n at %0d)",
                      pair, nmi_rise[pair], fault_fall));
   endtask
+
+  // corrected count, bucket level and status of one record
+  task automatic expect_corrected(int unsigned source, int unsigned count, bit overflow,
+                                  string when);
+    ras_rec_t rec;
+    read_record(source, rec);
+    expect_record(rec, source, ErrSbufEcc, SevCorrected);
+    if (rec.count[15:0] != count || rec.bucket[15:0] != count)
+      fail($sformatf("%s: record %0d counts %0d with bucket level %0d, the reference gives %0d",
+                     when, source, rec.count[15:0], rec.bucket[15:0], count));
+    if (rec.status[1] != overflow)
+      fail($sformatf("%s: record %0d overflow %0b, expected %0b", when, source, rec.status[1],
+                     overflow));
+    if (rec.syndrome == 0) fail($sformatf("%s: record %0d has a zero syndrome", when, source));
+  endtask
+
+  // two copies of one line in two ways of the store buffer, each with a flipped word, are
+  // read by one load; every flipped word is then read once more by the drain
+  task automatic ras_sbuf_copies_test();
+    int unsigned pair;
+    longint signed first, second, other, load;
+    longint unsigned word_addr, start;
+    logic [31:0] value, commits_before, commits_after;
+    ras_rec_t rec;
+    bit done;
+    if (!$value$plusargs("pair=%d", pair)) pair = 0;
+    if (pair >= NumPairs) begin
+      fail($sformatf("pair %0d is not in the build", pair));
+      return;
+    end
+    select_pairs("ecc_copies", NumPairs);
+    for (int p = 0; p < NumPairs; p++) pair_on[p] = p == pair;
+    load_programs();
+
+    // the first store ends the first epoch of instructions, the second opens the next one
+    first = -1;
+    second = -1;
+    other = -1;
+    load = -1;
+    for (int unsigned i = 0; i < traces[pair].n; i++) begin
+      rec_t step;
+      step = traces[pair].recs[i];
+      if (step.kind == KindStore && first < 0) first = i;
+      else if (step.kind == KindStore && second < 0) second = i;
+      else if (step.kind == KindStore && other < 0) other = i;
+      else if (step.kind == KindLoad && other >= 0 && load < 0) load = i;
+    end
+    if (first < 0 || second != first + 1 || other < 0 || load < 0 ||
+        traces[pair].recs[first].addr != traces[pair].recs[second].addr ||
+        traces[pair].recs[load].addr != traces[pair].recs[first].addr) begin
+      fail("program ecc_copies has not the expected stores and load");
+      return;
+    end
+    word_addr = traces[pair].recs[first].addr;
+    budget[pair] = int'(first) + 1;
+
+    // slow checkpoint streams keep the first epoch uncommitted until the load has read
+    ckpt_gap_pct = 85;
+    do_reset(5);
+    @(posedge clk);
+    configure();
+    u_apb.write(rec_reg(SrcSbuf, OffErrCount), 32'h0);
+    inject(InjSbuf, pair, 1'b0, 1'b0, 3);
+    start_cores();
+    while (ctrl_in[2*pair].retired == 0) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffCommits), commits_before);
+
+    // the first flip goes into the first copy, the second into the other copy
+    wait_injected(20000, done);
+    if (!done) finish_test();
+    if (ctrl_in[2*pair].retired <= first) fail("test setup: the first flip came before the store");
+    inject(InjSbuf, pair, 1'b0, 1'b0, 3);
+    if (ctrl_in[2*pair].retired >= other)
+      fail("test setup: the second flip was armed after the store that writes the second copy");
+    wait_injected(20000, done);
+    if (!done) finish_test();
+    u_apb.read(rec_reg(SrcSbuf, OffErrStatus), value);
+    if (value[0]) fail($sformatf("record %0d holds an error before the load, status 0x%03h",
+                                 SrcSbuf, value));
+
+    // the load reads both copies at once
+    start = cycle;
+    while (ctrl_in[2*pair].retired <= load && cycle - start < 20000) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffCommits), commits_after);
+    if (commits_after != commits_before)
+      fail($sformatf("test setup: pair %0d committed %0d epochs before the load read both copies",
+                     pair, commits_after - commits_before));
+    mgr_hold_b = 1;
+    repeat (8) @(posedge clk);
+    expect_corrected(SrcSbuf, 2, 1'b1, "after the load of both copies");
+    read_record(SrcSbuf, rec);
+    if (rec.addr != word_addr)
+      fail($sformatf("record %0d address 0x%0h, the word is at 0x%0h", SrcSbuf, rec.addr,
+                     word_addr));
+
+    // a cleared record takes the first drain alone, the second one sets overflow
+    u_apb.write(rec_reg(SrcSbuf, OffErrStatus), 32'h3);
+    u_apb.read(rec_reg(SrcSbuf, OffErrStatus), value);
+    if (value[1:0] != 0) fail($sformatf("record %0d status 0x%03h after clearing", SrcSbuf, value));
+    ckpt_gap_pct = 0;
+    start = cycle;
+    while (memory.read_byte(word_addr) != 8'h44 && cycle - start < 20000) @(posedge clk);
+    repeat (16) @(posedge clk);
+    expect_corrected(SrcSbuf, 3, 1'b0, "after the drain of the first copy");
+    if (memory.read_byte(word_addr) != 8'h44)
+      fail($sformatf("memory byte 0x%0h = 0x%02h after the first copy drained, expected 0x44",
+                     word_addr, memory.read_byte(word_addr)));
+    mgr_hold_b = 0;
+    wait_done();
+    check_memory();
+    read_counters();
+    expect_corrected(SrcSbuf, 4, 1'b1, "at the end");
+    for (int p = 0; p < NumPairs; p++)
+      if (nmi[p] !== 1'b0) fail($sformatf("nmi_o[%0d] raised for corrected errors", p));
+    if (fault_n !== 1'b1) fail("fault_no fell for corrected errors");
+  endtask

@@ -43,6 +43,10 @@ CASES_DEF_io_lrsc_shared := -DAMO_SHARED
 CASES_SRC_io_race := io_race.c
 CASES_SRC_io_spinlock := io_spinlock.c
 
+# error accounting
+CASES_PROGRAMS += ecc_copies
+CASES_SRC_ecc_copies := ecc_copies.c
+
 # every pair runs from its own 16 MB window
 CASES_PAIRS := 0 1 2 3
 CASES_BASE_0 := 0x80000000
