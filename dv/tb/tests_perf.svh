@@ -246,23 +246,21 @@
     end
   endtask
 
-  // an owner is starved while it holds fewer than its reserved lines and 128 lines are not
-  // left by the other pairs
-  function automatic bit owner_starved(int unsigned lines[NumPairs], int unsigned owner);
+  function automatic int unsigned lines_of_others(int unsigned lines[NumPairs], int unsigned pair);
     int unsigned others;
     others = 0;
-    for (int p = 0; p < NumPairs; p++) if (p != owner) others += lines[p];
-    return lines[owner] < ResvLines && NumLines - others < ResvLines;
+    for (int p = 0; p < NumPairs; p++) if (p != pair) others += lines[p];
+    return others;
   endfunction
 
-  // quota: a borrower fills the whole buffer while the owners are disabled; once they are
-  // enabled they are starved, and the borrowed lines must come back within the bound of the
-  // Quota section, with the slowest write response the testbench gives
+  // quota: a borrower takes most of the buffer while the owners are disabled; once they are
+  // enabled they take the free lines and one of them is starved, and that starvation must end,
+  // or the borrowed lines come back, within the bound of the Quota section, with the slowest
+  // write response the testbench gives
   task automatic reclaim_bound_test();
-    int unsigned borrower, borrow_limit, lines[NumPairs], total;
+    int unsigned borrower, borrow_limit, lines[NumPairs], fill, owner;
     longint unsigned start, demand_at, starved_at, back_at, bound, latency, timeout;
     logic [31:0] value;
-    bit starved;
     if (NumPairs < 4) begin
       fail("the reclaim bound run needs four pairs");
       return;
@@ -273,10 +271,13 @@
     program_of[borrower] = "stream_long";
     budget[borrower] = 16384;
     line_limit_of[borrower] = 16;
+    merge_stores = 1;
     mgr_lat_max = 1000;
     start_run();
     u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(borrow_limit));
-    u_apb.write(pair_reg(borrower, OffPairHeadroom), 32'h0);
+
+    // no watermark, so every pair runs into its own limits
+    for (int p = 0; p < NumPairs; p++) u_apb.write(pair_reg(p, OffPairHeadroom), 32'h0);
     for (int p = 0; p < NumPairs; p++)
       if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'(p) << 4);
     u_apb.read(pair_reg(borrower, OffTimeout), value);
@@ -285,20 +286,21 @@
     core_run[2*borrower] = 1;
     core_run[2*borrower+1] = 1;
 
-    // the borrower alone fills the buffer
+    // enough lines that the owners run out of free lines before each holds its reservation
+    fill = NumLines - (NumPairs - 1) * ResvLines + 32;
     start = cycle;
     do begin
       repeat (16) @(posedge clk);
       read_lines(lines);
-    end while (lines[borrower] < NumLines && cycle - start < 60000);
+    end while (lines[borrower] < fill && cycle - start < 100000);
     $display("[%0d] borrower holds %0d of %0d lines", cycle, lines[borrower], NumLines);
-    if (lines[borrower] < NumLines) begin
-      fail($sformatf("test setup: the borrower filled only %0d of %0d lines", lines[borrower],
-                     NumLines));
+    if (lines[borrower] < fill) begin
+      fail($sformatf("test setup: the borrower holds only %0d lines, %0d needed", lines[borrower],
+                     fill));
       finish_test();
     end
 
-    // the owners' demand; the write response latency stays at its slowest
+    // the owners' demand, with the write response latency at its slowest
     u_mem.b_latency_max = 0;
     for (int p = 0; p < NumPairs; p++)
       if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'h1 | (32'(p) << 4));
@@ -308,29 +310,46 @@
       core_run[2*p]   = 1;
       core_run[2*p+1] = 1;
     end
+
+    // starved: below the reservation with no line free
     starved_at = 0;
-    back_at = 0;
-    while (back_at == 0 && cycle - demand_at < 200000) begin
+    owner = borrower;
+    while (starved_at == 0 && cycle - demand_at < 30000) begin
       read_lines(lines);
-      starved = 0;
-      for (int p = 0; p < NumPairs; p++) if (p != borrower && owner_starved(lines, p)) starved = 1;
-      if (starved && starved_at == 0) starved_at = cycle;
-      if (starved_at != 0 && (!starved || lines[borrower] <= ResvLines)) back_at = cycle;
+      for (int p = 0; p < NumPairs; p++)
+        if (starved_at == 0 && p != borrower && lines[p] < ResvLines &&
+            lines[p] + lines_of_others(lines, p) >= NumLines) begin
+          starved_at = cycle;
+          owner = p;
+        end
       repeat (4) @(posedge clk);
     end
     if (starved_at == 0) begin
-      fail("test setup: no owner was starved after the demand");
+      fail($sformatf("test setup: no owner was starved %0d cycles after the demand, lines %0d/%0d/%0d/%0d",
+                     cycle - demand_at, lines[0], lines[1], lines[2], lines[3]));
       finish_test();
+    end
+    $display("[%0d] owner pair %0d starved %0d cycles after the demand, holding %0d lines, borrower %0d",
+             cycle, owner, starved_at - demand_at, lines[owner], lines[borrower]);
+
+    // no longer starved, or no borrowed line held
+    back_at = 0;
+    while (back_at == 0 && cycle - starved_at < 200000) begin
+      read_lines(lines);
+      if (lines[owner] >= ResvLines || NumLines - lines_of_others(lines, owner) >= ResvLines ||
+          lines[borrower] <= ResvLines)
+        back_at = cycle;
+      repeat (4) @(posedge clk);
     end
     latency = u_mem.b_latency_max > mgr_lat_max ? u_mem.b_latency_max : mgr_lat_max;
     bound = 2 * timeout + 4 * borrow_limit + ((borrow_limit + 31) / 32 + 3) * latency + 512;
     if (back_at == 0) begin
-      fail($sformatf("owners still starved and borrowed lines held %0d cycles after the starvation began",
-                     cycle - starved_at));
+      fail($sformatf("owner pair %0d still starved and borrowed lines held %0d cycles after the starvation began",
+                     owner, cycle - starved_at));
     end else begin
-      $display("starved %0d cycles after the demand, borrowed lines back or starvation over %0d cycles later; bound %0d (stall timeout %0d, %0d borrowable lines, write response latency %0d, of which %0d measured)",
-               starved_at - demand_at, back_at - starved_at, bound, timeout, borrow_limit, latency,
-               u_mem.b_latency_max);
+      $display("starvation over or borrowed lines back %0d cycles after it began (owner %0d lines, borrower %0d); bound %0d (stall timeout %0d, %0d borrowable lines, write response latency %0d, of which %0d measured)",
+               back_at - starved_at, lines[owner], lines[borrower], bound, timeout, borrow_limit,
+               latency, u_mem.b_latency_max);
       if (back_at - starved_at > bound)
         fail($sformatf("return took %0d cycles, the Quota section bounds it by %0d",
                        back_at - starved_at, bound));
