@@ -267,7 +267,10 @@
     end
     borrower = 1;
     borrow_limit = NumLines - ResvLines;
-    select_pairs("stream", NumPairs);
+
+    // the owners store to scattered lines and may take pool lines past their reservations
+    select_pairs("scatter", NumPairs);
+    for (int p = 0; p < NumPairs; p++) line_limit_of[p] = 2 * ResvLines;
     program_of[borrower] = "stream_long";
     budget[borrower] = 16384;
     line_limit_of[borrower] = 16;
