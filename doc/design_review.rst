@@ -312,3 +312,58 @@ Each fix is in the RTL and in the interface specification.
      - The I/O unit issues only once the store buffer has counted the lines
        of the latest commit.
      - io_doorbell_order, passed
+
+Review of the release changes
+=============================
+
+The changes made for the release (the first epoch, error accounting, the
+return of borrowed lines and the retimed units) were worked through in the
+same way, by cases taken from the known-issues list and from the new rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-33
+     - The main core's reset checkpoint was hit by an upset. The signatures
+       differed, so nothing had committed and there was no checkpoint to
+       restore, while both cores already ran the first epoch of instructions.
+       The pair stayed halted.
+     - hang of one pair
+     - The first limit above 0 is given only when the reset checkpoint has
+       committed. A detection before that restarts both cores with no restore
+       words, and it counts as a failed replay, so the third fences the pair.
+     - tb_epoch, passed. first_ckpt_upset, first_chk_write_upset and
+       first_fence on both builds, passed
+   * - DR-34
+     - One load read two copies of a line with a corrected word each, in two
+       banks in one cycle. The store buffer reported one error, so ERR_COUNT
+       and the bucket rose by one and overflow stayed clear.
+     - errors lost from the count
+     - A report carries its most severe error, a flag for more than one and
+       the number of further corrected errors. The RAS unit counts them all
+       and sets overflow.
+     - tb_ras, tb_compare, tb_ckpt and tb_sbuf, passed. ras_sbuf_copies on
+       both builds
+   * - DR-35
+     - The manager answered SLVERR or DECERR to a fwd read. The core got the
+       response (a DECERR unchanged), and no record was written.
+     - error unrecorded
+     - The fwd unit reports ErrMgrResp with the read's address once per read
+       and answers every error beat with SLVERR.
+     - tb_fwd, passed. io_mgr_err_fwd with SLVERR and DECERR on both builds,
+       passed
+   * - DR-36
+     - A starved owner waited for borrowed lines that drained behind the
+       committed lines of every other pair, so its wait grew with the other
+       pairs' traffic and had no bound for a proof.
+     - no bound on the return of reserved lines
+     - While a pair is starved the drain serves the pairs that hold borrowed
+       lines first. The bound is stated in the interface specification
+       (Quota).
+     - tb_drain, passed. reclaim_bound; formal property 3
