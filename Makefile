@@ -4,6 +4,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 RUMUR ?= rumur
+COVER_JOBS ?= 3
 BUILDS := large small
 
 include tools/flow.mk
@@ -11,7 +12,7 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab model synth synth-unit mutants clean
+.PHONY: all ci lint test elab coverage model synth synth-unit mutants clean
 
 all: lint test elab
 
@@ -27,6 +28,10 @@ lint-%:
 # test: unit and top-level tests on fixed seeds
 test: cases
 	$(PYTHON) dv/run_tests.py
+
+# coverage: unit tests and chosen top-level runs in Verilator, line, branch and cover points
+coverage: cases
+	$(PYTHON) dv/run_coverage.py --jobs $(COVER_JOBS)
 
 # elab: synthesis reads the whole design, refusing latches, loops, undriven and multiply driven nets
 elab: $(BUILDS:%=elab-%)

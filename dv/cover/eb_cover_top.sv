@@ -1,0 +1,210 @@
+`include "eb_assert.svh"
+
+// block reset under traffic and the requests that meet across pairs
+module eb_cover_top
+  import eb_pkg::*;
+(
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input core_req_t [NumCores-1:0]              core_req_i,
+    input mgr_req_t                              mgr_req_o,
+    input mgr_rsp_t                              mgr_rsp_i,
+    input apb_req_t                              apb_req_i,
+    input logic      [NumPairs-1:0]              halt,
+    input logic      [NumPairs-1:0]              restoring,
+    input logic      [NumPairs-1:0]              nmi_o,
+    input logic      [NumPairs-1:0]              commit,
+    input logic      [NumPairs-1:0]              discard,
+    input logic      [NumPairs-1:0]              refuse,
+    input logic      [NumPairs-1:0]              ird_valid,
+    input logic      [NumPairs-1:0]              dwr_valid,
+    input logic      [NumPairs-1:0]              lock_held,
+    input logic                                  irq_pending,
+    input logic      [NumPairs-1:0]              sb_wr_valid,
+    input sb_wr_t    [NumPairs-1:0]              sb_wr
+);
+
+  // state seen in the cycle before the reset fell; these registers keep their value through
+  // the reset on purpose
+  logic core_busy_q;
+  logic mgr_busy_q;
+  logic apb_busy_q;
+  logic rollback_q;
+  logic nmi_q;
+  logic io_busy_q;
+  logic irq_q;
+  logic reset_q;
+  logic [7:0] mgr_out_q;
+
+  logic core_busy;
+
+  always_comb begin
+    core_busy = 1'b0;
+    for (int c = 0; c < NumCores; c++) begin
+      core_busy |= core_req_i[c].aw_valid || core_req_i[c].w_valid || core_req_i[c].ar_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reset_q <= rst_ni;
+    if (rst_ni) begin
+      core_busy_q <= core_busy;
+      mgr_busy_q  <= mgr_out_q != '0;
+      apb_busy_q  <= apb_req_i.psel;
+      rollback_q  <= |(halt | restoring);
+      nmi_q       <= |nmi_o;
+      io_busy_q   <= |(ird_valid | dwr_valid | lock_held);
+      irq_q       <= irq_pending;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mgr_out_q <= '0;
+    end else begin
+      mgr_out_q <= mgr_out_q
+          + 8'(mgr_req_o.ar_valid && mgr_rsp_i.ar_ready)
+          + 8'(mgr_req_o.aw_valid && mgr_rsp_i.aw_ready)
+          - 8'(mgr_rsp_i.r_valid && mgr_req_o.r_ready && mgr_rsp_i.r.last)
+          - 8'(mgr_rsp_i.b_valid && mgr_req_o.b_ready);
+    end
+  end
+
+  logic reset_fell;
+
+  assign reset_fell = reset_q && !rst_ni;
+
+  ResetCoreTraffic_C: cover property (@(posedge clk_i) reset_fell && core_busy_q);
+  ResetManagerTraffic_C: cover property (@(posedge clk_i) reset_fell && mgr_busy_q);
+  ResetRegisterAccess_C: cover property (@(posedge clk_i) reset_fell && apb_busy_q);
+  ResetRollback_C: cover property (@(posedge clk_i) reset_fell && rollback_q);
+  ResetEscalation_C: cover property (@(posedge clk_i) reset_fell && nmi_q);
+  ResetDeviceAccess_C: cover property (@(posedge clk_i) reset_fell && io_busy_q);
+  ResetIrqPending_C: cover property (@(posedge clk_i) reset_fell && irq_q);
+
+  // requests that meet
+  logic two_commits;
+  logic commit_and_discard;
+  logic two_refused;
+  logic same_line_writes;
+
+  always_comb begin
+    two_commits = 1'b0;
+    commit_and_discard = 1'b0;
+    two_refused = 1'b0;
+    same_line_writes = 1'b0;
+    for (int a = 0; a < NumPairs; a++) begin
+      for (int b = 0; b < NumPairs; b++) begin
+        if (a != b) begin
+          two_commits |= commit[a] && commit[b];
+          commit_and_discard |= commit[a] && discard[b];
+          two_refused |= refuse[a] && refuse[b];
+          same_line_writes |= sb_wr_valid[a] && sb_wr_valid[b]
+              && (sb_wr[a].addr[AddrW-1:LineOffW] == sb_wr[b].addr[AddrW-1:LineOffW]);
+        end
+      end
+    end
+  end
+
+  `EB_COVER(MeetTwoPairsCommit_C, two_commits)
+  `EB_COVER(MeetCommitAndDiscard_C, commit_and_discard)
+  `EB_COVER(MeetTwoPairsRefused_C, two_refused)
+  `EB_COVER(MeetTwoPairsSameLine_C, same_line_writes)
+
+endmodule
+
+bind eb_top eb_cover_top u_cover_top (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .core_req_i (core_req_i),
+    .mgr_req_o  (mgr_req_o),
+    .mgr_rsp_i  (mgr_rsp_i),
+    .apb_req_i  (apb_req_i),
+    .halt       (halt),
+    .restoring  (restoring),
+    .nmi_o      (nmi_o),
+    .commit     (commit),
+    .discard    (discard),
+    .refuse     (refuse),
+    .ird_valid  (ird_valid),
+    .dwr_valid  (dwr_valid),
+    .lock_held  (lock_held),
+    .irq_pending((|u_irq.pend_q) || (|u_irq.ras_pend_q)),
+    .sb_wr_valid(sb_wr_valid),
+    .sb_wr      (sb_wr)
+);
+
+// requests that meet inside the store buffer
+module eb_cover_sbuf
+  import eb_pkg::*;
+(
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic       [NumPairs-1:0]    discard_i,
+    input logic       [NumPairs-1:0]    commit_i,
+    input alloc_evt_t                   alloc_o,
+    input logic       [NumPairs-1:0]    flush_busy,
+    input logic       [NumPairs-1:0]    gather_valid_o,
+    input logic       [NumPairs-1:0]    lock_req_i,
+    input line_addr_t [NumPairs-1:0]    lock_line_i,
+    input logic       [NumPairs-1:0]    lock_held_o,
+    input logic       [NumPairs-1:0]    lock_defer_o,
+    input logic       [NumPairs-1:0]    res_valid_o,
+    input logic       [NumPairs-1:0]    refuse_o,
+    input logic       [NumPairs-1:0]    wr_valid_i,
+    input sb_wr_t     [NumPairs-1:0]    wr_i
+);
+
+  logic discard_alloc;
+  logic discard_flush;
+  logic commit_flush;
+  logic lock_contended;
+  logic refused_same_set;
+
+  always_comb begin
+    discard_alloc = 1'b0;
+    discard_flush = 1'b0;
+    commit_flush = 1'b0;
+    lock_contended = 1'b0;
+    refused_same_set = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      discard_alloc |= discard_i[p] && alloc_o.valid && (alloc_o.pair == pair_t'(p));
+      discard_flush |= discard_i[p] && flush_busy[p];
+      commit_flush |= commit_i[p] && flush_busy[p];
+      for (int q = 0; q < NumPairs; q++) begin
+        if (p != q) begin
+          lock_contended |= lock_req_i[p] && lock_held_o[q] && (lock_line_i[p] == lock_line_i[q]);
+          refused_same_set |= refuse_o[p] && refuse_o[q] && wr_valid_i[p] && wr_valid_i[q]
+              && (wr_i[p].addr[LineOffW+:SetW] == wr_i[q].addr[LineOffW+:SetW]);
+        end
+      end
+    end
+  end
+
+  `EB_COVER(MeetDiscardAndAllocation_C, discard_alloc)
+  `EB_COVER(MeetDiscardAndFlush_C, discard_flush)
+  `EB_COVER(MeetCommitAndFlush_C, commit_flush)
+  `EB_COVER(MeetTwoAtomicsOneLine_C, lock_contended)
+  `EB_COVER(MeetLockDefersCommit_C, |lock_defer_o)
+  `EB_COVER(MeetTwoRefusedOneSet_C, refused_same_set)
+  `EB_COVER(SharedReservationHeld_C, |res_valid_o)
+
+endmodule
+
+bind eb_sbuf eb_cover_sbuf u_cover_sbuf (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .discard_i     (discard_i),
+    .commit_i      (commit_i),
+    .alloc_o       (alloc_o),
+    .flush_busy    (flush_busy),
+    .gather_valid_o(gather_valid_o),
+    .lock_req_i    (lock_req_i),
+    .lock_line_i   (lock_line_i),
+    .lock_held_o   (lock_held_o),
+    .lock_defer_o  (lock_defer_o),
+    .res_valid_o   (res_valid_o),
+    .refuse_o      (refuse_o),
+    .wr_valid_i    (wr_valid_i),
+    .wr_i          (wr_i)
+);
