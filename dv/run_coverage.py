@@ -17,9 +17,14 @@ PASS_WORD = "TEST PASSED"
 COVER = os.path.join(ROOT, "dv", "cover")
 BUILDS = ("large", "small")
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--coverage-line", "--coverage-user",
 ]
+# the tasks of tb_top are inlined into one coroutine of about 16 MB, which the compiler takes
+# far longer to optimize than the whole rest of the model, so files that large are compiled
+# without optimization
+BIG_SOURCE = 4 << 20
+OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
 
 def unit_build(unit):
@@ -59,9 +64,17 @@ def build_one(item, outdir, threads):
                                             "-Mdir", mdir, "-o", "sim"]
     for path in files:
         cmd += ["-f", path]
-    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    with open(os.path.join(outdir, "logs", f"build_{name}.log"), "w") as handle:
-        handle.write(proc.stdout + proc.stderr)
+    log = open(os.path.join(outdir, "logs", f"build_{name}.log"), "w")
+    proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    if proc.returncode == 0:
+        make = ["make", "-C", mdir, "-f", f"V{top}.mk", "-j", str(threads)]
+        big = sorted(path[:-4] + ".o" for path in os.listdir(mdir) if path.endswith(".cpp")
+                     and "__Slow" not in path and os.path.getsize(os.path.join(mdir, path)) > BIG_SOURCE)
+        if big:
+            proc = subprocess.run(make + ["OPT_FAST=-O0"] + big, stdout=log, stderr=subprocess.STDOUT)
+        if proc.returncode == 0:
+            proc = subprocess.run(make + OPT, stdout=log, stderr=subprocess.STDOUT)
+    log.close()
     return name, proc.returncode == 0, time.time() - start
 
 
