@@ -71,7 +71,8 @@ def build_one(item, outdir, threads):
         big = sorted(path[:-4] + ".o" for path in os.listdir(mdir) if path.endswith(".cpp")
                      and "__Slow" not in path and os.path.getsize(os.path.join(mdir, path)) > BIG_SOURCE)
         if big:
-            proc = subprocess.run(make + ["OPT_FAST=-O0"] + big, stdout=log, stderr=subprocess.STDOUT)
+            proc = subprocess.run(make + ["OPT_FAST=-O0", "VK_PCH_I_FAST="] + big, stdout=log,
+                                  stderr=subprocess.STDOUT)
         if proc.returncode == 0:
             proc = subprocess.run(make + OPT, stdout=log, stderr=subprocess.STDOUT)
     log.close()
