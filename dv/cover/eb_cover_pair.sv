@@ -246,10 +246,22 @@ module eb_cover_pair
 
   assign io_calc = (io_state == HCalc) || (io_state == HShCalc);
 
-  for (genvar op = 0; op < 8; op++) begin : g_op
-    `EB_COVER(AtomicStore_C, io_calc && (io_atop == {3'b010, 3'(op)}))
-    `EB_COVER(AtomicLoad_C, io_calc && (io_atop == {3'b100, 3'(op)}))
-  end
+  `EB_COVER(AtomicStoreAdd_C, io_calc && (io_atop == 6'b010000))
+  `EB_COVER(AtomicStoreClr_C, io_calc && (io_atop == 6'b010001))
+  `EB_COVER(AtomicStoreEor_C, io_calc && (io_atop == 6'b010010))
+  `EB_COVER(AtomicStoreSet_C, io_calc && (io_atop == 6'b010011))
+  `EB_COVER(AtomicStoreSmax_C, io_calc && (io_atop == 6'b010100))
+  `EB_COVER(AtomicStoreSmin_C, io_calc && (io_atop == 6'b010101))
+  `EB_COVER(AtomicStoreUmax_C, io_calc && (io_atop == 6'b010110))
+  `EB_COVER(AtomicStoreUmin_C, io_calc && (io_atop == 6'b010111))
+  `EB_COVER(AtomicLoadAdd_C, io_calc && (io_atop == 6'b100000))
+  `EB_COVER(AtomicLoadClr_C, io_calc && (io_atop == 6'b100001))
+  `EB_COVER(AtomicLoadEor_C, io_calc && (io_atop == 6'b100010))
+  `EB_COVER(AtomicLoadSet_C, io_calc && (io_atop == 6'b100011))
+  `EB_COVER(AtomicLoadSmax_C, io_calc && (io_atop == 6'b100100))
+  `EB_COVER(AtomicLoadSmin_C, io_calc && (io_atop == 6'b100101))
+  `EB_COVER(AtomicLoadUmax_C, io_calc && (io_atop == 6'b100110))
+  `EB_COVER(AtomicLoadUmin_C, io_calc && (io_atop == 6'b100111))
   `EB_COVER(AtomicSwap_C, io_calc && (io_atop == 6'b110000))
   `EB_COVER(AtomicCompare_C, io_calc && (io_atop == 6'b110001))
   `EB_COVER(AtomicWord_C, io_calc && (io_atop != '0) && (io_size == 3'd2))
