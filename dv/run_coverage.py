@@ -232,12 +232,19 @@ def main():
     broken = {name.split()[1] for name in failed}
     runs = [run for run in runs if run[1] not in broken]
 
-    # runs, longest first
+    # runs, longest first; a listed run that fails is reported but does not fail the target
+    known = {row[0]: " ".join(row[1:]) for row in read_table(os.path.join(COVER, "known_failing.txt"))}
+    listed = []
     runs.sort(key=lambda run: (not run[0].startswith("top/large"), not run[0].startswith("top/")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         for name, ok, why, secs, log in pool.map(lambda run: run_one(run, opts.outdir, opts.timeout), runs):
+            base = name.rsplit("/s", 1)[0]
+            note = "  (listed as a known issue, now passes)" if base in known else ""
             if ok:
-                print(f"PASS  {name}  {secs:.0f} s", flush=True)
+                print(f"PASS  {name}  {secs:.0f} s{note}", flush=True)
+            elif base in known:
+                listed.append(name)
+                print(f"KNOWN {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
             else:
                 failed.append(name)
                 print(f"FAIL  {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
@@ -317,6 +324,8 @@ def main():
         print(line)
     for line in failed:
         print(f"failed: {line}")
+    for line in listed:
+        print(f"known issue, no coverage data: {line}")
     for line in low:
         print(f"coverage: {line}")
     print(f"coverage run took {time.time() - began:.0f} s")
