@@ -171,6 +171,8 @@ def figures(dat, exclusions):
         first = int(fields.get("l", "0"))
         if (path, first) in exclusions:
             used.add((path, first))
+            used.update((path, number) for number in span_lines(fields.get("S", ""))
+                        if (path, number) in exclusions)
             continue
         if page.startswith("v_line"):
             for number in span_lines(fields.get("S", str(first))):
