@@ -79,7 +79,37 @@ list follows the RTL.
 Results
 -------
 
-RESULTS
+The figures below were measured with the runs of ``dv/cover/top_runs.txt``
+that passed. The large figure and the unit tests were not yet measured: the
+large top-level model and most unit models were still being compiled when
+these figures were taken, on a machine shared with other jobs.
+
+=====  ===============  ==================  ===================  ============  ===================
+Build  Runs merged      Lines               Branches             Cover points  Make target
+=====  ===============  ==================  ===================  ============  ===================
+small  31 top-level     2,079 of 2,237      1,298 of 1,488       65 of 126     ``make coverage``
+                        (92.9%)             (87.2%)
+large  none             not measured        not measured         not measured  ``make coverage``
+=====  ===============  ==================  ===================  ============  ===================
+
+The small branch figure is below 90%, so the target fails. Most of the missed
+branches are register decodes of ``eb_csr``, checked by the unit test
+``csr_small`` and the top-level run ``reg_reset``, which are missing from this
+merge.
+
+Twelve small top-level runs stop in Verilator with an APB access that sees
+no PREADY for 64 cycles, although all of them pass in the simulator of
+``make test``. They are listed in ``dv/cover/known_failing.txt`` with the
+address and cycle of the access, report as known issues and give no
+coverage data. Whether the testbench or the design is at fault is not yet
+known. The unit test ``csr`` passes in Verilator with exact wait states, so
+the register block answers a testbench that drives APB on the falling edge.
+
+The 31 passing small runs took 733 s with three runs at once, and building
+the small top-level model took about 35 minutes, both while the machine ran
+at a load of 70 to 110. The generated model of ``tb_top`` holds one
+coroutine of about 16 MB (the tasks of every test inlined into the initial
+process), and compiling that file dominates the build.
 
 Cover points
 ============
@@ -105,6 +135,230 @@ A point of a module that has several instances (a pair, a generate loop) is
 hit when any instance hits it. ``build/cover/points.txt`` lists every point
 with the number and names of the runs that hit it, over both builds, and the
 target fails while a point is hit by no run. The tables name one run that
-hits each point.
+hits each point, "none" for a point that no measured run hit and "not
+measured" for a point that the measured models did not yet contain.
 
-POINTS
+Closes
+------
+
+Every trigger of the Closes table of the interface specification, at the cycle
+in which it sets the new limit. A close with the margin is attributed to each
+trigger that was pending when it applied.
+
+================================  =============================================================  ==========================================
+Point                             Case                                                           Run
+================================  =============================================================  ==========================================
+``CloseBudget_C``                 instruction budget, the epoch ends at its limit with no close  ``backpressure`` (small)
+``CloseRefuseSetRule_C``          refused allocation, set rule                                   none
+``CloseRefuseSetFull_C``          refused allocation, set full                                   ``conflict`` (small)
+``CloseRefuseQuota_C``            refused allocation, quota                                      ``skew`` (small)
+``CloseFrontDeviceRead_C``        device read presented                                          ``io_device_rw`` (small)
+``CloseFrontSharedRead_C``        shared load-reserved presented                                 ``io_lrsc_shared`` (small)
+``CloseFrontSharedAtomic_C``      shared atomic or store-conditional presented                   ``io_lrsc_shared`` (small)
+``CloseFrontStoreAfterDevice_C``  first ordinary store after a device write                      ``io_device_rw`` (small)
+``CloseFrontHoldFull_C``          device write that finds the hold queue full                    none
+``CloseBehindShared_C``           shared atomic or SC that writes, closed behind the access      ``io_lrsc_shared`` (small)
+``CloseMarginDeviceWrite_C``      device write accepted                                          ``io_device_rw`` (small)
+``CloseMarginWatermark_C``        watermark                                                      ``model_read_after_store`` (small)
+``CloseMarginReclaim_C``          reclaim request from a line owner                              none
+``CloseMarginIrq_C``              pending interrupt                                              ``ras_corrected`` (small, target=2,pair=0)
+``CloseWfi_C``                    WFI with a close requested                                     none
+================================  =============================================================  ==========================================
+
+Rollback and fence
+------------------
+
+Rollback in each state of the pair's epochs, and each way to a fence
+(Rollback, retries and fence).
+
+===============================  =================================================  ==================================
+Point                            Case                                               Run
+===============================  =================================================  ==================================
+``RollbackOpenOnly_C``           rollback with one uncommitted epoch, the open one  ``commit_mismatch`` (small)
+``RollbackClosingAndOpen_C``     rollback with a closing and an open epoch          ``commit_mismatch`` (small)
+``RollbackWithCommit_C``         commit and rollback in the same cycle              ``commit_mismatch_drift`` (small)
+``RollbackBeforeFirstCommit_C``  detection before the first commit                  none
+``RollbackRetry_C``              rollback of a replay                               none
+``FenceThirdFailure_C``          third failed replay of one epoch                   none
+``FenceHaltTimeout_C``           halt not acknowledged in 64 cycles                 none
+``FenceRestoreError_C``          uncorrectable checkpoint word during the restore   ``uc5_escalation`` (small, pair=0)
+``FenceClear_C``                 fence_clear of a fenced pair                       none
+``FenceClearWithReads_C``        fence_clear while main-core reads are outstanding  none
+===============================  =================================================  ==================================
+
+Core contract
+-------------
+
+Each rule of the core contract, seen at the main core's ports.
+
+===================================  =========================================================  ==========================================
+Point                                Case                                                       Run
+===================================  =========================================================  ==========================================
+``K1ReadOutstandingLaterRequest_C``  K1, a later request presented while a read is outstanding  ``backpressure`` (small)
+``K2StoreRetiresAtLastBeat_C``       K2, retired grows after the last W beat of a store         ``backpressure`` (small)
+``K3RetireTwo_C``                    K3, retired grows by 2 in one cycle                        ``backpressure`` (small)
+``K3RetiredAtLimit_C``               K3, retired equals limit                                   ``backpressure`` (small)
+``K4MarkerWithRequest_C``            K4, a request stays presented across the marker            ``conflict`` (small)
+``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               ``forward`` (small)
+``K6HaltWithRequest_C``              K6, halt while a request is presented                      ``commit_mismatch`` (small)
+``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      none
+``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            none
+``K7RestartIrqDropped_C``            K7, restart after a delivery during halt                   none
+``K8ReadAnswered_C``                 K8, R beats taken while the core runs                      ``backpressure`` (small)
+``K9RestartAfterRestore_C``          K9, restart after the restore words                        ``commit_mismatch`` (small)
+``K9RestartWithoutRestore_C``        K9, restart with no restore words                          none
+``K10IrqAtLimit_C``                  K10, delivery at a count equal to the limit                ``ras_corrected`` (small, target=2,pair=0)
+``K10IrqInside_C``                   K10, delivery at a count below the limit                   none
+``K11WfiBothCores_C``                K11, both markers at a WFI below the limit                 none
+``K12SecondDelivery_C``              K12, a second delivery to the pair                         none
+===================================  =========================================================  ==========================================
+
+Device accesses and atomics
+---------------------------
+
+Rules I1 to I4 and W1 to W4, and every AWATOP operation. I5 is a sizing rule
+with no event of its own.
+
+===========================  =====================================================================  =======================================
+Point                        Case                                                                   Run
+===========================  =====================================================================  =======================================
+``I1WaitDeviceWrites_C``     I1, a device read or shared access waits for device write B responses  ``io_doorbell_order`` (small)
+``I1Issue_C``                I1, a device read issued on the manager port                           ``io_device_rw`` (small)
+``I2WaitCommittedLines_C``   I2, a device read or shared access waits for committed lines           ``io_device_rw`` (small)
+``I3ReplayWaitsForData_C``   I3, a replay reaches a log entry still waiting for data                ``io_device_rw`` (small)
+``I4ReplayFromLog_C``        I4, a replay answered from the log                                     ``io_rollback_read`` (small, halt_hold)
+``W1DeviceWriteAccepted_C``  W1, a device write accepted into the hold queue                        ``io_device_rw`` (small)
+``W2ReleasedWriteIssued_C``  W2, a released device write issued                                     ``io_device_rw`` (small)
+``W3CommitDeferred_C``       W3, a commit deferred by a device write's B                            ``io_device_rw`` (small)
+``W4SharedWaitsForB_C``      W4, a shared atomic waits for released device writes                   none
+``AtomicStoreAdd_C``         AtomicStore ADD                                                        not measured
+``AtomicStoreClr_C``         AtomicStore CLR                                                        not measured
+``AtomicStoreEor_C``         AtomicStore EOR                                                        not measured
+``AtomicStoreSet_C``         AtomicStore SET                                                        not measured
+``AtomicStoreSmax_C``        AtomicStore SMAX                                                       not measured
+``AtomicStoreSmin_C``        AtomicStore SMIN                                                       not measured
+``AtomicStoreUmax_C``        AtomicStore UMAX                                                       not measured
+``AtomicStoreUmin_C``        AtomicStore UMIN                                                       not measured
+``AtomicLoadAdd_C``          AtomicLoad ADD                                                         not measured
+``AtomicLoadClr_C``          AtomicLoad CLR                                                         not measured
+``AtomicLoadEor_C``          AtomicLoad EOR                                                         not measured
+``AtomicLoadSet_C``          AtomicLoad SET                                                         not measured
+``AtomicLoadSmax_C``         AtomicLoad SMAX                                                        not measured
+``AtomicLoadSmin_C``         AtomicLoad SMIN                                                        not measured
+``AtomicLoadUmax_C``         AtomicLoad UMAX                                                        not measured
+``AtomicLoadUmin_C``         AtomicLoad UMIN                                                        not measured
+``AtomicSwap_C``             AtomicSwap                                                             ``io_mix`` (small, max_cycles=60000)
+``AtomicCompare_C``          AtomicCompare                                                          none
+``AtomicWord_C``             an atomic on 4 bytes                                                   ``io_mix`` (small, max_cycles=60000)
+``AtomicDouble_C``           an atomic on 8 bytes                                                   ``io_mix`` (small, max_cycles=60000)
+``AtomicShared_C``           an atomic executed over committed state                                ``io_shared_amo`` (small)
+===========================  =====================================================================  =======================================
+
+Interrupts
+----------
+
+Rules Q1 to Q6 and the interrupt log.
+
+=========================  ============================================================  ==========================================
+Point                      Case                                                          Run
+=========================  ============================================================  ==========================================
+``Q1DeliverAtBoundary_C``  Q1, delivery at the boundary count                            ``ras_corrected`` (small, target=2,pair=0)
+``Q2DeliverAfterFront_C``  Q2, delivery at the boundary count plus one                   none
+``Q3DropPastCount_C``      Q3, log entry dropped by a commit past its count              ``ras_corrected`` (small, target=2,pair=0)
+``Q3DropTakenInside_C``    Q3, log entry dropped by a commit at its count, taken inside  none
+``Q4Redeliver_C``          Q4, the logged interrupt delivered again with the restart     none
+``Q5PendingDuringHalt_C``  Q5, an interrupt pending during a halt                        ``ras_corrected`` (small, target=2,pair=0)
+``Q6FrontHold_C``          Q6, a close in front held for the checker's take              none
+``PendingWhileLogged_C``   an interrupt pending while the log is occupied                ``ras_corrected`` (small, target=2,pair=0)
+``RasIrqDelivered_C``      the RAS interrupt delivered with ID 63                        ``ras_corrected`` (small, target=2,pair=0)
+``LogCorrected_C``         corrected word of the interrupt log                           none
+``LogUncorrectable_C``     uncorrectable word of the interrupt log                       none
+``FencedWithEntry_C``      a pair fenced while its log holds an entry                    none
+=========================  ============================================================  ==========================================
+
+Errors
+------
+
+Every row of the Errors table, as the report reaches the RAS unit, and the
+escalation outputs.
+
+===========================  ===================================================  ==========================================
+Point                        Case                                                 Run
+===========================  ===================================================  ==========================================
+``ErrDecodeCore_C``          address in no enabled region                         ``first_cycle`` (small)
+``ErrFirewallCore_C``        domain not allowed in the region                     ``io_firewall`` (small)
+``ErrBurstCore_C``           burst shape refused                                  none
+``ErrMmAddr_C``              compare mismatch of the address                      ``uc1_upset`` (small, points=40)
+``ErrMmData_C``              compare mismatch of the data                         ``io_rollback_read`` (small, halt_hold)
+``ErrMmStrb_C``              compare mismatch of the strobes                      ``uc1_upset`` (small, points=40)
+``ErrMmAttr_C``              compare mismatch of the attributes                   none
+``ErrMmEpoch_C``             compare mismatch of the epoch                        none
+``ErrMmRead_C``              compare mismatch of a read                           none
+``ErrMmSig_C``               checkpoint signature mismatch                        ``uc1_upset`` (small, points=40)
+``ErrMmMarker_C``            marker counts differ                                 none
+``ErrTimeout_C``             compare stall over PAIR_TIMEOUT                      none
+``ErrForced_C``              forced mismatch                                      ``commit_mismatch`` (small)
+``ErrFifoEccUncorrected_C``  uncorrectable compare FIFO word                      ``ras_escalation`` (small, stage=2)
+``ErrFifoEccCorrected_C``    corrected compare FIFO word                          ``ras_corrected`` (small, target=3,pair=0)
+``ErrFence_C``               third failed replay or fatal error, fence record     ``uc5_escalation`` (small, pair=0)
+``ErrHaltTimeout_C``         halt not acknowledged in 64 cycles                   none
+``ErrIoLogEccCorrected_C``   corrected I/O log word                               none
+``ErrIoLogEccFatal_C``       uncorrectable I/O log word                           none
+``ErrMgrRespDeviceRead_C``   manager error on a device read                       none
+``ErrSbufEccCorrected_C``    corrected store buffer word                          none
+``ErrSbufEccOpen_C``         uncorrectable store buffer word in an open line      none
+``ErrSbufEccCommitted_C``    uncorrectable store buffer word in a committed line  none
+``ErrCkptEccCorrected_C``    corrected checkpoint word                            ``ras_corrected`` (small, target=2,pair=0)
+``ErrCkptEccFatal_C``        uncorrectable checkpoint word                        ``uc5_escalation`` (small, pair=0)
+``ErrMgrRespLine_C``         manager write error reported by the drain            none
+``ErrFirewallDrain_C``       firewall error reported by the drain                 none
+``ErrMgrRespFwd_C``          manager error on a fwd read                          none
+``ErrIrqLogEccCorrected_C``  corrected interrupt log word                         none
+``ErrIrqLogEccFatal_C``      uncorrectable interrupt log word                     none
+``ErrMgrRespLineWrite_C``    manager error on a line write                        none
+``ErrMgrRespDeviceWrite_C``  manager error on a device write                      none
+``ErrFirewallLineDrain_C``   line fails the firewall at drain                     none
+``ErrFirewallReadIssue_C``   read fails the firewall at issue                     none
+``RasIrq_C``                 RAS interrupt raised                                 ``ras_corrected`` (small, target=2,pair=0)
+``Nmi_C``                    nmi_o asserted                                       ``commit_mismatch`` (small)
+``FaultN_C``                 fault_no asserted                                    ``commit_mismatch`` (small)
+===========================  ===================================================  ==========================================
+
+Requests that meet
+------------------
+
+Rows of the Requests that meet table that the collectors can observe at the
+store buffer and between pairs.
+
+==============================  ===============================================  ==========================
+Point                           Case                                             Run
+==============================  ===============================================  ==========================
+``MeetTwoPairsSameLine_C``      two pairs write the same line                    none
+``MeetTwoPairsCommit_C``        two pairs commit in one cycle                    none
+``MeetCommitAndDiscard_C``      one pair commits while another discards          none
+``MeetTwoPairsRefused_C``       two pairs refused in one cycle                   none
+``MeetTwoRefusedOneSet_C``      two refused pairs in one set                     none
+``MeetDiscardAndAllocation_C``  discard and allocation of one pair in one cycle  none
+``MeetDiscardAndFlush_C``       discard and a flush of that pair in flight       none
+``MeetCommitAndFlush_C``        commit while a flush of the pair is in flight    ``backpressure`` (small)
+``MeetTwoAtomicsOneLine_C``     two shared atomics on one line                   none
+``MeetLockDefersCommit_C``      shared atomic against another pair's commit      none
+``SharedReservationHeld_C``     a shared reservation held                        ``io_lrsc_shared`` (small)
+==============================  ===============================================  ==========================
+
+Reset under traffic
+-------------------
+
+The block reset asserted alone in each kind of activity (Reset).
+
+=========================  ========================================  =========================
+Point                      Case                                      Run
+=========================  ========================================  =========================
+``ResetCoreTraffic_C``     a core request presented                  none
+``ResetManagerTraffic_C``  manager transactions outstanding          ``io_reset_mid`` (small)
+``ResetRegisterAccess_C``  an APB transfer in progress               none
+``ResetRollback_C``        a pair halted or restoring                ``ras_reset_mid`` (small)
+``ResetEscalation_C``      nmi_o asserted                            ``ras_reset_mid`` (small)
+``ResetDeviceAccess_C``    a device access or line lock in progress  none
+``ResetIrqPending_C``      an interrupt pending                      ``ras_reset_mid`` (small)
+=========================  ========================================  =========================
