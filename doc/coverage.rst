@@ -118,18 +118,18 @@ The cover points are ``cover property`` statements (named ``..._C``) in
 collector modules, one per RTL module they watch, bound with ``bind`` so that
 the RTL is unchanged:
 
-==================  ==============  ==================================================
-Collector           Bound into      Points
-==================  ==============  ==================================================
-``eb_cover_pair``   ``eb_pair``     closes, rollback and fence, core contract, I/O
-                                    rules and atomic operations
+==================  ===============  ==================================================
+Collector           Bound into       Points
+==================  ===============  ==================================================
+``eb_cover_pair``   ``eb_pair``      closes, rollback and fence, core contract, I/O
+                                     rules and atomic operations
 ``eb_cover_irq``    ``eb_irq_pair``  interrupt rules
-``eb_cover_ras``    ``eb_ras``      error sources and kinds
-``eb_cover_drain``  ``eb_drain``    manager errors and the firewall at drain
-``eb_cover_sbuf``   ``eb_sbuf``     requests that meet inside the store buffer
-``eb_cover_top``    ``eb_top``      block reset under traffic, requests that meet
-                                    between pairs
-==================  ==============  ==================================================
+``eb_cover_ras``    ``eb_ras``       error sources and kinds
+``eb_cover_drain``  ``eb_drain``     manager errors and the firewall at drain
+``eb_cover_sbuf``   ``eb_sbuf``      requests that meet inside the store buffer
+``eb_cover_top``    ``eb_top``       block reset under traffic, requests that meet
+                                     between pairs
+==================  ===============  ==================================================
 
 A point of a module that has several instances (a pair, a generate loop) is
 hit when any instance hits it. ``build/cover/points.txt`` lists every point
