@@ -18,27 +18,27 @@ module eb_cover_pair
     input logic      active_o,
 
     // epoch control
-    input logic                   [1:0] state,
-    input logic                   [1:0] ahead_main,
-    input logic                         has_ckpt,
-    input logic                         detect,
-    input logic                         rollback_now,
-    input logic                         fence_now,
-    input logic                         commit_now,
-    input logic                         halt_timeout,
-    input logic                   [1:0] retries,
-    input logic                         closable,
-    input logic                         closed,
-    input count_t                       lim_a,
-    input logic                         front_ok,
-    input logic                         after_ok,
-    input logic                         margin_ok,
-    input logic                         early_we,
-    input logic                         refuse_i,
-    input refuse_e                      refuse_reason_i,
-    input logic                         restore_err_i,
-    input logic                         commit_defer_i,
-    input logic                         io_commit_defer,
+    input logic    [1:0] state,
+    input logic    [1:0] ahead_main,
+    input logic          has_ckpt,
+    input logic          detect,
+    input logic          rollback_now,
+    input logic          fence_now,
+    input logic          commit_now,
+    input logic          halt_timeout,
+    input logic    [1:0] retries,
+    input logic          closable,
+    input logic          closed,
+    input count_t        lim_a,
+    input logic          front_ok,
+    input logic          after_ok,
+    input logic          margin_ok,
+    input logic          early_we,
+    input logic          refuse_i,
+    input refuse_e       refuse_reason_i,
+    input logic          restore_err_i,
+    input logic          commit_defer_i,
+    input logic          io_commit_defer,
 
     // close triggers by cause
     input logic       ar_front_held,
@@ -52,20 +52,20 @@ module eb_cover_pair
     input logic       irq_close_i,
 
     // i/o unit
-    input logic [4:0]       io_state,
-    input logic [AtopW-1:0] io_atop,
-    input logic [2:0]       io_size,
-    input logic             io_replay,
-    input logic             io_log_hit,
-    input logic             io_log_hit_done,
-    input logic             io_issue_ok,
-    input logic             io_hold_idle,
-    input logic             io_dw_accept,
-    input line_cnt_t        undrained_i,
-    input logic             dwr_valid_o,
-    input logic             dwr_ready_i,
-    input logic             ird_valid_o,
-    input logic             ird_ready_i
+    input logic      [      4:0] io_state,
+    input logic      [AtopW-1:0] io_atop,
+    input logic      [      2:0] io_size,
+    input logic                  io_replay,
+    input logic                  io_log_hit,
+    input logic                  io_log_hit_done,
+    input logic                  io_issue_ok,
+    input logic                  io_hold_idle,
+    input logic                  io_dw_accept,
+    input line_cnt_t             undrained_i,
+    input logic                  dwr_valid_o,
+    input logic                  dwr_ready_i,
+    input logic                  ird_valid_o,
+    input logic                  ird_ready_i
 );
 
   localparam logic [1:0] StRun = 2'd0;
@@ -86,7 +86,7 @@ module eb_cover_pair
   logic       r_last;
 
   assign ar_fire = main_req_i.ar_valid && main_rsp_o.ar_ready;
-  assign r_last = main_rsp_o.r_valid && main_req_i.r_ready && main_rsp_o.r.last;
+  assign r_last  = main_rsp_o.r_valid && main_req_i.r_ready && main_rsp_o.r.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,12 +167,13 @@ module eb_cover_pair
   logic front_read;
   logic front_write;
 
-  assign front_read = front_ok && ar_front_held;
+  assign front_read  = front_ok && ar_front_held;
   assign front_write = front_ok && w_front_held && !ar_front_held;
 
   // closes
-  `EB_COVER(CloseBudget_C, (state == StRun) && ctrl_main_i.marker && !closed
-            && (ctrl_main_i.retired == lim_a) && (ahead_main == 2'd0) && has_ckpt)
+  `EB_COVER(
+      CloseBudget_C,
+      (state == StRun) && ctrl_main_i.marker && !closed && (ctrl_main_i.retired == lim_a) && (ahead_main == 2'd0) && has_ckpt)
   `EB_COVER(CloseRefuseSetRule_C, front_ok && refuse_i && (refuse_reason_i == RefuseSetRule))
   `EB_COVER(CloseRefuseSetFull_C, front_ok && refuse_i && (refuse_reason_i == RefuseSetFull))
   `EB_COVER(CloseRefuseQuota_C, front_ok && refuse_i && (refuse_reason_i == RefuseQuota))
@@ -200,17 +201,20 @@ module eb_cover_pair
   `EB_COVER(FenceClear_C, (state == StFenced) && fence_clear_i)
 
   // core contract
-  `EB_COVER(K1ReadOutstandingLaterRequest_C, (reads_q != '0)
-            && (main_req_i.aw_valid || main_req_i.ar_valid) && !ctrl_main_o.halt)
+  `EB_COVER(K1ReadOutstandingLaterRequest_C,
+            (reads_q != '0) && (main_req_i.aw_valid || main_req_i.ar_valid) && !ctrl_main_o.halt)
   `EB_COVER(K2StoreRetiresAtLastBeat_C, w_last_q && (ctrl_main_i.retired != retired_q))
   `EB_COVER(K3RetireTwo_C, ctrl_main_i.retired == retired_q + 2)
-  `EB_COVER(K3RetiredAtLimit_C, (state == StRun) && (ctrl_main_i.retired == ctrl_main_o.limit)
-            && (ctrl_main_i.retired != '0))
-  `EB_COVER(K4MarkerWithRequest_C, ctrl_main_i.marker
-            && (main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid))
+  `EB_COVER(
+      K3RetiredAtLimit_C,
+      (state == StRun) && (ctrl_main_i.retired == ctrl_main_o.limit) && (ctrl_main_i.retired != '0))
+  `EB_COVER(
+      K4MarkerWithRequest_C,
+      ctrl_main_i.marker && (main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid))
   `EB_COVER(K5CheckpointBackpressure_C, ckpt_wait_q && ctrl_main_i.ckpt_valid)
-  `EB_COVER(K6HaltWithRequest_C, ctrl_main_o.halt && !halt_q
-            && (main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid))
+  `EB_COVER(
+      K6HaltWithRequest_C,
+      ctrl_main_o.halt && !halt_q && (main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid))
   `EB_COVER(K6AnswerDuringHalt_C, ctrl_main_o.halt && main_rsp_o.r_valid)
   `EB_COVER(K7RestartReadOwed_C, ctrl_main_o.restart && halt_read_q && restore_seen_q)
   `EB_COVER(K7RestartIrqDropped_C, ctrl_main_o.restart && irq_in_halt_q)
@@ -219,21 +223,23 @@ module eb_cover_pair
   `EB_COVER(K9RestartWithoutRestore_C, ctrl_main_o.restart && halt_q && !restore_seen_q)
   `EB_COVER(K10IrqAtLimit_C, ctrl_main_o.irq_valid && (ctrl_main_o.irq_count == ctrl_main_o.limit))
   `EB_COVER(K10IrqInside_C, ctrl_main_o.irq_valid && (ctrl_main_o.irq_count < ctrl_main_o.limit))
-  `EB_COVER(K11WfiBothCores_C, ctrl_main_o.close_req && ctrl_main_i.marker && ctrl_chk_i.marker
-            && (ctrl_main_i.retired < ctrl_main_o.limit))
-  `EB_COVER(K12SecondDelivery_C, ctrl_main_o.irq_valid && (delivered_q != '0)
-            && !ctrl_main_o.restart)
+  `EB_COVER(
+      K11WfiBothCores_C,
+      ctrl_main_o.close_req && ctrl_main_i.marker && ctrl_chk_i.marker && (ctrl_main_i.retired < ctrl_main_o.limit))
+  `EB_COVER(K12SecondDelivery_C,
+            ctrl_main_o.irq_valid && (delivered_q != '0) && !ctrl_main_o.restart)
 
   // device reads and shared atomics
-  `EB_COVER(I1WaitDeviceWrites_C, ((io_state == HLook) || (io_state == HShWait)) && !io_log_hit
-            && !io_hold_idle)
-  `EB_COVER(I2WaitCommittedLines_C, ((io_state == HLook) || (io_state == HShWait)) && !io_log_hit
-            && (undrained_i != '0))
+  `EB_COVER(I1WaitDeviceWrites_C,
+            ((io_state == HLook) || (io_state == HShWait)) && !io_log_hit && !io_hold_idle)
+  `EB_COVER(I2WaitCommittedLines_C,
+            ((io_state == HLook) || (io_state == HShWait)) && !io_log_hit && (undrained_i != '0))
   `EB_COVER(I1Issue_C, ird_valid_o && ird_ready_i)
-  `EB_COVER(I3ReplayWaitsForData_C, ((io_state == HLook) || (io_state == HWait)
-            || (io_state == HShWait)) && io_log_hit && !io_log_hit_done)
-  `EB_COVER(I4ReplayFromLog_C, ((io_state == HLook) || (io_state == HShWait)) && io_log_hit
-            && io_log_hit_done)
+  `EB_COVER(
+      I3ReplayWaitsForData_C,
+      ((io_state == HLook) || (io_state == HWait) || (io_state == HShWait)) && io_log_hit && !io_log_hit_done)
+  `EB_COVER(I4ReplayFromLog_C,
+            ((io_state == HLook) || (io_state == HShWait)) && io_log_hit && io_log_hit_done)
 
   // device writes
   `EB_COVER(W1DeviceWriteAccepted_C, io_dw_accept)

@@ -4,22 +4,22 @@
 module eb_cover_ras
   import eb_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input err_evt_t  [NumPairs-1:0] main_err_i,
-    input err_evt_t  [NumPairs-1:0] chk_err_i,
-    input err_evt_t  [NumPairs-1:0] mismatch_i,
-    input err_evt_t  [NumPairs-1:0] cmp_ecc_i,
-    input err_evt_t  [NumPairs-1:0] epoch_err_i,
-    input err_evt_t  [NumPairs-1:0] io_err_i,
-    input err_evt_t                 sbuf_ecc_i,
-    input err_evt_t                 ckpt_ecc_i,
-    input err_evt_t                 drain_err_i,
-    input err_evt_t                 fwd_err_i,
-    input err_evt_t                 irq_ecc_i,
-    input logic      [NumPairs-1:0] nmi_o,
-    input logic                     fault_no,
-    input logic                     ras_irq_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input err_evt_t [NumPairs-1:0] main_err_i,
+    input err_evt_t [NumPairs-1:0] chk_err_i,
+    input err_evt_t [NumPairs-1:0] mismatch_i,
+    input err_evt_t [NumPairs-1:0] cmp_ecc_i,
+    input err_evt_t [NumPairs-1:0] epoch_err_i,
+    input err_evt_t [NumPairs-1:0] io_err_i,
+    input err_evt_t                sbuf_ecc_i,
+    input err_evt_t                ckpt_ecc_i,
+    input err_evt_t                drain_err_i,
+    input err_evt_t                fwd_err_i,
+    input err_evt_t                irq_ecc_i,
+    input logic     [NumPairs-1:0] nmi_o,
+    input logic                    fault_no,
+    input logic                    ras_irq_o
 );
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -70,10 +70,10 @@ module eb_cover_ras
 
   // store buffer words: corrected, uncorrectable in an open line, uncorrectable when committed
   `EB_COVER(ErrSbufEccCorrected_C, sbuf_ecc_i.valid && sbuf_ecc_i.corrected)
-  `EB_COVER(ErrSbufEccOpen_C, sbuf_ecc_i.valid && !sbuf_ecc_i.corrected
-            && (sbuf_ecc_i.kind != ErrSbufEcc))
-  `EB_COVER(ErrSbufEccCommitted_C, sbuf_ecc_i.valid && !sbuf_ecc_i.corrected
-            && (sbuf_ecc_i.kind == ErrSbufEcc))
+  `EB_COVER(ErrSbufEccOpen_C,
+            sbuf_ecc_i.valid && !sbuf_ecc_i.corrected && (sbuf_ecc_i.kind != ErrSbufEcc))
+  `EB_COVER(ErrSbufEccCommitted_C,
+            sbuf_ecc_i.valid && !sbuf_ecc_i.corrected && (sbuf_ecc_i.kind == ErrSbufEcc))
 
   // checkpoint words
   `EB_COVER(ErrCkptEccCorrected_C, ckpt_ecc_i.valid && ckpt_ecc_i.corrected)

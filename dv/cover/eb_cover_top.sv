@@ -4,24 +4,24 @@
 module eb_cover_top
   import eb_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input core_req_t [NumCores-1:0]              core_req_i,
-    input mgr_req_t                              mgr_req_o,
-    input mgr_rsp_t                              mgr_rsp_i,
-    input apb_req_t                              apb_req_i,
-    input logic      [NumPairs-1:0]              halt,
-    input logic      [NumPairs-1:0]              restoring,
-    input logic      [NumPairs-1:0]              nmi_o,
-    input logic      [NumPairs-1:0]              commit,
-    input logic      [NumPairs-1:0]              discard,
-    input logic      [NumPairs-1:0]              refuse,
-    input logic      [NumPairs-1:0]              ird_valid,
-    input logic      [NumPairs-1:0]              dwr_valid,
-    input logic      [NumPairs-1:0]              lock_held,
-    input logic                                  irq_pending,
-    input logic      [NumPairs-1:0]              sb_wr_valid,
-    input sb_wr_t    [NumPairs-1:0]              sb_wr
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input core_req_t [NumCores-1:0] core_req_i,
+    input mgr_req_t                 mgr_req_o,
+    input mgr_rsp_t                 mgr_rsp_i,
+    input apb_req_t                 apb_req_i,
+    input logic      [NumPairs-1:0] halt,
+    input logic      [NumPairs-1:0] restoring,
+    input logic      [NumPairs-1:0] nmi_o,
+    input logic      [NumPairs-1:0] commit,
+    input logic      [NumPairs-1:0] discard,
+    input logic      [NumPairs-1:0] refuse,
+    input logic      [NumPairs-1:0] ird_valid,
+    input logic      [NumPairs-1:0] dwr_valid,
+    input logic      [NumPairs-1:0] lock_held,
+    input logic                     irq_pending,
+    input logic      [NumPairs-1:0] sb_wr_valid,
+    input sb_wr_t    [NumPairs-1:0] sb_wr
 );
 
   // state seen in the cycle before the reset fell; these registers keep their value through
@@ -74,13 +74,20 @@ module eb_cover_top
 
   assign reset_fell = reset_q && !rst_ni;
 
-  ResetCoreTraffic_C: cover property (@(posedge clk_i) reset_fell && core_busy_q);
-  ResetManagerTraffic_C: cover property (@(posedge clk_i) reset_fell && mgr_busy_q);
-  ResetRegisterAccess_C: cover property (@(posedge clk_i) reset_fell && apb_busy_q);
-  ResetRollback_C: cover property (@(posedge clk_i) reset_fell && rollback_q);
-  ResetEscalation_C: cover property (@(posedge clk_i) reset_fell && nmi_q);
-  ResetDeviceAccess_C: cover property (@(posedge clk_i) reset_fell && io_busy_q);
-  ResetIrqPending_C: cover property (@(posedge clk_i) reset_fell && irq_q);
+  ResetCoreTraffic_C :
+  cover property (@(posedge clk_i) reset_fell && core_busy_q);
+  ResetManagerTraffic_C :
+  cover property (@(posedge clk_i) reset_fell && mgr_busy_q);
+  ResetRegisterAccess_C :
+  cover property (@(posedge clk_i) reset_fell && apb_busy_q);
+  ResetRollback_C :
+  cover property (@(posedge clk_i) reset_fell && rollback_q);
+  ResetEscalation_C :
+  cover property (@(posedge clk_i) reset_fell && nmi_q);
+  ResetDeviceAccess_C :
+  cover property (@(posedge clk_i) reset_fell && io_busy_q);
+  ResetIrqPending_C :
+  cover property (@(posedge clk_i) reset_fell && irq_q);
 
   // requests that meet
   logic two_commits;
@@ -138,21 +145,21 @@ bind eb_top eb_cover_top u_cover_top (
 module eb_cover_sbuf
   import eb_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic       [NumPairs-1:0]    discard_i,
-    input logic       [NumPairs-1:0]    commit_i,
-    input alloc_evt_t                   alloc_o,
-    input logic       [NumPairs-1:0]    flush_busy,
-    input logic       [NumPairs-1:0]    gather_valid_o,
-    input logic       [NumPairs-1:0]    lock_req_i,
-    input line_addr_t [NumPairs-1:0]    lock_line_i,
-    input logic       [NumPairs-1:0]    lock_held_o,
-    input logic       [NumPairs-1:0]    lock_defer_o,
-    input logic       [NumPairs-1:0]    res_valid_o,
-    input logic       [NumPairs-1:0]    refuse_o,
-    input logic       [NumPairs-1:0]    wr_valid_i,
-    input sb_wr_t     [NumPairs-1:0]    wr_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic       [NumPairs-1:0] discard_i,
+    input logic       [NumPairs-1:0] commit_i,
+    input alloc_evt_t                alloc_o,
+    input logic       [NumPairs-1:0] flush_busy,
+    input logic       [NumPairs-1:0] gather_valid_o,
+    input logic       [NumPairs-1:0] lock_req_i,
+    input line_addr_t [NumPairs-1:0] lock_line_i,
+    input logic       [NumPairs-1:0] lock_held_o,
+    input logic       [NumPairs-1:0] lock_defer_o,
+    input logic       [NumPairs-1:0] res_valid_o,
+    input logic       [NumPairs-1:0] refuse_o,
+    input logic       [NumPairs-1:0] wr_valid_i,
+    input sb_wr_t     [NumPairs-1:0] wr_i
 );
 
   logic discard_alloc;
