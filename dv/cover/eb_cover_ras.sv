@@ -17,9 +17,9 @@ module eb_cover_ras
     input err_evt_t                drain_err_i,
     input err_evt_t                fwd_err_i,
     input err_evt_t                irq_ecc_i,
-    input logic     [NumPairs-1:0] nmi_o,
-    input logic                    fault_no,
-    input logic                    ras_irq_o
+    input logic     [NumPairs-1:0] nmi_i,
+    input logic                    fault_no_i,
+    input logic                    ras_irq_i
 );
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -65,7 +65,7 @@ module eb_cover_ras
     `EB_COVER(ErrMgrRespDeviceRead_C, io_err_i[p].valid && (io_err_i[p].kind == ErrMgrResp))
 
     // escalation outputs
-    `EB_COVER(Nmi_C, nmi_o[p])
+    `EB_COVER(Nmi_C, nmi_i[p])
   end
 
   // store buffer words: corrected, uncorrectable in an open line, uncorrectable when committed
@@ -88,8 +88,8 @@ module eb_cover_ras
   `EB_COVER(ErrIrqLogEccCorrected_C, irq_ecc_i.valid && irq_ecc_i.corrected)
   `EB_COVER(ErrIrqLogEccFatal_C, irq_ecc_i.valid && !irq_ecc_i.corrected)
 
-  `EB_COVER(RasIrq_C, ras_irq_o)
-  `EB_COVER(FaultN_C, !fault_no)
+  `EB_COVER(RasIrq_C, ras_irq_i)
+  `EB_COVER(FaultN_C, !fault_no_i)
 
 endmodule
 
@@ -107,7 +107,7 @@ bind eb_ras eb_cover_ras u_cover_ras (
     .drain_err_i(drain_err_i),
     .fwd_err_i  (fwd_err_i),
     .irq_ecc_i  (irq_ecc_i),
-    .nmi_o      (nmi_o),
-    .fault_no   (fault_no),
-    .ras_irq_o  (ras_irq_o)
+    .nmi_i      (nmi_o),
+    .fault_no_i (fault_no),
+    .ras_irq_i  (ras_irq_o)
 );

@@ -7,21 +7,21 @@ module eb_cover_top
     input logic                     clk_i,
     input logic                     rst_ni,
     input core_req_t [NumCores-1:0] core_req_i,
-    input mgr_req_t                 mgr_req_o,
+    input mgr_req_t                 mgr_req_i,
     input mgr_rsp_t                 mgr_rsp_i,
     input apb_req_t                 apb_req_i,
-    input logic      [NumPairs-1:0] halt,
-    input logic      [NumPairs-1:0] restoring,
-    input logic      [NumPairs-1:0] nmi_o,
-    input logic      [NumPairs-1:0] commit,
-    input logic      [NumPairs-1:0] discard,
-    input logic      [NumPairs-1:0] refuse,
-    input logic      [NumPairs-1:0] ird_valid,
-    input logic      [NumPairs-1:0] dwr_valid,
-    input logic      [NumPairs-1:0] lock_held,
-    input logic                     irq_pending,
-    input logic      [NumPairs-1:0] sb_wr_valid,
-    input sb_wr_t    [NumPairs-1:0] sb_wr
+    input logic      [NumPairs-1:0] halt_i,
+    input logic      [NumPairs-1:0] restoring_i,
+    input logic      [NumPairs-1:0] nmi_i,
+    input logic      [NumPairs-1:0] commit_i,
+    input logic      [NumPairs-1:0] discard_i,
+    input logic      [NumPairs-1:0] refuse_i,
+    input logic      [NumPairs-1:0] ird_valid_i,
+    input logic      [NumPairs-1:0] dwr_valid_i,
+    input logic      [NumPairs-1:0] lock_held_i,
+    input logic                     irq_pending_i,
+    input logic      [NumPairs-1:0] sb_wr_valid_i,
+    input sb_wr_t    [NumPairs-1:0] sb_wr_i
 );
 
   // state seen in the cycle before the reset fell; these registers keep their value through
@@ -51,10 +51,10 @@ module eb_cover_top
       core_busy_q <= core_busy;
       mgr_busy_q  <= mgr_out_q != '0;
       apb_busy_q  <= apb_req_i.psel;
-      rollback_q  <= |(halt | restoring);
-      nmi_q       <= |nmi_o;
-      io_busy_q   <= |(ird_valid | dwr_valid | lock_held);
-      irq_q       <= irq_pending;
+      rollback_q  <= |(halt_i | restoring_i);
+      nmi_q       <= |nmi_i;
+      io_busy_q   <= |(ird_valid_i | dwr_valid_i | lock_held_i);
+      irq_q       <= irq_pending_i;
     end
   end
 
@@ -63,10 +63,10 @@ module eb_cover_top
       mgr_out_q <= '0;
     end else begin
       mgr_out_q <= mgr_out_q
-          + 8'(mgr_req_o.ar_valid && mgr_rsp_i.ar_ready)
-          + 8'(mgr_req_o.aw_valid && mgr_rsp_i.aw_ready)
-          - 8'(mgr_rsp_i.r_valid && mgr_req_o.r_ready && mgr_rsp_i.r.last)
-          - 8'(mgr_rsp_i.b_valid && mgr_req_o.b_ready);
+          + 8'(mgr_req_i.ar_valid && mgr_rsp_i.ar_ready)
+          + 8'(mgr_req_i.aw_valid && mgr_rsp_i.aw_ready)
+          - 8'(mgr_rsp_i.r_valid && mgr_req_i.r_ready && mgr_rsp_i.r.last)
+          - 8'(mgr_rsp_i.b_valid && mgr_req_i.b_ready);
     end
   end
 
@@ -103,11 +103,11 @@ module eb_cover_top
     for (int a = 0; a < NumPairs; a++) begin
       for (int b = 0; b < NumPairs; b++) begin
         if (a != b) begin
-          two_commits |= commit[a] && commit[b];
-          commit_and_discard |= commit[a] && discard[b];
-          two_refused |= refuse[a] && refuse[b];
-          same_line_writes |= sb_wr_valid[a] && sb_wr_valid[b]
-              && (sb_wr[a].addr[AddrW-1:LineOffW] == sb_wr[b].addr[AddrW-1:LineOffW]);
+          two_commits |= commit_i[a] && commit_i[b];
+          commit_and_discard |= commit_i[a] && discard_i[b];
+          two_refused |= refuse_i[a] && refuse_i[b];
+          same_line_writes |= sb_wr_valid_i[a] && sb_wr_valid_i[b]
+              && (sb_wr_i[a].addr[AddrW-1:LineOffW] == sb_wr_i[b].addr[AddrW-1:LineOffW]);
         end
       end
     end
@@ -121,24 +121,24 @@ module eb_cover_top
 endmodule
 
 bind eb_top eb_cover_top u_cover_top (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .core_req_i (core_req_i),
-    .mgr_req_o  (mgr_req_o),
-    .mgr_rsp_i  (mgr_rsp_i),
-    .apb_req_i  (apb_req_i),
-    .halt       (halt),
-    .restoring  (restoring),
-    .nmi_o      (nmi_o),
-    .commit     (commit),
-    .discard    (discard),
-    .refuse     (refuse),
-    .ird_valid  (ird_valid),
-    .dwr_valid  (dwr_valid),
-    .lock_held  (lock_held),
-    .irq_pending((|u_irq.pend_q) || (|u_irq.ras_pend_q)),
-    .sb_wr_valid(sb_wr_valid),
-    .sb_wr      (sb_wr)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .core_req_i   (core_req_i),
+    .mgr_req_i    (mgr_req_o),
+    .mgr_rsp_i    (mgr_rsp_i),
+    .apb_req_i    (apb_req_i),
+    .halt_i       (halt),
+    .restoring_i  (restoring),
+    .nmi_i        (nmi_o),
+    .commit_i     (commit),
+    .discard_i    (discard),
+    .refuse_i     (refuse),
+    .ird_valid_i  (ird_valid),
+    .dwr_valid_i  (dwr_valid),
+    .lock_held_i  (lock_held),
+    .irq_pending_i((|u_irq.pend_q) || (|u_irq.ras_pend_q)),
+    .sb_wr_valid_i(sb_wr_valid),
+    .sb_wr_i      (sb_wr)
 );
 
 // requests that meet inside the store buffer
@@ -149,15 +149,15 @@ module eb_cover_sbuf
     input logic                      rst_ni,
     input logic       [NumPairs-1:0] discard_i,
     input logic       [NumPairs-1:0] commit_i,
-    input alloc_evt_t                alloc_o,
-    input logic       [NumPairs-1:0] flush_busy,
-    input logic       [NumPairs-1:0] gather_valid_o,
+    input alloc_evt_t                alloc_i,
+    input logic       [NumPairs-1:0] flush_busy_i,
+    input logic       [NumPairs-1:0] gather_valid_i,
     input logic       [NumPairs-1:0] lock_req_i,
     input line_addr_t [NumPairs-1:0] lock_line_i,
-    input logic       [NumPairs-1:0] lock_held_o,
-    input logic       [NumPairs-1:0] lock_defer_o,
-    input logic       [NumPairs-1:0] res_valid_o,
-    input logic       [NumPairs-1:0] refuse_o,
+    input logic       [NumPairs-1:0] lock_held_i,
+    input logic       [NumPairs-1:0] lock_defer_i,
+    input logic       [NumPairs-1:0] res_valid_i,
+    input logic       [NumPairs-1:0] refuse_i,
     input logic       [NumPairs-1:0] wr_valid_i,
     input sb_wr_t     [NumPairs-1:0] wr_i
 );
@@ -175,13 +175,13 @@ module eb_cover_sbuf
     lock_contended = 1'b0;
     refused_same_set = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
-      discard_alloc |= discard_i[p] && alloc_o.valid && (alloc_o.pair == pair_t'(p));
-      discard_flush |= discard_i[p] && flush_busy[p];
-      commit_flush |= commit_i[p] && flush_busy[p];
+      discard_alloc |= discard_i[p] && alloc_i.valid && (alloc_i.pair == pair_t'(p));
+      discard_flush |= discard_i[p] && flush_busy_i[p];
+      commit_flush |= commit_i[p] && flush_busy_i[p];
       for (int q = 0; q < NumPairs; q++) begin
         if (p != q) begin
-          lock_contended |= lock_req_i[p] && lock_held_o[q] && (lock_line_i[p] == lock_line_i[q]);
-          refused_same_set |= refuse_o[p] && refuse_o[q] && wr_valid_i[p] && wr_valid_i[q]
+          lock_contended |= lock_req_i[p] && lock_held_i[q] && (lock_line_i[p] == lock_line_i[q]);
+          refused_same_set |= refuse_i[p] && refuse_i[q] && wr_valid_i[p] && wr_valid_i[q]
               && (wr_i[p].addr[LineOffW+:SetW] == wr_i[q].addr[LineOffW+:SetW]);
         end
       end
@@ -192,9 +192,9 @@ module eb_cover_sbuf
   `EB_COVER(MeetDiscardAndFlush_C, discard_flush)
   `EB_COVER(MeetCommitAndFlush_C, commit_flush)
   `EB_COVER(MeetTwoAtomicsOneLine_C, lock_contended)
-  `EB_COVER(MeetLockDefersCommit_C, |lock_defer_o)
+  `EB_COVER(MeetLockDefersCommit_C, |lock_defer_i)
   `EB_COVER(MeetTwoRefusedOneSet_C, refused_same_set)
-  `EB_COVER(SharedReservationHeld_C, |res_valid_o)
+  `EB_COVER(SharedReservationHeld_C, |res_valid_i)
 
 endmodule
 
@@ -203,15 +203,15 @@ bind eb_sbuf eb_cover_sbuf u_cover_sbuf (
     .rst_ni        (rst_ni),
     .discard_i     (discard_i),
     .commit_i      (commit_i),
-    .alloc_o       (alloc_o),
-    .flush_busy    (flush_busy),
-    .gather_valid_o(gather_valid_o),
+    .alloc_i       (alloc_o),
+    .flush_busy_i  (flush_busy),
+    .gather_valid_i(gather_valid_o),
     .lock_req_i    (lock_req_i),
     .lock_line_i   (lock_line_i),
-    .lock_held_o   (lock_held_o),
-    .lock_defer_o  (lock_defer_o),
-    .res_valid_o   (res_valid_o),
-    .refuse_o      (refuse_o),
+    .lock_held_i   (lock_held_o),
+    .lock_defer_i  (lock_defer_o),
+    .res_valid_i   (res_valid_o),
+    .refuse_i      (refuse_o),
     .wr_valid_i    (wr_valid_i),
     .wr_i          (wr_i)
 );
