@@ -77,6 +77,7 @@ table is `doc/design_review.rst`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | builds the test programs, then runs unit and top-level tests on fixed seeds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
+| `make coverage` | line, branch and cover-point coverage in Verilator over the unit tests and the runs of `dv/cover/top_runs.txt`, per build (`doc/coverage.rst`) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its unit's own test |
 | `make model` | the protocol models of `model/` (outside CI) |
 | `make synth` | synthesis of the whole large build at the slow corner |
