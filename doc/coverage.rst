@@ -26,76 +26,18 @@ Every model is built with ``--binary --timing --assert --coverage-line
 of its testbench, and a run that fails, a model that does not build or a
 coverage file that is missing fails the target.
 
-=========  ================================================  =====================================
-Figure     Runs merged                                       Source of the runs
-=========  ================================================  =====================================
-large      every unit test except ``csr_small`` and          ``dv/unit/*/files.f`` and their seeds,
-           ``ras_small``, and the large top-level runs       ``dv/cover/top_runs.txt``
-small      ``csr_small``, ``ras_small`` and the small        ``dv/unit/*/files.f`` and their seeds,
-           top-level runs                                    ``dv/cover/top_runs.txt``
-=========  ================================================  =====================================
+=========  ================================  ===============  ===============  ============
+Build  Runs merged                       Lines            Branches         Cover points
+=====  ================================  ===============  ===============  ============
+small  31 top-level runs, ``csr_small``  2,149 of 2,237   1,332 of 1,488   65 of 126
+       seeds 1 and 2                     (96.1%)          (89.5%)
+large  none                              not measured     not measured     not measured
+=====  ================================  ===============  ===============  ============
 
-A unit test belongs to the build whose parameters it is compiled with, so the
-small figure takes only the two unit tests that define ``EB_SMALL``. The
-top-level runs are those of the test list that start from reset, with one
-seed for each test, build and set of plusargs. The runs that start from a
-random state, the repeated seeds of ``uc1_upset`` and the known failure
-``uc2_scatter`` are left out.
-
-Line and branch figures
------------------------
-
-Verilator has no option for branch coverage. Its line coverage writes two
-kinds of points, and both figures are taken from them over the files of
-``rtl/`` (the SRAM models of ``rtl/macros`` excluded):
-
-* A line point is placed on every block of statements (a process body, an arm
-  of an ``if`` or a ``case`` item) and names the source lines that the block
-  spans. The line figure counts source lines. A line is hit when every line
-  point that spans it was executed at least once, summed over all instances of
-  its module and all runs of the build.
-* A branch point is placed on each of the two arms of every ``if`` (the arm
-  that skips the body included when the source has no ``else``) and of every
-  conditional operator. The branch figure counts these points together with
-  the line points of ``case`` items, each taken as one branch of its
-  ``case``. A branch is hit when it was taken at least once in any instance.
-
-Lines inside a function or a loop body count once for the source line, and
-code that a parameter of the build leaves out of the elaboration has no
-points in that build. ``verilator_coverage --annotate`` writes the annotated
-sources of each build to ``build/cover/annotate_large`` and
-``annotate_small``, and ``build/cover/large_files.txt`` and
-``small_files.txt`` give the figures per file.
-
-Exclusions
-----------
-
-``dv/cover/exclusions.txt`` lists every excluded line with its reason, one
-row per line. A listed line leaves both figures, for line points and for
-branch points that start on it. No module or file is excluded as a whole,
-and a row that matches no point of either build fails the target, so the
-list follows the RTL.
-
-Results
--------
-
-The figures below were measured with the runs of ``dv/cover/top_runs.txt``
-that passed. The large figure and the unit tests were not yet measured: the
-large top-level model and most unit models were still being compiled when
-these figures were taken, on a machine shared with other jobs.
-
-=====  ===============  ==================  ===================  ============  ===================
-Build  Runs merged      Lines               Branches             Cover points  Make target
-=====  ===============  ==================  ===================  ============  ===================
-small  31 top-level     2,079 of 2,237      1,298 of 1,488       65 of 126     ``make coverage``
-                        (92.9%)             (87.2%)
-large  none             not measured        not measured         not measured  ``make coverage``
-=====  ===============  ==================  ===================  ============  ===================
-
-The small branch figure is below 90%, so the target fails. Most of the missed
-branches are register decodes of ``eb_csr``, checked by the unit test
-``csr_small`` and the top-level run ``reg_reset``, which are missing from this
-merge.
+The small branch figure is below 90%, so ``make coverage`` fails. Most of the
+missed branches are in ``eb_ras``, ``eb_ras_rec`` and ``eb_csr``, which the
+unit test ``ras_small`` and the failing top-level runs ``reg_reset``,
+``ras_lock`` and ``ras_storm`` exercise.
 
 Twelve small top-level runs stop in Verilator with an APB access that sees
 no PREADY for 64 cycles, although all of them pass in the simulator of
