@@ -13,7 +13,7 @@ the cover points listed below, which are bound into the RTL modules from
 
 The command is ``make coverage`` (``COVER_JOBS`` sets the number of runs at
 once, 3 by default). It needs the test programs of ``make cases``, which the
-target builds first.
+target builds first. Everything it writes is placed in ``build/cover``.
 
 Measurement
 ===========
@@ -21,12 +21,94 @@ Measurement
 Builds and runs
 ---------------
 
-Every model is built with ``--binary --timing --assert --coverage-line
---coverage-user``. Each run must exit with status 0 and print the pass line
-of its testbench, and a run that fails, a model that does not build or a
-coverage file that is missing fails the target.
+Every model is verilated with ``--cc --exe --main --timing --assert
+--coverage-line --coverage-user`` and compiled at ``-O1``. The generated model
+of ``tb_top`` holds one coroutine of about 16 MB, the initial process with the
+tasks of every test inlined, and a source file of that size is compiled at
+``-O0`` because optimizing it takes longer than the rest of the model. Each
+run must exit with status 0 and print the pass line of its testbench. A run
+that fails, a model that does not build, a missing coverage file or a merge
+that fails makes the target fail.
 
-=========  ================================  ===============  ===============  ============
+=======  ===============================================  ===================================
+Figure   Runs merged                                      Source of the runs
+=======  ===============================================  ===================================
+large    every unit test except ``csr_small`` and         ``dv/unit/*/files.f`` with their
+         ``ras_small``, and the large top-level runs      seeds, ``dv/cover/top_runs.txt``
+small    ``csr_small``, ``ras_small`` and the small       ``dv/unit/*/files.f`` with their
+         top-level runs                                   seeds, ``dv/cover/top_runs.txt``
+=======  ===============================================  ===================================
+
+A unit test belongs to the build whose parameters it is compiled with, so the
+small figure takes only the two unit tests that define ``EB_SMALL``. The
+top-level runs are those of the test list that start from reset, with one
+seed for each test, build and set of plusargs (108 runs, 65 large and 43
+small). The runs that start from a random state, the further seeds of
+``uc1_upset`` and the known failure ``uc2_scatter`` are left out.
+
+A top-level run that fails in Verilator although it passes in the simulator
+of ``make test`` is listed in ``dv/cover/known_failing.txt`` with its reason.
+It is reported as a known issue and does not fail the target, but it gives no
+coverage data, because Verilator writes the coverage file only when the run
+finishes.
+
+Line and branch figures
+-----------------------
+
+Verilator has no option for branch coverage. Its line coverage writes two
+kinds of points, and both figures are taken from them over the files of
+``rtl/`` (the SRAM models of ``rtl/macros`` excluded):
+
+* A line point is placed on every block of statements (a process body, an arm
+  of an ``if`` or a ``case`` item) and names the source lines that the block
+  spans. The line figure counts source lines. A line is hit when every line
+  point that spans it was executed at least once, summed over all instances of
+  its module and all runs of the build.
+* A branch point is placed on each of the two arms of every ``if`` (the arm
+  that skips the body included when the source has no ``else``) and of every
+  conditional operator. The branch figure counts these points together with
+  the line points of ``case`` items, each taken as one branch of its
+  ``case``. A branch is hit when it was taken at least once in any instance.
+
+A figure counts the points of every model merged into it. Code that a
+parameter of the build leaves out of the elaboration has no points in that
+build, and only the top-level model holds every file of ``rtl/``. The
+annotated sources of each build are written to ``build/cover/annotate_large``
+and ``annotate_small``, and ``build/cover/large_files.txt`` and
+``small_files.txt`` give the figures per file.
+
+Exclusions
+----------
+
+``dv/cover/exclusions.txt`` lists every excluded line with its reason, one
+row per line. A point that starts on a listed line leaves both figures, and
+so does every listed line that a line point spans. No module or file is
+excluded as a whole, and a row that matches no point of either build fails
+the target, so the list follows the RTL.
+
+=========================  =================================================================
+Excluded                   Reason
+=========================  =================================================================
+``data_columns()`` of      a constant function that only sets a localparam at elaboration
+``eb_secded_enc`` and
+``eb_secded_dec``
+default arms in ``eb_io``  the enum or the branch above leaves no value for them
+(two), ``eb_io_alu``,
+``eb_ras_rec`` and
+``eb_csr``
+=========================  =================================================================
+
+Results
+-------
+
+The figures were measured with the runs of ``dv/cover/top_runs.txt`` that
+passed and with the unit tests whose models were built in time, on a machine
+shared with other jobs. The large top-level model and the unit models of
+``capture``, ``io``, ``irq``, ``lib``, ``quota``, ``ras``, ``ras_small``,
+``sbuf`` and ``sbuf_atom`` were still being compiled, so the large figure is
+not measured.
+
+=====  ================================  ===============  ===============  ============
 Build  Runs merged                       Lines            Branches         Cover points
 =====  ================================  ===============  ===============  ============
 small  31 top-level runs, ``csr_small``  2,149 of 2,237   1,332 of 1,488   65 of 126
@@ -37,21 +119,20 @@ large  none                              not measured     not measured     not m
 The small branch figure is below 90%, so ``make coverage`` fails. Most of the
 missed branches are in ``eb_ras``, ``eb_ras_rec`` and ``eb_csr``, which the
 unit test ``ras_small`` and the failing top-level runs ``reg_reset``,
-``ras_lock`` and ``ras_storm`` exercise.
+``ras_lock`` and ``ras_storm`` exercise. Many cover points need two pairs or
+one of the failing runs, so the small runs alone leave them unhit.
 
-Twelve small top-level runs stop in Verilator with an APB access that sees
-no PREADY for 64 cycles, although all of them pass in the simulator of
-``make test``. They are listed in ``dv/cover/known_failing.txt`` with the
-address and cycle of the access, report as known issues and give no
-coverage data. Whether the testbench or the design is at fault is not yet
-known. The unit test ``csr`` passes in Verilator with exact wait states, so
-the register block answers a testbench that drives APB on the falling edge.
+Twelve small top-level runs stop in Verilator with an APB access that sees no
+PREADY for 64 cycles, although all of them pass in the simulator of ``make
+test``. They are listed in ``dv/cover/known_failing.txt`` with the address
+and cycle of the access. Whether the testbench or the design is at fault is
+not yet known. The unit test ``csr`` passes in Verilator with exact wait
+states, so the register block answers a testbench that drives APB on the
+falling edge.
 
 The 31 passing small runs took 733 s with three runs at once, and building
-the small top-level model took about 35 minutes, both while the machine ran
-at a load of 70 to 110. The generated model of ``tb_top`` holds one
-coroutine of about 16 MB (the tasks of every test inlined into the initial
-process), and compiling that file dominates the build.
+the small top-level model took about 35 minutes, both at a machine load of 70
+to 110. The unit tests that were built pass in Verilator.
 
 Cover points
 ============
@@ -74,11 +155,12 @@ Collector           Bound into       Points
 ==================  ===============  ==================================================
 
 A point of a module that has several instances (a pair, a generate loop) is
-hit when any instance hits it. ``build/cover/points.txt`` lists every point
-with the number and names of the runs that hit it, over both builds, and the
-target fails while a point is hit by no run. The tables name one run that
-hits each point, "none" for a point that no measured run hit and "not
-measured" for a point that the measured models did not yet contain.
+hit when any instance hits it. ``build/cover/points.txt`` lists every point,
+the collectors' and the RTL's own, with the number and names of the runs that
+hit it over both builds, and the target fails while a point is hit by no run.
+The tables name one run that hits each point, "none" for a point that no
+measured run hit and "not measured" for a point that the measured models did
+not yet contain.
 
 Closes
 ------
