@@ -22,6 +22,11 @@ module eb_apb_driver
                          output bit err);
     int unsigned waited;
 
+    // drive the setup at the falling edge when a transfer ended in this time step, because
+    // Verilator let that transfer's pending deassertion win over the new setup in a loop of
+    // accesses, which left PSEL low
+    if (req_q.psel) @(negedge clk_i);
+
     // setup then access phase
     req_q.paddr <= addr;
     req_q.pwrite <= write;
