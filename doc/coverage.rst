@@ -101,38 +101,40 @@ default arms in ``eb_io``  the enum or the branch above leaves no value for them
 Results
 -------
 
-The figures were measured with the runs of ``dv/cover/top_runs.txt`` that
-passed and with the unit tests whose models were built in time, on a machine
-shared with other jobs. The large top-level model and the unit models of
-``capture``, ``io``, ``irq``, ``lib``, ``quota``, ``ras``, ``ras_small``,
-``sbuf`` and ``sbuf_atom`` were still being compiled, so the large figure is
-not measured.
+The figures were measured on a machine shared with other jobs, with the unit
+tests ``csr_small`` and ``ras_small`` and the small top-level runs that passed
+in the first measurement. The large top-level model and the large unit models
+of ``capture``, ``io``, ``irq``, ``lib``, ``quota``, ``ras``, ``sbuf`` and
+``sbuf_atom`` were still being compiled, so the large figure is not measured.
 
 =====  ================================  ===============  ===============  ============
 Build  Runs merged                       Lines            Branches         Cover points
 =====  ================================  ===============  ===============  ============
-small  31 top-level runs, ``csr_small``  2,149 of 2,237   1,332 of 1,488   65 of 126
-       seeds 1 and 2                     (96.1%)          (89.5%)
+small  31 top-level runs, ``csr_small``  2,158 of 2,237   1,347 of 1,488   65 of 126
+       and ``ras_small`` on seeds 1      (96.5%)          (90.5%)
+       and 2
 large  none                              not measured     not measured     not measured
 =====  ================================  ===============  ===============  ============
 
-The small branch figure is below 90%, so ``make coverage`` fails. Most of the
-missed branches are in ``eb_ras``, ``eb_ras_rec`` and ``eb_csr``, which the
-unit test ``ras_small`` and the failing top-level runs ``reg_reset``,
-``ras_lock`` and ``ras_storm`` exercise. Many cover points need two pairs or
-one of the failing runs, so the small runs alone leave them unhit.
+Twelve small top-level runs failed in that measurement: an APB access of
+``eb_apb_driver`` saw no PREADY for 64 cycles, although all of them pass in
+the simulator of ``make test``. The fault was in the testbench. When a loop
+issues one access after another, the deassertion of the finished transfer and
+the setup of the next one are assigned in the same time step, and Verilator
+let the deassertion win, so PSEL stayed low. The driver now drives such a
+setup at the falling edge, which keeps the cycle timing of every transfer.
+The twelve runs are listed in ``dv/cover/known_failing.txt`` until they pass
+in Verilator with the corrected driver.
 
-Twelve small top-level runs stop in Verilator with an APB access that sees no
-PREADY for 64 cycles, although all of them pass in the simulator of ``make
-test``. They are listed in ``dv/cover/known_failing.txt`` with the address
-and cycle of the access. Whether the testbench or the design is at fault is
-not yet known. The unit test ``csr`` passes in Verilator with exact wait
-states, so the register block answers a testbench that drives APB on the
-falling edge.
+Many cover points need two pairs or one of the twelve runs, so the small runs
+alone leave them unhit, and ``make coverage`` fails on them until the large
+runs are measured.
 
 The 31 passing small runs took 733 s with three runs at once, and building
 the small top-level model took about 35 minutes, both at a machine load of 70
-to 110. The unit tests that were built pass in Verilator.
+to 110. The unit tests that were built (``ckpt``, ``compare``, ``csr``,
+``csr_small``, ``drain``, ``epoch``, ``fwd`` and ``ras_small``) pass in
+Verilator on seeds 1 and 2.
 
 Cover points
 ============
