@@ -319,7 +319,8 @@ def main():
     if not hits:
         low.append("no cover point found in the coverage data")
 
-    stale = sorted(set(exclusions) - used_all)
+    # a filtered run sees only part of the design, so only a full run checks the list
+    stale = sorted(set(exclusions) - used_all) if not opts.filter else []
     for path, number in stale:
         low.append(f"exclusion {path}:{number} matches no point")
     for line in report:
