@@ -130,9 +130,9 @@ Many cover points need two pairs or one of the twelve runs, so the small runs
 alone leave them unhit, and ``make coverage`` fails on them until the large
 runs are measured.
 
-The 31 passing small runs took 733 s with three runs at once, and building
-the small top-level model took about 35 minutes, both at a machine load of 70
-to 110. The unit tests that were built (``ckpt``, ``compare``, ``csr``,
+The 31 passing small runs took 733 s with three runs at once and 191 s of
+processor time in all (24 s for the longest), and building the small
+top-level model took about 35 minutes, both at a machine load of 70 to 110. The unit tests that were built (``ckpt``, ``compare``, ``csr``,
 ``csr_small``, ``drain``, ``epoch``, ``fwd`` and ``ras_small``) pass in
 Verilator on seeds 1 and 2.
 
