@@ -132,7 +132,8 @@ runs are measured.
 
 The 31 passing small runs took 733 s with three runs at once and 191 s of
 processor time in all (24 s for the longest), and building the small
-top-level model took about 35 minutes, both at a machine load of 70 to 110. The unit tests that were built (``ckpt``, ``compare``, ``csr``,
+top-level model took about 35 minutes, both at a machine load of 70 to 110.
+The unit tests that were built (``ckpt``, ``compare``, ``csr``,
 ``csr_small``, ``drain``, ``epoch``, ``fwd`` and ``ras_small``) pass in
 Verilator on seeds 1 and 2.
 
@@ -167,9 +168,9 @@ not yet contain.
 Closes
 ------
 
-Every trigger of the Closes table of the interface specification, at the cycle
-in which it sets the new limit. A close with the margin is attributed to each
-trigger that was pending when it applied.
+A point is hit for each trigger of the Closes table of the interface
+specification in the cycle in which it sets the new limit. A close with the
+margin counts for each trigger that was pending when it applied.
 
 ================================  =============================================================  ==========================================
 Point                             Case                                                           Run
@@ -194,8 +195,8 @@ Point                             Case                                          
 Rollback and fence
 ------------------
 
-Rollback in each state of the pair's epochs, and each way to a fence
-(Rollback, retries and fence).
+The points take a rollback in each state of the pair's epochs and each way to
+a fence (Rollback, retries and fence).
 
 ===============================  =================================================  ==================================
 Point                            Case                                               Run
@@ -215,7 +216,7 @@ Point                            Case                                           
 Core contract
 -------------
 
-Each rule of the core contract, seen at the main core's ports.
+Each rule of the core contract is seen at the main core's ports.
 
 ===================================  =========================================================  ==========================================
 Point                                Case                                                       Run
@@ -242,8 +243,8 @@ Point                                Case                                       
 Device accesses and atomics
 ---------------------------
 
-Rules I1 to I4 and W1 to W4, and every AWATOP operation. I5 is a sizing rule
-with no event of its own.
+The points cover rules I1 to I4, W1 to W4 and every AWATOP operation. I5 is a
+sizing rule with no event of its own.
 
 ===========================  =====================================================================  =======================================
 Point                        Case                                                                   Run
@@ -283,7 +284,7 @@ Point                        Case                                               
 Interrupts
 ----------
 
-Rules Q1 to Q6 and the interrupt log.
+The points cover rules Q1 to Q6 and the interrupt log.
 
 =========================  ============================================================  ==========================================
 Point                      Case                                                          Run
@@ -305,8 +306,8 @@ Point                      Case                                                 
 Errors
 ------
 
-Every row of the Errors table, as the report reaches the RAS unit, and the
-escalation outputs.
+Every row of the Errors table is taken as its report reaches the RAS unit or
+leaves the drain, together with the escalation outputs.
 
 ===========================  ===================================================  ==========================================
 Point                        Case                                                 Run
@@ -353,8 +354,8 @@ Point                        Case                                               
 Requests that meet
 ------------------
 
-Rows of the Requests that meet table that the collectors can observe at the
-store buffer and between pairs.
+The points take the rows of the Requests that meet table that can be seen at
+the ports of the store buffer and between pairs.
 
 ==============================  ===============================================  ==========================
 Point                           Case                                             Run
@@ -375,7 +376,7 @@ Point                           Case                                            
 Reset under traffic
 -------------------
 
-The block reset asserted alone in each kind of activity (Reset).
+The block reset is asserted alone in each kind of activity (Reset).
 
 =========================  ========================================  =========================
 Point                      Case                                      Run
