@@ -71,6 +71,10 @@ def build_one(item, outdir, threads):
         big = sorted(path[:-4] + ".o" for path in os.listdir(mdir) if path.endswith(".cpp")
                      and "__Slow" not in path and os.path.getsize(os.path.join(mdir, path)) > BIG_SOURCE)
         if big:
+            # the precompiled header must carry the flags of the optimized files
+            proc = subprocess.run(make + OPT + [f"V{top}__pch.h.fast.gch"], stdout=log,
+                                  stderr=subprocess.STDOUT)
+        if big and proc.returncode == 0:
             proc = subprocess.run(make + ["OPT_FAST=-O0", "VK_PCH_I_FAST="] + big, stdout=log,
                                   stderr=subprocess.STDOUT)
         if proc.returncode == 0:
