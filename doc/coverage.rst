@@ -101,40 +101,39 @@ default arms in ``eb_io``  the enum or the branch above leaves no value for them
 Results
 -------
 
-The figures were measured on a machine shared with other jobs, with the unit
-tests ``csr_small`` and ``ras_small`` and the small top-level runs that passed
-in the first measurement. The large top-level model and the large unit models
-of ``capture``, ``io``, ``irq``, ``lib``, ``quota``, ``ras``, ``sbuf`` and
-``sbuf_atom`` were still being compiled, so the large figure is not measured.
+The small figure was measured with every small run of
+``dv/cover/top_runs.txt`` and both small unit tests. The large top-level model
+and eight large unit models were not built in time on a machine shared with
+other jobs, so the large figure is not measured.
 
 =====  ================================  ===============  ===============  ============
 Build  Runs merged                       Lines            Branches         Cover points
 =====  ================================  ===============  ===============  ============
-small  31 top-level runs, ``csr_small``  2,158 of 2,237   1,347 of 1,488   65 of 126
-       and ``ras_small`` on seeds 1      (96.5%)          (90.5%)
+small  43 top-level runs, ``csr_small``  2,164 of 2,237   1,360 of 1,488   85 of 140
+       and ``ras_small`` on seeds 1      (96.7%)          (91.4%)
        and 2
 large  none                              not measured     not measured     not measured
 =====  ================================  ===============  ===============  ============
 
-Twelve small top-level runs failed in that measurement: an APB access of
-``eb_apb_driver`` saw no PREADY for 64 cycles, although all of them pass in
-the simulator of ``make test``. The fault was in the testbench. When a loop
-issues one access after another, the deassertion of the finished transfer and
-the setup of the next one are assigned in the same time step, and Verilator
-let the deassertion win, so PSEL stayed low. The driver now drives such a
-setup at the falling edge, which keeps the cycle timing of every transfer.
-The twelve runs are listed in ``dv/cover/known_failing.txt`` until they pass
-in Verilator with the corrected driver.
+Both small figures are above 90%. ``make coverage`` still fails, because the
+large figure is missing and 55 cover points are hit by no small run. Many of
+them need two pairs (the requests that meet between pairs), and others are
+reached only by large runs or by unit tests, whose models carry no
+collectors.
 
-Many cover points need two pairs or one of the twelve runs, so the small runs
-alone leave them unhit, and ``make coverage`` fails on them until the large
-runs are measured.
+Every small run passes in Verilator. Twelve of them first stopped with an APB
+access of ``eb_apb_driver`` that saw no PREADY for 64 cycles, although they
+pass in the simulator of ``make test``. The fault was in the testbench. When a
+loop issues one access after another, the deassertion of the finished
+transfer and the setup of the next one are assigned in the same time step,
+and Verilator let the deassertion win, so PSEL stayed low. The driver now
+drives such a setup at the falling edge, which keeps the cycle timing of
+every transfer, and the twelve runs pass in both simulators.
 
-The 31 passing small runs took 733 s with three runs at once and 191 s of
-processor time in all (24 s for the longest), and building the small
-top-level model took about 35 minutes, both at a machine load of 70 to 110.
-The unit tests that were built (``ckpt``, ``compare``, ``csr``,
-``csr_small``, ``drain``, ``epoch``, ``fwd`` and ``ras_small``) pass in
+The 47 small runs took 135 s with three runs at once. Building the small
+top-level model took about 35 minutes at a machine load of 70 to 110, most of
+it for the one large source file. The large unit tests that were built
+(``ckpt``, ``compare``, ``csr``, ``drain``, ``epoch`` and ``fwd``) pass in
 Verilator on seeds 1 and 2.
 
 Cover points
@@ -172,9 +171,9 @@ A point is hit for each trigger of the Closes table of the interface
 specification in the cycle in which it sets the new limit. A close with the
 margin counts for each trigger that was pending when it applied.
 
-================================  =============================================================  ==========================================
+================================  =============================================================  ==============================================
 Point                             Case                                                           Run
-================================  =============================================================  ==========================================
+================================  =============================================================  ==============================================
 ``CloseBudget_C``                 instruction budget, the epoch ends at its limit with no close  ``backpressure`` (small)
 ``CloseRefuseSetRule_C``          refused allocation, set rule                                   none
 ``CloseRefuseSetFull_C``          refused allocation, set full                                   ``conflict`` (small)
@@ -186,11 +185,11 @@ Point                             Case                                          
 ``CloseFrontHoldFull_C``          device write that finds the hold queue full                    none
 ``CloseBehindShared_C``           shared atomic or SC that writes, closed behind the access      ``io_lrsc_shared`` (small)
 ``CloseMarginDeviceWrite_C``      device write accepted                                          ``io_device_rw`` (small)
-``CloseMarginWatermark_C``        watermark                                                      ``model_read_after_store`` (small)
+``CloseMarginWatermark_C``        watermark                                                      ``model_irq_log_epoch_key`` (small, halt_hold)
 ``CloseMarginReclaim_C``          reclaim request from a line owner                              none
-``CloseMarginIrq_C``              pending interrupt                                              ``ras_corrected`` (small, target=2,pair=0)
+``CloseMarginIrq_C``              pending interrupt                                              ``irq_all_pairs`` (small)
 ``CloseWfi_C``                    WFI with a close requested                                     none
-================================  =============================================================  ==========================================
+================================  =============================================================  ==============================================
 
 Rollback and fence
 ------------------
@@ -207,7 +206,7 @@ Point                            Case                                           
 ``RollbackBeforeFirstCommit_C``  detection before the first commit                  none
 ``RollbackRetry_C``              rollback of a replay                               none
 ``FenceThirdFailure_C``          third failed replay of one epoch                   none
-``FenceHaltTimeout_C``           halt not acknowledged in 64 cycles                 none
+``FenceHaltTimeout_C``           halt not acknowledged in 64 cycles                 ``hang_fence`` (small)
 ``FenceRestoreError_C``          uncorrectable checkpoint word during the restore   ``uc5_escalation`` (small, pair=0)
 ``FenceClear_C``                 fence_clear of a fenced pair                       none
 ``FenceClearWithReads_C``        fence_clear while main-core reads are outstanding  none
@@ -218,9 +217,9 @@ Core contract
 
 Each rule of the core contract is seen at the main core's ports.
 
-===================================  =========================================================  ==========================================
+===================================  =========================================================  ===========================================
 Point                                Case                                                       Run
-===================================  =========================================================  ==========================================
+===================================  =========================================================  ===========================================
 ``K1ReadOutstandingLaterRequest_C``  K1, a later request presented while a read is outstanding  ``backpressure`` (small)
 ``K2StoreRetiresAtLastBeat_C``       K2, retired grows after the last W beat of a store         ``backpressure`` (small)
 ``K3RetireTwo_C``                    K3, retired grows by 2 in one cycle                        ``backpressure`` (small)
@@ -228,17 +227,17 @@ Point                                Case                                       
 ``K4MarkerWithRequest_C``            K4, a request stays presented across the marker            ``conflict`` (small)
 ``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               ``forward`` (small)
 ``K6HaltWithRequest_C``              K6, halt while a request is presented                      ``commit_mismatch`` (small)
-``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      none
-``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            none
+``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      ``hang_fence`` (small)
+``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            ``irq_restore`` (small, halt_hold)
 ``K7RestartIrqDropped_C``            K7, restart after a delivery during halt                   none
 ``K8ReadAnswered_C``                 K8, R beats taken while the core runs                      ``backpressure`` (small)
 ``K9RestartAfterRestore_C``          K9, restart after the restore words                        ``commit_mismatch`` (small)
 ``K9RestartWithoutRestore_C``        K9, restart with no restore words                          none
-``K10IrqAtLimit_C``                  K10, delivery at a count equal to the limit                ``ras_corrected`` (small, target=2,pair=0)
-``K10IrqInside_C``                   K10, delivery at a count below the limit                   none
+``K10IrqAtLimit_C``                  K10, delivery at a count equal to the limit                ``irq_all_pairs`` (small)
+``K10IrqInside_C``                   K10, delivery at a count below the limit                   ``uc3_replay`` (small, points=12,halt_hold)
 ``K11WfiBothCores_C``                K11, both markers at a WFI below the limit                 none
-``K12SecondDelivery_C``              K12, a second delivery to the pair                         none
-===================================  =========================================================  ==========================================
+``K12SecondDelivery_C``              K12, a second delivery to the pair                         ``irq_all_pairs`` (small)
+===================================  =========================================================  ===========================================
 
 Device accesses and atomics
 ---------------------------
@@ -258,22 +257,22 @@ Point                        Case                                               
 ``W2ReleasedWriteIssued_C``  W2, a released device write issued                                     ``io_device_rw`` (small)
 ``W3CommitDeferred_C``       W3, a commit deferred by a device write's B                            ``io_device_rw`` (small)
 ``W4SharedWaitsForB_C``      W4, a shared atomic waits for released device writes                   none
-``AtomicStoreAdd_C``         AtomicStore ADD                                                        not measured
-``AtomicStoreClr_C``         AtomicStore CLR                                                        not measured
-``AtomicStoreEor_C``         AtomicStore EOR                                                        not measured
-``AtomicStoreSet_C``         AtomicStore SET                                                        not measured
-``AtomicStoreSmax_C``        AtomicStore SMAX                                                       not measured
-``AtomicStoreSmin_C``        AtomicStore SMIN                                                       not measured
-``AtomicStoreUmax_C``        AtomicStore UMAX                                                       not measured
-``AtomicStoreUmin_C``        AtomicStore UMIN                                                       not measured
-``AtomicLoadAdd_C``          AtomicLoad ADD                                                         not measured
-``AtomicLoadClr_C``          AtomicLoad CLR                                                         not measured
-``AtomicLoadEor_C``          AtomicLoad EOR                                                         not measured
-``AtomicLoadSet_C``          AtomicLoad SET                                                         not measured
-``AtomicLoadSmax_C``         AtomicLoad SMAX                                                        not measured
-``AtomicLoadSmin_C``         AtomicLoad SMIN                                                        not measured
-``AtomicLoadUmax_C``         AtomicLoad UMAX                                                        not measured
-``AtomicLoadUmin_C``         AtomicLoad UMIN                                                        not measured
+``AtomicStoreAdd_C``         AtomicStore ADD                                                        none
+``AtomicStoreClr_C``         AtomicStore CLR                                                        none
+``AtomicStoreEor_C``         AtomicStore EOR                                                        none
+``AtomicStoreSet_C``         AtomicStore SET                                                        none
+``AtomicStoreSmax_C``        AtomicStore SMAX                                                       none
+``AtomicStoreSmin_C``        AtomicStore SMIN                                                       none
+``AtomicStoreUmax_C``        AtomicStore UMAX                                                       none
+``AtomicStoreUmin_C``        AtomicStore UMIN                                                       none
+``AtomicLoadAdd_C``          AtomicLoad ADD                                                         ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadClr_C``          AtomicLoad CLR                                                         ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadEor_C``          AtomicLoad EOR                                                         ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadSet_C``          AtomicLoad SET                                                         ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadSmax_C``         AtomicLoad SMAX                                                        ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadSmin_C``         AtomicLoad SMIN                                                        ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadUmax_C``         AtomicLoad UMAX                                                        ``io_mix`` (small, max_cycles=60000)
+``AtomicLoadUmin_C``         AtomicLoad UMIN                                                        ``io_mix`` (small, max_cycles=60000)
 ``AtomicSwap_C``             AtomicSwap                                                             ``io_mix`` (small, max_cycles=60000)
 ``AtomicCompare_C``          AtomicCompare                                                          none
 ``AtomicWord_C``             an atomic on 4 bytes                                                   ``io_mix`` (small, max_cycles=60000)
@@ -286,22 +285,22 @@ Interrupts
 
 The points cover rules Q1 to Q6 and the interrupt log.
 
-=========================  ============================================================  ==========================================
+=========================  ============================================================  ==============================================
 Point                      Case                                                          Run
-=========================  ============================================================  ==========================================
-``Q1DeliverAtBoundary_C``  Q1, delivery at the boundary count                            ``ras_corrected`` (small, target=2,pair=0)
-``Q2DeliverAfterFront_C``  Q2, delivery at the boundary count plus one                   none
-``Q3DropPastCount_C``      Q3, log entry dropped by a commit past its count              ``ras_corrected`` (small, target=2,pair=0)
-``Q3DropTakenInside_C``    Q3, log entry dropped by a commit at its count, taken inside  none
-``Q4Redeliver_C``          Q4, the logged interrupt delivered again with the restart     none
-``Q5PendingDuringHalt_C``  Q5, an interrupt pending during a halt                        ``ras_corrected`` (small, target=2,pair=0)
-``Q6FrontHold_C``          Q6, a close in front held for the checker's take              none
-``PendingWhileLogged_C``   an interrupt pending while the log is occupied                ``ras_corrected`` (small, target=2,pair=0)
+=========================  ============================================================  ==============================================
+``Q1DeliverAtBoundary_C``  Q1, delivery at the boundary count                            ``irq_all_pairs`` (small)
+``Q2DeliverAfterFront_C``  Q2, delivery at the boundary count plus one                   ``irq_front_device`` (small)
+``Q3DropPastCount_C``      Q3, log entry dropped by a commit past its count              ``irq_all_pairs`` (small)
+``Q3DropTakenInside_C``    Q3, log entry dropped by a commit at its count, taken inside  ``model_irq_front_close`` (small)
+``Q4Redeliver_C``          Q4, the logged interrupt delivered again with the restart     ``model_irq_log_epoch_key`` (small, halt_hold)
+``Q5PendingDuringHalt_C``  Q5, an interrupt pending during a halt                        ``irq_restore`` (small, halt_hold)
+``Q6FrontHold_C``          Q6, a close in front held for the checker's take              ``model_irq_front_close`` (small)
+``PendingWhileLogged_C``   an interrupt pending while the log is occupied                ``irq_all_pairs`` (small)
 ``RasIrqDelivered_C``      the RAS interrupt delivered with ID 63                        ``ras_corrected`` (small, target=2,pair=0)
 ``LogCorrected_C``         corrected word of the interrupt log                           none
 ``LogUncorrectable_C``     uncorrectable word of the interrupt log                       none
 ``FencedWithEntry_C``      a pair fenced while its log holds an entry                    none
-=========================  ============================================================  ==========================================
+=========================  ============================================================  ==============================================
 
 Errors
 ------
@@ -309,9 +308,9 @@ Errors
 Every row of the Errors table is taken as its report reaches the RAS unit or
 leaves the drain, together with the escalation outputs.
 
-===========================  ===================================================  ==========================================
+===========================  ===================================================  ==============================================
 Point                        Case                                                 Run
-===========================  ===================================================  ==========================================
+===========================  ===================================================  ==============================================
 ``ErrDecodeCore_C``          address in no enabled region                         ``first_cycle`` (small)
 ``ErrFirewallCore_C``        domain not allowed in the region                     ``io_firewall`` (small)
 ``ErrBurstCore_C``           burst shape refused                                  none
@@ -321,14 +320,14 @@ Point                        Case                                               
 ``ErrMmAttr_C``              compare mismatch of the attributes                   none
 ``ErrMmEpoch_C``             compare mismatch of the epoch                        none
 ``ErrMmRead_C``              compare mismatch of a read                           none
-``ErrMmSig_C``               checkpoint signature mismatch                        ``uc1_upset`` (small, points=40)
+``ErrMmSig_C``               checkpoint signature mismatch                        ``model_irq_log_epoch_key`` (small, halt_hold)
 ``ErrMmMarker_C``            marker counts differ                                 none
-``ErrTimeout_C``             compare stall over PAIR_TIMEOUT                      none
+``ErrTimeout_C``             compare stall over PAIR_TIMEOUT                      ``hang_fence`` (small)
 ``ErrForced_C``              forced mismatch                                      ``commit_mismatch`` (small)
 ``ErrFifoEccUncorrected_C``  uncorrectable compare FIFO word                      ``ras_escalation`` (small, stage=2)
 ``ErrFifoEccCorrected_C``    corrected compare FIFO word                          ``ras_corrected`` (small, target=3,pair=0)
-``ErrFence_C``               third failed replay or fatal error, fence record     ``uc5_escalation`` (small, pair=0)
-``ErrHaltTimeout_C``         halt not acknowledged in 64 cycles                   none
+``ErrFence_C``               third failed replay or fatal error, fence record     ``hang_fence`` (small)
+``ErrHaltTimeout_C``         halt not acknowledged in 64 cycles                   ``hang_fence`` (small)
 ``ErrIoLogEccCorrected_C``   corrected I/O log word                               none
 ``ErrIoLogEccFatal_C``       uncorrectable I/O log word                           none
 ``ErrMgrRespDeviceRead_C``   manager error on a device read                       none
@@ -349,7 +348,7 @@ Point                        Case                                               
 ``RasIrq_C``                 RAS interrupt raised                                 ``ras_corrected`` (small, target=2,pair=0)
 ``Nmi_C``                    nmi_o asserted                                       ``commit_mismatch`` (small)
 ``FaultN_C``                 fault_no asserted                                    ``commit_mismatch`` (small)
-===========================  ===================================================  ==========================================
+===========================  ===================================================  ==============================================
 
 Requests that meet
 ------------------
@@ -378,14 +377,14 @@ Reset under traffic
 
 The block reset is asserted alone in each kind of activity (Reset).
 
-=========================  ========================================  =========================
+=========================  ========================================  ===========================================
 Point                      Case                                      Run
-=========================  ========================================  =========================
-``ResetCoreTraffic_C``     a core request presented                  none
+=========================  ========================================  ===========================================
+``ResetCoreTraffic_C``     a core request presented                  ``irq_reset_pending`` (small)
 ``ResetManagerTraffic_C``  manager transactions outstanding          ``io_reset_mid`` (small)
-``ResetRegisterAccess_C``  an APB transfer in progress               none
+``ResetRegisterAccess_C``  an APB transfer in progress               ``uc3_replay`` (small, points=12,halt_hold)
 ``ResetRollback_C``        a pair halted or restoring                ``ras_reset_mid`` (small)
 ``ResetEscalation_C``      nmi_o asserted                            ``ras_reset_mid`` (small)
 ``ResetDeviceAccess_C``    a device access or line lock in progress  none
 ``ResetIrqPending_C``      an interrupt pending                      ``ras_reset_mid`` (small)
-=========================  ========================================  =========================
+=========================  ========================================  ===========================================
