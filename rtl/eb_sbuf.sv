@@ -69,8 +69,10 @@ module eb_sbuf
 
     // ecc
     input  inj_cfg_t inj_i,
-    output logic     inj_done_o,
-    output err_evt_t ecc_o
+    output logic                    inj_done_o,
+    output err_evt_t                ecc_o,
+    output logic     [NumPairs-1:0] ecc_uncorr_o,
+    output logic     [NumPairs-1:0] ecc_fatal_o
 );
 
   localparam int unsigned PickDepth = 2;
@@ -422,49 +424,85 @@ module eb_sbuf
     else if (!inj_i.arm) inj_taken_q <= 1'b0;
   end
 
-  // ecc reports, uncorrectable first
+  // ecc reports: fatal, then uncorrected, then corrected, lowest bank first
+  localparam int unsigned ErrSumW = $clog2(NumWays * WordsPerLine + 1);
+
   err_evt_t ecc_d;
+  logic [NumPairs-1:0] ecc_uncorr_d;
+  logic [NumPairs-1:0] ecc_fatal_d;
+
   always_comb begin
-    logic found;
+    logic [1:0] best;
+    logic [ErrSumW-1:0] corr_sum;
+    logic [ErrSumW-1:0] err_sum;
+    logic [ErrSumW-1:0] extra;
     ecc_d = '0;
-    found = 1'b0;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int b = 0; b < NumWays; b++) begin
-        logic  hit;
-        logic  settled;
-        pair_t owner;
-        hit = bank_rd[b].valid && ((pass == 0) ? bank_rd[b].ecc.uncorr : bank_rd[b].ecc.corr);
-        unique case (bank_rd[b].src)
-          SrcDrain: begin
-            settled = 1'b1;
-            owner   = drain_rd_ent_q.pair;
-          end
-          SrcFwd: begin
-            settled = fwd_settled[b];
-            owner   = fwd_owner[b];
-          end
-          default: begin
-            settled = 1'b0;
-            owner   = bank_rd[b].pair;
-          end
-        endcase
-        if (hit && !found) begin
-          found = 1'b1;
-          ecc_d.valid = 1'b1;
-          ecc_d.corrected = pass == 1;
-          ecc_d.kind = ((pass == 0) && !settled) ? ErrMmData : ErrSbufEcc;
-          ecc_d.pair = owner;
-          ecc_d.addr = {lines[line_index(bank_rd[b].set, way_t'(b))].tag, bank_rd[b].set,
-                        LineOffW'(0)} + AddrW'({bank_rd[b].ecc.word, 3'b000});
-          ecc_d.syndrome = bank_rd[b].ecc.syndrome;
+    ecc_uncorr_d = '0;
+    ecc_fatal_d = '0;
+    best = '0;
+    corr_sum = '0;
+    err_sum = '0;
+    for (int b = NumWays - 1; b >= 0; b--) begin
+      logic [1:0] rank;
+      logic settled;
+      pair_t owner;
+      unique case (bank_rd[b].src)
+        SrcDrain: begin
+          settled = 1'b1;
+          owner   = drain_rd_ent_q.pair;
+        end
+        SrcFwd: begin
+          settled = fwd_settled[b];
+          owner   = fwd_owner[b];
+        end
+        default: begin
+          settled = 1'b0;
+          owner   = bank_rd[b].pair;
+        end
+      endcase
+      rank = '0;
+      if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) rank = settled ? 2'd3 : 2'd2;
+      else if (bank_rd[b].valid && bank_rd[b].ecc.corr) rank = 2'd1;
+      if (bank_rd[b].valid) begin
+        corr_sum = corr_sum + ErrSumW'(bank_rd[b].ecc.corr_cnt);
+        err_sum  = err_sum + ErrSumW'(bank_rd[b].ecc.err_cnt);
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (owner == pair_t'(p)) begin
+          if (rank == 2'd2) ecc_uncorr_d[p] = 1'b1;
+          if (rank == 2'd3) ecc_fatal_d[p] = 1'b1;
         end
       end
+
+      // banks are visited from the top, so the lowest of equal rank stays
+      if ((rank != 2'd0) && (rank >= best)) begin
+        best = rank;
+        ecc_d.valid = 1'b1;
+        ecc_d.corrected = rank == 2'd1;
+        ecc_d.kind = (rank == 2'd2) ? ErrMmData : ErrSbufEcc;
+        ecc_d.pair = owner;
+        ecc_d.addr = {lines[line_index(bank_rd[b].set, way_t'(b))].tag, bank_rd[b].set,
+                      LineOffW'(0)} + AddrW'({bank_rd[b].ecc.word, 3'b000});
+        ecc_d.syndrome = bank_rd[b].ecc.syndrome;
+      end
     end
+
+    // further corrected words, saturating
+    extra = corr_sum - ErrSumW'(best == 2'd1);
+    ecc_d.multi = err_sum > ErrSumW'(1);
+    ecc_d.corr_extra = (extra > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(extra);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ecc_o <= '0;
-    else ecc_o <= ecc_d;
+    if (!rst_ni) begin
+      ecc_o <= '0;
+      ecc_uncorr_o <= '0;
+      ecc_fatal_o <= '0;
+    end else begin
+      ecc_o <= ecc_d;
+      ecc_uncorr_o <= ecc_uncorr_d;
+      ecc_fatal_o <= ecc_fatal_d;
+    end
   end
 
   // a drain read waits for at most a write-back and one turn of each other source

@@ -223,6 +223,23 @@ module eb_sbuf_bank
     end
   end
 
+  logic [WordCntW-1:0] corr_cnt;
+  logic [WordCntW-1:0] err_cnt;
+
+  eb_popcount #(
+      .Width(WordsPerLine)
+  ) u_corr_cnt (
+      .vec_i  (word_single),
+      .count_o(corr_cnt)
+  );
+
+  eb_popcount #(
+      .Width(WordsPerLine)
+  ) u_err_cnt (
+      .vec_i  (word_single | word_double),
+      .count_o(err_cnt)
+  );
+
   always_comb begin
     rd_o = '0;
     rd_o.valid = op_q.valid;
@@ -245,6 +262,8 @@ module eb_sbuf_bank
         rd_o.ecc.syndrome = word_syndrome[i];
       end
     end
+    rd_o.ecc.corr_cnt = corr_cnt;
+    rd_o.ecc.err_cnt  = err_cnt;
     if (!op_q.valid) rd_o.ecc = '0;
   end
 

@@ -20,6 +20,7 @@ package eb_sbuf_pkg;
   localparam int unsigned NumPins = 2 ** MgrTrkW;
   localparam int unsigned WordsPerLine = LineW / EccDataW + 1;
   localparam int unsigned WordIdxW = $clog2(WordsPerLine);
+  localparam int unsigned WordCntW = $clog2(WordsPerLine + 1);
   localparam int unsigned BankW = WordsPerLine * EccCodeW;
   // every value of pair_t, so that a vector read by a pair number has no missing entry
   localparam int unsigned PairSlots = 2 ** PairW;
@@ -93,11 +94,14 @@ package eb_sbuf_pkg;
     SrcFwd   = 2'd3
   } bank_src_e;
 
+  // the first uncorrectable word, else the first corrected one, and the count of each kind
   typedef struct packed {
     logic                corr;
     logic                uncorr;
     logic [WordIdxW-1:0] word;
     logic [EccSynW-1:0]  syndrome;
+    logic [WordCntW-1:0] corr_cnt;
+    logic [WordCntW-1:0] err_cnt;
   } ecc_info_t;
 
   typedef struct packed {

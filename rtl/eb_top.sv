@@ -205,13 +205,6 @@ module eb_top
   logic [NumPairs-1:0] sbuf_uncorr;
   logic [NumPairs-1:0] sbuf_fatal;
 
-  for (genvar p = 0; p < NumPairs; p++) begin : g_pair_err
-    assign sbuf_uncorr[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
-                            (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrMmData);
-    assign sbuf_fatal[p] = sbuf_ecc.valid && !sbuf_ecc.corrected &&
-                           (sbuf_ecc.pair == pair_t'(p)) && (sbuf_ecc.kind == ErrSbufEcc);
-  end
-
   assign inj_done = sbuf_inj_done || ckpt_inj_done || (|pair_inj_done) || irq_inj_done;
 
   // pairs
@@ -381,7 +374,9 @@ module eb_top
       .lock_defer_o      (lock_defer),
       .inj_i             (inj),
       .inj_done_o        (sbuf_inj_done),
-      .ecc_o             (sbuf_ecc)
+      .ecc_o             (sbuf_ecc),
+      .ecc_uncorr_o      (sbuf_uncorr),
+      .ecc_fatal_o       (sbuf_fatal)
   );
 
   // quota

@@ -2,6 +2,7 @@
 rtl/eb_pkg.sv
 rtl/lib/eb_ram_pkg.sv
 rtl/lib/eb_find_first.sv
+rtl/lib/eb_popcount.sv
 rtl/lib/eb_secded_enc.sv
 rtl/lib/eb_secded_dec.sv
 rtl/lib/eb_ram_1rw.sv

@@ -219,7 +219,11 @@ module tb_sbuf;
   addr_t last_ecc_addr;
   int last_ecc_kind;
   bit last_ecc_corr;
+  bit last_ecc_multi;
+  int last_ecc_extra;
   int ecc_events;
+  int ecc_multi_events;
+  int last_drained_line;
   logic [NumPairs-1:0] refuse_prev;
   int active_changed;
   logic [NumPairs-1:0] active_prev;
@@ -645,6 +649,11 @@ module tb_sbuf;
       last_ecc_addr = ecc.addr;
       last_ecc_kind = int'(ecc.kind);
       last_ecc_corr = ecc.corrected;
+      last_ecc_multi = ecc.multi;
+      last_ecc_extra = int'(ecc.corr_extra);
+      n_corrected += int'(ecc.corr_extra);
+      if (ecc.multi) ecc_multi_events++;
+      if ((ecc.corr_extra != '0) && !ecc.multi) fail("further corrected errors without multi");
       if (ecc.corrected) begin
         n_corrected++;
         if (ecc.kind != ErrSbufEcc) fail("corrected error with a wrong kind");
@@ -937,6 +946,7 @@ module tb_sbuf;
       return;
     end
     ml[head].st = StDrained;
+    last_drained_line = int'(drain_line.line);
     if (drain_line.mask != ml[head].mask) begin
       fail($sformatf("drained mask of %0h is %h expected %h", laddr, drain_line.mask, ml[head].mask
            ));
@@ -1340,6 +1350,114 @@ module tb_sbuf;
     drain_enable = 1;
   endtask
 
+  // one armed injection, then the beats of one line in their own epoch, committed
+  task automatic inj_line(longint laddr, bit double_bit, int bitpos);
+    int waited;
+    n_inj = 0;
+    inj_double = double_bit;
+    inj_bitpos = bitpos;
+    inj_req = 1;
+    wait_cycles(3);
+    for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, laddr, k));
+    wait_accept(0, waited);
+    req_marker[0] = 1;
+    wait_cycles(1);
+    while (closing[0]) wait_cycles(1);
+    wait_cycles(4);
+    if (n_inj != 1) fail("injection not taken by the line's write");
+  endtask
+
+  // two copies of one line in two ways, read together by one fwd lookup
+  task automatic ecc_multi_directed();
+    longint la;
+    int tag;
+    int first_line;
+    addr_t report_addr;
+    int events_before;
+    int multi_before;
+    int corr_before;
+    int word_first;
+    int word_second;
+    bit uncorr;
+    gen_random   = 0;
+    drain_enable = 0;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int round = 0; round < 4; round++) begin
+      la = (longint'(round + 17) << SetW) | longint'(round + 100);
+      word_first = $urandom_range(0, 1);
+      word_second = 1 - word_first;
+      // the last round flips both words of one write
+      uncorr = round == 2;
+      if (round == 3) begin
+        inj_line(la, 1'b1, 71);
+      end else begin
+        // bit_pos reaches bit 127, so word 1 takes its low 56 bits
+        inj_line(la, 1'b0, word_first * 72 + $urandom_range(0, 54));
+        inj_line(la, uncorr, word_second * 72 + $urandom_range(0, 54));
+      end
+      if (committed_cnt[0] != ((round == 3) ? 1 : 2)) fail("copies of the line not committed");
+
+      events_before = ecc_events;
+      multi_before = ecc_multi_events;
+      corr_before = n_corrected;
+      tag = 0;
+      while (tag_busy[tag]) tag++;
+      @(negedge clk_i);
+      fwd_lk_valid = 1'b1;
+      fwd_lk.pair = '0;
+      fwd_lk.line = line_addr_t'(la);
+      fwd_lk.tag = trk_t'(tag);
+      fwd_busy = 1;
+      fwd_pair = 0;
+      fwd_laddr = la;
+      fwd_tag = tag;
+      tag_busy[tag] = 1;
+      expect_overlay(0, la, tag);
+      // an uncorrectable word reads as it was stored
+      if (uncorr) fwd_exp_bad = 1;
+      while (fwd_busy) wait_cycles(1);
+      wait_cycles(2);
+
+      if (ecc_events != events_before + 1) begin
+        fail($sformatf("%0d ecc reports for one read of two flipped words", ecc_events - events_before));
+      end else if (ecc_multi_events != multi_before + 1) begin
+        fail("report of two errors in one cycle without multi");
+      end else if (uncorr) begin
+        // the committed uncorrectable copy is fatal whatever its bank, the other adds one
+        if (last_ecc_corr || (last_ecc_kind != int'(ErrSbufEcc)) || (last_ecc_extra != 1) ||
+            (int'(last_ecc_addr[LineOffW-1:0]) != word_second * 8)) begin
+          fail($sformatf("fatal copy in word %0d reported as corrected %0d kind %0d extra %0d at %h",
+                         word_second, last_ecc_corr, last_ecc_kind, last_ecc_extra, last_ecc_addr));
+        end
+      end else if (!last_ecc_corr || (last_ecc_extra != 1) || (n_corrected != corr_before + 2)) begin
+        fail($sformatf("two corrected words reported as %0d extra", last_ecc_extra));
+      end else if ((round == 3) && (last_ecc_addr[LineOffW-1:0] != '0)) begin
+        fail("corrected words of one line not reported from the lowest word");
+      end
+      report_addr = last_ecc_addr;
+      if (round < 2) begin
+        // the lower way of the two copies names the word
+        int drained;
+        int word_lower;
+        drained = n_drained;
+        drain_enable = 1;
+        while (n_drained == drained) wait_cycles(1);
+        first_line = last_drained_line;
+        while (n_drained < drained + 2) wait_cycles(1);
+        word_lower = ((first_line % Ways) < (last_drained_line % Ways)) ? word_first : word_second;
+        if (int'(report_addr[LineOffW-1:0]) != word_lower * 8) begin
+          fail("equal errors of one cycle not reported from the lowest bank");
+        end
+      end
+      drain_enable = 1;
+      quiesce(5000);
+      drain_enable = 0;
+      n_inj = 0;
+    end
+    drain_enable = 1;
+  endtask
+
   // an armed injection waits for a bank write, whatever the drain reads meanwhile
   task automatic inj_read_directed();
     longint lx;
@@ -1507,6 +1625,7 @@ module tb_sbuf;
     lookahead_directed();
     ecc_directed();
     inj_read_directed();
+    ecc_multi_directed();
     discard_directed();
     commit_discard_directed();
 
@@ -1523,8 +1642,8 @@ module tb_sbuf;
         "beats %0d allocs %0d drained %0d freed %0d fwd %0d (%0d bytes) refusals rule %0d full %0d quota %0d",
         n_beats, n_allocs, n_drained, n_freed, n_fwd, n_fwd_bytes, n_refuse[1], n_refuse[2],
         n_refuse[3]);
-    $display("ecc corrected %0d open %0d fatal %0d, frees held by pins %0d", n_corrected,
-             n_uncorr_open, n_uncorr_fatal, n_pinned_frees);
+    $display("ecc corrected %0d open %0d fatal %0d, %0d reports of several errors, frees held by pins %0d",
+             n_corrected, n_uncorr_open, n_uncorr_fatal, ecc_multi_events, n_pinned_frees);
     if (n_drained == 0 || n_fwd == 0 || n_freed == 0) fail("traffic did not reach every port");
     for (int p = 0; p < NumPairs; p++) begin
       if (undrained[p] != '0) fail($sformatf("pair %0d still holds committed lines", p));
