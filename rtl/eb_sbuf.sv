@@ -131,6 +131,7 @@ module eb_sbuf
       .res_valid_o   (res_valid_o),
       .res_line_o    (res_line_o),
       .lines_i       (lines),
+      .alloc_i       (alloc_req),
       .commit_i      (commit_i),
       .commit_epoch_i(commit_epoch_i),
       .commit_defer_o(lock_defer_o)
@@ -220,6 +221,7 @@ module eb_sbuf
   // fwd overlay
   logic [NumWays-1:0] fwd_req;
   set_t fwd_set;
+  tag_t fwd_tag;
   logic [NumWays-1:0] fwd_gnt;
   bank_rd_t [NumWays-1:0] bank_rd;
   pair_t [NumWays-1:0] fwd_owner;
@@ -240,6 +242,7 @@ module eb_sbuf
       .queue_i            (queue),
       .bank_req_o         (fwd_req),
       .bank_set_o         (fwd_set),
+      .bank_tag_o         (fwd_tag),
       .bank_gnt_i         (fwd_gnt),
       .bank_rd_i          (bank_rd),
       .way_owner_o        (fwd_owner),
@@ -266,6 +269,7 @@ module eb_sbuf
   logic [NumWays-1:0] drain_req;
   logic [NumWays-1:0] drain_gnt;
   set_t drain_set;
+  tag_t drain_tag;
   logic drain_issue;
   logic out_pop;
   logic out_push;
@@ -281,6 +285,7 @@ module eb_sbuf
   end
   assign drain_pop = drain_pick_valid_i && drain_pick_ready_o;
   assign drain_set = pick_q[0].cand.line[LineIdxW-1:WayW];
+  assign drain_tag = pick_q[0].cand.addr[LineAddrW-1:SetW];
   assign drain_issue = |drain_gnt;
   assign out_pop = drain_line_valid_o && drain_line_ready_i;
   assign out_push = drain_rd_q;
@@ -370,9 +375,11 @@ module eb_sbuf
         .discard_i   (discard_i),
         .drain_req_i (drain_req[b]),
         .drain_set_i (drain_set),
+        .drain_tag_i (drain_tag),
         .drain_gnt_o (drain_gnt[b]),
         .fwd_req_i   (fwd_req[b]),
         .fwd_set_i   (fwd_set),
+        .fwd_tag_i   (fwd_tag),
         .fwd_gnt_o   (fwd_gnt[b]),
         .write_o     (bank_write[b]),
         .inj_flip_i  (inj_flip[b]),
@@ -402,6 +409,8 @@ module eb_sbuf
   assign inj_unused = ^{inj_i.pair, inj_i.core};
   // verilator lint_on UNUSEDSIGNAL
 
+  logic inj_placed;
+
   always_comb begin
     logic placed;
     inj_pattern = '0;
@@ -415,17 +424,34 @@ module eb_sbuf
         placed = 1'b1;
       end
     end
-    inj_done_o = placed;
+    inj_placed = placed;
   end
 
+  // done leaves from a register, so the arm is seen for one more cycle and taken_q blocks it
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) inj_taken_q <= 1'b0;
-    else if (inj_done_o) inj_taken_q <= 1'b1;
-    else if (!inj_i.arm) inj_taken_q <= 1'b0;
+    if (!rst_ni) begin
+      inj_taken_q <= 1'b0;
+      inj_done_o  <= 1'b0;
+    end else begin
+      inj_done_o <= inj_placed;
+      if (inj_placed) inj_taken_q <= 1'b1;
+      else if (!inj_i.arm && !inj_done_o) inj_taken_q <= 1'b0;
+    end
   end
 
   // ecc reports: fatal, then uncorrected, then corrected, lowest bank first
   localparam int unsigned ErrSumW = $clog2(NumWays * WordsPerLine + 1);
+
+  // byte address of each bank's word, the mask word counting as the word after the line
+  addr_t [NumWays-1:0] word_addr;
+  for (genvar b = 0; b < NumWays; b++) begin : g_word_addr
+    line_addr_t line;
+    line_addr_t line_next;
+    assign line = {bank_rd[b].tag, bank_rd[b].set};
+    assign line_next = line + 1'b1;
+    assign word_addr[b] = (bank_rd[b].ecc.word == WordIdxW'(WordsPerLine - 1)) ?
+        {line_next, LineOffW'(0)} : {line, LineOffW'({bank_rd[b].ecc.word, 3'b000})};
+  end
 
   err_evt_t ecc_d;
   logic [NumPairs-1:0] ecc_uncorr_d;
@@ -481,8 +507,7 @@ module eb_sbuf
         ecc_d.corrected = rank == 2'd1;
         ecc_d.kind = (rank == 2'd2) ? ErrMmData : ErrSbufEcc;
         ecc_d.pair = owner;
-        ecc_d.addr = {lines[line_index(bank_rd[b].set, way_t'(b))].tag, bank_rd[b].set,
-                      LineOffW'(0)} + AddrW'({bank_rd[b].ecc.word, 3'b000});
+        ecc_d.addr = word_addr[b];
         ecc_d.syndrome = bank_rd[b].ecc.syndrome;
       end
     end

@@ -20,8 +20,9 @@ module eb_sbuf_atom
     output logic       [NumPairs-1:0] res_valid_o,
     output line_addr_t [NumPairs-1:0] res_line_o,
 
-    // line state and commits
-    input line_t  [NumLines-1:0] lines_i,
+    // line state, new lines and commits
+    input line_t      [NumLines-1:0] lines_i,
+    input alloc_req_t                alloc_i,
     input logic   [NumPairs-1:0] commit_i,
     input epoch_t [NumPairs-1:0] commit_epoch_i,
 
@@ -34,6 +35,20 @@ module eb_sbuf_atom
   logic       [NumPairs-1:0] res_q;
   line_addr_t [NumPairs-1:0] res_line_q;
   pair_t                     ptr_q;
+
+  // a new line reaches lines_i two cycles after its allocation event
+  alloc_req_t alloc_q;
+  alloc_req_t alloc_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= '0;
+      alloc_late_q <= '0;
+    end else begin
+      alloc_q <= alloc_i;
+      alloc_late_q <= alloc_q;
+    end
+  end
 
   // uncommitted lines of a pair with a given address
   function automatic logic holds_open(line_t [NumLines-1:0] lines, line_addr_t line, pair_t owner,
@@ -102,13 +117,53 @@ module eb_sbuf_atom
 
   assign lock_held_o = held_q;
 
+  // open copies of each reserved line, read a cycle ahead from the next reserved line
+  typedef struct packed {
+    logic   open;
+    pair_t  owner;
+    epoch_t epoch;
+  } copy_t;
+
+  line_addr_t [NumPairs-1:0] res_line_d;
+  copy_t [NumPairs-1:0][NumWays-1:0] copy_d;
+  copy_t [NumPairs-1:0][NumWays-1:0] copy_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      set_t set;
+      tag_t tag;
+      res_line_d[p] = res_set_i[p] ? res_line_i[p] : res_line_q[p];
+      set = res_line_d[p][SetW-1:0];
+      tag = res_line_d[p][LineAddrW-1:SetW];
+      for (int w = 0; w < NumWays; w++) begin
+        line_idx_t idx;
+        idx = line_index(set, way_t'(w));
+        copy_d[p][w] = '{
+            open: (lines_i[idx].state == LnOpen) && (lines_i[idx].tag == tag),
+            owner: lines_i[idx].owner,
+            epoch: lines_i[idx].epoch
+        };
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic alloc_hit(alloc_req_t alloc, line_addr_t line, pair_t owner,
+                                     epoch_t epoch);
+    return alloc.valid && ({alloc.tag, alloc.set} == line) && (alloc.pair == owner) &&
+           (alloc.epoch == epoch);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // reservations: cleared by the owner, by another pair's lock on the line and by another pair's
   // commit of an epoch that holds the line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_q      <= '0;
       res_line_q <= '0;
+      copy_q     <= '0;
     end else begin
+      copy_q <= copy_d;
       for (int p = 0; p < NumPairs; p++) begin
         logic clear;
         clear = res_clear_i[p];
@@ -118,15 +173,20 @@ module eb_sbuf_atom
           end
         end
         for (int q = 0; q < NumPairs; q++) begin
-          if ((q != p) && commit_i[q] && holds_open(
-                  lines_i, res_line_q[p], pair_t'(q), 1'b1, commit_epoch_i[q]
-              )) begin
-            clear = 1'b1;
+          logic holds;
+          holds = alloc_hit(alloc_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
+                  alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
+          for (int w = 0; w < NumWays; w++) begin
+            if (copy_q[p][w].open && (copy_q[p][w].owner == pair_t'(q)) &&
+                (copy_q[p][w].epoch == commit_epoch_i[q])) begin
+              holds = 1'b1;
+            end
           end
+          if ((q != p) && commit_i[q] && holds) clear = 1'b1;
         end
+        res_line_q[p] <= res_line_d[p];
         if (res_set_i[p]) begin
-          res_q[p]      <= 1'b1;
-          res_line_q[p] <= res_line_i[p];
+          res_q[p] <= 1'b1;
         end else if (clear) begin
           res_q[p] <= 1'b0;
         end
@@ -137,15 +197,49 @@ module eb_sbuf_atom
   assign res_valid_o = res_q;
   assign res_line_o  = res_line_q;
 
-  // a lock defers every other pair that holds an uncommitted copy of the line
+  // a lock defers every other pair that holds an uncommitted copy of the line; the flag is
+  // registered, so the cycle after a grant defers every other pair, and a pair that allocated in
+  // the last two cycles is deferred while another pair holds a lock
+  logic [NumPairs-1:0] defer_d;
+  logic [NumPairs-1:0] defer_q;
+  logic grant_q;
+  pair_t grant_pair_q;
+
   always_comb begin
-    commit_defer_o = '0;
+    defer_d = '0;
     for (int q = 0; q < NumPairs; q++) begin
       for (int p = 0; p < NumPairs; p++) begin
         if ((p != q) && held_q[p] && holds_open(lines_i, line_q[p], pair_t'(q), 1'b0, '0)) begin
-          commit_defer_o[q] = 1'b1;
+          defer_d[q] = 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_q <= '0;
+      grant_q <= 1'b0;
+      grant_pair_q <= '0;
+    end else begin
+      defer_q <= defer_d;
+      grant_q <= grant_valid;
+      grant_pair_q <= grant;
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NumPairs; q++) begin
+      logic other_lock;
+      logic new_line;
+      other_lock = 1'b0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if ((p != q) && held_q[p]) other_lock = 1'b1;
+      end
+      new_line = (alloc_q.valid && (alloc_q.pair == pair_t'(q))) ||
+                 (alloc_late_q.valid && (alloc_late_q.pair == pair_t'(q)));
+      commit_defer_o[q] = defer_q[q] || (grant_q && (grant_pair_q != pair_t'(q))) ||
+                          (other_lock && new_line);
     end
   end
 

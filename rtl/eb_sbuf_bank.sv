@@ -17,9 +17,11 @@ module eb_sbuf_bank
     // line reads
     input  logic drain_req_i,
     input  set_t drain_set_i,
+    input  tag_t drain_tag_i,
     output logic drain_gnt_o,
     input  logic fwd_req_i,
     input  set_t fwd_set_i,
+    input  tag_t fwd_tag_i,
     output logic fwd_gnt_o,
 
     // error injection on the write of this cycle
@@ -35,6 +37,7 @@ module eb_sbuf_bank
     logic      rmw;
     pair_t     pair;
     set_t      set;
+    tag_t      tag;
   } op_t;
 
   typedef struct packed {
@@ -73,6 +76,7 @@ module eb_sbuf_bank
 
   // entries and discards of the granted and the merging pair
   set_t flush_set;
+  tag_t flush_tag;
   logic flush_rmw;
   line_img_t flush_img;
   line_img_t merge_ent;
@@ -80,12 +84,14 @@ module eb_sbuf_bank
   logic op_discard;
   always_comb begin
     flush_set = '0;
+    flush_tag = '0;
     flush_rmw = 1'b0;
     flush_img = '0;
     merge_ent = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == flush_pair) begin
         flush_set = flush_ent_i[p].set;
+        flush_tag = flush_ent_i[p].tag;
         flush_rmw = flush_ent_i[p].rmw;
         flush_img = flush_ent_i[p].img;
       end
@@ -150,24 +156,35 @@ module eb_sbuf_bank
       ram_req = !wb_discard;
       ram_we = 1'b1;
       ram_addr = wb_q.set;
-      flush_pop_o[wb_q.pair] = !wb_discard;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (wb_q.pair == pair_t'(p)) flush_pop_o[p] = !wb_discard;
+      end
     end else if (drain_gnt_o) begin
       ram_req = 1'b1;
       ram_addr = drain_set_i;
-      op_d = '{valid: 1'b1, src: SrcDrain, rmw: 1'b0, pair: '0, set: drain_set_i};
+      op_d = '{valid: 1'b1, src: SrcDrain, rmw: 1'b0, pair: '0, set: drain_set_i, tag: drain_tag_i};
     end else if (fwd_gnt_o) begin
       ram_req = 1'b1;
       ram_addr = fwd_set_i;
-      op_d = '{valid: 1'b1, src: SrcFwd, rmw: 1'b0, pair: '0, set: fwd_set_i};
+      op_d = '{valid: 1'b1, src: SrcFwd, rmw: 1'b0, pair: '0, set: fwd_set_i, tag: fwd_tag_i};
     end else if (flush_gnt) begin
       ram_req  = 1'b1;
       ram_addr = flush_set;
       if (flush_rmw) begin
-        op_d = '{valid: 1'b1, src: SrcFlush, rmw: 1'b1, pair: flush_pair, set: flush_set};
+        op_d = '{
+            valid: 1'b1,
+            src: SrcFlush,
+            rmw: 1'b1,
+            pair: flush_pair,
+            set: flush_set,
+            tag: flush_tag
+        };
       end else begin
         ram_we = 1'b1;
         ram_img = flush_img;
-        flush_pop_o[flush_pair] = 1'b1;
+        for (int p = 0; p < NumPairs; p++) begin
+          if (flush_pair == pair_t'(p)) flush_pop_o[p] = 1'b1;
+        end
       end
     end
   end
@@ -246,6 +263,7 @@ module eb_sbuf_bank
     rd_o.src = op_q.src;
     rd_o.pair = op_q.pair;
     rd_o.set = op_q.set;
+    rd_o.tag = op_q.tag;
     rd_o.img = rd_img;
     for (int i = WordsPerLine - 1; i >= 0; i--) begin
       if (word_single[i] && !rd_o.ecc.uncorr) begin
@@ -298,6 +316,6 @@ module eb_sbuf_bank
   `EB_ASSERT(OneGrant, $onehot0({drain_gnt_o, fwd_gnt_o, flush_gnt}))
   `EB_ASSERT(NoGrantOnWriteBack, wb_q.valid |-> !(drain_gnt_o || fwd_gnt_o || flush_gnt))
   `EB_ASSERT(ClassPtrOneHot, $onehot(class_ptr_q))
-  `EB_ASSERT(NoFlushOnDiscard, flush_gnt |-> !discard_i[flush_pair])
+  `EB_ASSERT(NoFlushOnDiscard, flush_gnt |-> !pair_bit(discard_i, flush_pair))
 
 endmodule

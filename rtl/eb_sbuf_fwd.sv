@@ -22,6 +22,7 @@ module eb_sbuf_fwd
     // way bank reads
     output logic      [NumWays-1:0] bank_req_o,
     output set_t                    bank_set_o,
+    output tag_t                    bank_tag_o,
     input  logic      [NumWays-1:0] bank_gnt_i,
     input  bank_rd_t  [NumWays-1:0] bank_rd_i,
     output pair_t     [NumWays-1:0] way_owner_o,
@@ -49,6 +50,7 @@ module eb_sbuf_fwd
   typedef struct packed {
     logic                          valid;
     set_t                          set;
+    tag_t                          tag;
     trk_t                          trk;
     way_mask_t                     rd;
     logic                          gather_hit;
@@ -108,6 +110,7 @@ module eb_sbuf_fwd
     f2_d = '0;
     f2_d.valid = 1'b1;
     f2_d.set = f1_q.set;
+    f2_d.tag = f1_q.tag;
     f2_d.trk = f1_q.trk;
     f1_stall = 1'b0;
     for (int i = 0; i < FlushDepth; i++) begin
@@ -155,6 +158,7 @@ module eb_sbuf_fwd
   // bank reads of the contributing ways
   assign bank_req_o = f2_q.valid ? pend_q : '0;
   assign bank_set_o = f2_q.set;
+  assign bank_tag_o = f2_q.tag;
   assign way_owner_o = f2_q.owner;
   assign way_settled_o = f2_q.settled;
 

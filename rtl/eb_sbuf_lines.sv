@@ -30,6 +30,10 @@ module eb_sbuf_lines
   line_t [NumLines-1:0] lines_d;
   line_t [NumLines-1:0] lines_q;
 
+  // a new line is written one cycle after its lookup, off the lookup's critical path
+  alloc_req_t alloc_q;
+  logic alloc_dropped;
+
   function automatic logic pair_sel(logic [NumPairs-1:0] vec, pair_t pair);
     logic hit;
     hit = 1'b0;
@@ -60,6 +64,9 @@ module eb_sbuf_lines
   function automatic logic is_committed(line_state_e state);
     return state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
   endfunction
+
+  // a discard of the pair in the write cycle drops the new line with the rest of its lines
+  assign alloc_dropped = pair_sel(discard_i, alloc_q.pair);
 
   always_comb begin
     lines_d = lines_q;
@@ -95,20 +102,20 @@ module eb_sbuf_lines
         nxt = cur;
 
         // new line and same-tag links
-        if (alloc_i.valid && (alloc_i.set == set_t'(s))) begin
-          if (alloc_i.way == way_t'(w)) begin
+        if (alloc_q.valid && !alloc_dropped && (alloc_q.set == set_t'(s))) begin
+          if (alloc_q.way == way_t'(w)) begin
             nxt.state = LnOpen;
-            nxt.owner = alloc_i.pair;
-            nxt.epoch = alloc_i.epoch;
-            nxt.tag   = alloc_i.tag;
-            nxt.same  = alloc_i.same;
+            nxt.owner = alloc_q.pair;
+            nxt.epoch = alloc_q.epoch;
+            nxt.tag   = alloc_q.tag;
+            nxt.same  = alloc_q.same;
             nxt.older = '0;
-            nxt.first = alloc_i.beat;
-            nxt.last  = alloc_i.beat;
+            nxt.first = alloc_q.beat;
+            nxt.last  = alloc_q.beat;
             nxt.batch = '0;
             nxt.front = 1'b0;
-          end else if (alloc_i.same[w]) begin
-            nxt.same[alloc_i.way] = 1'b1;
+          end else if (alloc_q.same[w]) begin
+            nxt.same[alloc_q.way] = 1'b1;
           end
         end
 
@@ -129,8 +136,8 @@ module eb_sbuf_lines
         // written span
         for (int p = 0; p < NumPairs; p++) begin
           if (span_i[p].valid && (span_i[p].line == idx)) begin
-            if (span_i[p].first < cur.first) nxt.first = span_i[p].first;
-            if (span_i[p].last > cur.last) nxt.last = span_i[p].last;
+            if (span_i[p].first < nxt.first) nxt.first = span_i[p].first;
+            if (span_i[p].last > nxt.last) nxt.last = span_i[p].last;
           end
         end
 
@@ -172,8 +179,10 @@ module eb_sbuf_lines
       for (int l = 0; l < NumLines; l++) begin
         lines_q[l] <= '0;
       end
+      alloc_q <= '0;
     end else begin
       lines_q <= lines_d;
+      alloc_q <= alloc_i;
     end
   end
 
@@ -183,14 +192,16 @@ module eb_sbuf_lines
   way_mask_t alloc_same_now;
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
-      alloc_same_now[w] = (lines_q[line_index(alloc_i.set, way_t'(w))].state != LnFree) &&
-          (lines_q[line_index(alloc_i.set, way_t'(w))].tag == alloc_i.tag);
+      alloc_same_now[w] = (lines_q[line_index(alloc_q.set, way_t'(w))].state != LnFree) &&
+          (lines_q[line_index(alloc_q.set, way_t'(w))].tag == alloc_q.tag);
     end
   end
 
-  `EB_ASSERT(AllocIntoFree, alloc_i.valid |-> lines_q[line_index(alloc_i.set, alloc_i.way
+  `EB_ASSERT(AllocIntoFree, alloc_q.valid |-> lines_q[line_index(alloc_q.set, alloc_q.way
                             )].state == LnFree)
-  `EB_ASSERT(AllocSameCurrent, alloc_i.valid |-> alloc_i.same == alloc_same_now)
+  `EB_ASSERT(AllocSameCurrent, alloc_q.valid |-> alloc_q.same == alloc_same_now)
+  `EB_ASSERT(AllocNotCommitted, alloc_q.valid |-> !(pair_sel(commit_i, alloc_q.pair) &&
+                                (epoch_sel(commit_epoch_i, alloc_q.pair) == alloc_q.epoch)))
   `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)
   `EB_ASSERT(DrainFreeOfDraining,
              drain_free_valid_i |-> lines_q[drain_free_line_i].state == LnDrain)

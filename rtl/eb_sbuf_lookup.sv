@@ -71,6 +71,7 @@ module eb_sbuf_lookup
     set_t      set;
     tag_t      tag;
     epoch_t    epoch;
+    logic      present;
     decision_e dec;
     refuse_e   reason;
     way_t      way;
@@ -127,6 +128,10 @@ module eb_sbuf_lookup
   set_t free_set;
   logic [NumPairs-1:0] presented_match;
   line_addr_t [NumPairs-1:0] wr_line;
+
+  // the allocation of the previous cycle reaches lines_i one cycle late
+  logic alloc_late_q;
+  set_t alloc_late_set_q;
 
   assign any_epoch_event = (|commit_i) || (|discard_i);
   assign active_change = active_i != active_q;
@@ -208,7 +213,7 @@ module eb_sbuf_lookup
       any_epoch_event,
       free_pend_i,
       free_set
-    );
+    ) || (alloc_late_q && (alloc_late_set_q == l1_q.set));
     l2_d.pair = l1_q.pair;
     l2_d.set = l1_q.set;
     l2_d.tag = l1_q.tag;
@@ -228,6 +233,18 @@ module eb_sbuf_lookup
       l2_d.blocking[w] = (state == LnCommitted) && (owner != l1_q.pair);
       for (int p = 0; p < NumPairs; p++) begin
         if ((state == LnOpen) && (owner == pair_t'(p))) l2_d.open_pairs[p] = 1'b1;
+      end
+    end
+  end
+
+  // the beat that waits for the lookup keeps its address until the lookup ends, so the address
+  // is compared one stage early; its epoch can move on at a close and is compared at the end
+  logic l2_present;
+  always_comb begin
+    l2_present = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == l2_q.pair) begin
+        l2_present = wr_valid_i[p] && (wr_line[p] == {l2_q.tag, l2_q.set});
       end
     end
   end
@@ -280,6 +297,7 @@ module eb_sbuf_lookup
     l3_d.set = l2_q.set;
     l3_d.tag = l2_q.tag;
     l3_d.epoch = l2_q.epoch;
+    l3_d.present = l2_present;
     l3_d.same = l2_q.same;
     l3_d.blocking = l2_q.blocking;
     l3_d.reason = RefuseNone;
@@ -302,9 +320,9 @@ module eb_sbuf_lookup
   end
 
   // apply, unless the set changed under the request or the beat moved on
-  line_addr_t l3_wr_line;
   beat_idx_t l3_wr_beat;
   epoch_t l3_wr_epoch;
+  logic l3_wr_valid;
   logic l3_may_alloc;
   logic l3_may_alloc_q;
   logic l3_live;
@@ -313,14 +331,14 @@ module eb_sbuf_lookup
   line_addr_t l3_next;
 
   always_comb begin
-    l3_wr_line  = '0;
     l3_wr_beat  = '0;
     l3_wr_epoch = '0;
+    l3_wr_valid = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == l3_q.pair) begin
-        l3_wr_line  = wr_line[p];
         l3_wr_beat  = wr_i[p].addr[LineOffW-1:BeatOffW];
         l3_wr_epoch = wr_i[p].epoch;
+        l3_wr_valid = wr_valid_i[p];
       end
     end
   end
@@ -329,8 +347,8 @@ module eb_sbuf_lookup
   assign l3_next = {l3_q.tag, l3_q.set} + 1'b1;
 
   assign l3_live = l3_q.valid && !l3_q.ahead && !l3_q.dirty && !any_epoch_event &&
-                   !(free_pend_i && (free_set == l3_q.set)) && wr_valid_i[l3_q.pair] &&
-                   (l3_wr_line == {l3_q.tag, l3_q.set}) && (l3_wr_epoch == l3_q.epoch);
+                   !(free_pend_i && (free_set == l3_q.set)) && l3_wr_valid && l3_q.present &&
+                   (l3_wr_epoch == l3_q.epoch);
   // quota is checked again where alloc_o is raised, because the stage-two check cannot see an
   // allocation made by the request one stage ahead
   assign l3_apply = l3_live && (l3_q.dec != DecRefuse) &&
@@ -541,16 +559,17 @@ module eb_sbuf_lookup
   always_comb begin
     refused_d  = refused_q;
     inflight_d = inflight_q;
-    if (demand_valid) inflight_d[demand_pair] = 1'b1;
-    if (l3_q.valid && !l3_q.ahead) inflight_d[l3_q.pair] = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
+      if (demand_valid && (demand_pair == pair_t'(p))) inflight_d[p] = 1'b1;
+      if (l3_q.valid && !l3_q.ahead && (l3_q.pair == pair_t'(p))) inflight_d[p] = 1'b0;
       if (!presented_match[p] || any_epoch_event || (may_alloc_i[p] != may_alloc_q[p]) ||
           active_change || (free_pend_i && (free_set == ref_set_q[p]))) begin
         refused_d[p] = 1'b0;
       end
-    end
-    if (l3_live && (l3_q.dec == DecRefuse) && (l3_may_alloc == l3_may_alloc_q) && !active_change) begin
-      refused_d[l3_q.pair] = 1'b1;
+      if (l3_live && (l3_q.dec == DecRefuse) && (l3_may_alloc == l3_may_alloc_q) &&
+          !active_change && (l3_q.pair == pair_t'(p))) begin
+        refused_d[p] = 1'b1;
+      end
     end
   end
 
@@ -582,7 +601,11 @@ module eb_sbuf_lookup
       ahead_ptr_q <= '0;
       take_ptr_q <= '0;
       way_ptr_q <= '0;
+      alloc_late_q <= 1'b0;
+      alloc_late_set_q <= '0;
     end else begin
+      alloc_late_q <= alloc_req_o.valid;
+      alloc_late_set_q <= alloc_req_o.set;
       if (demand_valid) begin
         l1_q <= '{
             valid: 1'b1,
@@ -630,11 +653,13 @@ module eb_sbuf_lookup
     end
   end
 
-  `EB_ASSERT(OneLookupPerPair, demand_valid |-> !inflight_q[demand_pair])
+  `EB_ASSERT(OneLookupPerPair, demand_valid |-> !pair_bit(inflight_q, demand_pair))
   `EB_ASSERT(AllocWayFree, alloc_req_o.valid |-> lines_i[line_index(
                            alloc_req_o.set, alloc_req_o.way)].state == LnFree)
+  `EB_ASSERT(AllocAfterAlloc, alloc_req_o.valid && alloc_late_q |-> alloc_req_o.set != alloc_late_set_q)
   `EB_ASSERT(RefuseHasReason, |refuse_o |-> |refused_q)
-  `EB_ASSERT(TakeWithoutDemand, take_valid |-> !inflight_q[take_pair] && !demand_req[take_pair])
+  `EB_ASSERT(TakeWithoutDemand,
+             take_valid |-> !pair_bit(inflight_q, take_pair) && !pair_bit(demand_req, take_pair))
   `EB_ASSERT(OneSwapPerPair, !(l3_apply && take_valid && (l3_q.pair == take_pair)))
   `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_valid && take_alloc))
   `EB_ASSERT(HeldWayFree, take_valid && take_alloc |-> lines_i[line_index(

@@ -242,6 +242,7 @@ module eb_sbuf_order
 
   // candidate queues and batch counts
   always_comb begin
+    line_cnt_t [NumEpochs-1:0] batch_sum;
     cq_d = cq_q;
     cq_cnt_d = cq_cnt_q;
     batch_cnt_d = batch_cnt_q;
@@ -268,13 +269,17 @@ module eb_sbuf_order
         nbatch_d[p] = nbatch_q[p] - 1'b1;
       end
 
-      // open a batch at commit, or join the youngest when all are in use
+      // open a batch at commit, or join the youngest when all are in use; the sums for every
+      // epoch are formed first, so the late commit epoch only selects
+      for (int e = 0; e < NumEpochs; e++) begin
+        batch_sum[e] = batch_cnt_d[p][commit_batch_o[p]] + open_cnt_q[p][e];
+      end
       if (commit_i[p] && (commit_lines[p] != '0)) begin
         if (nbatch_q[p] < BatchNumW'(NumBatches)) begin
           tail_d[p]   = tail_q[p] + 1'b1;
           nbatch_d[p] = nbatch_d[p] + 1'b1;
         end
-        batch_cnt_d[p][commit_batch_o[p]] = batch_cnt_d[p][commit_batch_o[p]] + commit_lines[p];
+        batch_cnt_d[p][commit_batch_o[p]] = batch_sum[commit_epoch_i[p]];
       end
     end
   end
@@ -365,15 +370,20 @@ module eb_sbuf_order
 
   // committed lines not yet freed
   line_cnt_t [NumPairs-1:0] undrained_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      undrained_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPairs; p++) begin
-        undrained_q[p] <= undrained_q[p] + (commit_i[p] ? commit_lines[p] : '0) -
-                          LineCntW'(free_o.valid && (free_o.pair == pair_t'(p)));
-      end
+  line_cnt_t [NumPairs-1:0] undrained_d;
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      line_cnt_t base;
+      line_cnt_t [NumEpochs-1:0] sum;
+      base = undrained_q[p] - LineCntW'(free_o.valid && (free_o.pair == pair_t'(p)));
+      for (int e = 0; e < NumEpochs; e++) sum[e] = base + open_cnt_q[p][e];
+      undrained_d[p] = commit_i[p] ? sum[commit_epoch_i[p]] : base;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) undrained_q <= '0;
+    else undrained_q <= undrained_d;
   end
   assign undrained_o = undrained_q;
 

@@ -109,6 +109,7 @@ package eb_sbuf_pkg;
     bank_src_e src;
     pair_t     pair;
     set_t      set;
+    tag_t      tag;
     line_img_t img;
     ecc_info_t ecc;
   } bank_rd_t;

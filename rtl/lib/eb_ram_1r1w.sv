@@ -53,7 +53,6 @@ module eb_ram_1r1w
     logic [MacroAddrW-1:0] macro_raddr;
     logic [RowW-1:0] wrow;
     logic [RowW-1:0] rrow;
-    logic [RowW-1:0] rrow_q;
     logic [PadW-1:0] wdata_pad;
     // verilator lint_off UNUSEDSIGNAL
     // pad columns, pad rows and words beyond Depth are never read back
@@ -74,14 +73,18 @@ module eb_ram_1r1w
       assign rrow = '0;
     end
 
-    // read row select
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        rrow_q <= rrow;
+    // read row select, none for a single row
+    if (NumRows > 1) begin : g_row_mux
+      logic [RowW-1:0] rrow_q;
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rrow_q <= rrow;
+        end
       end
+      assign rdata_o = rdata_row[rrow_q][Width-1:0];
+    end else begin : g_row_one
+      assign rdata_o = rdata_row[0][Width-1:0];
     end
-
-    assign rdata_o = rdata_row[rrow_q][Width-1:0];
 
     for (genvar r = NumRows; r < 2 ** RowW; r++) begin : g_pad_rows
       assign rdata_row[r] = '0;

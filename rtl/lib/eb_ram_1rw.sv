@@ -47,7 +47,6 @@ module eb_ram_1rw
     logic [FullAddrW-1:0] addr_full;
     logic [MacroAddrW-1:0] macro_addr;
     logic [RowW-1:0] row;
-    logic [RowW-1:0] row_q;
     logic [PadW-1:0] wdata_pad;
     // verilator lint_off UNUSEDSIGNAL
     // pad columns, pad rows and words beyond Depth are never read back
@@ -64,14 +63,18 @@ module eb_ram_1rw
       assign row = '0;
     end
 
-    // read row select
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        row_q <= row;
+    // read row select, none for a single row
+    if (NumRows > 1) begin : g_row_mux
+      logic [RowW-1:0] row_q;
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          row_q <= row;
+        end
       end
+      assign rdata_o = rdata_row[row_q][Width-1:0];
+    end else begin : g_row_one
+      assign rdata_o = rdata_row[0][Width-1:0];
     end
-
-    assign rdata_o = rdata_row[row_q][Width-1:0];
 
     for (genvar r = NumRows; r < 2 ** RowW; r++) begin : g_pad_rows
       assign rdata_row[r] = '0;

@@ -20,6 +20,7 @@ module tb_sbuf_atom;
   logic [NumPairs-1:0] res_valid;
   line_addr_t [NumPairs-1:0] res_held_line;
   line_t [NumLines-1:0] lines;
+  alloc_req_t alloc;
   logic [NumPairs-1:0] commit;
   epoch_t [NumPairs-1:0] commit_epoch;
   logic [NumPairs-1:0] defer;
@@ -37,6 +38,7 @@ module tb_sbuf_atom;
       .res_valid_o   (res_valid),
       .res_line_o    (res_held_line),
       .lines_i       (lines),
+      .alloc_i       (alloc),
       .commit_i      (commit),
       .commit_epoch_i(commit_epoch),
       .commit_defer_o(defer)
@@ -73,10 +75,22 @@ module tb_sbuf_atom;
   int model_ptr;
   int waited[NumPairs];
 
-  function automatic bit open_copy(line_addr_t a, int owner, bit any_epoch, epoch_t epoch);
+  // the state of the cycle before, which the registered deferral and reservation views hold
+  line_t [NumLines-1:0] prev_lines;
+  bit prev_held[NumPairs];
+  line_addr_t prev_line[NumPairs];
+  int prev_grant;
+  alloc_req_t alloc_hist[2];
+
+  // a new line reaches lines_i two cycles after its allocation event
+  alloc_req_t pend_alloc[2];
+  int extra_defers;
+
+  function automatic bit open_copy(line_t [NumLines-1:0] view, line_addr_t a, int owner,
+                                   bit any_epoch, epoch_t epoch);
     for (int w = 0; w < NumWays; w++) begin
       line_t ln;
-      ln = lines[{a[SetW-1:0], way_t'(w)}];
+      ln = view[{a[SetW-1:0], way_t'(w)}];
       if (ln.state == LnOpen && int'(ln.owner) == owner && ln.tag == a[LineAddrW-1:SetW] &&
           (any_epoch || ln.epoch == epoch))
         return 1'b1;
@@ -93,6 +107,11 @@ module tb_sbuf_atom;
         waited[p] = 0;
       end
       model_ptr = 0;
+      prev_lines = lines;
+      prev_grant = -1;
+      alloc_hist[0] = '0;
+      alloc_hist[1] = '0;
+      for (int p = 0; p < NumPairs; p++) prev_held[p] = 1'b0;
     end else begin
       bit want[NumPairs];
       int grant;
@@ -100,15 +119,31 @@ module tb_sbuf_atom;
 
       for (int p = 0; p < NumPairs; p++) begin
         bit want_defer;
+        bit must_defer;
+        bit other_lock;
         if (lock_held[p] !== model_held[p]) fail($sformatf("pair %0d lock %0d, expected %0d", p, lock_held[p], model_held[p]));
         if (res_valid[p] !== model_res[p]) fail($sformatf("pair %0d reservation %0d, expected %0d", p, res_valid[p], model_res[p]));
         else if (res_valid[p] && res_held_line[p] != model_res_line[p]) fail("reservation line differs");
-        want_defer = 1'b0;
+        // the rule on the current state must always defer
+        must_defer = 1'b0;
         for (int q = 0; q < NumPairs; q++) begin
-          if (q != p && model_held[q] && open_copy(model_line[q], p, 1'b1, '0)) want_defer = 1'b1;
+          if (q != p && model_held[q] && open_copy(lines, model_line[q], p, 1'b1, '0)) must_defer = 1'b1;
         end
+        // the registered flag: the rule a cycle late, a fresh grant, a fresh line beside a lock
+        want_defer = 1'b0;
+        other_lock = 1'b0;
+        for (int q = 0; q < NumPairs; q++) begin
+          if (q != p && prev_held[q] && open_copy(prev_lines, prev_line[q], p, 1'b1, '0)) want_defer = 1'b1;
+          if (q != p && model_held[q]) other_lock = 1'b1;
+        end
+        if (prev_grant >= 0 && prev_grant != p) want_defer = 1'b1;
+        for (int k = 0; k < 2; k++) begin
+          if (other_lock && alloc_hist[k].valid && int'(alloc_hist[k].pair) == p) want_defer = 1'b1;
+        end
+        if (must_defer && !defer[p]) fail($sformatf("pair %0d not deferred by another pair's lock", p));
         if (defer[p] !== want_defer) fail($sformatf("pair %0d deferral %0d, expected %0d", p, defer[p], want_defer));
         if (defer[p]) defers++;
+        if (defer[p] && !must_defer) extra_defers++;
         for (int q = p + 1; q < NumPairs; q++) begin
           if (model_held[p] && model_held[q] && model_line[p] == model_line[q]) fail("two pairs hold the lock of one line");
         end
@@ -140,13 +175,29 @@ module tb_sbuf_atom;
           if (model_res[p] && !res_set[p]) res_clears_by_lock++;
           clear[p] = 1'b1;
         end
+        // open copies as of the cycle before, and lines allocated in the two cycles before
         for (int q = 0; q < NumPairs; q++) begin
-          if (q != p && commit[q] && open_copy(model_res_line[p], q, 1'b0, commit_epoch[q])) begin
+          bit holds;
+          holds = open_copy(prev_lines, model_res_line[p], q, 1'b0, commit_epoch[q]);
+          for (int k = 0; k < 2; k++) begin
+            if (alloc_hist[k].valid && {alloc_hist[k].tag, alloc_hist[k].set} == model_res_line[p] &&
+                int'(alloc_hist[k].pair) == q && alloc_hist[k].epoch == commit_epoch[q])
+              holds = 1'b1;
+          end
+          if (q != p && commit[q] && holds) begin
             if (model_res[p] && !res_set[p]) res_clears_by_commit++;
             clear[p] = 1'b1;
           end
         end
       end
+      for (int p = 0; p < NumPairs; p++) begin
+        prev_held[p] = model_held[p];
+        prev_line[p] = model_line[p];
+      end
+      prev_lines = lines;
+      prev_grant = grant;
+      alloc_hist[1] = alloc_hist[0];
+      alloc_hist[0] = alloc;
       for (int p = 0; p < NumPairs; p++) begin
         if (res_set[p]) begin
           model_res[p] = 1'b1;
@@ -180,7 +231,21 @@ module tb_sbuf_atom;
       commit[p] = ($urandom_range(0, 5) == 0);
       commit_epoch[p] = epoch_t'($urandom_range(0, 1));
     end
-    // reshape the ways of the sets in use
+    // allocations land two cycles after their event
+    if (pend_alloc[1].valid) begin
+      line_t ln;
+      ln = '0;
+      ln.state = LnOpen;
+      ln.owner = pend_alloc[1].pair;
+      ln.epoch = pend_alloc[1].epoch;
+      ln.tag = pend_alloc[1].tag;
+      lines[{pend_alloc[1].set, pend_alloc[1].way}] = ln;
+    end
+    pend_alloc[1] = pend_alloc[0];
+    pend_alloc[0] = '0;
+
+    // reshape the ways of the sets in use; a way opens only through an allocation
+    alloc = '0;
     for (int s = 1; s <= 3; s++) begin
       for (int w = 0; w < NumWays; w++) begin
         if ($urandom_range(0, 7) == 0) begin
@@ -190,10 +255,16 @@ module tb_sbuf_atom;
           ln.owner = pair_t'($urandom_range(0, NumPairs - 1));
           ln.epoch = epoch_t'($urandom_range(0, 1));
           ln.tag = tag_t'($urandom_range(1, 2));
-          lines[{set_t'(s), way_t'(w)}] = ln;
+          if (ln.state != LnOpen) begin
+            lines[{set_t'(s), way_t'(w)}] = ln;
+          end else if (!alloc.valid) begin
+            alloc = '{valid: 1'b1, pair: ln.owner, set: set_t'(s), way: way_t'(w), tag: ln.tag,
+                      epoch: ln.epoch, same: '0, beat: '0};
+          end
         end
       end
     end
+    pend_alloc[0] = alloc;
   endtask
 
   initial begin
@@ -207,6 +278,9 @@ module tb_sbuf_atom;
     addrs[2] = make_addr(2, 1);
     addrs[3] = make_addr(3, 2);
     lines = '0;
+    alloc = '0;
+    pend_alloc[0] = '0;
+    pend_alloc[1] = '0;
     lock_req = '0;
     lock_line = '0;
     lock_release = '0;
@@ -228,8 +302,8 @@ module tb_sbuf_atom;
     if (grants == 0 || defers == 0 || res_clears_by_commit == 0 || res_clears_by_lock == 0)
       fail($sformatf("too little happened: %0d grants, %0d deferred cycles, %0d and %0d reservation clears",
                      grants, defers, res_clears_by_commit, res_clears_by_lock));
-    $display("tb_sbuf_atom: %0d grants, %0d deferred cycles, %0d reservations cleared by commits, %0d by locks",
-             grants, defers, res_clears_by_commit, res_clears_by_lock);
+    $display("tb_sbuf_atom: %0d grants, %0d deferred cycles (%0d beyond the rule), %0d reservations cleared by commits, %0d by locks",
+             grants, defers, extra_defers, res_clears_by_commit, res_clears_by_lock);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
