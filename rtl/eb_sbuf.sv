@@ -68,7 +68,7 @@ module eb_sbuf
     output logic       [NumPairs-1:0] lock_defer_o,
 
     // ecc
-    input  inj_cfg_t inj_i,
+    input  inj_cfg_t                inj_i,
     output logic                    inj_done_o,
     output err_evt_t                ecc_o,
     output logic     [NumPairs-1:0] ecc_uncorr_o,
@@ -462,6 +462,9 @@ module eb_sbuf
     logic [ErrSumW-1:0] corr_sum;
     logic [ErrSumW-1:0] err_sum;
     logic [ErrSumW-1:0] extra;
+    logic [ErrCntW-1:0] extra_all;
+    logic [ErrCntW-1:0] extra_less;
+    logic any_uncorr;
     ecc_d = '0;
     ecc_uncorr_d = '0;
     ecc_fatal_d = '0;
@@ -512,10 +515,16 @@ module eb_sbuf
       end
     end
 
-    // further corrected words, saturating
-    extra = corr_sum - ErrSumW'(best == 2'd1);
+    // further corrected words, saturating; both counts are formed before the severity is known
+    any_uncorr = 1'b0;
+    for (int b = 0; b < NumWays; b++) begin
+      if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) any_uncorr = 1'b1;
+    end
+    extra = corr_sum - 1'b1;
+    extra_all = (corr_sum > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(corr_sum);
+    extra_less = (extra > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(extra);
     ecc_d.multi = err_sum > ErrSumW'(1);
-    ecc_d.corr_extra = (extra > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(extra);
+    ecc_d.corr_extra = (any_uncorr || (corr_sum == '0)) ? extra_all : extra_less;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

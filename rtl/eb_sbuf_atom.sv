@@ -23,8 +23,8 @@ module eb_sbuf_atom
     // line state, new lines and commits
     input line_t      [NumLines-1:0] lines_i,
     input alloc_req_t                alloc_i,
-    input logic   [NumPairs-1:0] commit_i,
-    input epoch_t [NumPairs-1:0] commit_epoch_i,
+    input logic       [NumPairs-1:0] commit_i,
+    input epoch_t     [NumPairs-1:0] commit_epoch_i,
 
     // commits held back by another pair's lock
     output logic [NumPairs-1:0] commit_defer_o
@@ -37,8 +37,8 @@ module eb_sbuf_atom
   pair_t                     ptr_q;
 
   // a new line reaches lines_i two cycles after its allocation event
-  alloc_req_t alloc_q;
-  alloc_req_t alloc_late_q;
+  alloc_req_t                alloc_q;
+  alloc_req_t                alloc_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,7 +175,7 @@ module eb_sbuf_atom
         for (int q = 0; q < NumPairs; q++) begin
           logic holds;
           holds = alloc_hit(alloc_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
-                  alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
+              alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
           for (int w = 0; w < NumWays; w++) begin
             if (copy_q[p][w].open && (copy_q[p][w].owner == pair_t'(q)) &&
                 (copy_q[p][w].epoch == commit_epoch_i[q])) begin

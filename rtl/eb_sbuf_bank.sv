@@ -153,8 +153,8 @@ module eb_sbuf_bank
     ram_addr = '0;
     ram_img = wb_q.img;
     if (wb_q.valid) begin
-      ram_req = !wb_discard;
-      ram_we = 1'b1;
+      ram_req  = !wb_discard;
+      ram_we   = 1'b1;
       ram_addr = wb_q.set;
       for (int p = 0; p < NumPairs; p++) begin
         if (wb_q.pair == pair_t'(p)) flush_pop_o[p] = !wb_discard;
@@ -162,7 +162,14 @@ module eb_sbuf_bank
     end else if (drain_gnt_o) begin
       ram_req = 1'b1;
       ram_addr = drain_set_i;
-      op_d = '{valid: 1'b1, src: SrcDrain, rmw: 1'b0, pair: '0, set: drain_set_i, tag: drain_tag_i};
+      op_d = '{
+          valid: 1'b1,
+          src: SrcDrain,
+          rmw: 1'b0,
+          pair: '0,
+          set: drain_set_i,
+          tag: drain_tag_i
+      };
     end else if (fwd_gnt_o) begin
       ram_req = 1'b1;
       ram_addr = fwd_set_i;
@@ -180,7 +187,7 @@ module eb_sbuf_bank
             tag: flush_tag
         };
       end else begin
-        ram_we = 1'b1;
+        ram_we  = 1'b1;
         ram_img = flush_img;
         for (int p = 0; p < NumPairs; p++) begin
           if (flush_pair == pair_t'(p)) flush_pop_o[p] = 1'b1;

@@ -200,8 +200,8 @@ module eb_sbuf_lines
   `EB_ASSERT(AllocIntoFree, alloc_q.valid |-> lines_q[line_index(alloc_q.set, alloc_q.way
                             )].state == LnFree)
   `EB_ASSERT(AllocSameCurrent, alloc_q.valid |-> alloc_q.same == alloc_same_now)
-  `EB_ASSERT(AllocNotCommitted, alloc_q.valid |-> !(pair_sel(commit_i, alloc_q.pair) &&
-                                (epoch_sel(commit_epoch_i, alloc_q.pair) == alloc_q.epoch)))
+  `EB_ASSERT(AllocNotCommitted, alloc_q.valid |-> !(pair_sel(commit_i, alloc_q.pair) && (epoch_sel(
+                                commit_epoch_i, alloc_q.pair) == alloc_q.epoch)))
   `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)
   `EB_ASSERT(DrainFreeOfDraining,
              drain_free_valid_i |-> lines_q[drain_free_line_i].state == LnDrain)

@@ -346,9 +346,15 @@ module eb_sbuf_lookup
   assign l3_may_alloc_q = pair_bit(may_alloc_q, l3_q.pair);
   assign l3_next = {l3_q.tag, l3_q.set} + 1'b1;
 
-  assign l3_live = l3_q.valid && !l3_q.ahead && !l3_q.dirty && !any_epoch_event &&
-                   !(free_pend_i && (free_set == l3_q.set)) && l3_wr_valid && l3_q.present &&
-                   (l3_wr_epoch == l3_q.epoch);
+  // commits, discards and quota arrive late, so they gate the result last
+  logic l3_live_early;
+  logic l3_alloc_early;
+
+  assign l3_live_early = l3_q.valid && !l3_q.ahead && !l3_q.dirty &&
+                         !(free_pend_i && (free_set == l3_q.set)) && l3_wr_valid &&
+                         l3_q.present && (l3_wr_epoch == l3_q.epoch);
+  assign l3_alloc_early = l3_live_early && (l3_q.dec == DecAlloc);
+  assign l3_live = l3_live_early && !any_epoch_event;
   // quota is checked again where alloc_o is raised, because the stage-two check cannot see an
   // allocation made by the request one stage ahead
   assign l3_apply = l3_live && (l3_q.dec != DecRefuse) &&
@@ -363,16 +369,27 @@ module eb_sbuf_lookup
   gather_t take_swap;
   alloc_req_t take_req;
 
+  // a demand allocation that quota then stops still holds the takes back for a cycle; a commit,
+  // a discard or a change of the active pairs stops every take, so it gates the choice last
+  logic front_early;
+
+  assign front_early = l3_live_early && (l3_q.dec == DecRefuse) && (l3_q.reason != RefuseQuota);
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
     assign take_ok[p] = hold_match[p] && need_i[p] && !inflight_q[p] && !refused_q[p] &&
-                        !discard_i[p] && !global_change &&
                         !(free_pend_i && (free_set == hold_q[p].set)) &&
-                        !(l3_alloc && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
-                        !(front_o.valid && (front_o.set == hold_q[p].set));
+                        !(l3_alloc_early && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
+                        !(front_early && (l3_q.set == hold_q[p].set));
   end
 
-  assign take_valid = |take_ok;
+  logic [NumPairs-1:0] take_sel;
+
+  assign take_valid = (|take_ok) && !global_change;
   assign take_pair  = rr_pair(take_ok, take_ptr_q);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_take_sel
+    assign take_sel[p] = take_valid && (take_pair == pair_t'(p));
+  end
 
   always_comb begin
     take_alloc = 1'b0;
@@ -423,10 +440,17 @@ module eb_sbuf_lookup
           same: l3_q.same,
           beat: l3_wr_beat
       };
-      alloc_o = '{valid: 1'b1, pair: l3_q.pair, epoch: l3_q.epoch};
     end else if (take_valid && take_alloc) begin
       alloc_req_o = take_req;
-      alloc_o = '{valid: 1'b1, pair: take_pair, epoch: take_req.epoch};
+    end
+    // the event for quota is formed from the one-hot take, off the request's own mux
+    alloc_o.valid = l3_alloc;
+    alloc_o.pair  = l3_q.pair;
+    alloc_o.epoch = l3_q.epoch;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!l3_alloc && take_sel[p] && hold_q[p].alloc) begin
+        alloc_o = '{valid: 1'b1, pair: pair_t'(p), epoch: hold_q[p].epoch};
+      end
     end
     for (int p = 0; p < NumPairs; p++) begin
       if (l3_apply && (l3_q.pair == pair_t'(p))) begin
@@ -437,7 +461,7 @@ module eb_sbuf_lookup
         swap_o[p].epoch = l3_q.epoch;
         swap_o[p].rmw   = l3_q.dec == DecHit;
       end
-      if (take_valid && (take_pair == pair_t'(p))) swap_o[p] = take_swap;
+      if (take_sel[p]) swap_o[p] = take_swap;
     end
   end
 
@@ -656,10 +680,11 @@ module eb_sbuf_lookup
   `EB_ASSERT(OneLookupPerPair, demand_valid |-> !pair_bit(inflight_q, demand_pair))
   `EB_ASSERT(AllocWayFree, alloc_req_o.valid |-> lines_i[line_index(
                            alloc_req_o.set, alloc_req_o.way)].state == LnFree)
-  `EB_ASSERT(AllocAfterAlloc, alloc_req_o.valid && alloc_late_q |-> alloc_req_o.set != alloc_late_set_q)
+  `EB_ASSERT(AllocAfterAlloc,
+             alloc_req_o.valid && alloc_late_q |-> alloc_req_o.set != alloc_late_set_q)
   `EB_ASSERT(RefuseHasReason, |refuse_o |-> |refused_q)
-  `EB_ASSERT(TakeWithoutDemand,
-             take_valid |-> !pair_bit(inflight_q, take_pair) && !pair_bit(demand_req, take_pair))
+  `EB_ASSERT(TakeWithoutDemand, take_valid |-> !pair_bit(inflight_q, take_pair) && !pair_bit(
+                                demand_req, take_pair))
   `EB_ASSERT(OneSwapPerPair, !(l3_apply && take_valid && (l3_q.pair == take_pair)))
   `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_valid && take_alloc))
   `EB_ASSERT(HeldWayFree, take_valid && take_alloc |-> lines_i[line_index(

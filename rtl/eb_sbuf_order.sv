@@ -44,21 +44,30 @@ module eb_sbuf_order
   line_cnt_t [NumPairs-1:0][NumEpochs-1:0] open_cnt_d;
   line_cnt_t [NumPairs-1:0] commit_lines;
 
+  // counted a cycle late, like the line itself; its epoch cannot commit in that cycle, because
+  // the line's first beat still sits in the gather register
+  alloc_evt_t alloc_q;
+
   always_comb begin
     open_cnt_d = open_cnt_q;
     for (int p = 0; p < NumPairs; p++) begin
       commit_lines[p] = open_cnt_q[p][commit_epoch_i[p]];
       if (commit_i[p]) open_cnt_d[p][commit_epoch_i[p]] = '0;
-      if (alloc_i.valid && (alloc_i.pair == pair_t'(p))) begin
-        open_cnt_d[p][alloc_i.epoch] = open_cnt_d[p][alloc_i.epoch] + 1'b1;
+      if (alloc_q.valid && (alloc_q.pair == pair_t'(p))) begin
+        open_cnt_d[p][alloc_q.epoch] = open_cnt_d[p][alloc_q.epoch] + 1'b1;
       end
       if (discard_i[p]) open_cnt_d[p] = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) open_cnt_q <= '0;
-    else open_cnt_q <= open_cnt_d;
+    if (!rst_ni) begin
+      open_cnt_q <= '0;
+      alloc_q <= '0;
+    end else begin
+      open_cnt_q <= open_cnt_d;
+      alloc_q <= alloc_i;
+    end
   end
 
   // commit batches, oldest first
@@ -83,6 +92,7 @@ module eb_sbuf_order
     logic      valid;
     pair_t     pair;
     line_idx_t line;
+    batch_t    batch;
   } pick_t;
 
   localparam int unsigned InflightW = CandCntW + 1;
@@ -193,6 +203,7 @@ module eb_sbuf_order
   // second stage picks the way from the live state
   logic pick_valid;
   line_idx_t pick_line;
+  batch_t pick_batch;
   batch_t s2_head;
   logic s2_batches;
   always_comb begin
@@ -209,6 +220,7 @@ module eb_sbuf_order
   always_comb begin
     pick_valid = 1'b0;
     pick_line  = '0;
+    pick_batch = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       line_idx_t idx;
       idx = line_index(s2_q.set, way_t'(w));
@@ -218,6 +230,7 @@ module eb_sbuf_order
                 lines_i[idx].front : ((lines_i[idx].batch == s2_head) && s2_batches))) begin
         pick_valid = 1'b1;
         pick_line  = idx;
+        pick_batch = lines_i[idx].batch;
       end
     end
   end
@@ -226,7 +239,7 @@ module eb_sbuf_order
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s3_q <= '0;
-    else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line};
+    else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line, batch: pick_batch};
   end
 
   // third stage reads the picked line, which no longer changes
@@ -238,7 +251,7 @@ module eb_sbuf_order
           first: lines_i[s3_q.line].first,
           last: lines_i[s3_q.line].last
       };
-  assign s3_batch = lines_i[s3_q.line].batch;
+  assign s3_batch = s3_q.batch;
 
   // candidate queues and batch counts
   always_comb begin
