@@ -88,6 +88,7 @@ module eb_sbuf
   set_t free_pend_set;
   logic drain_free_pinned;
   set_ways_t pin;
+  set_ways_t pin_q;
   set_ways_t release_ways;
   set_ways_t front;
   logic free_valid;
@@ -108,7 +109,7 @@ module eb_sbuf
       .drain_free_valid_i (drain_free_valid_i),
       .drain_free_line_i  (drain_free_i),
       .drain_free_pinned_i(drain_free_pinned),
-      .pin_i              (pin),
+      .pin_i              (pin_q),
       .release_i          (release_ways),
       .front_i            (front),
       .free_valid_i       (free_valid),
@@ -116,6 +117,12 @@ module eb_sbuf
       .span_i             (span),
       .lines_o            (lines)
   );
+
+  // a pin reaches the line state a cycle late, and the free picker spares its set in both cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pin_q <= '0;
+    else pin_q <= pin;
+  end
 
   // line locks and reservations
   eb_sbuf_atom u_atom (
@@ -210,6 +217,8 @@ module eb_sbuf
       .drain_pop_pair_i(drain_pick_i),
       .pin_valid_i     (pin.valid),
       .pin_set_i       (pin.set),
+      .pin_late_valid_i(pin_q.valid),
+      .pin_late_set_i  (pin_q.set),
       .free_valid_o    (free_valid),
       .free_line_o     (free_line),
       .free_o          (free_o),

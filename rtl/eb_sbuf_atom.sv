@@ -50,26 +50,6 @@ module eb_sbuf_atom
     end
   end
 
-  // uncommitted lines of a pair with a given address
-  function automatic logic holds_open(line_t [NumLines-1:0] lines, line_addr_t line, pair_t owner,
-                                      logic match_epoch, epoch_t epoch);
-    logic found;
-    set_t set;
-    tag_t tag;
-    found = 1'b0;
-    set   = line[SetW-1:0];
-    tag   = line[LineAddrW-1:SetW];
-    for (int w = 0; w < NumWays; w++) begin
-      line_idx_t idx;
-      idx = line_index(set, way_t'(w));
-      if ((lines[idx].state == LnOpen) && (lines[idx].owner == owner) && (lines[idx].tag == tag) &&
-          (!match_epoch || (lines[idx].epoch == epoch))) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   // one new lock a cycle, round robin among the pairs whose line is free
   logic [NumPairs-1:0] want;
   logic grant_valid;
@@ -205,12 +185,44 @@ module eb_sbuf_atom
   logic grant_q;
   pair_t grant_pair_q;
 
+  // the set of each lock is kept decoded, so its ways are read by an and-or of the lines
+  logic [NumPairs-1:0][NumSets-1:0] lock_hot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_hot_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (granted[p]) begin
+          for (int set = 0; set < NumSets; set++) begin
+            lock_hot_q[p][set] <= lock_line_i[p][SetW-1:0] == set_t'(set);
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     defer_d = '0;
-    for (int q = 0; q < NumPairs; q++) begin
-      for (int p = 0; p < NumPairs; p++) begin
-        if ((p != q) && held_q[p] && holds_open(lines_i, line_q[p], pair_t'(q), 1'b0, '0)) begin
-          defer_d[q] = 1'b1;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        logic [$bits(line_state_e)-1:0] state;
+        pair_t owner;
+        tag_t tag;
+        state = '0;
+        owner = '0;
+        tag   = '0;
+        for (int set = 0; set < NumSets; set++) begin
+          state = state |
+              ({$bits(line_state_e) {lock_hot_q[p][set]}} & lines_i[set*NumWays+w].state);
+          owner = owner | ({PairW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].owner);
+          tag = tag | ({TagW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].tag);
+        end
+        for (int q = 0; q < NumPairs; q++) begin
+          if ((p != q) && held_q[p] && (state == LnOpen) && (owner == pair_t'(q)) &&
+              (tag == line_q[p][LineAddrW-1:SetW])) begin
+            defer_d[q] = 1'b1;
+          end
         end
       end
     end

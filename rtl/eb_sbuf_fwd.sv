@@ -60,6 +60,9 @@ module eb_sbuf_fwd
   } f2_t;
 
   f1_t f1_q;
+  f1_t skid_q;
+  f1_t lk_in;
+  logic f1_free;
   f2_t f2_q;
   f2_t f2_d;
   way_mask_t pend_q;
@@ -78,7 +81,16 @@ module eb_sbuf_fwd
   logic f2_done;
 
   assign f2_done = f2_q.valid && (pend_q == '0) && (wait_q == '0);
-  assign fwd_lk_ready_o = rst_ni && (!f1_q.valid || f1_adv);
+  // a lookup that finds the first stage busy waits in a skid register, so ready comes from a flop
+  assign fwd_lk_ready_o = rst_ni && !skid_q.valid;
+  assign f1_free = !f1_q.valid || f1_adv;
+  assign lk_in = '{
+          valid: fwd_lk_valid_i,
+          pair: fwd_lk_i.pair,
+          set: fwd_lk_i.line[SetW-1:0],
+          tag: fwd_lk_i.line[LineAddrW-1:SetW],
+          trk: fwd_lk_i.tag
+      };
 
   // the reader's own gather register and flush queue
   always_comb begin
@@ -187,6 +199,7 @@ module eb_sbuf_fwd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_q <= '0;
+      skid_q <= '0;
       f2_q <= '0;
       pend_q <= '0;
       wait_q <= '0;
@@ -194,14 +207,11 @@ module eb_sbuf_fwd
       fwd_ov_valid_o <= 1'b0;
       fwd_ov_o <= '0;
     end else begin
-      if (fwd_lk_ready_o) begin
-        f1_q <= '{
-            valid: fwd_lk_valid_i,
-            pair: fwd_lk_i.pair,
-            set: fwd_lk_i.line[SetW-1:0],
-            tag: fwd_lk_i.line[LineAddrW-1:SetW],
-            trk: fwd_lk_i.tag
-        };
+      if (f1_free) begin
+        f1_q   <= skid_q.valid ? skid_q : lk_in;
+        skid_q <= '0;
+      end else if (!skid_q.valid) begin
+        skid_q <= lk_in;
       end
       fwd_ov_valid_o <= f2_done;
       if (f2_done) fwd_ov_o <= overlay;

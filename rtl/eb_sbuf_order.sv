@@ -27,6 +27,8 @@ module eb_sbuf_order
     // frees
     input  logic                     pin_valid_i,
     input  set_t                     pin_set_i,
+    input  logic                     pin_late_valid_i,
+    input  set_t                     pin_late_set_i,
     output logic                     free_valid_o,
     output line_idx_t                free_line_o,
     output free_evt_t                free_o,
@@ -355,7 +357,7 @@ module eb_sbuf_order
     end
   end
 
-  // a lookup pinning this set in the same cycle keeps its lines
+  // a lookup pinning this set in this or the last cycle keeps its lines
   // the quota event leaves one cycle after the line state, to keep the pin check off the port
   free_evt_t free_d;
   always_comb begin
@@ -365,7 +367,8 @@ module eb_sbuf_order
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (fs2_valid_q && (lines_i[line_index(
               fs2_set_q, way_t'(w)
-          )].state == LnFreeing) && !(pin_valid_i && (pin_set_i == fs2_set_q))) begin
+          )].state == LnFreeing) && !(pin_valid_i && (pin_set_i == fs2_set_q)) &&
+              !(pin_late_valid_i && (pin_late_set_i == fs2_set_q))) begin
         free_valid_o = 1'b1;
         free_line_o  = line_index(fs2_set_q, way_t'(w));
         free_d.pair  = lines_i[line_index(fs2_set_q, way_t'(w))].owner;
