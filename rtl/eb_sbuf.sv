@@ -94,6 +94,7 @@ module eb_sbuf
   logic free_valid;
   line_idx_t free_line;
   span_upd_t [NumPairs-1:0] span;
+  span_upd_t [NumPairs-1:0] span_q;
 
   // line state
   eb_sbuf_lines u_lines (
@@ -114,9 +115,16 @@ module eb_sbuf
       .front_i            (front),
       .free_valid_i       (free_valid),
       .free_line_i        (free_line),
-      .span_i             (span),
+      .span_i             (span_q),
       .lines_o            (lines)
   );
+
+  // a written span reaches the line a cycle after its flush leaves the gather register, long
+  // before the line can commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) span_q <= '0;
+    else span_q <= span;
+  end
 
   // a pin reaches the line state a cycle late, and the free picker spares its set in both cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -81,6 +81,8 @@ module eb_sbuf_order
   batch_t [NumPairs-1:0] tail_d;
   logic [NumPairs-1:0][BatchNumW-1:0] nbatch_q;
   logic [NumPairs-1:0][BatchNumW-1:0] nbatch_d;
+  // a batch is open, kept as a flag for the candidate search
+  logic [NumPairs-1:0] any_batch_q;
 
   // candidate search, one new candidate per cycle over all pairs
   typedef struct packed {
@@ -136,7 +138,7 @@ module eb_sbuf_order
                   pair_t'(p)
               )) begin
             if (lines_i[s*NumWays+w].front) front_vec[p][s] = 1'b1;
-            if ((lines_i[s*NumWays+w].batch == head_q[p]) && (nbatch_q[p] != '0)) begin
+            if ((lines_i[s*NumWays+w].batch == head_q[p]) && any_batch_q[p]) begin
               batch_vec[p][s] = 1'b1;
             end
           end
@@ -214,7 +216,7 @@ module eb_sbuf_order
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == s2_q.pair) begin
         s2_head    = head_q[p];
-        s2_batches = nbatch_q[p] != '0;
+        s2_batches = any_batch_q[p];
       end
     end
   end
@@ -307,6 +309,7 @@ module eb_sbuf_order
       head_q <= '0;
       tail_q <= '0;
       nbatch_q <= '0;
+      any_batch_q <= '0;
     end else begin
       cq_q <= cq_d;
       cq_cnt_q <= cq_cnt_d;
@@ -314,6 +317,7 @@ module eb_sbuf_order
       head_q <= head_d;
       tail_q <= tail_d;
       nbatch_q <= nbatch_d;
+      for (int p = 0; p < NumPairs; p++) any_batch_q[p] <= nbatch_d[p] != '0;
     end
   end
 
@@ -407,6 +411,7 @@ module eb_sbuf_order
     `EB_ASSERT(CandQueueBound, cq_cnt_q[p] <= CandCntW'(CandDepth))
     `EB_ASSERT(PopOnlyAvail, (drain_pop_i && (drain_pop_pair_i == pair_t'(p))) |-> drain_avail_o[p])
     `EB_ASSERT(BatchBound, nbatch_q[p] <= BatchNumW'(NumBatches))
+    `EB_ASSERT(BatchFlag, any_batch_q[p] == (nbatch_q[p] != '0))
   end
 
 endmodule
