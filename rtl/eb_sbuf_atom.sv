@@ -108,62 +108,21 @@ module eb_sbuf_atom
   copy_t [NumPairs-1:0][NumWays-1:0] copy_d;
   copy_t [NumPairs-1:0][NumWays-1:0] copy_q;
 
-  // the held line is read through its decoded set and a new line straight from the port, and the
-  // late set strobe only chooses between the two
-  logic [NumPairs-1:0][NumSets-1:0] res_hot_q;
-
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
-      set_t set_new;
-      tag_t tag_new;
-      tag_t tag_held;
+      set_t set;
+      tag_t tag;
       res_line_d[p] = res_set_i[p] ? res_line_i[p] : res_line_q[p];
-      set_new = res_line_i[p][SetW-1:0];
-      tag_new = res_line_i[p][LineAddrW-1:SetW];
-      tag_held = res_line_q[p][LineAddrW-1:SetW];
+      set = res_line_d[p][SetW-1:0];
+      tag = res_line_d[p][LineAddrW-1:SetW];
       for (int w = 0; w < NumWays; w++) begin
         line_idx_t idx;
-        logic [$bits(line_state_e)-1:0] state;
-        pair_t owner;
-        tag_t tag;
-        epoch_t epoch;
-        idx   = line_index(set_new, way_t'(w));
-        state = '0;
-        owner = '0;
-        tag   = '0;
-        epoch = '0;
-        for (int set = 0; set < NumSets; set++) begin
-          state = state |
-              ({$bits(line_state_e) {res_hot_q[p][set]}} & lines_i[set*NumWays+w].state);
-          owner = owner | ({PairW{res_hot_q[p][set]}} & lines_i[set*NumWays+w].owner);
-          tag = tag | ({TagW{res_hot_q[p][set]}} & lines_i[set*NumWays+w].tag);
-          epoch = epoch | ({EpochW{res_hot_q[p][set]}} & lines_i[set*NumWays+w].epoch);
-        end
-        if (res_set_i[p]) begin
-          copy_d[p][w] = '{
-              open: (lines_i[idx].state == LnOpen) && (lines_i[idx].tag == tag_new),
-              owner: lines_i[idx].owner,
-              epoch: lines_i[idx].epoch
-          };
-        end else begin
-          copy_d[p][w] = '{
-              open: (state == LnOpen) && (tag == tag_held),
-              owner: owner,
-              epoch: epoch
-          };
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_hot_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPairs; p++) begin
-        for (int set = 0; set < NumSets; set++) begin
-          res_hot_q[p][set] <= res_line_d[p][SetW-1:0] == set_t'(set);
-        end
+        idx = line_index(set, way_t'(w));
+        copy_d[p][w] = '{
+            open: (lines_i[idx].state == LnOpen) && (lines_i[idx].tag == tag),
+            owner: lines_i[idx].owner,
+            epoch: lines_i[idx].epoch
+        };
       end
     end
   end
