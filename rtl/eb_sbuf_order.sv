@@ -27,6 +27,8 @@ module eb_sbuf_order
     // frees
     input  logic                     pin_valid_i,
     input  set_t                     pin_set_i,
+    input  logic                     pin_late_valid_i,
+    input  set_t                     pin_late_set_i,
     output logic                     free_valid_o,
     output line_idx_t                free_line_o,
     output free_evt_t                free_o,
@@ -44,21 +46,30 @@ module eb_sbuf_order
   line_cnt_t [NumPairs-1:0][NumEpochs-1:0] open_cnt_d;
   line_cnt_t [NumPairs-1:0] commit_lines;
 
+  // counted a cycle late, like the line itself; its epoch cannot commit in that cycle, because
+  // the line's first beat still sits in the gather register
+  alloc_evt_t alloc_q;
+
   always_comb begin
     open_cnt_d = open_cnt_q;
     for (int p = 0; p < NumPairs; p++) begin
       commit_lines[p] = open_cnt_q[p][commit_epoch_i[p]];
       if (commit_i[p]) open_cnt_d[p][commit_epoch_i[p]] = '0;
-      if (alloc_i.valid && (alloc_i.pair == pair_t'(p))) begin
-        open_cnt_d[p][alloc_i.epoch] = open_cnt_d[p][alloc_i.epoch] + 1'b1;
+      if (alloc_q.valid && (alloc_q.pair == pair_t'(p))) begin
+        open_cnt_d[p][alloc_q.epoch] = open_cnt_d[p][alloc_q.epoch] + 1'b1;
       end
       if (discard_i[p]) open_cnt_d[p] = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) open_cnt_q <= '0;
-    else open_cnt_q <= open_cnt_d;
+    if (!rst_ni) begin
+      open_cnt_q <= '0;
+      alloc_q <= '0;
+    end else begin
+      open_cnt_q <= open_cnt_d;
+      alloc_q <= alloc_i;
+    end
   end
 
   // commit batches, oldest first
@@ -70,6 +81,8 @@ module eb_sbuf_order
   batch_t [NumPairs-1:0] tail_d;
   logic [NumPairs-1:0][BatchNumW-1:0] nbatch_q;
   logic [NumPairs-1:0][BatchNumW-1:0] nbatch_d;
+  // a batch is open, kept as a flag for the candidate search
+  logic [NumPairs-1:0] any_batch_q;
 
   // candidate search, one new candidate per cycle over all pairs
   typedef struct packed {
@@ -83,6 +96,7 @@ module eb_sbuf_order
     logic      valid;
     pair_t     pair;
     line_idx_t line;
+    batch_t    batch;
   } pick_t;
 
   localparam int unsigned InflightW = CandCntW + 1;
@@ -124,7 +138,7 @@ module eb_sbuf_order
                   pair_t'(p)
               )) begin
             if (lines_i[s*NumWays+w].front) front_vec[p][s] = 1'b1;
-            if ((lines_i[s*NumWays+w].batch == head_q[p]) && (nbatch_q[p] != '0)) begin
+            if ((lines_i[s*NumWays+w].batch == head_q[p]) && any_batch_q[p]) begin
               batch_vec[p][s] = 1'b1;
             end
           end
@@ -193,6 +207,7 @@ module eb_sbuf_order
   // second stage picks the way from the live state
   logic pick_valid;
   line_idx_t pick_line;
+  batch_t pick_batch;
   batch_t s2_head;
   logic s2_batches;
   always_comb begin
@@ -201,7 +216,7 @@ module eb_sbuf_order
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == s2_q.pair) begin
         s2_head    = head_q[p];
-        s2_batches = nbatch_q[p] != '0;
+        s2_batches = any_batch_q[p];
       end
     end
   end
@@ -209,6 +224,7 @@ module eb_sbuf_order
   always_comb begin
     pick_valid = 1'b0;
     pick_line  = '0;
+    pick_batch = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       line_idx_t idx;
       idx = line_index(s2_q.set, way_t'(w));
@@ -218,6 +234,7 @@ module eb_sbuf_order
                 lines_i[idx].front : ((lines_i[idx].batch == s2_head) && s2_batches))) begin
         pick_valid = 1'b1;
         pick_line  = idx;
+        pick_batch = lines_i[idx].batch;
       end
     end
   end
@@ -226,7 +243,7 @@ module eb_sbuf_order
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s3_q <= '0;
-    else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line};
+    else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line, batch: pick_batch};
   end
 
   // third stage reads the picked line, which no longer changes
@@ -238,10 +255,11 @@ module eb_sbuf_order
           first: lines_i[s3_q.line].first,
           last: lines_i[s3_q.line].last
       };
-  assign s3_batch = lines_i[s3_q.line].batch;
+  assign s3_batch = s3_q.batch;
 
   // candidate queues and batch counts
   always_comb begin
+    line_cnt_t [NumEpochs-1:0] batch_sum;
     cq_d = cq_q;
     cq_cnt_d = cq_cnt_q;
     batch_cnt_d = batch_cnt_q;
@@ -268,13 +286,17 @@ module eb_sbuf_order
         nbatch_d[p] = nbatch_q[p] - 1'b1;
       end
 
-      // open a batch at commit, or join the youngest when all are in use
+      // open a batch at commit, or join the youngest when all are in use; the sums for every
+      // epoch are formed first, so the late commit epoch only selects
+      for (int e = 0; e < NumEpochs; e++) begin
+        batch_sum[e] = batch_cnt_d[p][commit_batch_o[p]] + open_cnt_q[p][e];
+      end
       if (commit_i[p] && (commit_lines[p] != '0)) begin
         if (nbatch_q[p] < BatchNumW'(NumBatches)) begin
           tail_d[p]   = tail_q[p] + 1'b1;
           nbatch_d[p] = nbatch_d[p] + 1'b1;
         end
-        batch_cnt_d[p][commit_batch_o[p]] = batch_cnt_d[p][commit_batch_o[p]] + commit_lines[p];
+        batch_cnt_d[p][commit_batch_o[p]] = batch_sum[commit_epoch_i[p]];
       end
     end
   end
@@ -287,6 +309,7 @@ module eb_sbuf_order
       head_q <= '0;
       tail_q <= '0;
       nbatch_q <= '0;
+      any_batch_q <= '0;
     end else begin
       cq_q <= cq_d;
       cq_cnt_q <= cq_cnt_d;
@@ -294,6 +317,7 @@ module eb_sbuf_order
       head_q <= head_d;
       tail_q <= tail_d;
       nbatch_q <= nbatch_d;
+      for (int p = 0; p < NumPairs; p++) any_batch_q[p] <= nbatch_d[p] != '0;
     end
   end
 
@@ -337,7 +361,7 @@ module eb_sbuf_order
     end
   end
 
-  // a lookup pinning this set in the same cycle keeps its lines
+  // a lookup pinning this set in this or the last cycle keeps its lines
   // the quota event leaves one cycle after the line state, to keep the pin check off the port
   free_evt_t free_d;
   always_comb begin
@@ -347,7 +371,8 @@ module eb_sbuf_order
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (fs2_valid_q && (lines_i[line_index(
               fs2_set_q, way_t'(w)
-          )].state == LnFreeing) && !(pin_valid_i && (pin_set_i == fs2_set_q))) begin
+          )].state == LnFreeing) && !(pin_valid_i && (pin_set_i == fs2_set_q)) &&
+              !(pin_late_valid_i && (pin_late_set_i == fs2_set_q))) begin
         free_valid_o = 1'b1;
         free_line_o  = line_index(fs2_set_q, way_t'(w));
         free_d.pair  = lines_i[line_index(fs2_set_q, way_t'(w))].owner;
@@ -365,15 +390,20 @@ module eb_sbuf_order
 
   // committed lines not yet freed
   line_cnt_t [NumPairs-1:0] undrained_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      undrained_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPairs; p++) begin
-        undrained_q[p] <= undrained_q[p] + (commit_i[p] ? commit_lines[p] : '0) -
-                          LineCntW'(free_o.valid && (free_o.pair == pair_t'(p)));
-      end
+  line_cnt_t [NumPairs-1:0] undrained_d;
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      line_cnt_t base;
+      line_cnt_t [NumEpochs-1:0] sum;
+      base = undrained_q[p] - LineCntW'(free_o.valid && (free_o.pair == pair_t'(p)));
+      for (int e = 0; e < NumEpochs; e++) sum[e] = base + open_cnt_q[p][e];
+      undrained_d[p] = commit_i[p] ? sum[commit_epoch_i[p]] : base;
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) undrained_q <= '0;
+    else undrained_q <= undrained_d;
   end
   assign undrained_o = undrained_q;
 
@@ -381,6 +411,7 @@ module eb_sbuf_order
     `EB_ASSERT(CandQueueBound, cq_cnt_q[p] <= CandCntW'(CandDepth))
     `EB_ASSERT(PopOnlyAvail, (drain_pop_i && (drain_pop_pair_i == pair_t'(p))) |-> drain_avail_o[p])
     `EB_ASSERT(BatchBound, nbatch_q[p] <= BatchNumW'(NumBatches))
+    `EB_ASSERT(BatchFlag, any_batch_q[p] == (nbatch_q[p] != '0))
   end
 
 endmodule
