@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D EB_FORMAL -I . eb_pkg.sv eb_epoch.sv eb_commit_gate_props.sv --top eb_epoch
+prep -top eb_epoch
+async2sync
+
+[files]
+src/eb_assert.svh
+src/eb_pkg.sv
+src/eb_epoch.sv
+src/eb_commit_gate_props.sv

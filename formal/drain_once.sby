@@ -1,0 +1,31 @@
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D EB_FORMAL -I . eb_pkg.sv eb_ram_pkg.sv eb_sbuf_pkg.sv eb_find_first.sv eb_popcount.sv eb_secded_enc.sv eb_secded_dec.sv eb_ram_1rw.sv eb_sbuf_lines.sv eb_sbuf_atom.sv eb_sbuf_gather.sv eb_sbuf_lookup.sv eb_sbuf_order.sv eb_sbuf_fwd.sv eb_sbuf_bank.sv eb_sbuf.sv eb_drain_once_props.sv --top eb_sbuf
+prep -top eb_sbuf
+async2sync
+
+[files]
+src/eb_assert.svh
+src/eb_pkg.sv
+src/eb_ram_pkg.sv
+src/eb_sbuf_pkg.sv
+src/eb_find_first.sv
+src/eb_popcount.sv
+src/eb_secded_enc.sv
+src/eb_secded_dec.sv
+src/eb_ram_1rw.sv
+src/eb_sbuf_lines.sv
+src/eb_sbuf_atom.sv
+src/eb_sbuf_gather.sv
+src/eb_sbuf_lookup.sv
+src/eb_sbuf_order.sv
+src/eb_sbuf_fwd.sv
+src/eb_sbuf_bank.sv
+src/eb_sbuf.sv
+src/eb_drain_once_props.sv
