@@ -3,6 +3,7 @@
 +incdir+dv/tb
 -f rtl/eb_large.f
 -f rtl/eb_macros.f
+dv/sva/eb_props_sva.sv
 dv/env/eb_env_pkg.sv
 dv/env/eb_core_model.sv
 dv/env/eb_axi_mem.sv

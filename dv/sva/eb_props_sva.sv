@@ -1,0 +1,394 @@
+`include "eb_assert.svh"
+
+// commit only after equal signatures and with no unmatched main-core record of the epoch
+module eb_commit_gate_sva
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input cmp_status_t cmp_i,
+    input logic        commit_o,
+    input epoch_t      commit_epoch_o,
+    input logic        discard_o
+);
+
+  localparam int unsigned NumEpochs = 2 ** EpochW;
+
+  logic [NumEpochs-1:0] equal_q;
+  logic [NumEpochs-1:0] equal_now;
+
+  always_comb begin
+    equal_now = equal_q;
+    if (cmp_i.sig_valid && cmp_i.sig_equal) equal_now[cmp_i.sig_epoch] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      equal_q <= '0;
+    end else begin
+      equal_q <= equal_now;
+      if (commit_o) equal_q[commit_epoch_o] <= 1'b0;
+      if (discard_o) equal_q <= '0;
+    end
+  end
+
+  CommitAfterEqual_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_o |-> $past(equal_now[commit_epoch_o]))
+  else $error("assertion %m failed: epoch %0d committed before its signatures compared equal",
+              commit_epoch_o);
+
+  CommitNothingPending_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_o |-> !($past(cmp_i.pend_valid) && ($past(cmp_i.pend_epoch) == commit_epoch_o)))
+  else $error("assertion %m failed: epoch %0d committed with an unmatched record", commit_epoch_o);
+
+endmodule
+
+// a line leaves for the manager port once per allocation and only after its epoch committed; a
+// committed line is not freed or reused before it left
+module eb_drain_once_sva
+  import eb_pkg::*;
+  import eb_sbuf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        [NumPairs-1:0] commit_i,
+    input epoch_t      [NumPairs-1:0] commit_epoch_i,
+    input logic        [NumPairs-1:0] discard_i,
+    input alloc_req_t                 alloc_req,
+    input logic                       drain_line_valid_o,
+    input drain_line_t                drain_line_o,
+    input logic                       drain_line_ready_i,
+    input logic                       free_valid,
+    input line_idx_t                  free_line
+);
+
+  typedef enum logic [1:0] {
+    ShFree      = 2'd0,
+    ShOpen      = 2'd1,
+    ShCommitted = 2'd2,
+    ShSent      = 2'd3
+  } shadow_e;
+
+  shadow_e [NumLines-1:0] shadow_q;
+  pair_t   [NumLines-1:0] owner_q;
+  epoch_t  [NumLines-1:0] epoch_q;
+  logic                   line_out;
+  line_idx_t              alloc_line;
+
+  assign line_out   = drain_line_valid_o && drain_line_ready_i;
+  assign alloc_line = line_index(alloc_req.set, alloc_req.way);
+
+  // commits and discards are rare, so the walk over every line runs only then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '{default: ShFree};
+      owner_q  <= '0;
+      epoch_q  <= '0;
+    end else begin
+      if ((commit_i | discard_i) != '0) begin
+        for (int l = 0; l < NumLines; l++) begin
+          if ((shadow_q[l] == ShOpen) && pair_bit(commit_i, owner_q[l]) &&
+              (commit_epoch_i[32'(owner_q[l])%NumPairs] == epoch_q[l])) begin
+            shadow_q[l] <= ShCommitted;
+          end else if ((shadow_q[l] == ShOpen) && pair_bit(discard_i, owner_q[l])) begin
+            shadow_q[l] <= ShFree;
+          end
+        end
+      end
+      if (alloc_req.valid) begin
+        shadow_q[alloc_line] <= ShOpen;
+        owner_q[alloc_line]  <= alloc_req.pair;
+        epoch_q[alloc_line]  <= alloc_req.epoch;
+      end
+      if (line_out) shadow_q[drain_line_o.line] <= ShSent;
+      if (free_valid) shadow_q[free_line] <= ShFree;
+    end
+  end
+
+  AllocIntoFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_req.valid |-> shadow_q[alloc_line] == ShFree)
+  else $error("assertion %m failed: line %0d reused before it drained", alloc_line);
+
+  DrainAfterCommitOnce_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_out |-> shadow_q[drain_line_o.line] == ShCommitted)
+  else $error("assertion %m failed: line %0d drains in shadow state %0d", drain_line_o.line,
+              shadow_q[drain_line_o.line]);
+
+  FreeAfterDrain_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid |-> shadow_q[free_line] == ShSent)
+  else $error("assertion %m failed: line %0d freed in shadow state %0d", free_line,
+              shadow_q[free_line]);
+
+endmodule
+
+// every manager address issue lies in a region that allows the domain of the pair in its id
+module eb_fw_sva
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input mgr_req_t                 mgr_req_o,
+    input pair_cfg_t [NumPairs-1:0] cfg_i,
+    input fw_table_t                fw_i
+);
+
+  function automatic logic fw_pass(addr_t addr, pair_t pair);
+    logic    found;
+    logic    pass;
+    domain_t domain;
+    domain = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == pair) domain = cfg_i[p].domain;
+    end
+    found = 1'b0;
+    pass  = 1'b0;
+    for (int r = 0; r < NumRegions; r++) begin
+      if (!found && fw_i[r].en && (addr[AddrW-1:RegionGranW] >= fw_i[r].base) &&
+          (addr[AddrW-1:RegionGranW] <= fw_i[r].limit)) begin
+        found = 1'b1;
+        pass  = fw_i[r].allow[domain];
+      end
+    end
+    return pass;
+  endfunction
+
+  WriteInRegion_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mgr_req_o.aw_valid |-> fw_pass(mgr_req_o.aw.addr, mgr_req_o.aw.id[MgrIdW-1:MgrTrkW]))
+  else $error("assertion %m failed: write to %h outside the regions of its pair",
+              mgr_req_o.aw.addr);
+
+  ReadInRegion_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mgr_req_o.ar_valid |-> fw_pass(mgr_req_o.ar.addr, mgr_req_o.ar.id[MgrIdW-1:MgrTrkW]))
+  else $error("assertion %m failed: read of %h outside the regions of its pair",
+              mgr_req_o.ar.addr);
+
+endmodule
+
+// a pair that offers a committed line or a released device write is picked within the turn
+// bound of the specification, not counting the cycles it excludes
+module eb_grant_bound_sva
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input mgr_req_t                 mgr_req_o,
+    input mgr_rsp_t                 mgr_rsp_i,
+    input pair_cfg_t [NumPairs-1:0] cfg_i,
+    input logic      [NumPairs-1:0] cand_valid_i,
+    input logic      [NumPairs-1:0] dwr_valid_i,
+    input logic                     pick_valid_o,
+    input pair_t                    pick_o,
+    input logic                     pick_ready_i,
+    input logic                     dwr_start,
+    input pair_t                    dwr_pair,
+    input logic      [MgrWrites-1:0] busy_q
+);
+
+  localparam int unsigned LineBeats = BeatsPerLine;
+  localparam int unsigned BufLines = 12;
+
+  logic excluded;
+
+  assign excluded = (mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready) ||
+      (mgr_req_o.w_valid && !mgr_rsp_i.w_ready) || (&busy_q) || (pick_valid_o && !pick_ready_i);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    int unsigned bound;
+    int unsigned wait_q;
+    logic granted;
+
+    always_comb begin
+      bound = BufLines * LineBeats + 16;
+      for (int q = 0; q < NumPairs; q++) begin
+        if (q != p) begin
+          bound += 4 * ((cfg_i[q].weight == '0) ? 1 : 32'(cfg_i[q].weight)) + LineBeats - 1;
+        end
+      end
+    end
+
+    assign granted = (pick_valid_o && pick_ready_i && (pick_o == pair_t'(p))) ||
+        (dwr_start && (dwr_pair == pair_t'(p)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= 0;
+      end else if (granted || !(cand_valid_i[p] || dwr_valid_i[p])) begin
+        wait_q <= 0;
+      end else if (!excluded) begin
+        wait_q <= wait_q + 1;
+      end
+    end
+
+    PickedWithinBound_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q <= bound)
+    else $error("assertion %m failed: pair %0d waits %0d counted cycles for the manager port", p,
+                wait_q);
+  end
+
+endmodule
+
+// a starved pair is no longer starved, or no pair holds a borrowed line, within the bound of
+// the specification; intervals in which the manager port breaks the bound's assumption (an AW or
+// W beat held back) are not checked
+module eb_resv_return_sva
+  import eb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input mgr_req_t                 mgr_req_o,
+    input mgr_rsp_t                 mgr_rsp_i,
+    input pair_cfg_t [NumPairs-1:0] cfg_i,
+    input logic      [NumPairs-1:0] starved,
+    input line_cnt_t [NumPairs-1:0] borrowed
+);
+
+  localparam int unsigned LineBeats = BeatsPerLine;
+
+  // write response latency: cycles from the last W beat of a burst to its B
+  mgr_id_t aw_ids[$];
+  longint unsigned last_w[2**MgrIdW];
+  longint unsigned cycle_q;
+  longint unsigned resp_latency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+      resp_latency_q <= 0;
+      aw_ids.delete();
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (mgr_req_o.aw_valid && mgr_rsp_i.aw_ready) aw_ids.push_back(mgr_req_o.aw.id);
+      if (mgr_req_o.w_valid && mgr_rsp_i.w_ready && mgr_req_o.w.last && (aw_ids.size() != 0)) begin
+        last_w[aw_ids[0]] <= cycle_q;
+        void'(aw_ids.pop_front());
+      end
+      if (mgr_rsp_i.b_valid && mgr_req_o.b_ready &&
+          (cycle_q - last_w[mgr_rsp_i.b.id] > resp_latency_q)) begin
+        resp_latency_q <= cycle_q - last_w[mgr_rsp_i.b.id];
+      end
+    end
+  end
+
+  // borrow limit sum and largest stall timeout of the pairs that may borrow
+  longint unsigned borrow_sum;
+  longint unsigned stall_max;
+  logic any_borrowed;
+  logic port_stall;
+
+  always_comb begin
+    borrow_sum = 0;
+    stall_max = 0;
+    any_borrowed = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (cfg_i[p].borrow_en) begin
+        borrow_sum += longint'(cfg_i[p].borrow_limit);
+        if (longint'(cfg_i[p].stall_timeout) > stall_max) stall_max = longint'(cfg_i[p].stall_timeout);
+      end
+      if (borrowed[p] != '0) any_borrowed = 1'b1;
+    end
+  end
+
+  assign port_stall = (mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready) ||
+      (mgr_req_o.w_valid && !mgr_rsp_i.w_ready);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    longint unsigned start_q;
+    logic            checked_q;
+    logic            met_q;
+    longint unsigned limit;
+
+    assign limit = start_q + 2 * stall_max + 4 * borrow_sum +
+        ((borrow_sum + 31) / 32 + 3) * resp_latency_q + 512;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_q   <= 0;
+        checked_q <= 1'b0;
+        met_q     <= 1'b0;
+      end else if (!starved[p]) begin
+        start_q   <= cycle_q + 1;
+        checked_q <= 1'b1;
+        met_q     <= 1'b0;
+      end else begin
+        if (port_stall) checked_q <= 1'b0;
+        if (!any_borrowed) met_q <= 1'b1;
+      end
+    end
+
+    ReservationReturned_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        starved[p] && checked_q && !met_q && any_borrowed |-> cycle_q <= limit)
+    else $error("assertion %m failed: pair %0d starved since cycle %0d past the bound %0d",
+                p, start_q, limit);
+  end
+
+endmodule
+
+bind eb_epoch eb_commit_gate_sva u_commit_gate_sva (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cmp_i         (cmp_i),
+    .commit_o      (commit_o),
+    .commit_epoch_o(commit_epoch_o),
+    .discard_o     (discard_o)
+);
+
+bind eb_sbuf eb_drain_once_sva u_drain_once_sva (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .commit_i          (commit_i),
+    .commit_epoch_i    (commit_epoch_i),
+    .discard_i         (discard_i),
+    .alloc_req         (alloc_req),
+    .drain_line_valid_o(drain_line_valid_o),
+    .drain_line_o      (drain_line_o),
+    .drain_line_ready_i(drain_line_ready_i),
+    .free_valid        (free_valid),
+    .free_line         (free_line)
+);
+
+bind eb_drain eb_fw_sva u_fw_sva (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .mgr_req_o(mgr_req_o),
+    .cfg_i    (cfg_i),
+    .fw_i     (fw_i)
+);
+
+bind eb_drain eb_grant_bound_sva u_grant_bound_sva (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .mgr_req_o   (mgr_req_o),
+    .mgr_rsp_i   (mgr_rsp_i),
+    .cfg_i       (cfg_i),
+    .cand_valid_i(cand_valid_i),
+    .dwr_valid_i (dwr_valid_i),
+    .pick_valid_o(pick_valid_o),
+    .pick_o      (pick_o),
+    .pick_ready_i(pick_ready_i),
+    .dwr_start   (dwr_start),
+    .dwr_pair    (dwr_pair),
+    .busy_q      (busy_q)
+);
+
+bind eb_top eb_resv_return_sva u_resv_return_sva (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .mgr_req_o(mgr_req_o),
+    .mgr_rsp_i(mgr_rsp_i),
+    .cfg_i    (pair_cfg),
+    .starved  (u_quota.starved_q),
+    .borrowed (u_quota.borrowed_q)
+);
