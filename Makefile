@@ -11,11 +11,11 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab model synth synth-unit mutants clean
+.PHONY: all ci lint test elab model synth synth-unit mutants formal planted clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # lint: verilator -Wall and slang on each shipped build
 lint: $(BUILDS:%=lint-%)
@@ -58,6 +58,14 @@ synth-unit:
 # one-line rtl faults against each unit's own test
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+
+# formal: SymbiYosys proofs of the five system properties on the formal build
+formal:
+	$(PYTHON) formal/run_formal.py
+
+# planted: each deliberate fault of formal/planted.tsv must fire its property's assertion
+planted: cases
+	$(PYTHON) formal/plant.py
 
 clean:
 	rm -rf $(BUILD_DIR)
