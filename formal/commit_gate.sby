@@ -8,6 +8,10 @@ smtbmc yices
 [script]
 read_slang -D EB_FORMAL -I . eb_pkg.sv eb_epoch.sv eb_commit_gate_props.sv --top eb_epoch
 prep -top eb_epoch
+flatten
+memory_map
+delete -output eb_epoch
+opt_clean
 async2sync
 
 [files]

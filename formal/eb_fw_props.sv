@@ -48,6 +48,22 @@ module eb_fw_props
     if (line_valid_i) assume (int'(line_i.pair) < NumPairs);
   end
 
+  // one page and one pair, free but fixed for the whole run; the checks below cover every value
+  logic [AddrW-1:RegionGranW] sym_page_q;
+  pair_t sym_pair_q;
+  logic sym_pass;
+
+  always_ff @(posedge clk_i) begin
+    sym_page_q <= sym_page_q;
+    sym_pair_q <= sym_pair_q;
+  end
+
+  assign sym_pass = fw_pass(fw_i, {sym_page_q, RegionGranW'(0)}, pair_domain(cfg_i, sym_pair_q));
+
+  function automatic logic is_sym(addr_t addr, pair_t pair);
+    return (addr[AddrW-1:RegionGranW] == sym_page_q) && (pair == sym_pair_q);
+  endfunction
+
   // issued writes and reads
   pair_t aw_pair;
   pair_t ar_pair;
@@ -57,10 +73,10 @@ module eb_fw_props
 
   always_comb begin
     if (rst_ni && started_q) begin
-      write_in_region : assert (!mgr_req_o.aw_valid ||
-                                fw_pass(fw_i, mgr_req_o.aw.addr, pair_domain(cfg_i, aw_pair)));
-      read_in_region : assert (!mgr_req_o.ar_valid ||
-                               fw_pass(fw_i, mgr_req_o.ar.addr, pair_domain(cfg_i, ar_pair)));
+      write_in_region : assert (!(mgr_req_o.aw_valid && is_sym(mgr_req_o.aw.addr, aw_pair)) ||
+                                sym_pass);
+      read_in_region : assert (!(mgr_req_o.ar_valid && is_sym(mgr_req_o.ar.addr, ar_pair)) ||
+                               sym_pass);
     end
   end
 
@@ -82,15 +98,26 @@ module eb_fw_props
     axi_burst_e burst;
   } cmd_t;
 
+  // entry i is in use when it lies count entries or fewer past the read pointer, with wrap
+  logic [CmdDepth-1:0] in_use;
+
+  always_comb begin
+    logic [5:0] rd;
+    logic [5:0] cnt;
+    rd  = 6'(eb_drain.u_cmd.rd_ptr_q);
+    cnt = 6'(eb_drain.u_cmd.count_q);
+    for (int i = 0; i < CmdDepth; i++) begin
+      if (6'(i) >= rd) in_use[i] = (6'(i) - rd) < cnt;
+      else in_use[i] = (6'(i) + 6'(CmdDepth) - rd) < cnt;
+    end
+  end
+
   always_comb begin
     cmd_ok = 1'b1;
     for (int i = 0; i < CmdDepth; i++) begin
-      int unsigned ahead;
-      cmd_t        cmd;
-      ahead = (i + CmdDepth - 32'(eb_drain.u_cmd.rd_ptr_q)) % CmdDepth;
-      cmd   = cmd_t'(eb_drain.u_cmd.mem_q[i]);
-      if ((ahead < 32'(eb_drain.u_cmd.count_q)) && cmd.pass &&
-          !fw_pass(fw_i, cmd.addr, pair_domain(cfg_i, cmd.pair))) begin
+      cmd_t cmd;
+      cmd = cmd_t'(eb_drain.u_cmd.mem_q[i]);
+      if (in_use[i] && cmd.pass && is_sym(cmd.addr, cmd.pair) && !sym_pass) begin
         cmd_ok = 1'b0;
       end
     end
@@ -98,22 +125,20 @@ module eb_fw_props
 
   always_comb begin
     wr_stage_ok = 1'b1;
-    if (eb_drain.f2_valid_q &&
-        ((eb_drain.first_valid && eb_drain.f2_allow_q[eb_drain.first_idx]) !=
-         fw_pass(fw_i, eb_drain.f2_q.addr, pair_domain(cfg_i, eb_drain.f2_q.pair)))) begin
+    if (eb_drain.f2_valid_q && is_sym(eb_drain.f2_q.addr, eb_drain.f2_q.pair) &&
+        ((eb_drain.first_valid && eb_drain.f2_allow_q[eb_drain.first_idx]) != sym_pass)) begin
       wr_stage_ok = 1'b0;
     end
     if (eb_drain.f1_valid_q && (int'(eb_drain.f1_q.pair) >= NumPairs)) wr_stage_ok = 1'b0;
     if (eb_drain.f2_valid_q && (int'(eb_drain.f2_q.pair) >= NumPairs)) wr_stage_ok = 1'b0;
     if (eb_drain.aw_valid_q && (eb_drain.aw_pair_q != aw_pair)) wr_stage_ok = 1'b0;
+    if (eb_drain.aw_valid_q && is_sym(eb_drain.aw_q.addr, aw_pair) && !sym_pass) wr_stage_ok = 1'b0;
   end
 
   always_comb begin
     rd_stage_ok = 1'b1;
-    if (eb_drain.u_rd.s2_valid_q &&
-        (eb_drain.u_rd.s2_pass != fw_pass(fw_i, eb_drain.u_rd.s2_q.req.addr, pair_domain(
-            cfg_i, eb_drain.u_rd.s2_q.pair
-        )))) begin
+    if (eb_drain.u_rd.s2_valid_q && is_sym(eb_drain.u_rd.s2_q.req.addr, eb_drain.u_rd.s2_q.pair) &&
+        (eb_drain.u_rd.s2_pass != sym_pass)) begin
       rd_stage_ok = 1'b0;
     end
     if (eb_drain.u_rd.s1_valid_q && (int'(eb_drain.u_rd.s1_q.pair) >= NumPairs)) rd_stage_ok = 1'b0;
@@ -122,10 +147,16 @@ module eb_fw_props
 
   logic cmd_ptr_ok;
 
-  assign cmd_ptr_ok = (32'(eb_drain.u_cmd.rd_ptr_q) < CmdDepth) &&
-      (32'(eb_drain.u_cmd.wr_ptr_q) < CmdDepth) && (32'(eb_drain.u_cmd.count_q) <= CmdDepth) &&
-      ((32'(eb_drain.u_cmd.wr_ptr_q) + CmdDepth - 32'(eb_drain.u_cmd.rd_ptr_q)) % CmdDepth ==
-       32'(eb_drain.u_cmd.count_q) % CmdDepth);
+  always_comb begin
+    logic [5:0] rd;
+    logic [5:0] wr;
+    logic [5:0] cnt;
+    rd  = 6'(eb_drain.u_cmd.rd_ptr_q);
+    wr  = 6'(eb_drain.u_cmd.wr_ptr_q);
+    cnt = 6'(eb_drain.u_cmd.count_q);
+    cmd_ptr_ok = (rd < 6'(CmdDepth)) && (wr < 6'(CmdDepth)) && (cnt <= 6'(CmdDepth)) &&
+        ((rd + cnt == wr) || (rd + cnt == wr + 6'(CmdDepth)));
+  end
 
   always_comb begin
     if (rst_ni && started_q) begin

@@ -8,6 +8,10 @@ smtbmc bitwuzla
 [script]
 read_slang -D EB_FORMAL -D EB_FORMAL_PAIRS=2 -I . eb_pkg.sv eb_find_first.sv eb_popcount.sv eb_fifo.sv eb_drain_fw.sv eb_drain_rd.sv eb_drain_dwrr.sv eb_drain.sv eb_formal_pkg.sv eb_fw_props.sv --top eb_drain
 prep -top eb_drain
+flatten
+memory_map
+delete -output eb_drain
+opt_clean
 async2sync
 
 [files]

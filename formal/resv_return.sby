@@ -8,6 +8,10 @@ smtbmc yices
 [script]
 read_slang -D EB_FORMAL -D EB_FORMAL_PAIRS=2 -I . eb_pkg.sv eb_quota.sv eb_resv_return_props.sv --top eb_quota
 prep -top eb_quota
+flatten
+memory_map
+delete -output eb_quota
+opt_clean
 async2sync
 
 [files]
