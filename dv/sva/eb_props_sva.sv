@@ -17,6 +17,7 @@ module eb_commit_gate_sva
 
   logic [NumEpochs-1:0] equal_q;
   logic [NumEpochs-1:0] equal_now;
+  logic [NumEpochs-1:0] equal_prev_q;
 
   always_comb begin
     equal_now = equal_q;
@@ -25,9 +26,11 @@ module eb_commit_gate_sva
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      equal_q <= '0;
+      equal_q      <= '0;
+      equal_prev_q <= '0;
     end else begin
-      equal_q <= equal_now;
+      equal_prev_q <= equal_now;
+      equal_q      <= equal_now;
       if (commit_o) equal_q[commit_epoch_o] <= 1'b0;
       if (discard_o) equal_q <= '0;
     end
@@ -35,7 +38,7 @@ module eb_commit_gate_sva
 
   CommitAfterEqual_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_o |-> $past(equal_now[commit_epoch_o]))
+      commit_o |-> equal_prev_q[commit_epoch_o])
   else $error("assertion %m failed: epoch %0d committed before its signatures compared equal",
               commit_epoch_o);
 
@@ -58,9 +61,12 @@ module eb_drain_once_sva
     input logic        [NumPairs-1:0] commit_i,
     input epoch_t      [NumPairs-1:0] commit_epoch_i,
     input logic        [NumPairs-1:0] discard_i,
-    input alloc_req_t                 alloc_req,
+    input logic                       alloc_valid,
+    input line_idx_t                  alloc_line,
+    input pair_t                      alloc_pair,
+    input epoch_t                     alloc_epoch,
     input logic                       drain_line_valid_o,
-    input drain_line_t                drain_line_o,
+    input line_idx_t                  drain_line,
     input logic                       drain_line_ready_i,
     input logic                       free_valid,
     input line_idx_t                  free_line
@@ -77,10 +83,8 @@ module eb_drain_once_sva
   pair_t   [NumLines-1:0] owner_q;
   epoch_t  [NumLines-1:0] epoch_q;
   logic                   line_out;
-  line_idx_t              alloc_line;
 
-  assign line_out   = drain_line_valid_o && drain_line_ready_i;
-  assign alloc_line = line_index(alloc_req.set, alloc_req.way);
+  assign line_out = drain_line_valid_o && drain_line_ready_i;
 
   // commits and discards are rare, so the walk over every line runs only then
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,26 +103,26 @@ module eb_drain_once_sva
           end
         end
       end
-      if (alloc_req.valid) begin
+      if (alloc_valid) begin
         shadow_q[alloc_line] <= ShOpen;
-        owner_q[alloc_line]  <= alloc_req.pair;
-        epoch_q[alloc_line]  <= alloc_req.epoch;
+        owner_q[alloc_line]  <= alloc_pair;
+        epoch_q[alloc_line]  <= alloc_epoch;
       end
-      if (line_out) shadow_q[drain_line_o.line] <= ShSent;
+      if (line_out) shadow_q[drain_line] <= ShSent;
       if (free_valid) shadow_q[free_line] <= ShFree;
     end
   end
 
   AllocIntoFree_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_req.valid |-> shadow_q[alloc_line] == ShFree)
+      alloc_valid |-> shadow_q[alloc_line] == ShFree)
   else $error("assertion %m failed: line %0d reused before it drained", alloc_line);
 
   DrainAfterCommitOnce_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      line_out |-> shadow_q[drain_line_o.line] == ShCommitted)
-  else $error("assertion %m failed: line %0d drains in shadow state %0d", drain_line_o.line,
-              shadow_q[drain_line_o.line]);
+      line_out |-> shadow_q[drain_line] == ShCommitted)
+  else $error("assertion %m failed: line %0d drains in shadow state %0d", drain_line,
+              shadow_q[drain_line]);
 
   FreeAfterDrain_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -135,12 +139,17 @@ module eb_fw_sva
     input logic clk_i,
     input logic rst_ni,
 
-    input mgr_req_t                 mgr_req_o,
+    input logic                     aw_valid,
+    input addr_t                    aw_addr,
+    input pair_t                    aw_pair,
+    input logic                     ar_valid,
+    input addr_t                    ar_addr,
+    input pair_t                    ar_pair,
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input fw_table_t                fw_i
 );
 
-  function automatic logic fw_pass(addr_t addr, pair_t pair);
+  function automatic logic fw_pass(logic [AddrW-1:RegionGranW] page, pair_t pair);
     logic    found;
     logic    pass;
     domain_t domain;
@@ -151,8 +160,7 @@ module eb_fw_sva
     found = 1'b0;
     pass  = 1'b0;
     for (int r = 0; r < NumRegions; r++) begin
-      if (!found && fw_i[r].en && (addr[AddrW-1:RegionGranW] >= fw_i[r].base) &&
-          (addr[AddrW-1:RegionGranW] <= fw_i[r].limit)) begin
+      if (!found && fw_i[r].en && (page >= fw_i[r].base) && (page <= fw_i[r].limit)) begin
         found = 1'b1;
         pass  = fw_i[r].allow[domain];
       end
@@ -162,28 +170,27 @@ module eb_fw_sva
 
   WriteInRegion_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mgr_req_o.aw_valid |-> fw_pass(mgr_req_o.aw.addr, mgr_req_o.aw.id[MgrIdW-1:MgrTrkW]))
-  else $error("assertion %m failed: write to %h outside the regions of its pair",
-              mgr_req_o.aw.addr);
+      aw_valid |-> fw_pass(aw_addr[AddrW-1:RegionGranW], aw_pair))
+  else $error("assertion %m failed: write to %h outside the regions of its pair", aw_addr);
 
   ReadInRegion_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mgr_req_o.ar_valid |-> fw_pass(mgr_req_o.ar.addr, mgr_req_o.ar.id[MgrIdW-1:MgrTrkW]))
-  else $error("assertion %m failed: read of %h outside the regions of its pair",
-              mgr_req_o.ar.addr);
+      ar_valid |-> fw_pass(ar_addr[AddrW-1:RegionGranW], ar_pair))
+  else $error("assertion %m failed: read of %h outside the regions of its pair", ar_addr);
 
 endmodule
 
 // a pair that offers a committed line or a released device write is picked within the turn
-// bound of the specification, not counting the cycles it excludes
+// bound of the specification, not counting the cycles it excludes; the bound does not apply
+// while a pair is starved
 module eb_grant_bound_sva
   import eb_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input mgr_req_t                 mgr_req_o,
-    input mgr_rsp_t                 mgr_rsp_i,
+    input logic                     port_stall,
+    input logic                     starved,
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input logic      [NumPairs-1:0] cand_valid_i,
     input logic      [NumPairs-1:0] dwr_valid_i,
@@ -200,8 +207,7 @@ module eb_grant_bound_sva
 
   logic excluded;
 
-  assign excluded = (mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready) ||
-      (mgr_req_o.w_valid && !mgr_rsp_i.w_ready) || (&busy_q) || (pick_valid_o && !pick_ready_i);
+  assign excluded = port_stall || (&busy_q) || (pick_valid_o && !pick_ready_i);
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     int unsigned bound;
@@ -223,7 +229,7 @@ module eb_grant_bound_sva
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q <= 0;
-      end else if (granted || !(cand_valid_i[p] || dwr_valid_i[p])) begin
+      end else if (granted || !(cand_valid_i[p] || dwr_valid_i[p]) || starved) begin
         wait_q <= 0;
       end else if (!excluded) begin
         wait_q <= wait_q + 1;
@@ -247,14 +253,16 @@ module eb_resv_return_sva
     input logic clk_i,
     input logic rst_ni,
 
-    input mgr_req_t                 mgr_req_o,
-    input mgr_rsp_t                 mgr_rsp_i,
+    input logic                     aw_fire,
+    input mgr_id_t                  aw_id,
+    input logic                     w_last_fire,
+    input logic                     b_fire,
+    input mgr_id_t                  b_id,
+    input logic                     port_stall,
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input logic      [NumPairs-1:0] starved,
     input line_cnt_t [NumPairs-1:0] borrowed
 );
-
-  localparam int unsigned LineBeats = BeatsPerLine;
 
   // write response latency: cycles from the last W beat of a burst to its B
   mgr_id_t aw_ids[$];
@@ -269,14 +277,13 @@ module eb_resv_return_sva
       aw_ids.delete();
     end else begin
       cycle_q <= cycle_q + 1;
-      if (mgr_req_o.aw_valid && mgr_rsp_i.aw_ready) aw_ids.push_back(mgr_req_o.aw.id);
-      if (mgr_req_o.w_valid && mgr_rsp_i.w_ready && mgr_req_o.w.last && (aw_ids.size() != 0)) begin
+      if (aw_fire) aw_ids.push_back(aw_id);
+      if (w_last_fire && (aw_ids.size() != 0)) begin
         last_w[aw_ids[0]] <= cycle_q;
         void'(aw_ids.pop_front());
       end
-      if (mgr_rsp_i.b_valid && mgr_req_o.b_ready &&
-          (cycle_q - last_w[mgr_rsp_i.b.id] > resp_latency_q)) begin
-        resp_latency_q <= cycle_q - last_w[mgr_rsp_i.b.id];
+      if (b_fire && (cycle_q - last_w[b_id] > resp_latency_q)) begin
+        resp_latency_q <= cycle_q - last_w[b_id];
       end
     end
   end
@@ -285,7 +292,6 @@ module eb_resv_return_sva
   longint unsigned borrow_sum;
   longint unsigned stall_max;
   logic any_borrowed;
-  logic port_stall;
 
   always_comb begin
     borrow_sum = 0;
@@ -299,9 +305,6 @@ module eb_resv_return_sva
       if (borrowed[p] != '0) any_borrowed = 1'b1;
     end
   end
-
-  assign port_stall = (mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready) ||
-      (mgr_req_o.w_valid && !mgr_rsp_i.w_ready);
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     longint unsigned start_q;
@@ -351,44 +354,58 @@ bind eb_sbuf eb_drain_once_sva u_drain_once_sva (
     .commit_i          (commit_i),
     .commit_epoch_i    (commit_epoch_i),
     .discard_i         (discard_i),
-    .alloc_req         (alloc_req),
+    .alloc_valid       (alloc_req.valid),
+    .alloc_line        (line_index(alloc_req.set, alloc_req.way)),
+    .alloc_pair        (alloc_req.pair),
+    .alloc_epoch       (alloc_req.epoch),
     .drain_line_valid_o(drain_line_valid_o),
-    .drain_line_o      (drain_line_o),
+    .drain_line        (drain_line_o.line),
     .drain_line_ready_i(drain_line_ready_i),
     .free_valid        (free_valid),
     .free_line         (free_line)
 );
 
 bind eb_drain eb_fw_sva u_fw_sva (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .mgr_req_o(mgr_req_o),
-    .cfg_i    (cfg_i),
-    .fw_i     (fw_i)
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .aw_valid(mgr_req_o.aw_valid),
+    .aw_addr (mgr_req_o.aw.addr),
+    .aw_pair (mgr_req_o.aw.id[MgrIdW-1:MgrTrkW]),
+    .ar_valid(mgr_req_o.ar_valid),
+    .ar_addr (mgr_req_o.ar.addr),
+    .ar_pair (mgr_req_o.ar.id[MgrIdW-1:MgrTrkW]),
+    .cfg_i   (cfg_i),
+    .fw_i    (fw_i)
 );
 
-bind eb_drain eb_grant_bound_sva u_grant_bound_sva (
+bind eb_top eb_grant_bound_sva u_grant_bound_sva (
     .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .mgr_req_o   (mgr_req_o),
-    .mgr_rsp_i   (mgr_rsp_i),
-    .cfg_i       (cfg_i),
-    .cand_valid_i(cand_valid_i),
-    .dwr_valid_i (dwr_valid_i),
-    .pick_valid_o(pick_valid_o),
-    .pick_o      (pick_o),
-    .pick_ready_i(pick_ready_i),
-    .dwr_start   (dwr_start),
-    .dwr_pair    (dwr_pair),
-    .busy_q      (busy_q)
+    .rst_ni      (rst_n),
+    .port_stall  ((mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready) ||
+                  (mgr_req_o.w_valid && !mgr_rsp_i.w_ready)),
+    .starved     (|u_quota.starved_q),
+    .cfg_i       (pair_cfg),
+    .cand_valid_i(drain_avail),
+    .dwr_valid_i (dwr_valid),
+    .pick_valid_o(drain_pick_valid),
+    .pick_o      (drain_pick),
+    .pick_ready_i(drain_pick_ready),
+    .dwr_start   (u_drain.dwr_start),
+    .dwr_pair    (u_drain.dwr_pair),
+    .busy_q      (u_drain.busy_q)
 );
 
 bind eb_top eb_resv_return_sva u_resv_return_sva (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .mgr_req_o(mgr_req_o),
-    .mgr_rsp_i(mgr_rsp_i),
-    .cfg_i    (pair_cfg),
-    .starved  (u_quota.starved_q),
-    .borrowed (u_quota.borrowed_q)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .aw_fire    (mgr_req_o.aw_valid && mgr_rsp_i.aw_ready),
+    .aw_id      (mgr_req_o.aw.id),
+    .w_last_fire(mgr_req_o.w_valid && mgr_rsp_i.w_ready && mgr_req_o.w.last),
+    .b_fire     (mgr_rsp_i.b_valid && mgr_req_o.b_ready),
+    .b_id       (mgr_rsp_i.b.id),
+    .port_stall ((mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready) ||
+                 (mgr_req_o.w_valid && !mgr_rsp_i.w_ready)),
+    .cfg_i      (pair_cfg),
+    .starved    (u_quota.starved_q),
+    .borrowed   (u_quota.borrowed_q)
 );
