@@ -1,0 +1,184 @@
+==================
+Formal verification
+==================
+
+Five properties of the block are proved with SymbiYosys on the formal build
+(``EB_FORMAL``, see Interface, Builds) and are checked again, as concurrent
+assertions, in every top-level simulation of the large and the small build.
+Each proof runs on the unit or group of units that holds the property. The
+inputs that the cut leaves open are free, except where an assumption below
+restricts them.
+
+Proofs
+======
+
+``make formal`` runs the five proofs in parallel and fails unless every one
+ends with PASS. A failed, undecided or timed-out proof, or one that does not
+run, fails the target.
+
+==================  ===================  ============  =================================  ==========  ========
+Property            Proof file           Unit          Method                             Result      Time
+==================  ===================  ============  =================================  ==========  ========
+@RESULTS@
+==================  ===================  ============  =================================  ==========  ========
+
+The times were measured with the five proofs running at once on a machine
+that other jobs shared. The proofs read copies of the RTL in which
+``$onehot(x)``, which the formal front end lacks, is replaced by the exact
+expression ``(x != 0) && ((x & (x - 1)) == 0)``. The concurrent checks of the
+RTL itself are compiled out for formal reads (``EB_FORMAL``).
+
+Yosys takes only immediate assertions and a clocked ``assert property`` of one
+expression, so each property module keeps its history in registers of its
+own. The module is bound into the unit, reads internal state by hierarchical
+name, and starts from a reset in the first cycle. Properties marked as
+induction aids are invariants that make the proof inductive, and they are
+proved along with it.
+
+Commit gate
+-----------
+
+No write issues on the manager port before both streams of its epoch compared
+equal. The proof covers the last step of that chain in ``eb_epoch``: epoch N
+commits only if the compare unit has reported equal checkpoint signatures
+for N since N last committed or the pair last rolled back, and only if it
+reported no unmatched main-core record of N in the decision cycle. Lines of N
+are released to the drain only by that commit, which the single-drain proof
+shows, and device writes held by the I/O unit are not part of the proof.
+
+The compare unit is cut. Its report of a pending record is an assumption: a
+main-core record of epoch N counts as pending until the checker's record
+matched it field by field (``eb_compare_pend`` counts it down only on an equal
+match).
+
+Single drain
+------------
+
+Every committed line drains exactly once, and a discarded line never drains.
+The proof runs on the whole store buffer, ``eb_sbuf``, with a shadow state per
+line (free, open, committed, handed over) driven by allocation, commit,
+discard, hand-over to the drain and free. It asserts that a line is handed to
+the drain only in the committed state (so neither an open, a discarded nor an
+already drained line leaves), that a line is freed only after it was handed
+over, and that a line is allocated only when free, so a committed line is
+never overwritten before it drained. That the line then reaches the manager
+port in bounded time is the drain turn property.
+
+Reservation return
+------------------
+
+Reserved lines are returned within the bound of Interface, Quota. The bound
+depends on epoch closes, the drain and the manager port, so the proof covers
+the quota unit's part of it, on ``eb_quota`` with two pairs
+(``EB_FORMAL_PAIRS=2``):
+
+* while a pair is starved, no pair's borrowed count rises,
+* while a pair is starved, every pair holding borrowed lines is asked to close
+  its epoch (``reclaim_close_o``),
+* while a pair is starved, a free or a discard that drops lines of a pair
+  holding borrowed lines lowers its borrowed count.
+
+A borrower that returns a line at least every G cycles therefore ends the
+starvation, or holds no borrowed line, within B G cycles, where B is the sum
+of the borrow limits. The bound of the specification, with its three
+assumptions, is checked in simulation (``ReservationReturned_A``).
+
+Drain turn
+----------
+
+Every pair holding committed data is granted the manager port within the
+bound of Interface, Manager port. The bound has two parts: the turns of the
+other pairs, sum over q of (Q_q + L - 1), and the drain's line buffer and
+pipeline, 12 L + 16. The proof covers the first part on the arbiter,
+``eb_drain_dwrr``, with two pairs and every PAIR_WEIGHT: a pair that offers a
+committed line is picked, or starts a device write, within
+Q_q + L - 1 + 1 cycles in which the arbiter can pick. Cycles in which the
+line buffer has no room, or in which the store buffer does not take an
+offered pick, are not counted. That the room returns within the second part
+is checked in simulation (``PickedWithinBound_A``), which counts the whole
+bound as the specification states it.
+
+Firewall
+--------
+
+No access outside a pair's firewall regions issues. On ``eb_drain`` with two
+pairs, every AW and AR that the manager port presents has an address whose
+page lies in the lowest-numbered enabled region that holds it, with the allow
+bit set for the domain of the pair named in the ID. The reference is written
+from Registers, Firewall registers, independently of the drain's region
+compare. The proof compares against one page and one pair that are free but
+fixed for the run (its initial state), so it holds for every page and pair
+without a copy of the rule per queue entry.
+
+Assumptions
+===========
+
+=====================  ========================================================================
+Proof                  Assumption
+=====================  ========================================================================
+every proof            reset is asserted in the first cycle
+commit gate            the compare unit reports an epoch as pending while one of its main-core
+                       records has no equal checker record (compare unit cut)
+single drain           a write beat keeps valid and payload until accepted (AXI)
+single drain           an epoch commits only when no beat of it is presented and the gather
+                       register does not hold it (Interface, Epochs, Commit, and core rule K4)
+single drain           the drain picks only a pair that offers a line, and a line is freed by the
+                       drain only after it was handed over, one free per cycle
+single drain           no error injection is armed
+reservation return     configuration and the set of active pairs do not change
+reservation return     the store buffer allocates only where permitted, for at most two open
+                       epochs of a pair, and frees only committed lines
+drain turn             configuration does not change
+drain turn             an offered line keeps its span until picked, a device write keeps its
+                       request until started, and both fit in one line (store buffer, I/O unit)
+drain turn             a pick that the store buffer did not take is offered again
+firewall               the region table and the pair domains do not change (they are locked
+                       after setup)
+firewall               lines come from the pairs of the build
+=====================  ========================================================================
+
+The manager's response latency is free in every proof, because none of the
+proved parts depends on it. It enters the return bound of Interface, Quota,
+which is checked in simulation with the latency seen in the run.
+
+Simulation checker
+==================
+
+``dv/sva/eb_props_sva.sv`` holds the same five properties as concurrent
+assertions. Its modules are bound into the units in both file lists of the
+top-level testbench, so they run in every top-level test of ``make test``.
+The simulation versions check the whole build, with four pairs on the large
+build, at the full sizes and with every PAIR_WEIGHT.
+
+=================================  ===========  ==============================================
+Assertion                          Bound into   Checks
+=================================  ===========  ==============================================
+``CommitAfterEqual_A``             eb_epoch     commit only after equal signatures of the epoch
+``CommitNothingPending_A``         eb_epoch     commit with no unmatched record of the epoch
+``DrainAfterCommitOnce_A``         eb_sbuf      hand-over only of a committed line, once
+``FreeAfterDrain_A``               eb_sbuf      free only of a line that was handed over
+``AllocIntoFree_A``                eb_sbuf      allocation only of a free line
+``ReservationReturned_A``          eb_top       the return bound of Interface, Quota
+``PickedWithinBound_A``            eb_top       the turn bound of Interface, Manager port
+``WriteInRegion_A``                eb_drain     AW address inside the pair's regions
+``ReadInRegion_A``                 eb_drain     AR address inside the pair's regions
+=================================  ===========  ==============================================
+
+``ReservationReturned_A`` takes the write response latency L_B as the longest
+seen so far in the run, and T_S and B from the pairs with PAIR_BORROW.borrow_en
+set. A starved interval in which the manager holds AW or W ready low breaks
+the first assumption of the bound and is not checked.
+
+Planted faults
+==============
+
+``formal/planted.tsv`` lists one deliberate fault per property. They are test
+bugs, never part of the design. ``make planted`` (``formal/plant.py``) copies
+the RTL, plants each fault into the copy and runs the named top-level test on
+it. A row passes only when the test fails on the row's assertion.
+
+=====  ===================  ===========================================  =======================
+Row    File                 Fault                                        Result
+=====  ===================  ===========================================  =======================
+@PLANTED@
+=====  ===================  ===========================================  =======================

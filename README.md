@@ -68,7 +68,8 @@ the macros from their Liberty files instead.
 - APB4 registers with lock and counters. The C header is `sw/eb_regs.h`.
 
 The specification is `doc/interface.rst` (with `doc/registers.rst`), and the design review
-table is `doc/design_review.rst`.
+table is `doc/design_review.rst`. The formal proofs and the property checker bound into every
+top-level test are described in `doc/formal.rst`.
 
 ## Use
 
@@ -78,6 +79,8 @@ table is `doc/design_review.rst`.
 | `make test` | builds the test programs, then runs unit and top-level tests on fixed seeds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its unit's own test |
+| `make formal` | SymbiYosys proofs of the five system properties on the formal build (`doc/formal.rst`) |
+| `make planted` | the deliberate faults of `formal/planted.tsv`, each of which must fire its property's assertion |
 | `make model` | the protocol models of `model/` (outside CI) |
 | `make synth` | synthesis of the whole large build at the slow corner |
 | `make synth-unit UNIT=eb_sbuf` | synthesis of one unit of the large build at the slow corner |
@@ -123,4 +126,4 @@ memory, and present AMOs and LR/SC as AXI5 atomics and exclusive accesses.
 | Synthesis lint of the small build warns of reads past the end of 1-entry arrays (SV-276) | A one-bit pair number indexes a per-pair array of one entry in the store buffer, quota, fwd and drain (33 places). The large build has none. Simulation gives x there and the netlist any value. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` is above the 10-minute aim | It took 17 minutes on 8 cores with an empty HOME: 167 unit and top-level runs (166 passed, uc2_scatter failed as listed) and 41 mutants. |
-| No coverage, formal proofs of the block, layout or equivalence of a routed netlist | Not run in this release. |
+| No coverage, layout or equivalence of a routed netlist | Not run in this release. |
