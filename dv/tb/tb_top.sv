@@ -664,6 +664,7 @@ module tb_top;
       "reg_reset": reg_reset_test();
       "uc2_scatter": uc2_scatter_test();
       "reclaim": reclaim_test();
+      "starve": starve_test();
       "rollback_many_reads": test_rollback_many_reads();
       "commit_mismatch": test_commit_mismatch();
       "commit_mismatch_drift": test_commit_mismatch_drift();

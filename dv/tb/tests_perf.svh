@@ -97,6 +97,64 @@
     end
   endtask
 
+  // quota: three pairs fill the buffer, the last lines borrowed from the reservation of pair 0,
+  // which is enabled but idle; its demand then starves it until the borrowed lines return, within
+  // the bound that the property checker holds the run to
+  task automatic starve_test();
+    logic [31:0] status;
+    longint unsigned start, demand_at, starved_at;
+    int unsigned held;
+    if (NumPairs < 4) begin
+      fail("the starve run needs four pairs");
+      return;
+    end
+    select_pairs("stream", NumPairs);
+    for (int p = 1; p < NumPairs; p++) line_limit_of[p] = NumLines;
+    mgr_lat_max = 1000;
+    start_run();
+    for (int p = 1; p < NumPairs; p++) begin
+      u_apb.write(pair_reg(p, OffBorrow), 32'h0001_0000 | 32'(ResvLines));
+      u_apb.write(pair_reg(p, OffPairHeadroom), 0);
+    end
+    clear_marks();
+    for (int p = 1; p < NumPairs; p++) begin
+      core_run[2*p]   = 1;
+      core_run[2*p+1] = 1;
+    end
+
+    // the buffer fills while the manager port is slow
+    start = cycle;
+    do begin
+      repeat (16) @(posedge clk);
+      held = 0;
+      for (int p = 1; p < NumPairs; p++) begin
+        u_apb.read(pair_reg(p, OffStatus), status);
+        held += status[26:16];
+      end
+    end while (held < NumLines && cycle - start < 60000);
+    $display("[%0d] pairs 1 to 3 hold %0d lines", cycle, held);
+    if (held < NumLines) begin
+      fail($sformatf("test setup: the buffer never filled, at most %0d lines held", held));
+      finish_test();
+    end
+
+    // the demand of pair 0
+    demand_at  = cycle;
+    starved_at = 0;
+    core_run[0] = 1;
+    core_run[1] = 1;
+    while (cycle - demand_at < 4000 && starved_at == 0) begin
+      @(posedge clk);
+      if (u_dut.u_quota.starved_q[0]) starved_at = cycle;
+    end
+    if (starved_at == 0) fail("test setup: pair 0 was never starved");
+    else $display("[%0d] pair 0 starved %0d cycles after its demand", cycle, starved_at - demand_at);
+    mgr_lat_max = 4;
+
+    wait_done();
+    for (int p = 0; p < NumPairs; p++) void'(refs[p].compare_image(memory));
+  endtask
+
   // quota: the borrower runs alone and borrows from the idle reservations, then the owners'
   // demand reclaims them; with +fence the borrower is fenced while it holds borrowed lines
   task automatic reclaim_test();
