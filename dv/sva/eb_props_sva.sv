@@ -79,9 +79,9 @@ module eb_drain_once_sva
     ShSent      = 2'd3
   } shadow_e;
 
-  shadow_e [NumLines-1:0] shadow_q;
-  pair_t   [NumLines-1:0] owner_q;
-  epoch_t  [NumLines-1:0] epoch_q;
+  shadow_e shadow_q[NumLines];
+  pair_t   owner_q [NumLines];
+  epoch_t  epoch_q [NumLines];
   logic                   line_out;
 
   assign line_out = drain_line_valid_o && drain_line_ready_i;
@@ -90,8 +90,8 @@ module eb_drain_once_sva
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= '{default: ShFree};
-      owner_q  <= '0;
-      epoch_q  <= '0;
+      owner_q  <= '{default: '0};
+      epoch_q  <= '{default: '0};
     end else begin
       if ((commit_i | discard_i) != '0) begin
         for (int l = 0; l < NumLines; l++) begin
@@ -306,25 +306,26 @@ module eb_resv_return_sva
     end
   end
 
+  longint unsigned span;
+
+  assign span = 2 * stall_max + 4 * borrow_sum + ((borrow_sum + 31) / 32 + 3) * resp_latency_q + 512;
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    longint unsigned start_q;
+    longint unsigned elapsed_q;
     logic            checked_q;
     logic            met_q;
-    longint unsigned limit;
-
-    assign limit = start_q + 2 * stall_max + 4 * borrow_sum +
-        ((borrow_sum + 31) / 32 + 3) * resp_latency_q + 512;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        start_q   <= 0;
+        elapsed_q <= 0;
         checked_q <= 1'b0;
         met_q     <= 1'b0;
       end else if (!starved[p]) begin
-        start_q   <= cycle_q + 1;
-        checked_q <= 1'b1;
-        met_q     <= 1'b0;
+        if (elapsed_q != 0) elapsed_q <= 0;
+        if (!checked_q) checked_q <= 1'b1;
+        if (met_q) met_q <= 1'b0;
       end else begin
+        elapsed_q <= elapsed_q + 1;
         if (port_stall) checked_q <= 1'b0;
         if (!any_borrowed) met_q <= 1'b1;
       end
@@ -332,9 +333,9 @@ module eb_resv_return_sva
 
     ReservationReturned_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        starved[p] && checked_q && !met_q && any_borrowed |-> cycle_q <= limit)
-    else $error("assertion %m failed: pair %0d starved since cycle %0d past the bound %0d",
-                p, start_q, limit);
+        starved[p] && checked_q && !met_q && any_borrowed |-> elapsed_q <= span)
+    else $error("assertion %m failed: pair %0d starved for %0d cycles, past the bound %0d", p,
+                elapsed_q, span);
   end
 
 endmodule

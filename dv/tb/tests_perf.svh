@@ -103,13 +103,17 @@
   task automatic starve_test();
     logic [31:0] status;
     longint unsigned start, demand_at, starved_at;
-    int unsigned held;
+    int unsigned held, held_max;
     if (NumPairs < 4) begin
       fail("the starve run needs four pairs");
       return;
     end
     select_pairs("stream", NumPairs);
-    for (int p = 1; p < NumPairs; p++) line_limit_of[p] = NumLines;
+    for (int p = 1; p < NumPairs; p++) begin
+      program_of[p] = "stream_long";
+      budget[p] = 16384;
+      line_limit_of[p] = NumLines;
+    end
     mgr_lat_max = 1000;
     start_run();
     for (int p = 1; p < NumPairs; p++) begin
@@ -124,6 +128,7 @@
 
     // the buffer fills while the manager port is slow
     start = cycle;
+    held_max = 0;
     do begin
       repeat (16) @(posedge clk);
       held = 0;
@@ -131,10 +136,11 @@
         u_apb.read(pair_reg(p, OffStatus), status);
         held += status[26:16];
       end
+      if (held > held_max) held_max = held;
     end while (held < NumLines && cycle - start < 60000);
     $display("[%0d] pairs 1 to 3 hold %0d lines", cycle, held);
     if (held < NumLines) begin
-      fail($sformatf("test setup: the buffer never filled, at most %0d lines held", held));
+      fail($sformatf("test setup: the buffer never filled, at most %0d lines held", held_max));
       finish_test();
     end
 
