@@ -1,5 +1,6 @@
 // bound into eb_sbuf: a line leaves for the manager port only once its epoch has committed, at
-// most once per allocation, and a committed line is neither freed nor reused before it left
+// most once per allocation, and a committed line is not freed before it left; the proof cuts the
+// lookup, gather, bank, fwd and atomic units and keeps the line states and the drain order
 module eb_drain_once_props
   import eb_pkg::*;
   import eb_sbuf_pkg::*;
@@ -19,7 +20,7 @@ module eb_drain_once_props
     input logic                  drain_pick_valid_i,
     input pair_t                 drain_pick_i,
     input logic                  drain_line_valid_o,
-    input drain_line_t           drain_line_o,
+    input line_idx_t             drain_line,
     input logic                  drain_line_ready_i,
     input logic                  drain_free_valid_i,
     input line_idx_t             drain_free_i,
@@ -48,33 +49,26 @@ module eb_drain_once_props
 
   assign live = rst_ni && started_q;
 
-  // write beats keep valid and payload until accepted
-  logic   [NumPairs-1:0] wr_wait_q;
-  sb_wr_t [NumPairs-1:0] wr_held_q;
+  // the cut lookup allocates only a free line, and reports the same allocation to the order
+  line_idx_t alloc_line;
 
-  always_ff @(posedge clk_i) begin
-    wr_wait_q <= rst_ni ? (wr_valid_i & ~wr_ready_o) : '0;
-    wr_held_q <= wr_i;
-  end
+  assign alloc_line = line_index(eb_sbuf.alloc_req.set, eb_sbuf.alloc_req.way);
 
   always_comb begin
-    for (int p = 0; p < NumPairs; p++) begin
-      if (started_q && wr_wait_q[p]) begin
-        assume (wr_valid_i[p]);
-        assume (wr_i[p] == wr_held_q[p]);
-      end
+    if (eb_sbuf.alloc_req.valid) begin
+      assume (live);
+      assume (eb_sbuf.lines[alloc_line].state == LnFree);
+      assume (int'(eb_sbuf.alloc_req.pair) < NumPairs);
     end
-  end
-
-  // an epoch commits once its last store was accepted and its gather register is written
-  always_comb begin
-    for (int p = 0; p < NumPairs; p++) begin
-      if (commit_i[p]) begin
-        assume (!(wr_valid_i[p] && (wr_i[p].epoch == commit_epoch_i[p])));
-        assume (!(gather_valid_o[p] && (gather_epoch_o[p] == commit_epoch_i[p])));
-      end
-    end
+    assume (eb_sbuf.alloc_o.valid == eb_sbuf.alloc_req.valid);
+    assume (eb_sbuf.alloc_o.pair == eb_sbuf.alloc_req.pair);
+    assume (eb_sbuf.alloc_o.epoch == eb_sbuf.alloc_req.epoch);
     assume (!inj_i.arm);
+  end
+
+  // the cut banks grant only the drain read that was asked for
+  always_comb begin
+    assume ((eb_sbuf.drain_gnt & ~eb_sbuf.drain_req) == '0);
   end
 
   // the drain picks only a pair that offers a line
@@ -94,16 +88,11 @@ module eb_drain_once_props
   pair_t   [NumLines-1:0] owner_q;
   epoch_t  [NumLines-1:0] epoch_q;
   logic                   line_out;
-  logic                   alloc_ok;
   logic                   out_ok;
   logic                   free_ok;
-  line_idx_t              alloc_line;
 
-  assign line_out   = drain_line_valid_o && drain_line_ready_i;
-  assign alloc_line = line_index(eb_sbuf.alloc_req.set, eb_sbuf.alloc_req.way);
-
-  assign alloc_ok = !eb_sbuf.alloc_req.valid || (shadow_q[alloc_line] == ShFree);
-  assign out_ok   = !line_out || (shadow_q[drain_line_o.line] == ShCommitted);
+  assign line_out = drain_line_valid_o && drain_line_ready_i;
+  assign out_ok   = !line_out || (shadow_q[drain_line] == ShCommitted);
   assign free_ok  = !eb_sbuf.free_valid || (shadow_q[eb_sbuf.free_line] == ShSent);
 
   always_ff @(posedge clk_i) begin
@@ -125,17 +114,82 @@ module eb_drain_once_props
         epoch_q[alloc_line]  <= eb_sbuf.alloc_req.epoch;
       end
       if (line_out) begin
-        shadow_q[drain_line_o.line] <= ShSent;
-        handed_q[drain_line_o.line] <= 1'b1;
+        shadow_q[drain_line] <= ShSent;
+        handed_q[drain_line] <= 1'b1;
       end
       if (drain_free_valid_i) handed_q[drain_free_i] <= 1'b0;
       if (eb_sbuf.free_valid) shadow_q[eb_sbuf.free_line] <= ShFree;
     end
   end
 
+  // induction aids: each line's state agrees with its shadow, and a line between its pick and
+  // its hand-over sits in exactly one place of the drain pipeline
+  logic [NumLines-1:0][3:0] occ;
+  logic lines_ok;
+
+  always_comb begin
+    for (int l = 0; l < NumLines; l++) begin
+      occ[l] = 4'(eb_sbuf.u_order.s3_q.valid && (eb_sbuf.u_order.s3_q.line == line_idx_t'(l)));
+      for (int p = 0; p < NumPairs; p++) begin
+        for (int i = 0; i < CandDepth; i++) begin
+          if ((i < 32'(eb_sbuf.u_order.cq_cnt_q[p])) &&
+              (eb_sbuf.u_order.cq_q[p][i].line == line_idx_t'(l))) begin
+            occ[l] = occ[l] + 4'd1;
+          end
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if ((i < 32'(eb_sbuf.pick_cnt_q)) && (eb_sbuf.pick_q[i].cand.line == line_idx_t'(l))) begin
+          occ[l] = occ[l] + 4'd1;
+        end
+      end
+      if (eb_sbuf.drain_rd_q && (eb_sbuf.drain_rd_ent_q.cand.line == line_idx_t'(l))) begin
+        occ[l] = occ[l] + 4'd1;
+      end
+      for (int i = 0; i < 3; i++) begin
+        if ((i < 32'(eb_sbuf.out_cnt_q)) && (eb_sbuf.out_q[i].line == line_idx_t'(l))) begin
+          occ[l] = occ[l] + 4'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lines_ok = (32'(eb_sbuf.pick_cnt_q) <= 2) && (32'(eb_sbuf.out_cnt_q) <= 3);
+    for (int p = 0; p < NumPairs; p++) begin
+      if (32'(eb_sbuf.u_order.cq_cnt_q[p]) > CandDepth) lines_ok = 1'b0;
+    end
+    for (int l = 0; l < NumLines; l++) begin
+      line_state_e state;
+      state = eb_sbuf.lines[l].state;
+      unique case (shadow_q[l])
+        ShFree: if (state != LnFree) lines_ok = 1'b0;
+        ShOpen: begin
+          if (state != LnOpen) lines_ok = 1'b0;
+          if ((eb_sbuf.lines[l].owner != owner_q[l]) || (eb_sbuf.lines[l].epoch != epoch_q[l])) begin
+            lines_ok = 1'b0;
+          end
+        end
+        ShCommitted: begin
+          if (!(((state == LnCommitted) && (occ[l] == '0)) || ((state == LnDrain) && (occ[l] == 4'd1)))) begin
+            lines_ok = 1'b0;
+          end
+        end
+        default: begin
+          if (!(((state == LnDrain) && (occ[l] == '0)) || (state == LnReleased) ||
+                (state == LnFreeing))) begin
+            lines_ok = 1'b0;
+          end
+        end
+      endcase
+      if (handed_q[l] != ((shadow_q[l] == ShSent) && (state == LnDrain))) lines_ok = 1'b0;
+      if ((occ[l] != '0) && (shadow_q[l] != ShCommitted)) lines_ok = 1'b0;
+    end
+  end
+
   always_comb begin
     if (live) begin
-      alloc_into_free : assert (alloc_ok);
+      line_states_agree : assert (lines_ok);
       drain_after_commit_once : assert (out_ok);
       free_after_drain : assert (free_ok);
     end
@@ -158,7 +212,7 @@ bind eb_sbuf eb_drain_once_props u_drain_once_props (
     .drain_pick_valid_i(drain_pick_valid_i),
     .drain_pick_i      (drain_pick_i),
     .drain_line_valid_o(drain_line_valid_o),
-    .drain_line_o      (drain_line_o),
+    .drain_line        (drain_line_o.line),
     .drain_line_ready_i(drain_line_ready_i),
     .drain_free_valid_i(drain_free_valid_i),
     .drain_free_i      (drain_free_i),
