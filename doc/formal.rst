@@ -1,6 +1,6 @@
-==================
+===================
 Formal verification
-==================
+===================
 
 Five properties of the block are proved with SymbiYosys on the formal build
 (``EB_FORMAL``, see Interface, Builds) and are checked again, as concurrent
@@ -12,9 +12,15 @@ restricts them.
 Proofs
 ======
 
-``make formal`` runs the five proofs in parallel and fails unless every one
-ends with PASS. A failed, undecided or timed-out proof, or one that does not
-run, fails the target.
+``make formal`` runs the five proofs in parallel (``formal/run_formal.py``,
+330 s at most each) and fails unless every one ends with PASS. A failed,
+undecided or timed-out proof, or one that does not run, fails the target. Four
+proofs are complete by k-induction. The single-drain proof is bounded: the
+induction with its aids was still open after 15 minutes, far past the budget
+of the target, so the proof is a bounded model check of 15 cycles from reset.
+In the cut model a line can be allocated, committed, picked, read, handed
+over, freed and allocated again within 13 cycles, so the depth covers a whole
+life of a line and the start of the next.
 
 ==================  ===================  ============  =================================  ==========  ========
 Property            Proof file           Unit          Method                             Result      Time
@@ -55,14 +61,22 @@ Single drain
 ------------
 
 Every committed line drains exactly once, and a discarded line never drains.
-The proof runs on the whole store buffer, ``eb_sbuf``, with a shadow state per
-line (free, open, committed, handed over) driven by allocation, commit,
-discard, hand-over to the drain and free. It asserts that a line is handed to
-the drain only in the committed state (so neither an open, a discarded nor an
-already drained line leaves), that a line is freed only after it was handed
-over, and that a line is allocated only when free, so a committed line is
-never overwritten before it drained. That the line then reaches the manager
-port in bounded time is the drain turn property.
+The proof runs on the store buffer, ``eb_sbuf``, with a shadow state per line
+(free, open, committed, handed over) driven by allocation, commit, discard,
+hand-over to the drain and free. It asserts that a line is handed to the drain
+only in the committed state, so neither an open, a discarded nor an already
+drained line leaves, and that a line is freed only after it was handed over.
+That the line then reaches the manager port in bounded time is the drain turn
+property.
+
+The proof keeps the line states, the drain order with its candidate queues,
+and the pick, read and output queues of the store buffer. It cuts the lookup,
+the gather registers, the banks, the fwd overlay and the atomic unit at the
+signals they drive into the kept logic (allocation, written spans, pins,
+refused-set marks, bank grants and read data), which are then free apart from
+the assumptions below. That an allocation only takes a free line is the
+lookup's own check (``AllocIntoFree`` in the RTL) and is asserted in
+simulation (``AllocIntoFree_A``).
 
 Reservation return
 ------------------
@@ -119,9 +133,9 @@ Proof                  Assumption
 every proof            reset is asserted in the first cycle
 commit gate            the compare unit reports an epoch as pending while one of its main-core
                        records has no equal checker record (compare unit cut)
-single drain           a write beat keeps valid and payload until accepted (AXI)
-single drain           an epoch commits only when no beat of it is presented and the gather
-                       register does not hold it (Interface, Epochs, Commit, and core rule K4)
+single drain           the cut lookup allocates only a free line, for a pair of the build, and
+                       reports the same allocation to the drain order
+single drain           the cut banks grant only the drain read that was asked for
 single drain           the drain picks only a pair that offers a line, and a line is freed by the
                        drain only after it was handed over, one free per cycle
 single drain           no error injection is armed
@@ -167,7 +181,12 @@ Assertion                          Bound into   Checks
 ``ReservationReturned_A`` takes the write response latency L_B as the longest
 seen so far in the run, and T_S and B from the pairs with PAIR_BORROW.borrow_en
 set. A starved interval in which the manager holds AW or W ready low breaks
-the first assumption of the bound and is not checked.
+the first assumption of the bound and is not checked. The top-level test
+``starve`` (large build) is the run that reaches starvation with borrowed
+lines: three pairs fill the buffer, borrowing the reservation of pair 0, which
+is enabled but idle, and pair 0 then starts. ``PickedWithinBound_A`` is not
+counted while a pair is starved, where the specification suspends the turn
+bound.
 
 Planted faults
 ==============
