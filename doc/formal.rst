@@ -94,8 +94,11 @@ the quota unit's part of it, on ``eb_quota`` with two pairs
 
 A borrower that returns a line at least every G cycles therefore ends the
 starvation, or holds no borrowed line, within B G cycles, where B is the sum
-of the borrow limits. The bound of the specification, with its three
-assumptions, is checked in simulation (``ReservationReturned_A``).
+of the borrow limits. The three checks act only in starved states. A cover run
+on the same model, with pair 1 borrowing up to 4 lines and pair 0 idle,
+reaches starvation of pair 0 while pair 1 holds borrowed lines at cycle 19.
+The bound of the specification, with its three assumptions, is checked in
+simulation (``ReservationReturned_A``).
 
 Drain turn
 ----------
@@ -196,8 +199,21 @@ bugs, never part of the design. ``make planted`` (``formal/plant.py``) copies
 the RTL, plants each fault into the copy and runs the named top-level test on
 it. A row passes only when the test fails on the row's assertion.
 
-=====  ===================  ===========================================  =======================
-Row    File                 Fault                                        Result
-=====  ===================  ===========================================  =======================
-@PLANTED@
-=====  ===================  ===========================================  =======================
+=====  ===================  ============================================  =======================
+Row    File                 Fault                                         Result
+=====  ===================  ============================================  =======================
+P1     eb_epoch.sv          commit without the equal signature            fired in smoke, small
+P2     eb_sbuf_lines.sv     a picked line stays committed (drains twice)  fired in smoke, small
+P3     eb_sbuf_order.sv     only pair 0 offers lines to the drain         not shown, see below
+P4     eb_drain_dwrr.sv     the turn holder keeps the port                fired in uc4_drain, large
+P5     eb_drain.sv          address bit 39 flipped at issue               fired in smoke, small
+=====  ===================  ============================================  =======================
+
+P3 is not shown firing. No top-level run yet reaches starvation with
+borrowed lines, the only state in which ``ReservationReturned_A`` can fail:
+in ``starve`` the three borrowers hold at most 916 of the 1,024 lines, so the
+buffer never fills (the test is listed as known failing). The quota's part of
+the property is covered by the formal proof. Two planted faults were also run
+against the proofs, on a copy of the sources: the commit gate fault fails the
+commit-gate check at step 4 from reset, and the turn holder fault fails one of
+the drain turn proof's invariants at step 2.
