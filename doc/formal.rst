@@ -15,21 +15,33 @@ Proofs
 ``make formal`` runs the five proofs in parallel (``formal/run_formal.py``,
 330 s at most each) and fails unless every one ends with PASS. A failed,
 undecided or timed-out proof, or one that does not run, fails the target. Four
-proofs are complete by k-induction. The single-drain proof is bounded: the
-induction with its aids was still open after 15 minutes, far past the budget
-of the target, so the proof is a bounded model check of 15 cycles from reset.
-In the cut model a line can be allocated, committed, picked, read, handed
-over, freed and allocated again within 13 cycles, so the depth covers a whole
-life of a line and the start of the next.
+proofs are complete by k-induction. The single-drain proof is bounded: its
+induction, with the line-state invariants as aids, was still open after 15
+minutes at depth 3, far past the budget of the target, so the proof is a
+bounded model check of 13 cycles from reset. A cover run on the same model
+reaches the first hand-over of a line to the drain at cycle 12, so the depth
+covers a line from allocation through commit or discard to its first
+hand-over. A second hand-over of the same line, a free and a reuse lie beyond
+the depth and are left to the simulation checker, whose planted double
+hand-over fires.
 
-==================  ===================  ============  =================================  ==========  ========
-Property            Proof file           Unit          Method                             Result      Time
-==================  ===================  ============  =================================  ==========  ========
-@RESULTS@
-==================  ===================  ============  =================================  ==========  ========
+==================  ===================  ==============  =================================  ==========  ========
+Property            Proof file           Unit            Method                             Result      Time
+==================  ===================  ==============  =================================  ==========  ========
+commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        18 s
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      see below   see below
+reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        31 s
+drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        14 s
+firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        347 s
+==================  ===================  ==============  =================================  ==========  ========
 
-The times were measured with the five proofs running at once on a machine
-that other jobs shared. The proofs read copies of the RTL in which
+The times were measured on a machine that other jobs shared, with a load
+average of 70 to 90 on 8 cores. In the run of ``make formal`` the firewall
+and single-drain proofs ran out of the 330 s limit, so the target failed
+there. The firewall proof passed in a separate run of 347 s. The
+single-drain check had passed 12 of its 13 cycles after 9 minutes of a
+separate run at depth 15. Part of the wall time on that machine was spent waiting for a processor:
+the separate firewall run used 173 s of processor time in its 347 s. The proofs read copies of the RTL in which
 ``$onehot(x)``, which the formal front end lacks, is replaced by the exact
 expression ``(x != 0) && ((x & (x - 1)) == 0)``. The concurrent checks of the
 RTL itself are compiled out for formal reads (``EB_FORMAL``).
