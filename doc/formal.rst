@@ -29,20 +29,22 @@ hand-over fires.
 Property            Proof file           Unit            Method                             Result      Time
 ==================  ===================  ==============  =================================  ==========  ========
 commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        18 s
-single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      see below   see below
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      PASS        513 s
 reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        31 s
 drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        14 s
 firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        347 s
 ==================  ===================  ==============  =================================  ==========  ========
 
 The times were measured on a machine that other jobs shared, with a load
-average of 70 to 90 on 8 cores. In the run of ``make formal`` the firewall
-and single-drain proofs ran out of the 330 s limit, so the target failed
-there. The firewall proof passed in a separate run of 347 s. The
-single-drain check had passed 12 of its 13 cycles after 9 minutes of a
-separate run at depth 15. Part of the wall time on that machine was spent waiting for a processor:
-the separate firewall run used 173 s of processor time in its 347 s. The proofs read copies of the RTL in which
-``$onehot(x)``, which the formal front end lacks, is replaced by the exact
+average of 70 to 90 on 8 cores. In the run of ``make formal`` the firewall and
+single-drain proofs ran out of the 330 s limit, so the target failed there.
+The firewall proof passed in a separate run of 347 s. The single-drain check
+passed its 13 cycles in 513 s of a separate run. Part of the wall time on that
+machine was spent waiting for a processor: the separate firewall run used
+173 s of processor time in its 347 s.
+
+The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
+front end lacks, is replaced by the exact
 expression ``(x != 0) && ((x & (x - 1)) == 0)``. The concurrent checks of the
 RTL itself are compiled out for formal reads (``EB_FORMAL``).
 
