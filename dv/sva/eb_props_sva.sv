@@ -15,24 +15,29 @@ module eb_commit_gate_sva
 
   localparam int unsigned NumEpochs = 2 ** EpochW;
 
+  // equal signatures per epoch since its commit or the last rollback, as of the previous cycle,
+  // and the previous cycle's pending record
   logic [NumEpochs-1:0] equal_q;
-  logic [NumEpochs-1:0] equal_now;
   logic [NumEpochs-1:0] equal_prev_q;
-
-  always_comb begin
-    equal_now = equal_q;
-    if (cmp_i.sig_valid && cmp_i.sig_equal) equal_now[cmp_i.sig_epoch] = 1'b1;
-  end
+  logic                 pend_prev_q;
+  epoch_t               pend_epoch_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      equal_q      <= '0;
-      equal_prev_q <= '0;
+      equal_q           <= '0;
+      equal_prev_q      <= '0;
+      pend_prev_q       <= 1'b0;
+      pend_epoch_prev_q <= '0;
     end else begin
+      logic [NumEpochs-1:0] equal_now;
+      equal_now = equal_q;
+      if (cmp_i.sig_valid && cmp_i.sig_equal) equal_now[cmp_i.sig_epoch] = 1'b1;
       equal_prev_q <= equal_now;
       equal_q      <= equal_now;
       if (commit_o) equal_q[commit_epoch_o] <= 1'b0;
       if (discard_o) equal_q <= '0;
+      pend_prev_q       <= cmp_i.pend_valid;
+      pend_epoch_prev_q <= cmp_i.pend_epoch;
     end
   end
 
@@ -44,7 +49,7 @@ module eb_commit_gate_sva
 
   CommitNothingPending_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_o |-> !($past(cmp_i.pend_valid) && ($past(cmp_i.pend_epoch) == commit_epoch_o)))
+      commit_o |-> !(pend_prev_q && (pend_epoch_prev_q == commit_epoch_o)))
   else $error("assertion %m failed: epoch %0d committed with an unmatched record", commit_epoch_o);
 
 endmodule
@@ -72,63 +77,77 @@ module eb_drain_once_sva
     input line_idx_t                  free_line
 );
 
-  typedef enum logic [1:0] {
-    ShFree      = 2'd0,
-    ShOpen      = 2'd1,
-    ShCommitted = 2'd2,
-    ShSent      = 2'd3
-  } shadow_e;
+  localparam int unsigned NumEpochs = 2 ** EpochW;
 
-  shadow_e shadow_q[NumLines];
-  pair_t   owner_q [NumLines];
-  epoch_t  epoch_q [NumLines];
-  logic                   line_out;
+  typedef logic [NumLines-1:0] line_vec_t;
+
+  // shadow state as one bit vector per state, and the open lines of each pair and epoch, so
+  // that a commit or a discard moves whole vectors
+  line_vec_t open_q;
+  line_vec_t committed_q;
+  line_vec_t sent_q;
+  line_vec_t epoch_lines_q[NumPairs][NumEpochs];
+  logic      line_out;
 
   assign line_out = drain_line_valid_o && drain_line_ready_i;
 
-  // commits and discards are rare, so the walk over every line runs only then
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q <= '{default: ShFree};
-      owner_q  <= '{default: '0};
-      epoch_q  <= '{default: '0};
+      open_q        <= '0;
+      committed_q   <= '0;
+      sent_q        <= '0;
+      epoch_lines_q <= '{default: '{default: '0}};
     end else begin
-      if ((commit_i | discard_i) != '0) begin
-        for (int l = 0; l < NumLines; l++) begin
-          if ((shadow_q[l] == ShOpen) && pair_bit(commit_i, owner_q[l]) &&
-              (commit_epoch_i[32'(owner_q[l])%NumPairs] == epoch_q[l])) begin
-            shadow_q[l] <= ShCommitted;
-          end else if ((shadow_q[l] == ShOpen) && pair_bit(discard_i, owner_q[l])) begin
-            shadow_q[l] <= ShFree;
+      line_vec_t open_n;
+      line_vec_t committed_n;
+      line_vec_t sent_n;
+      open_n      = open_q;
+      committed_n = committed_q;
+      sent_n      = sent_q;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (commit_i[p]) begin
+          committed_n = committed_n | (open_n & epoch_lines_q[p][commit_epoch_i[p]]);
+          open_n = open_n & ~epoch_lines_q[p][commit_epoch_i[p]];
+          epoch_lines_q[p][commit_epoch_i[p]] <= '0;
+        end
+        if (discard_i[p]) begin
+          for (int e = 0; e < NumEpochs; e++) begin
+            if (!(commit_i[p] && (commit_epoch_i[p] == epoch_t'(e)))) begin
+              open_n = open_n & ~epoch_lines_q[p][e];
+              epoch_lines_q[p][e] <= '0;
+            end
           end
         end
       end
       if (alloc_valid) begin
-        shadow_q[alloc_line] <= ShOpen;
-        owner_q[alloc_line]  <= alloc_pair;
-        epoch_q[alloc_line]  <= alloc_epoch;
+        open_n[alloc_line] = 1'b1;
+        epoch_lines_q[32'(alloc_pair)%NumPairs][alloc_epoch][alloc_line] <= 1'b1;
       end
-      if (line_out) shadow_q[drain_line] <= ShSent;
-      if (free_valid) shadow_q[free_line] <= ShFree;
+      if (line_out) begin
+        committed_n[drain_line] = 1'b0;
+        sent_n[drain_line] = 1'b1;
+      end
+      if (free_valid) sent_n[free_line] = 1'b0;
+      open_q      <= open_n;
+      committed_q <= committed_n;
+      sent_q      <= sent_n;
     end
   end
 
   AllocIntoFree_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_valid |-> shadow_q[alloc_line] == ShFree)
+      alloc_valid |-> !(open_q[alloc_line] || committed_q[alloc_line] || sent_q[alloc_line]))
   else $error("assertion %m failed: line %0d reused before it drained", alloc_line);
 
   DrainAfterCommitOnce_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      line_out |-> shadow_q[drain_line] == ShCommitted)
-  else $error("assertion %m failed: line %0d drains in shadow state %0d", drain_line,
-              shadow_q[drain_line]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_out |-> committed_q[drain_line])
+  else $error("assertion %m failed: line %0d drains while open %0b, handed over %0b",
+              drain_line, open_q[drain_line], sent_q[drain_line]);
 
   FreeAfterDrain_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid |-> shadow_q[free_line] == ShSent)
-  else $error("assertion %m failed: line %0d freed in shadow state %0d", free_line,
-              shadow_q[free_line]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> sent_q[free_line])
+  else $error("assertion %m failed: line %0d freed while open %0b, committed %0b", free_line,
+              open_q[free_line], committed_q[free_line]);
 
 endmodule
 
