@@ -179,7 +179,11 @@ Simulation checker
 assertions. Its modules are bound into the units in both file lists of the
 top-level testbench, so they run in every top-level test of ``make test``.
 The simulation versions check the whole build, with four pairs on the large
-build, at the full sizes and with every PAIR_WEIGHT.
+build, at the full sizes and with every PAIR_WEIGHT. The checker keeps the line
+shadow as bit vectors with one mask of open lines per pair and epoch, so a
+commit or a discard costs no walk over the lines. With it, sameline on the
+small build took 11.2 s of processor time against 11.8 s without it (one run
+each, on the shared machine).
 
 =================================  ===========  ==============================================
 Assertion                          Bound into   Checks
