@@ -16,7 +16,7 @@ Proofs
 330 s at most each) and fails unless every one ends with PASS. A failed,
 undecided or timed-out proof, or one that does not run, fails the target. Four
 proofs are complete by k-induction. The single-drain proof is bounded: its
-induction, with the line-state invariants as aids, was still open after 15
+induction, with the line-state invariants as aids, was still open after 10
 minutes at depth 3, far past the budget of the target, so the proof is a
 bounded model check of 13 cycles from reset. A cover run on the same model
 reaches the first hand-over of a line to the drain at cycle 12, so the depth
@@ -44,9 +44,9 @@ machine was spent waiting for a processor: the separate firewall run used
 173 s of processor time in its 347 s.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
-front end lacks, is replaced by the exact
-expression ``(x != 0) && ((x & (x - 1)) == 0)``. The concurrent checks of the
-RTL itself are compiled out for formal reads (``EB_FORMAL``).
+front end lacks, is replaced by the exact expression
+``(x != 0) && ((x & (x - 1)) == 0)``. The concurrent checks of the RTL itself
+are compiled out for formal reads (``EB_FORMAL``).
 
 Yosys takes only immediate assertions and a clocked ``assert property`` of one
 expression, so each property module keeps its history in registers of its
