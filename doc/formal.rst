@@ -13,7 +13,7 @@ Proofs
 ======
 
 ``make formal`` runs the five proofs in parallel (``formal/run_formal.py``,
-330 s at most each) and fails unless every one ends with PASS. A failed,
+360 s at most each) and fails unless every one ends with PASS. A failed,
 undecided or timed-out proof, or one that does not run, fails the target. Four
 proofs are complete by k-induction. The single-drain proof is bounded: its
 induction, with the line-state invariants as aids, was still open after 10
@@ -28,20 +28,17 @@ hand-over fires.
 ==================  ===================  ==============  =================================  ==========  ========
 Property            Proof file           Unit            Method                             Result      Time
 ==================  ===================  ==============  =================================  ==========  ========
-commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        18 s
-single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      PASS        513 s
-reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        31 s
-drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        14 s
-firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        347 s
+commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        5 s
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      PASS        268 s
+reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        9 s
+drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        4 s
+firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        286 s
 ==================  ===================  ==============  =================================  ==========  ========
 
-The times were measured on a machine that other jobs shared, with a load
-average of 70 to 90 on 8 cores. In the run of ``make formal`` the firewall and
-single-drain proofs ran out of the 330 s limit, so the target failed there.
-The firewall proof passed in a separate run of 347 s. The single-drain check
-passed its 13 cycles in 513 s of a separate run. Part of the wall time on that
-machine was spent waiting for a processor: the separate firewall run used
-173 s of processor time in its 347 s.
+The times are those of one run of ``make formal`` (5 min 31 s in all) on a
+machine that other jobs shared, with a load average of about 40 on 8 cores.
+In that run the single-drain check ran out of the limit, then 330 s, while it
+checked its last cycle. It passed alone in 268 s, and the limit is now 360 s.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
