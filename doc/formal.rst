@@ -28,17 +28,17 @@ hand-over fires.
 ==================  ===================  ==============  =================================  ==========  ========
 Property            Proof file           Unit            Method                             Result      Time
 ==================  ===================  ==============  =================================  ==========  ========
-commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        5 s
-single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      PASS        268 s
-reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        9 s
+commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        3 s
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      PASS        343 s
+reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        7 s
 drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        4 s
-firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        286 s
+firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        210 s
 ==================  ===================  ==============  =================================  ==========  ========
 
-The times are those of one run of ``make formal`` (5 min 31 s in all) on a
-machine that other jobs shared, with a load average of about 40 on 8 cores.
-In that run the single-drain check ran out of the limit, then 330 s, while it
-checked its last cycle. It passed alone in 268 s, and the limit is now 360 s.
+The times are those of one run of ``make formal`` (5 min 43 s in all) on a
+machine that other jobs shared, with a load average of about 33 on 8 cores.
+In an earlier run at a load average of about 40 the single-drain check ran
+out of the limit, then 330 s, while it checked its last cycle.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
