@@ -20,6 +20,7 @@ define synth_lint
 	gatesyn lint --top $(1) --rules chip --no-latches \
 	  $(addprefix --ours ,$(MACRO_MODELS)) \
 	  -f $(2) 2>&1 | tee $(3).lint.log; test $${PIPESTATUS[0]} -eq 0
+	@! grep -n 'SV-276' $(3).lint.log || { echo "synthesis lint: read past the end of an array"; exit 1; }
 endef
 
 # synth_run TOP FILELIST OUTPREFIX: netlist, then results, paths, cells and macros in the log
