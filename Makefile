@@ -4,6 +4,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 RUMUR ?= rumur
+COVER_JOBS ?= 3
 BUILDS := large small
 
 include tools/flow.mk
@@ -11,11 +12,11 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab model synth synth-unit mutants pnr pnr-gates clean
+.PHONY: all ci lint test elab coverage model synth synth-unit mutants formal planted pnr pnr-gates clean
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # lint: verilator -Wall and slang on each shipped build
 lint: $(BUILDS:%=lint-%)
@@ -27,6 +28,10 @@ lint-%:
 # test: unit and top-level tests on fixed seeds
 test: cases
 	$(PYTHON) dv/run_tests.py
+
+# coverage: unit tests and chosen top-level runs in Verilator, line, branch and cover points
+coverage: cases
+	$(PYTHON) dv/run_coverage.py --jobs $(COVER_JOBS)
 
 # elab: synthesis reads the whole design, refusing latches, loops, undriven and multiply driven nets
 elab: $(BUILDS:%=elab-%)
@@ -81,6 +86,14 @@ pnr-gates: cases
 # one-line rtl faults against each unit's own test
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+
+# formal: SymbiYosys proofs of the five system properties on the formal build
+formal:
+	$(PYTHON) formal/run_formal.py
+
+# planted: each deliberate fault of formal/planted.tsv must fire its property's assertion
+planted: cases
+	$(PYTHON) formal/plant.py
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -68,9 +68,11 @@ module eb_sbuf
     output logic       [NumPairs-1:0] lock_defer_o,
 
     // ecc
-    input  inj_cfg_t inj_i,
-    output logic     inj_done_o,
-    output err_evt_t ecc_o
+    input  inj_cfg_t                inj_i,
+    output logic                    inj_done_o,
+    output err_evt_t                ecc_o,
+    output logic     [NumPairs-1:0] ecc_uncorr_o,
+    output logic     [NumPairs-1:0] ecc_fatal_o
 );
 
   localparam int unsigned PickDepth = 2;
@@ -86,11 +88,13 @@ module eb_sbuf
   set_t free_pend_set;
   logic drain_free_pinned;
   set_ways_t pin;
+  set_ways_t pin_q;
   set_ways_t release_ways;
   set_ways_t front;
   logic free_valid;
   line_idx_t free_line;
   span_upd_t [NumPairs-1:0] span;
+  span_upd_t [NumPairs-1:0] span_q;
 
   // line state
   eb_sbuf_lines u_lines (
@@ -106,14 +110,27 @@ module eb_sbuf
       .drain_free_valid_i (drain_free_valid_i),
       .drain_free_line_i  (drain_free_i),
       .drain_free_pinned_i(drain_free_pinned),
-      .pin_i              (pin),
+      .pin_i              (pin_q),
       .release_i          (release_ways),
       .front_i            (front),
       .free_valid_i       (free_valid),
       .free_line_i        (free_line),
-      .span_i             (span),
+      .span_i             (span_q),
       .lines_o            (lines)
   );
+
+  // a written span reaches the line a cycle after its flush leaves the gather register, long
+  // before the line can commit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) span_q <= '0;
+    else span_q <= span;
+  end
+
+  // a pin reaches the line state a cycle late, and the free picker spares its set in both cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pin_q <= '0;
+    else pin_q <= pin;
+  end
 
   // line locks and reservations
   eb_sbuf_atom u_atom (
@@ -129,6 +146,7 @@ module eb_sbuf
       .res_valid_o   (res_valid_o),
       .res_line_o    (res_line_o),
       .lines_i       (lines),
+      .alloc_i       (alloc_req),
       .commit_i      (commit_i),
       .commit_epoch_i(commit_epoch_i),
       .commit_defer_o(lock_defer_o)
@@ -207,6 +225,8 @@ module eb_sbuf
       .drain_pop_pair_i(drain_pick_i),
       .pin_valid_i     (pin.valid),
       .pin_set_i       (pin.set),
+      .pin_late_valid_i(pin_q.valid),
+      .pin_late_set_i  (pin_q.set),
       .free_valid_o    (free_valid),
       .free_line_o     (free_line),
       .free_o          (free_o),
@@ -218,6 +238,7 @@ module eb_sbuf
   // fwd overlay
   logic [NumWays-1:0] fwd_req;
   set_t fwd_set;
+  tag_t fwd_tag;
   logic [NumWays-1:0] fwd_gnt;
   bank_rd_t [NumWays-1:0] bank_rd;
   pair_t [NumWays-1:0] fwd_owner;
@@ -238,6 +259,7 @@ module eb_sbuf
       .queue_i            (queue),
       .bank_req_o         (fwd_req),
       .bank_set_o         (fwd_set),
+      .bank_tag_o         (fwd_tag),
       .bank_gnt_i         (fwd_gnt),
       .bank_rd_i          (bank_rd),
       .way_owner_o        (fwd_owner),
@@ -264,6 +286,7 @@ module eb_sbuf
   logic [NumWays-1:0] drain_req;
   logic [NumWays-1:0] drain_gnt;
   set_t drain_set;
+  tag_t drain_tag;
   logic drain_issue;
   logic out_pop;
   logic out_push;
@@ -279,6 +302,7 @@ module eb_sbuf
   end
   assign drain_pop = drain_pick_valid_i && drain_pick_ready_o;
   assign drain_set = pick_q[0].cand.line[LineIdxW-1:WayW];
+  assign drain_tag = pick_q[0].cand.addr[LineAddrW-1:SetW];
   assign drain_issue = |drain_gnt;
   assign out_pop = drain_line_valid_o && drain_line_ready_i;
   assign out_push = drain_rd_q;
@@ -368,9 +392,11 @@ module eb_sbuf
         .discard_i   (discard_i),
         .drain_req_i (drain_req[b]),
         .drain_set_i (drain_set),
+        .drain_tag_i (drain_tag),
         .drain_gnt_o (drain_gnt[b]),
         .fwd_req_i   (fwd_req[b]),
         .fwd_set_i   (fwd_set),
+        .fwd_tag_i   (fwd_tag),
         .fwd_gnt_o   (fwd_gnt[b]),
         .write_o     (bank_write[b]),
         .inj_flip_i  (inj_flip[b]),
@@ -400,6 +426,8 @@ module eb_sbuf
   assign inj_unused = ^{inj_i.pair, inj_i.core};
   // verilator lint_on UNUSEDSIGNAL
 
+  logic inj_placed;
+
   always_comb begin
     logic placed;
     inj_pattern = '0;
@@ -413,58 +441,119 @@ module eb_sbuf
         placed = 1'b1;
       end
     end
-    inj_done_o = placed;
+    inj_placed = placed;
   end
 
+  // done leaves from a register, so the arm is seen for one more cycle and taken_q blocks it
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) inj_taken_q <= 1'b0;
-    else if (inj_done_o) inj_taken_q <= 1'b1;
-    else if (!inj_i.arm) inj_taken_q <= 1'b0;
-  end
-
-  // ecc reports, uncorrectable first
-  err_evt_t ecc_d;
-  always_comb begin
-    logic found;
-    ecc_d = '0;
-    found = 1'b0;
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int b = 0; b < NumWays; b++) begin
-        logic  hit;
-        logic  settled;
-        pair_t owner;
-        hit = bank_rd[b].valid && ((pass == 0) ? bank_rd[b].ecc.uncorr : bank_rd[b].ecc.corr);
-        unique case (bank_rd[b].src)
-          SrcDrain: begin
-            settled = 1'b1;
-            owner   = drain_rd_ent_q.pair;
-          end
-          SrcFwd: begin
-            settled = fwd_settled[b];
-            owner   = fwd_owner[b];
-          end
-          default: begin
-            settled = 1'b0;
-            owner   = bank_rd[b].pair;
-          end
-        endcase
-        if (hit && !found) begin
-          found = 1'b1;
-          ecc_d.valid = 1'b1;
-          ecc_d.corrected = pass == 1;
-          ecc_d.kind = ((pass == 0) && !settled) ? ErrMmData : ErrSbufEcc;
-          ecc_d.pair = owner;
-          ecc_d.addr = {lines[line_index(bank_rd[b].set, way_t'(b))].tag, bank_rd[b].set,
-                        LineOffW'(0)} + AddrW'({bank_rd[b].ecc.word, 3'b000});
-          ecc_d.syndrome = bank_rd[b].ecc.syndrome;
-        end
-      end
+    if (!rst_ni) begin
+      inj_taken_q <= 1'b0;
+      inj_done_o  <= 1'b0;
+    end else begin
+      inj_done_o <= inj_placed;
+      if (inj_placed) inj_taken_q <= 1'b1;
+      else if (!inj_i.arm && !inj_done_o) inj_taken_q <= 1'b0;
     end
   end
 
+  // ecc reports: fatal, then uncorrected, then corrected, lowest bank first
+  localparam int unsigned ErrSumW = $clog2(NumWays * WordsPerLine + 1);
+
+  // byte address of each bank's word, the mask word counting as the word after the line
+  addr_t [NumWays-1:0] word_addr;
+  for (genvar b = 0; b < NumWays; b++) begin : g_word_addr
+    line_addr_t line;
+    line_addr_t line_next;
+    assign line = {bank_rd[b].tag, bank_rd[b].set};
+    assign line_next = line + 1'b1;
+    assign word_addr[b] = (bank_rd[b].ecc.word == WordIdxW'(WordsPerLine - 1)) ?
+        {line_next, LineOffW'(0)} : {line, LineOffW'({bank_rd[b].ecc.word, 3'b000})};
+  end
+
+  err_evt_t ecc_d;
+  logic [NumPairs-1:0] ecc_uncorr_d;
+  logic [NumPairs-1:0] ecc_fatal_d;
+
+  always_comb begin
+    logic [1:0] best;
+    logic [ErrSumW-1:0] corr_sum;
+    logic [ErrSumW-1:0] err_sum;
+    logic [ErrSumW-1:0] extra;
+    logic [ErrCntW-1:0] extra_all;
+    logic [ErrCntW-1:0] extra_less;
+    logic any_uncorr;
+    ecc_d = '0;
+    ecc_uncorr_d = '0;
+    ecc_fatal_d = '0;
+    best = '0;
+    corr_sum = '0;
+    err_sum = '0;
+    for (int b = NumWays - 1; b >= 0; b--) begin
+      logic [1:0] rank;
+      logic settled;
+      pair_t owner;
+      unique case (bank_rd[b].src)
+        SrcDrain: begin
+          settled = 1'b1;
+          owner   = drain_rd_ent_q.pair;
+        end
+        SrcFwd: begin
+          settled = fwd_settled[b];
+          owner   = fwd_owner[b];
+        end
+        default: begin
+          settled = 1'b0;
+          owner   = bank_rd[b].pair;
+        end
+      endcase
+      rank = '0;
+      if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) rank = settled ? 2'd3 : 2'd2;
+      else if (bank_rd[b].valid && bank_rd[b].ecc.corr) rank = 2'd1;
+      if (bank_rd[b].valid) begin
+        corr_sum = corr_sum + ErrSumW'(bank_rd[b].ecc.corr_cnt);
+        err_sum  = err_sum + ErrSumW'(bank_rd[b].ecc.err_cnt);
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (owner == pair_t'(p)) begin
+          if (rank == 2'd2) ecc_uncorr_d[p] = 1'b1;
+          if (rank == 2'd3) ecc_fatal_d[p] = 1'b1;
+        end
+      end
+
+      // banks are visited from the top, so the lowest of equal rank stays
+      if ((rank != 2'd0) && (rank >= best)) begin
+        best = rank;
+        ecc_d.valid = 1'b1;
+        ecc_d.corrected = rank == 2'd1;
+        ecc_d.kind = (rank == 2'd2) ? ErrMmData : ErrSbufEcc;
+        ecc_d.pair = owner;
+        ecc_d.addr = word_addr[b];
+        ecc_d.syndrome = bank_rd[b].ecc.syndrome;
+      end
+    end
+
+    // further corrected words, saturating; both counts are formed before the severity is known
+    any_uncorr = 1'b0;
+    for (int b = 0; b < NumWays; b++) begin
+      if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) any_uncorr = 1'b1;
+    end
+    extra = corr_sum - 1'b1;
+    extra_all = (corr_sum > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(corr_sum);
+    extra_less = (extra > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(extra);
+    ecc_d.multi = err_sum > ErrSumW'(1);
+    ecc_d.corr_extra = (any_uncorr || (corr_sum == '0)) ? extra_all : extra_less;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ecc_o <= '0;
-    else ecc_o <= ecc_d;
+    if (!rst_ni) begin
+      ecc_o <= '0;
+      ecc_uncorr_o <= '0;
+      ecc_fatal_o <= '0;
+    end else begin
+      ecc_o <= ecc_d;
+      ecc_uncorr_o <= ecc_uncorr_d;
+      ecc_fatal_o <= ecc_fatal_d;
+    end
   end
 
   // a drain read waits for at most a write-back and one turn of each other source
