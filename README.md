@@ -154,8 +154,11 @@ corner by 23.8 ps on 28 ends (worst `io_req_i[99]` to `u_hold.beat_q[906]`), and
 from placement to routed wires.
 
 eb_ckpt fails its check on one slew violation (a hold buffer, 371.5 ps against the limit of
-320 ps), measured before the flow repaired slew again on the global routes. Cells count every
-placed cell but fillers (taps, ties, clock and repair buffers included), and
+320 ps), measured before the flow repaired slew again on the global routes. eb_sbuf has not
+been laid out. Every row was measured on an earlier state of its unit's RTL and is to be run
+again, and eb_irq's equivalence check was not run because its RTL had changed by then.
+
+Cells count every placed cell but fillers (taps, ties, clock and repair buffers included), and
 area is that of the cells and macros.
 
 ## Measured results
