@@ -131,8 +131,8 @@ to HB4xp67) usable and repairs hold again after the clock tree with a higher buf
 | eb_capture | 14,119 | 1,525 | 76.5 / 471.1 | 50.0 / 6.9 | 0 | 15,275 of 15,275 | differs (see below) |
 | eb_compare (11 macros) | | | | | 700 | | not run |
 | eb_fwd (16 macros) | | | | | 379 | | not run |
-| eb_io | 42,172 | 5,139 | 65.6 / 471.0 | 0.5 / -23.8 | 0 | 42,547 of 42,547 | see below |
-| eb_drain | 69,218 | 8,615 | 152.0 / 532.0 | 14.5 / -15.7 | 0 | 70,493 of 70,493 | see below |
+| eb_io | 42,172 | 5,139 | 65.6 / 471.0 | 0.5 / -23.8 | 0 | 42,547 of 42,547 | no answer in 1,800 s |
+| eb_drain | 69,218 | 8,615 | 152.0 / 532.0 | 14.5 / -15.7 | 0 | 70,493 of 70,493 | stopped unfinished |
 | eb_irq | 19,436 | 2,357 | 34.9 / 493.1 | 73.3 / 8.2 | 0 | 20,471 of 20,471 | not run |
 | eb_sbuf | | | | | | | not run |
 
