@@ -258,8 +258,8 @@ module eb_axi_mem
       end
 
       // request backpressure
-      rsp.aw_ready = !chance(bp_pct);
-      rsp.w_ready  = !chance(bp_pct);
+      rsp.aw_ready = !mgr_hold_writes && !chance(bp_pct);
+      rsp.w_ready  = !mgr_hold_writes && !chance(bp_pct);
       rsp.ar_ready = !chance(bp_pct);
       rsp_q <= rsp;
     end

@@ -542,6 +542,7 @@ package eb_env_pkg;
 
   // knobs shared by the testbench components
   int unsigned bp_pct;
+  bit mgr_hold_writes;
   int unsigned mgr_lat_max;
   int unsigned ckpt_gap_pct;
   bit merge_stores;
@@ -1086,6 +1087,7 @@ package eb_env_pkg;
     errors = 0;
     cycle = 0;
     bp_pct = 0;
+    mgr_hold_writes = 0;
     mgr_lat_max = 4;
     mgr_error_resp = RespSlvErr;
     mgr_error_reads.delete();
