@@ -253,112 +253,212 @@
     return others;
   endfunction
 
-  // quota: a borrower takes most of the buffer while the owners are disabled; once they are
-  // enabled they take the free lines and one of them is starved, and that starvation must end,
-  // or the borrowed lines come back, within the bound of the Quota section, with the slowest
-  // write response the testbench gives
+  // main-core write requests and beats of each pair that wait at the core port, and the pair's
+  // halts
+  bit              watch_refusals;
+  longint unsigned refused_first   [NumPairs];
+  longint unsigned refused_run     [NumPairs];
+  longint unsigned refused_longest [NumPairs];
+  longint unsigned halt_cycles     [NumPairs][$];
+  count_t          halt_counts     [NumPairs][$];
+  bit              halt_before     [NumPairs];
+
+  initial watch_refusals = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_refusals) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if ((core_req[2*p].aw_valid && !core_rsp[2*p].aw_ready) ||
+            (core_req[2*p].w_valid && !core_rsp[2*p].w_ready)) begin
+          if (refused_run[p] == 0 && refused_first[p] == 0) refused_first[p] = cycle;
+          refused_run[p]++;
+          if (refused_run[p] > refused_longest[p]) refused_longest[p] = refused_run[p];
+        end else begin
+          refused_run[p] = 0;
+        end
+        if (ctrl_out[2*p].halt && !halt_before[p]) begin
+          halt_cycles[p].push_back(cycle);
+          halt_counts[p].push_back(ctrl_in[2*p].retired);
+        end
+        halt_before[p] = ctrl_out[2*p].halt;
+      end
+    end
+  end
+
+  task automatic clear_refusals();
+    for (int p = 0; p < NumPairs; p++) begin
+      refused_first[p] = 0;
+      refused_run[p] = 0;
+      refused_longest[p] = 0;
+    end
+  endtask
+
+  // halts of a pair that had no upset, with the RAS records of the pair
+  task automatic report_halts(int unsigned pair);
+    logic [31:0] status, time_lo;
+    if (halt_cycles[pair].size() == 0) return;
+    for (int k = 0; k < halt_cycles[pair].size(); k++)
+      $display("pair %0d halt %0d at cycle %0d, main core count %0d", pair, k + 1,
+               halt_cycles[pair][k], halt_counts[pair][k]);
+    for (int source = 7 * pair; source < 7 * pair + 7; source++) begin
+      u_apb.read(16'hC00 + ApbAddrW'(32 * source), status);
+      if (!status[0]) continue;
+      u_apb.read(16'hC00 + ApbAddrW'(32 * source + 16), time_lo);
+      $display("RAS source %0d: status 0x%08h (kind %0d), time %0d", source, status, status[8:4],
+               time_lo);
+    end
+    fail($sformatf("pair %0d halted %0d times with no upset injected", pair,
+                   halt_cycles[pair].size()));
+  endtask
+
+  // quota: the borrower takes most of the buffer while the owners are disabled and the manager
+  // takes no write; the owners then take the free lines and are starved, and each starvation
+  // must end, or the borrowed lines come back, within the bound of the Quota section
   task automatic reclaim_bound_test();
-    int unsigned borrower, borrow_limit, lines[NumPairs], fill, owner;
-    longint unsigned start, demand_at, starved_at, back_at, bound, latency, timeout;
+    int unsigned borrower, borrow_limit, lines[NumPairs], latency_set, starved, fill_timeout, fill;
+    longint unsigned start, released_at, bound, latency, timeout, longest, poll_at;
+    longint unsigned starved_at[NumPairs], over_at[NumPairs];
     logic [31:0] value;
     if (NumPairs < 4) begin
       fail("the reclaim bound run needs four pairs");
       return;
     end
     borrower = 1;
-    borrow_limit = NumLines - ResvLines;
+    if (!$value$plusargs("latency=%d", latency_set)) latency_set = 1000;
+    if (!$value$plusargs("borrow=%d", borrow_limit)) borrow_limit = (NumPairs - 1) * ResvLines;
+    if (!$value$plusargs("fill_timeout=%d", fill_timeout)) fill_timeout = 65535;
 
-    // the owners store to scattered lines and may take pool lines past their reservations
-    select_pairs("scatter", NumPairs);
-    for (int p = 0; p < NumPairs; p++) line_limit_of[p] = 2 * ResvLines;
+    // the borrower takes pool lines up to its line limit and borrows the idle reservations on
+    // top, so its borrowed lines are at most its lines past the pool limit
+    select_pairs("stream", NumPairs);
     program_of[borrower] = "stream_long";
     budget[borrower] = 16384;
-    line_limit_of[borrower] = 16;
+    line_limit_of[borrower] = NumLines - borrow_limit;
     merge_stores = 1;
-    mgr_lat_max = 1000;
+    mgr_lat_max = latency_set;
     start_run();
     u_apb.write(pair_reg(borrower, OffBorrow), 32'h0001_0000 | 32'(borrow_limit));
-
-    // no watermark, so every pair runs into its own limits
-    for (int p = 0; p < NumPairs; p++) u_apb.write(pair_reg(p, OffPairHeadroom), 32'h0);
+    u_apb.write(pair_reg(borrower, OffPairHeadroom), 32'h0);
     for (int p = 0; p < NumPairs; p++)
       if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'(p) << 4);
+
+    // writes wait far longer than the default stall timeout while the manager is held
+    for (int p = 0; p < NumPairs; p++) u_apb.write(pair_reg(p, OffTimeout), fill_timeout);
     u_apb.read(pair_reg(borrower, OffTimeout), value);
     timeout = value[15:0];
+
+    // the manager takes no write until the release, so no line drains; the assumptions of the
+    // bound hold from the release on
+    mgr_hold_writes = 1;
     clear_marks();
+    clear_refusals();
+    for (int p = 0; p < NumPairs; p++) begin
+      halt_cycles[p].delete();
+      halt_counts[p].delete();
+    end
+    watch_refusals = 1;
     core_run[2*borrower] = 1;
     core_run[2*borrower+1] = 1;
 
-    // enough lines that the owners run out of free lines before each holds its reservation
-    fill = NumLines - (NumPairs - 1) * ResvLines + 32;
+    // the borrower stops at a full set or at its limits
     start = cycle;
     do begin
-      repeat (16) @(posedge clk);
+      fill = lines[borrower];
+      repeat (1024) @(posedge clk);
       read_lines(lines);
-    end while (lines[borrower] < fill && cycle - start < 100000);
-    $display("[%0d] borrower holds %0d of %0d lines", cycle, lines[borrower], NumLines);
-    if (lines[borrower] < fill) begin
-      fail($sformatf("test setup: the borrower holds only %0d lines, %0d needed", lines[borrower],
-                     fill));
+    end while (lines[borrower] != fill && cycle - start < 30000);
+    $display("[%0d] borrower holds %0d of %0d lines, at most %0d of them borrowed", cycle,
+             lines[borrower], NumLines,
+             lines[borrower] > line_limit_of[borrower] ? lines[borrower] - line_limit_of[borrower] : 0);
+    if (lines[borrower] <= line_limit_of[borrower]) begin
+      fail($sformatf("test setup: the borrower holds %0d lines and borrowed none",
+                     lines[borrower]));
+      report_halts(borrower);
       finish_test();
     end
 
-    // the owners' demand, with the write response latency at its slowest
-    u_mem.b_latency_max = 0;
-    for (int p = 0; p < NumPairs; p++)
-      if (p != borrower) u_apb.write(pair_reg(p, OffCtrl), 32'h1 | (32'(p) << 4));
-    demand_at = cycle;
+    // the owners' demand, with the manager taking every beat from here on, so the assumptions
+    // of the bound hold; an owner is starved once it holds fewer than its reserved lines and
+    // every line is held, and the poll before that bounds the cycle it began
     for (int p = 0; p < NumPairs; p++) begin
+      starved_at[p] = 0;
+      over_at[p] = 0;
       if (p == borrower) continue;
+      u_apb.write(pair_reg(p, OffCtrl), 32'h1 | (32'(p) << 4));
       core_run[2*p]   = 1;
       core_run[2*p+1] = 1;
     end
+    u_mem.b_latency_max = 0;
+    mgr_hold_writes = 0;
+    released_at = cycle;
 
-    // starved: below the reservation with no line free
-    starved_at = 0;
-    owner = borrower;
-    while (starved_at == 0 && cycle - demand_at < 30000) begin
+    // over: no longer starved, or no borrowed line held; the borrower's lines past its pool
+    // limit bound its borrowed lines, because a free pays the borrowed lines back first
+    bound = 2 * timeout + 4 * borrow_limit + ((borrow_limit + 31) / 32 + 3) * mgr_lat_max + 512;
+    poll_at = cycle;
+    do begin
+      longint unsigned last_poll;
+      last_poll = poll_at;
+      poll_at = cycle;
       read_lines(lines);
-      for (int p = 0; p < NumPairs; p++)
-        if (starved_at == 0 && p != borrower && lines[p] < ResvLines &&
+      for (int p = 0; p < NumPairs; p++) begin
+        if (p == borrower) continue;
+        if (starved_at[p] == 0 && lines[p] < ResvLines &&
             lines[p] + lines_of_others(lines, p) >= NumLines) begin
-          starved_at = cycle;
-          owner = p;
+          starved_at[p] = last_poll;
+          $display("[%0d] owner pair %0d starved, lines %0d/%0d/%0d/%0d", cycle, p, lines[0],
+                   lines[1], lines[2], lines[3]);
+        end else if (starved_at[p] != 0 && over_at[p] == 0 &&
+                     (lines[p] >= ResvLines ||
+                      NumLines - lines_of_others(lines, p) >= ResvLines ||
+                      lines[borrower] <= line_limit_of[borrower])) begin
+          over_at[p] = cycle;
         end
+      end
+      starved = 0;
+      for (int p = 0; p < NumPairs; p++) if (starved_at[p] != 0 && over_at[p] == 0) starved++;
       repeat (4) @(posedge clk);
-    end
-    if (starved_at == 0) begin
-      fail($sformatf("test setup: no owner was starved %0d cycles after the demand, lines %0d/%0d/%0d/%0d",
-                     cycle - demand_at, lines[0], lines[1], lines[2], lines[3]));
-      finish_test();
-    end
-    $display("[%0d] owner pair %0d starved %0d cycles after the demand, holding %0d lines, borrower %0d",
-             cycle, owner, starved_at - demand_at, lines[owner], lines[borrower]);
+    end while ((starved > 0 || lines[borrower] > line_limit_of[borrower]) &&
+               cycle - released_at < 3 * bound);
+    $display("[%0d] lines %0d/%0d/%0d/%0d at the end of the watch", cycle, lines[0], lines[1],
+             lines[2], lines[3]);
 
-    // no longer starved, or no borrowed line held
-    back_at = 0;
-    while (back_at == 0 && cycle - starved_at < 200000) begin
-      read_lines(lines);
-      if (lines[owner] >= ResvLines || NumLines - lines_of_others(lines, owner) >= ResvLines ||
-          lines[borrower] <= ResvLines)
-        back_at = cycle;
-      repeat (4) @(posedge clk);
-    end
     latency = u_mem.b_latency_max > mgr_lat_max ? u_mem.b_latency_max : mgr_lat_max;
     bound = 2 * timeout + 4 * borrow_limit + ((borrow_limit + 31) / 32 + 3) * latency + 512;
-    if (back_at == 0) begin
-      fail($sformatf("owner pair %0d still starved and borrowed lines held %0d cycles after the starvation began",
-                     owner, cycle - starved_at));
-    end else begin
-      $display("starvation over or borrowed lines back %0d cycles after it began (owner %0d lines, borrower %0d); bound %0d (stall timeout %0d, %0d borrowable lines, write response latency %0d, of which %0d measured)",
-               back_at - starved_at, lines[owner], lines[borrower], bound, timeout, borrow_limit,
-               latency, u_mem.b_latency_max);
-      if (back_at - starved_at > bound)
-        fail($sformatf("return took %0d cycles, the Quota section bounds it by %0d",
-                       back_at - starved_at, bound));
+    $display("bound %0d cycles: stall timeout %0d, borrow limits %0d, write response latency %0d (%0d set, %0d seen)",
+             bound, timeout, borrow_limit, latency, mgr_lat_max, u_mem.b_latency_max);
+    longest = 0;
+    starved = 0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (p == borrower) continue;
+      if (starved_at[p] == 0) begin
+        $display("owner pair %0d never starved, its longest write wait %0d cycles", p,
+                 refused_longest[p]);
+        continue;
+      end
+      starved++;
+      if (over_at[p] == 0) begin
+        fail($sformatf("owner pair %0d still starved and borrowed lines held %0d cycles after its starvation began, bound %0d",
+                       p, cycle - starved_at[p], bound));
+        continue;
+      end
+      $display("owner pair %0d: starvation over or borrowed lines back %0d cycles after it began, bound %0d",
+               p, over_at[p] - starved_at[p], bound);
+      if (over_at[p] - starved_at[p] > longest) longest = over_at[p] - starved_at[p];
+      if (over_at[p] - starved_at[p] > bound)
+        fail($sformatf("owner pair %0d: the return took %0d cycles, the Quota section bounds it by %0d",
+                       p, over_at[p] - starved_at[p], bound));
     end
+    if (starved == 0)
+      fail($sformatf("no owner starved while the borrower held borrowed lines (%0d cycles watched)",
+                     cycle - released_at));
+    $display("longest starvation %0d cycles, bound %0d", longest, bound);
+
     mgr_lat_max = 4;
     wait_done();
+    watch_refusals = 0;
+    report_halts(borrower);
+    for (int p = 0; p < NumPairs; p++) if (p != borrower) report_halts(p);
     check_memory();
     read_counters();
   endtask
