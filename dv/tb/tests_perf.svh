@@ -312,8 +312,9 @@
   endtask
 
   // quota: the borrower takes most of the buffer while the owners are disabled and the manager
-  // takes no write; the owners then take the free lines and are starved, and each starvation
-  // must end, or the borrowed lines come back, within the bound of the Quota section
+  // takes no write; the owners are then enabled with the manager released, and an owner that
+  // becomes starved must stop being starved, or the borrowed lines must come back, within the
+  // bound of the Quota section; a run in which no owner is starved fails
   task automatic reclaim_bound_test();
     int unsigned borrower, borrow_limit, lines[NumPairs], latency_set, starved, fill_timeout, fill;
     longint unsigned start, released_at, bound, latency, timeout, longest, poll_at;
