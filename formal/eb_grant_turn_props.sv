@@ -1,6 +1,6 @@
 // bound into eb_drain_dwrr: a pair that offers a committed line is granted the port within the
 // turns of the other pairs, sum over q of (Q_q + L - 1) picks, counting only the cycles in which
-// the arbiter can pick
+// the arbiter can pick and no pair is favoured
 module eb_grant_turn_props
   import eb_pkg::*;
 (
@@ -98,6 +98,29 @@ module eb_grant_turn_props
     end
   end
 
+  // the count starts only while every pair off its turn holds less than a line of deficit and no
+  // pair holds more than its quantum and a line. A pair that loses its turn while favour masks it
+  // keeps its deficit, and its next turn can then run past Q + L - 1 beats.
+  logic settled;
+
+  always_comb begin
+    settled = 1'b1;
+    for (int p = 0; p < NumPairs; p++) begin
+      if ((eb_drain_dwrr.cur_q != pair_t'(p)) && (32'(eb_drain_dwrr.deficit_q[p]) >= LineBeats)) begin
+        settled = 1'b0;
+      end
+      if (32'(eb_drain_dwrr.deficit_q[p]) >=
+          4 * ((cfg_i[p].weight == '0) ? 1 : 32'(cfg_i[p].weight)) + LineBeats) begin
+        settled = 1'b0;
+      end
+    end
+    // a held pick that moves the turn leaves the holder less than a line of deficit
+    if (eb_drain_dwrr.hold_q && (eb_drain_dwrr.hold_pair_q != eb_drain_dwrr.cur_q) &&
+        (32'(eb_drain_dwrr.deficit_q[eb_drain_dwrr.cur_q]) >= LineBeats)) begin
+      settled = 1'b0;
+    end
+  end
+
   logic [NumPairs-1:0] granted;
   logic [NumPairs-1:0][WaitW-1:0] wait_q;
   logic [NumPairs-1:0][WaitW-1:0] bound;
@@ -118,7 +141,8 @@ module eb_grant_turn_props
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPairs; p++) begin
-      if (!live || granted[p] || !cand_valid_i[p]) begin
+      if (!live || granted[p] || !cand_valid_i[p] || !settled ||
+          (eb_drain_dwrr.favour_q != '0)) begin
         wait_q[p] <= '0;
       end else if (!excluded[p]) begin
         wait_q[p] <= wait_q[p] + 1'b1;
@@ -126,9 +150,9 @@ module eb_grant_turn_props
     end
   end
 
-  // induction aids: a pair off its turn keeps less than a line of deficit, the waiting pair's
-  // count and the turn holder's deficit together stay within the holder's turn, and the turn
-  // holder itself does not wait
+  // induction aids: while a pair waits the deficits stay settled, the waiting pair's count and
+  // the turn holder's deficit together stay within the holder's turn, and the turn holder itself
+  // does not wait
   logic aids_ok;
 
   always_comb begin
@@ -137,13 +161,7 @@ module eb_grant_turn_props
       int unsigned quantum;
       quantum = 4 * ((cfg_i[eb_drain_dwrr.cur_q].weight == '0) ? 1 :
                      32'(cfg_i[eb_drain_dwrr.cur_q].weight));
-      if ((eb_drain_dwrr.cur_q != pair_t'(p)) && (32'(eb_drain_dwrr.deficit_q[p]) >= LineBeats)) begin
-        aids_ok = 1'b0;
-      end
-      if (32'(eb_drain_dwrr.deficit_q[p]) >=
-          4 * ((cfg_i[p].weight == '0) ? 1 : 32'(cfg_i[p].weight)) + LineBeats) begin
-        aids_ok = 1'b0;
-      end
+      if ((wait_q[p] != '0) && !settled) aids_ok = 1'b0;
       if ((eb_drain_dwrr.cur_q != pair_t'(p)) && (wait_q[p] != '0) &&
           (32'(wait_q[p]) + 32'(eb_drain_dwrr.deficit_q[eb_drain_dwrr.cur_q]) >
            quantum + LineBeats - 1)) begin
@@ -160,11 +178,6 @@ module eb_grant_turn_props
       end
     end
     if (eb_drain_dwrr.hold_q && !cand_valid_i[eb_drain_dwrr.hold_pair_q]) aids_ok = 1'b0;
-    // a held pick that moves the turn leaves the holder less than a line of deficit
-    if (eb_drain_dwrr.hold_q && (eb_drain_dwrr.hold_pair_q != eb_drain_dwrr.cur_q) &&
-        (32'(eb_drain_dwrr.deficit_q[eb_drain_dwrr.cur_q]) >= LineBeats)) begin
-      aids_ok = 1'b0;
-    end
   end
 
   logic within_bound;
