@@ -49,15 +49,30 @@ module eb_drain_once_props
 
   assign live = rst_ni && started_q;
 
-  // the cut lookup allocates only a free line, and reports the same allocation to the order
+  // the lines unit writes a new line one cycle after its allocation, and a discard of the pair in
+  // that cycle drops it
   line_idx_t alloc_line;
+  logic      alloc_late_q;
+  line_idx_t alloc_late_line_q;
+  pair_t     alloc_late_pair_q;
+  epoch_t    alloc_late_epoch_q;
 
   assign alloc_line = line_index(eb_sbuf.alloc_req.set, eb_sbuf.alloc_req.way);
 
+  always_ff @(posedge clk_i) begin
+    alloc_late_q       <= live && eb_sbuf.alloc_req.valid;
+    alloc_late_line_q  <= alloc_line;
+    alloc_late_pair_q  <= eb_sbuf.alloc_req.pair;
+    alloc_late_epoch_q <= eb_sbuf.alloc_req.epoch;
+  end
+
+  // the cut lookup allocates only a free line that is not being written, and reports the same
+  // allocation to the order
   always_comb begin
     if (eb_sbuf.alloc_req.valid) begin
       assume (live);
       assume (eb_sbuf.lines[alloc_line].state == LnFree);
+      assume (!(alloc_late_q && (alloc_late_line_q == alloc_line)));
       assume (int'(eb_sbuf.alloc_req.pair) < NumPairs);
     end
     assume (eb_sbuf.alloc_o.valid == eb_sbuf.alloc_req.valid);
@@ -108,10 +123,10 @@ module eb_drain_once_props
           shadow_q[l] <= ShFree;
         end
       end
-      if (eb_sbuf.alloc_req.valid) begin
-        shadow_q[alloc_line] <= ShOpen;
-        owner_q[alloc_line]  <= eb_sbuf.alloc_req.pair;
-        epoch_q[alloc_line]  <= eb_sbuf.alloc_req.epoch;
+      if (alloc_late_q && !pair_bit(discard_i, alloc_late_pair_q)) begin
+        shadow_q[alloc_late_line_q] <= ShOpen;
+        owner_q[alloc_late_line_q]  <= alloc_late_pair_q;
+        epoch_q[alloc_late_line_q]  <= alloc_late_epoch_q;
       end
       if (line_out) begin
         shadow_q[drain_line] <= ShSent;
