@@ -18,10 +18,10 @@ undecided or timed-out proof, or one that does not run, fails the target. Four
 proofs are complete by k-induction. The single-drain proof is bounded: its
 induction, with the line-state invariants as aids, was still open after 10
 minutes at depth 3, far past the budget of the target, so the proof is a
-bounded model check of 13 cycles from reset. A cover run on the same model
-reaches the first hand-over of a line to the drain at cycle 12, so the depth
-covers a line from allocation through commit or discard to its first
-hand-over. A second hand-over of the same line, a free and a reuse lie beyond
+bounded model check of 14 cycles from reset. A cover run on the same model
+reaches the first hand-over of a line to the drain at step 13 (a new line is
+written one cycle after its allocation), so the depth covers a line from
+allocation through commit or discard to its first hand-over. A second hand-over of the same line, a free and a reuse lie beyond
 the depth and are left to the simulation checker, whose planted double
 hand-over fires.
 
@@ -78,7 +78,9 @@ hand-over to the drain and free. It asserts that a line is handed to the drain
 only in the committed state, so neither an open, a discarded nor an already
 drained line leaves, and that a line is freed only after it was handed over.
 That the line then reaches the manager port in bounded time is the drain turn
-property.
+property. The lines unit writes a new line one cycle after its allocation, and
+a discard of the pair in that cycle drops it, so the shadow opens the line at
+that write.
 
 The proof keeps the line states, the drain order with its candidate queues,
 and the pick, read and output queues of the store buffer. It cuts the lookup,
@@ -126,6 +128,25 @@ offered pick, are not counted. That the room returns within the second part
 is checked in simulation (``PickedWithinBound_A``), which counts the whole
 bound as the specification states it.
 
+The specification suspends the bound while a pair is starved, and the proof
+restarts the count of a waiting pair in every cycle in which the arbiter
+favours a pair (``favour_q`` not zero). The count also restarts while a pair
+off its turn holds a line of deficit or more, or a pair holds its quantum and
+a line or more. That state is reached only through favour. The arbiter clears
+the deficit of the turn holder only when the holder has no request, so a
+holder that loses its turn to a favoured pair keeps its deficit, and its next
+turn after the starvation can serve more than Q + L - 1 beats. A bounded check
+that restarts the count on favour alone fails at step 14, with weight 1 for
+both pairs: pair 1 loses its turn to the favoured pair 0 with a deficit of 6,
+takes the turn back after the starvation with 8, and pair 0 then waits 9
+counted cycles against a bound of 8. The proof therefore claims the bound of
+the specification only from a cycle in which every deficit is within its
+turn. Past that limit the design, not the proof, misses the bound.
+
+A cover run on the same model reaches a count one below the bound at step 10,
+and a count of 5 after a favoured cycle at step 8, so the restarts leave long
+waits in the proof. The planted turn holder fault fails the proof.
+
 Firewall
 --------
 
@@ -147,8 +168,8 @@ Proof                  Assumption
 every proof            reset is asserted in the first cycle
 commit gate            the compare unit reports an epoch as pending while one of its main-core
                        records has no equal checker record (compare unit cut)
-single drain           the cut lookup allocates only a free line, for a pair of the build, and
-                       reports the same allocation to the drain order
+single drain           the cut lookup allocates only a free line that is not being written, for a
+                       pair of the build, and reports the same allocation to the drain order
 single drain           the cut banks grant only the drain read that was asked for
 single drain           the drain picks only a pair that offers a line, and a line is freed by the
                        drain only after it was handed over, one free per cycle
@@ -224,11 +245,12 @@ P4     eb_drain_dwrr.sv     the turn holder keeps the port                fired 
 P5     eb_drain.sv          address bit 39 flipped at issue               fired in smoke, small
 =====  ===================  ============================================  =======================
 
-P3 is not shown firing. No top-level run yet reaches starvation with
-borrowed lines, the only state in which ``ReservationReturned_A`` can fail:
-in ``starve`` the three borrowers hold at most 916 of the 1,024 lines, so the
-buffer never fills (the test is listed as known failing). The quota's part of
+P3 is not shown firing. It needs a top-level run that reaches starvation with
+borrowed lines, the only state in which ``ReservationReturned_A`` can fail, and
+no run of the suite reaches that state yet. The quota's part of
 the property is covered by the formal proof. Two planted faults were also run
-against the proofs, on a copy of the sources: the commit gate fault fails the
-commit-gate check at step 4 from reset, and the turn holder fault fails one of
-the drain turn proof's invariants at step 2.
+against the proofs, on a copy of the sources. The turn holder fault fails one
+of the drain turn proof's invariants at step 2 from reset. The commit gate
+fault leaves the commit-gate proof undecided: the base case holds to depth 4
+and the induction step fails on ``commit_after_equal``, so the target fails
+but the proof shows no trace from reset.
