@@ -21,24 +21,27 @@ minutes at depth 3, far past the budget of the target, so the proof is a
 bounded model check of 14 cycles from reset. A cover run on the same model
 reaches the first hand-over of a line to the drain at step 13 (a new line is
 written one cycle after its allocation), so the depth covers a line from
-allocation through commit or discard to its first hand-over. A second hand-over of the same line, a free and a reuse lie beyond
-the depth and are left to the simulation checker, whose planted double
-hand-over fires.
+allocation through commit or discard to its first hand-over. A second
+hand-over of the same line, a free and a reuse lie beyond the depth and are
+left to the simulation checker, whose planted double hand-over fires.
 
 ==================  ===================  ==============  =================================  ==========  ========
 Property            Proof file           Unit            Method                             Result      Time
 ==================  ===================  ==============  =================================  ==========  ========
-commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        3 s
-single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 13      PASS        343 s
-reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        7 s
-drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        4 s
-firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        210 s
+commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        9 s
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 14      PASS        437 s
+reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        19 s
+drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        7 s
+firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        302 s
 ==================  ===================  ==============  =================================  ==========  ========
 
-The times are those of one run of ``make formal`` (5 min 43 s in all) on a
-machine that other jobs shared, with a load average of about 33 on 8 cores.
-In an earlier run at a load average of about 40 the single-drain check ran
-out of the limit, then 330 s, while it checked its last cycle.
+The times are those of one run of the five proofs in parallel with the limit
+raised to 1,500 s (7 min 17 s in all), on a machine that other jobs shared,
+with a load average between 30 and 70 on 8 cores. The single-drain check took
+more than the 360 s of ``make formal``, with 88 s spent reading the design and
+105 s on its last cycle. In runs with the limit at 360 s and a load average of
+about 60, both the single-drain check and the firewall proof ran out of the
+limit.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
