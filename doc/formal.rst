@@ -135,13 +135,13 @@ The specification suspends the bound while a pair is starved, and the proof
 restarts the count of a waiting pair in every cycle in which the arbiter
 favours a pair (``favour_q`` not zero). The count also restarts while a pair
 off its turn holds a line of deficit or more, or a pair holds its quantum and
-a line or more. That state is reached only through favour. The arbiter clears
+a line or more. The arbiter clears
 the deficit of the turn holder only when the holder has no request, so a
 holder that loses its turn to a favoured pair keeps its deficit, and its next
 turn after the starvation can serve more than Q + L - 1 beats. A bounded check
-that restarts the count on favour alone fails at step 14, with weight 1 for
-both pairs: pair 1 loses its turn to the favoured pair 0 with a deficit of 6,
-takes the turn back after the starvation with 8, and pair 0 then waits 9
+that restarts the count on favour alone fails at step 14, with a quantum of
+4 beats for pair 1: pair 1 loses its turn to the favoured pair 0 with a
+deficit of 6, takes the turn back after the starvation with 8, and pair 0 then waits 9
 counted cycles against a bound of 8. The proof therefore claims the bound of
 the specification only from a cycle in which every deficit is within its
 turn. Past that limit the design, not the proof, misses the bound.
