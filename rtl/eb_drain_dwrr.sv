@@ -133,7 +133,8 @@ module eb_drain_dwrr
     hold_d      = hold_q;
     hold_pair_d = hold_pair_q;
 
-    if (!wants[cur_q] && !hold_q) begin
+    // a turn lost to favour must not keep its deficit, or the next turn overruns the quantum
+    if (!req[cur_q] && !hold_q) begin
       deficit_d[cur_q] = '0;
     end
 
