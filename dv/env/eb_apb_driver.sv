@@ -23,7 +23,7 @@ module eb_apb_driver
     int unsigned waited;
 
     // drive the setup at the falling edge when a transfer ended in this time step, because
-    // Verilator let that transfer's pending deassertion win over the new setup in a loop of
+    // in Verilator that transfer's pending deassertion won over the new setup in a loop of
     // accesses, which left PSEL low
     if (req_q.psel) @(negedge clk_i);
 
