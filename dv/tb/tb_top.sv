@@ -41,6 +41,8 @@ module tb_top;
   logic                           fault_n;
 
   string                          test_name;
+  bit                             test_names[string];
+  bit                             dispatched;
   int unsigned                    seed;
   longint unsigned                max_cycles;
   string                          case_dir;
@@ -641,71 +643,88 @@ module tb_top;
     busy_cycles   = 0;
     $display("test %s seed %0d, %0d pairs", test_name, seed, NumPairs);
 
-    case (test_name)
-      "smoke": test_smoke();
-      "all_pairs": test_all_pairs();
-      "sameline": test_sameline();
-      "forward": test_forward();
-      "conflict": test_conflict();
-      "watermark": test_watermark();
-      "skew": test_skew();
-      "backpressure": test_backpressure();
-      "first_cycle": test_first_cycle();
-      "reset_mid": test_reset_mid();
-      "uc1_upset": test_uc1_upset();
-      "uc2_contain": test_uc2_contain();
-      "uc4_drain": test_uc4_drain();
-      "io_mix": test_io_mix();
-      "uc5_escalation": uc5_escalation_test();
-      "ras_corrected": ras_corrected_test();
-      "ras_storm": ras_storm_test();
-      "ras_escalation": ras_escalation_test();
-      "ras_reset_mid": ras_reset_mid_test();
-      "ras_lock": ras_lock_test();
-      "reg_reset": reg_reset_test();
-      "uc2_scatter": uc2_scatter_test();
-      "reclaim": reclaim_test();
-      "rollback_many_reads": test_rollback_many_reads();
-      "commit_mismatch": test_commit_mismatch();
-      "commit_mismatch_drift": test_commit_mismatch_drift();
-      "hang_fence": test_hang_fence();
-      "model_read_after_store": test_model_read_after_store();
-      "model_fwd_flush": test_model_fwd_flush();
-      "model_stale_bank": test_model_stale_bank();
-      "model_marker_alloc": test_model_marker_alloc();
-      "uc3_replay": uc3_replay_test();
-      "io_device_rw": io_device_rw_test();
-      "io_rollback_read": io_rollback_read_test();
-      "io_doorbell_order": io_doorbell_order_test();
-      "io_private_amo_order": io_private_amo_order_test();
-      "io_shared_amo": io_shared_amo_test();
-      "io_lrsc": io_lrsc_test("io_lrsc");
-      "io_lrsc_shared": io_lrsc_test("io_lrsc_shared");
-      "io_shared_atomic_full_set": io_shared_atomic_full_set_test();
-      "io_shared_atomic_race": io_shared_atomic_race_test();
-      "io_device_write_release": io_device_write_release_test();
-      "io_firewall": io_firewall_test();
-      "io_mgr_err_read": io_mgr_err_test(0);
-      "io_mgr_err_write": io_mgr_err_test(1);
-      "io_log_ecc_single": io_log_ecc_test(0);
-      "io_log_ecc_double": io_log_ecc_test(1);
-      "io_reset_mid": io_reset_mid_test();
-      "irq_all_pairs": irq_all_pairs_test();
-      "irq_restore": irq_restore_test();
-      "irq_front_device": irq_front_device_test();
-      "irq_fenced": irq_fenced_test();
-      "irq_reset_pending": irq_reset_pending_test();
-      "model_irq_front_close": model_irq_front_close_test();
-      "model_irq_log_epoch_key": model_irq_log_epoch_key_test();
-      "first_ckpt_upset": first_ckpt_upset_test();
-      "first_chk_write_upset": first_chk_write_upset_test();
-      "first_fence": first_fence_test();
-      "ras_sbuf_copies": ras_sbuf_copies_test();
-      "io_mgr_err_fwd": io_mgr_err_fwd_test();
-      "reclaim_bound": reclaim_bound_test();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
-    finish_test();
+    if (!test_names.exists(test_name)) begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
+    dispatched = 1'b1;
   end
+
+  // each test runs in a process of its own, because Verilator otherwise inlines every test
+  // into one function of the main process, whose C++ takes far longer to compile than the
+  // rest of the model
+  `define EB_TEST(NAME, CALL) \
+    initial begin \
+      test_names[NAME] = 1'b1; \
+      wait (dispatched); \
+      if (test_name == NAME) begin \
+        CALL; \
+        finish_test(); \
+      end \
+    end
+
+  `EB_TEST("smoke", test_smoke())
+  `EB_TEST("all_pairs", test_all_pairs())
+  `EB_TEST("sameline", test_sameline())
+  `EB_TEST("forward", test_forward())
+  `EB_TEST("conflict", test_conflict())
+  `EB_TEST("watermark", test_watermark())
+  `EB_TEST("skew", test_skew())
+  `EB_TEST("backpressure", test_backpressure())
+  `EB_TEST("first_cycle", test_first_cycle())
+  `EB_TEST("reset_mid", test_reset_mid())
+  `EB_TEST("uc1_upset", test_uc1_upset())
+  `EB_TEST("uc2_contain", test_uc2_contain())
+  `EB_TEST("uc4_drain", test_uc4_drain())
+  `EB_TEST("io_mix", test_io_mix())
+  `EB_TEST("uc5_escalation", uc5_escalation_test())
+  `EB_TEST("ras_corrected", ras_corrected_test())
+  `EB_TEST("ras_storm", ras_storm_test())
+  `EB_TEST("ras_escalation", ras_escalation_test())
+  `EB_TEST("ras_reset_mid", ras_reset_mid_test())
+  `EB_TEST("ras_lock", ras_lock_test())
+  `EB_TEST("reg_reset", reg_reset_test())
+  `EB_TEST("uc2_scatter", uc2_scatter_test())
+  `EB_TEST("reclaim", reclaim_test())
+  `EB_TEST("rollback_many_reads", test_rollback_many_reads())
+  `EB_TEST("commit_mismatch", test_commit_mismatch())
+  `EB_TEST("commit_mismatch_drift", test_commit_mismatch_drift())
+  `EB_TEST("hang_fence", test_hang_fence())
+  `EB_TEST("model_read_after_store", test_model_read_after_store())
+  `EB_TEST("model_fwd_flush", test_model_fwd_flush())
+  `EB_TEST("model_stale_bank", test_model_stale_bank())
+  `EB_TEST("model_marker_alloc", test_model_marker_alloc())
+  `EB_TEST("uc3_replay", uc3_replay_test())
+  `EB_TEST("io_device_rw", io_device_rw_test())
+  `EB_TEST("io_rollback_read", io_rollback_read_test())
+  `EB_TEST("io_doorbell_order", io_doorbell_order_test())
+  `EB_TEST("io_private_amo_order", io_private_amo_order_test())
+  `EB_TEST("io_shared_amo", io_shared_amo_test())
+  `EB_TEST("io_lrsc", io_lrsc_test("io_lrsc"))
+  `EB_TEST("io_lrsc_shared", io_lrsc_test("io_lrsc_shared"))
+  `EB_TEST("io_shared_atomic_full_set", io_shared_atomic_full_set_test())
+  `EB_TEST("io_shared_atomic_race", io_shared_atomic_race_test())
+  `EB_TEST("io_device_write_release", io_device_write_release_test())
+  `EB_TEST("io_firewall", io_firewall_test())
+  `EB_TEST("io_mgr_err_read", io_mgr_err_test(0))
+  `EB_TEST("io_mgr_err_write", io_mgr_err_test(1))
+  `EB_TEST("io_log_ecc_single", io_log_ecc_test(0))
+  `EB_TEST("io_log_ecc_double", io_log_ecc_test(1))
+  `EB_TEST("io_reset_mid", io_reset_mid_test())
+  `EB_TEST("irq_all_pairs", irq_all_pairs_test())
+  `EB_TEST("irq_restore", irq_restore_test())
+  `EB_TEST("irq_front_device", irq_front_device_test())
+  `EB_TEST("irq_fenced", irq_fenced_test())
+  `EB_TEST("irq_reset_pending", irq_reset_pending_test())
+  `EB_TEST("model_irq_front_close", model_irq_front_close_test())
+  `EB_TEST("model_irq_log_epoch_key", model_irq_log_epoch_key_test())
+  `EB_TEST("first_ckpt_upset", first_ckpt_upset_test())
+  `EB_TEST("first_chk_write_upset", first_chk_write_upset_test())
+  `EB_TEST("first_fence", first_fence_test())
+  `EB_TEST("ras_sbuf_copies", ras_sbuf_copies_test())
+  `EB_TEST("io_mgr_err_fwd", io_mgr_err_fwd_test())
+  `EB_TEST("reclaim_bound", reclaim_bound_test())
+
+  `undef EB_TEST
 
 endmodule
