@@ -202,10 +202,10 @@ module tb_io;
   longint cycle;
   op_t prog[ProgLen];
 
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -397,7 +397,7 @@ module tb_io;
     for (int i = 0; i < ProgLen; i++) begin
       int pick;
       op_t op;
-      op = '{default: '0};
+      op = '{kind: OpNop, default: '0};
       pick = $urandom_range(0, 99);
       op.kind = OpNop;
       if (pick < 20) op.kind = OpStore;
