@@ -20,9 +20,8 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--coverage-line", "--coverage-user",
 ]
-# the tasks of tb_top are inlined into one coroutine of about 16 MB, which the compiler takes
-# far longer to optimize than the whole rest of the model, so files that large are compiled
-# without optimization
+# a generated file this large takes the compiler far longer to optimize than the rest of the
+# model, so it is compiled without optimization
 BIG_SOURCE = 4 << 20
 OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
@@ -39,7 +38,9 @@ def collect(runs_file):
         files = os.path.join("dv", "unit", unit, "files.f")
         if not os.path.exists(os.path.join(ROOT, files)):
             continue
-        builds.append((f"unit_{unit}", [files], f"tb_{unit}"))
+        extra = os.path.join("dv", "cover", f"unit_{unit}.f")
+        files = [files] + ([extra] if os.path.exists(os.path.join(ROOT, extra)) else [])
+        builds.append((f"unit_{unit}", files, f"tb_{unit}"))
         seeds_file = os.path.join(unit_root, unit, "seeds")
         seeds = open(seeds_file).read().split() if os.path.exists(seeds_file) else ["1", "2"]
         for seed in seeds:
@@ -153,6 +154,20 @@ def read_exclusions(path):
     return rows
 
 
+def read_unhit(path):
+    """Cover points that no run hits, each with its reason."""
+    rows = {}
+    for number, line in enumerate(open(path), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            raise SystemExit(f"{path}:{number}: expected POINT REASON")
+        rows[parts[0]] = parts[1]
+    return rows
+
+
 def figures(dat, exclusions):
     """Line and branch figures of rtl/ from a merged coverage file.
 
@@ -260,6 +275,7 @@ def main():
     used_all = set()
     report = []
     low = []
+    notes = []
     for build in BUILDS:
         dats = [os.path.join(opts.outdir, "dat", run[0].replace("/", "_") + ".dat")
                 for run in runs if run[2] == build]
@@ -318,6 +334,16 @@ def main():
         for (module, name), names in sorted(hits.items()):
             handle.write(f"{module}.{name}  {len(names)}  {' '.join(names)}\n")
     missed = sorted(f"{module}.{name}" for (module, name), names in hits.items() if not names)
+    unhit = read_unhit(os.path.join(COVER, "known_unhit.txt"))
+    named = {f"{module}.{name}" for module, name in hits}
+    for point in sorted(unhit):
+        if point in missed:
+            notes.append(f"known unhit {point}: {unhit[point]}")
+        elif point in named:
+            notes.append(f"known unhit {point} is now hit")
+        elif not opts.filter:
+            low.append(f"known unhit {point} is no cover point")
+    missed = [point for point in missed if point not in unhit]
     if missed:
         low.append(f"{len(missed)} cover points hit by no run: {' '.join(missed)}")
     if not hits:
@@ -333,6 +359,8 @@ def main():
         print(f"failed: {line}")
     for line in listed:
         print(f"known issue, no coverage data: {line}")
+    for line in notes:
+        print(line)
     for line in low:
         print(f"coverage: {line}")
     print(f"coverage run took {time.time() - began:.0f} s")

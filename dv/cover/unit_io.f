@@ -1,0 +1,2 @@
++incdir+rtl/include
+dv/cover/eb_cover_io.sv
