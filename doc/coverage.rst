@@ -104,22 +104,25 @@ default arms in ``eb_io``  the enum or the branch above leaves no value for them
 Results
 -------
 
-The figures below are those of the small build measured before the test
-processes were split. The models of the split testbench were still compiling
-when this was written, so neither build has a new figure, and the large
-figure has never been measured.
+The small figure was measured with the split testbench over the 43 small
+top-level runs of ``dv/cover/top_runs.txt`` (``python3 dv/run_coverage.py
+--filter top/small``), without the small unit tests. The large top-level
+model was still compiling when this was written, so the large figure has
+never been measured.
 
-=====  ================================  ===============  ===============  ============
-Build  Runs merged                       Lines            Branches         Cover points
-=====  ================================  ===============  ===============  ============
-small  43 top-level runs, ``csr_small``  2,164 of 2,237   1,360 of 1,488   85 of 140
-       and ``ras_small`` on seeds 1      (96.7%)          (91.4%)
-       and 2
-large  none                              not measured     not measured     not measured
-=====  ================================  ===============  ===============  ============
+=====  ===================  ===============  ===============  ============
+Build  Runs merged          Lines            Branches         Cover points
+=====  ===================  ===============  ===============  ============
+small  43 top-level runs    2,302 of 2,392   1,398 of 1,555   85 of 140
+                            (96.2%)          (89.9%)
+large  none                 not measured     not measured     not measured
+=====  ===================  ===============  ===============  ============
 
-``make coverage`` fails while the large figure is missing. The 47 small runs
-took 135 s with three runs at once.
+Every small run passes in Verilator. The 43 runs took 189 s with two runs at
+once. The small branch figure is below 90% without the unit tests
+``csr_small`` and ``ras_small``, which were not run with this model. With
+them the earlier small model reached 91.4%. ``make coverage`` fails while the
+large figure is missing.
 
 Build time
 ----------
@@ -131,14 +134,15 @@ Step                               One initial process         A process for eac
 =================================  ==========================  ==========================
 Verilator, large ``tb_top``        277 s, largest file 22 MB   221 s, largest file 2.5 MB
 Verilator, small ``tb_top``        not taken                   105 s, largest file 2.9 MB
-C++ build, small ``tb_top``        about 35 minutes            not finished
+C++ build, small ``tb_top``        about 35 minutes            875 s, four jobs
 C++ build, large ``tb_top``        not finished                not finished
 =================================  ==========================  ==========================
 
 Verilator joins the generated files into as many groups as the build jobs
 it is given (``-j``), and each group is compiled as one unit. With four jobs
-for each model two groups of the small model were still compiling after 12
-minutes, so more groups than jobs may balance the build better.
+the groups of the small model held 9 to 11 MB of source each, and the last
+two took about 14 minutes, so more groups than jobs may balance the build
+better.
 
 Faults found in Verilator
 -------------------------
@@ -166,59 +170,56 @@ Points known to be unhit
 Every point below is listed in ``dv/cover/known_unhit.txt``. The reasons come
 from the small runs, the only ones measured.
 
-==============================================  ====================================================================================================
+==============================================  =========================================================================================================
 Point                                           Reason
-==============================================  ====================================================================================================
-``eb_cover_drain.ErrFirewallLineDrain_C``       no small run hits it, and the large runs were not measured
-``eb_cover_drain.ErrFirewallReadIssue_C``       no small run hits it, and the large runs were not measured
-``eb_cover_drain.ErrMgrRespDeviceWrite_C``      no small run hits it, and the large runs were not measured
-``eb_cover_drain.ErrMgrRespLineWrite_C``        no small run hits it, and the large runs were not measured
-``eb_cover_irq.FencedWithEntry_C``              no small run hits it, and the large runs were not measured
-``eb_cover_irq.LogCorrected_C``                 no small run hits it, and the large runs were not measured
-``eb_cover_irq.LogUncorrectable_C``             no small run hits it, and the large runs were not measured
-``eb_cover_irq.Q2DeliverAfterFront_C``          no small run hits it, and the large runs were not measured
-``eb_cover_irq.Q3DropTakenInside_C``            no small run hits it, and the large runs were not measured
-``eb_cover_irq.Q4Redeliver_C``                  no small run hits it, and the large runs were not measured
-``eb_cover_irq.Q6FrontHold_C``                  no small run hits it, and the large runs were not measured
-``eb_cover_pair.AtomicCompare_C``               no small top-level run issues it, and the I/O unit collector (eb_cover_io in tb_io) that mirrors it was not measured
-``eb_cover_pair.CloseFrontHoldFull_C``          no small run hits it, and the large runs were not measured
-``eb_cover_pair.CloseMarginReclaim_C``          no small run hits it, and the large runs were not measured
-``eb_cover_pair.CloseRefuseSetRule_C``          no small run hits it, and the large runs were not measured
-``eb_cover_pair.CloseWfi_C``                    no small run hits it, and the large runs were not measured
-``eb_cover_pair.FenceClearWithReads_C``         no small run hits it, and the large runs were not measured
-``eb_cover_pair.FenceClear_C``                  no small run hits it, and the large runs were not measured
-``eb_cover_pair.FenceHaltTimeout_C``            no small run hits it, and the large runs were not measured
-``eb_cover_pair.FenceThirdFailure_C``           no small run hits it, and the large runs were not measured
-``eb_cover_pair.K10IrqInside_C``                no small run hits it, and the large runs were not measured
-``eb_cover_pair.K11WfiBothCores_C``             no small run hits it, and the large runs were not measured
-``eb_cover_pair.K12SecondDelivery_C``           no small run hits it, and the large runs were not measured
-``eb_cover_pair.K6AnswerDuringHalt_C``          no small run hits it, and the large runs were not measured
-``eb_cover_pair.K7RestartIrqDropped_C``         no small run hits it, and the large runs were not measured
-``eb_cover_pair.K7RestartReadOwed_C``           no small run hits it, and the large runs were not measured
-``eb_cover_pair.K9RestartWithoutRestore_C``     no small run hits it, and the large runs were not measured
-``eb_cover_pair.RollbackBeforeFirstCommit_C``   no small run hits it, and the large runs were not measured
-``eb_cover_pair.RollbackRetry_C``               no small run hits it, and the large runs were not measured
-``eb_cover_pair.W4SharedWaitsForB_C``           no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrFirewallDrain_C``             no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrIrqLogEccCorrected_C``        no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrIrqLogEccFatal_C``            no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrMgrRespFwd_C``                no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrMgrRespLine_C``               no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrSbufEccCommitted_C``          no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrSbufEccCorrected_C``          no small run hits it, and the large runs were not measured
-``eb_cover_ras.ErrSbufEccOpen_C``               no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrBurstCore_C``          no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrHaltTimeout_C``        no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrIoLogEccCorrected_C``  no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrIoLogEccFatal_C``      no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrMgrRespDeviceRead_C``  no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrMmAttr_C``             no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrMmEpoch_C``            no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrMmMarker_C``           no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrMmRead_C``             no small run hits it, and the large runs were not measured
-``eb_cover_ras.g_pair.ErrTimeout_C``            no small run hits it, and the large runs were not measured
-``eb_cover_sbuf.MeetDiscardAndAllocation_C``    no small run hits it, and the large runs were not measured
-``eb_cover_sbuf.MeetDiscardAndFlush_C``         no small run hits it, and the large runs were not measured
+==============================================  =========================================================================================================
+``eb_cover_drain.ErrFirewallLineDrain_C``       no small top-level run hits it, and the large runs were not measured
+``eb_cover_drain.ErrFirewallReadIssue_C``       no small top-level run hits it, and the large runs were not measured
+``eb_cover_drain.ErrMgrRespDeviceWrite_C``      no small top-level run hits it, and the large runs were not measured
+``eb_cover_drain.ErrMgrRespLineWrite_C``        no small top-level run hits it, and the large runs were not measured
+``eb_cover_irq.FencedWithEntry_C``              no small top-level run hits it, and the large runs were not measured
+``eb_cover_irq.LogCorrected_C``                 no small top-level run hits it, and the large runs were not measured
+``eb_cover_irq.LogUncorrectable_C``             no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.AtomicCompare_C``               no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreAdd_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreClr_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreEor_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreSet_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreSmax_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreSmin_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreUmax_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicStoreUmin_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.CloseFrontHoldFull_C``          no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.CloseMarginReclaim_C``          no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.CloseRefuseSetRule_C``          no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.CloseWfi_C``                    no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.FenceClearWithReads_C``         no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.FenceClear_C``                  no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.FenceThirdFailure_C``           no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.K11WfiBothCores_C``             no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.K7RestartIrqDropped_C``         no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.K9RestartWithoutRestore_C``     no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.RollbackBeforeFirstCommit_C``   no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.RollbackRetry_C``               no small top-level run hits it, and the large runs were not measured
+``eb_cover_pair.W4SharedWaitsForB_C``           no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrFirewallDrain_C``             no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrIrqLogEccCorrected_C``        no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrIrqLogEccFatal_C``            no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrMgrRespFwd_C``                no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrMgrRespLine_C``               no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrSbufEccCommitted_C``          no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrSbufEccCorrected_C``          no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.ErrSbufEccOpen_C``               no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrBurstCore_C``          no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrIoLogEccCorrected_C``  no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrIoLogEccFatal_C``      no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrMgrRespDeviceRead_C``  no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrMmAttr_C``             no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrMmEpoch_C``            no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrMmMarker_C``           no small top-level run hits it, and the large runs were not measured
+``eb_cover_ras.g_pair.ErrMmRead_C``             no small top-level run hits it, and the large runs were not measured
+``eb_cover_sbuf.MeetDiscardAndAllocation_C``    no small top-level run hits it, and the large runs were not measured
+``eb_cover_sbuf.MeetDiscardAndFlush_C``         no small top-level run hits it, and the large runs were not measured
 ``eb_cover_sbuf.MeetLockDefersCommit_C``        needs two pairs at once, which only the large build has, and the large runs were not measured
 ``eb_cover_sbuf.MeetTwoAtomicsOneLine_C``       needs two pairs at once, which only the large build has, and the large runs were not measured
 ``eb_cover_sbuf.MeetTwoRefusedOneSet_C``        needs two pairs at once, which only the large build has, and the large runs were not measured
@@ -226,10 +227,8 @@ Point                                           Reason
 ``eb_cover_top.MeetTwoPairsCommit_C``           needs two pairs at once, which only the large build has, and the large runs were not measured
 ``eb_cover_top.MeetTwoPairsRefused_C``          needs two pairs at once, which only the large build has, and the large runs were not measured
 ``eb_cover_top.MeetTwoPairsSameLine_C``         needs two pairs at once, which only the large build has, and the large runs were not measured
-``eb_cover_top.ResetCoreTraffic_C``             no small run hits it, and the large runs were not measured
-``eb_cover_top.ResetDeviceAccess_C``            no small run hits it, and the large runs were not measured
-``eb_cover_top.ResetRegisterAccess_C``          no small run hits it, and the large runs were not measured
-==============================================  ====================================================================================================
+``eb_cover_top.ResetDeviceAccess_C``            no small top-level run hits it, and the large runs were not measured
+==============================================  =========================================================================================================
 
 Cover points
 ============
