@@ -107,8 +107,8 @@ Results
 The small figure was measured with the split testbench over the 43 small
 top-level runs of ``dv/cover/top_runs.txt`` (``python3 dv/run_coverage.py
 --filter top/small``), without the small unit tests. The large top-level
-model was still compiling when this was written, so the large figure has
-never been measured.
+model was built after the small one, and its runs had not finished when
+this was written.
 
 =====  ===================  ===============  ===============  ============
 Build  Runs merged          Lines            Branches         Cover points
@@ -135,7 +135,7 @@ Step                               One initial process         A process for eac
 Verilator, large ``tb_top``        277 s, largest file 22 MB   221 s, largest file 2.5 MB
 Verilator, small ``tb_top``        not taken                   105 s, largest file 2.9 MB
 C++ build, small ``tb_top``        about 35 minutes            875 s, four jobs
-C++ build, large ``tb_top``        not finished                not finished
+C++ build, large ``tb_top``        not finished                1,045 s, two jobs
 =================================  ==========================  ==========================
 
 Verilator joins the generated files into as many groups as the build jobs
