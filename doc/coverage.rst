@@ -118,6 +118,11 @@ small  43 top-level runs    2,302 of 2,392   1,398 of 1,555   85 of 140
 large  none                 not measured     not measured     not measured
 =====  ===================  ===============  ===============  ============
 
+The ``io`` unit test, built with the collector ``eb_cover_io``, passes in
+Verilator on seeds 1 to 8 (``python3 dv/run_coverage.py --filter unit/io/``).
+Alone it covers 263 of 279 lines (94.3%) and 296 of 312 branches (94.9%) of
+the I/O path, and hits 13 of the 14 points of ``eb_cover_io``.
+
 Every small run passes in Verilator. The 43 runs took 189 s with two runs at
 once. The small branch figure is below 90% without the unit tests
 ``csr_small`` and ``ras_small``, which were not run with this model. With
@@ -168,27 +173,29 @@ Points known to be unhit
 ------------------------
 
 Every point below is listed in ``dv/cover/known_unhit.txt``. The reasons come
-from the small runs, the only ones measured.
+from the small top-level runs and the ``io`` unit test, the only runs
+measured with the split testbench.
 
-==============================================  =========================================================================================================
+==============================================  =====================================================================================================
 Point                                           Reason
-==============================================  =========================================================================================================
+==============================================  =====================================================================================================
 ``eb_cover_drain.ErrFirewallLineDrain_C``       no small top-level run hits it, and the large runs were not measured
 ``eb_cover_drain.ErrFirewallReadIssue_C``       no small top-level run hits it, and the large runs were not measured
 ``eb_cover_drain.ErrMgrRespDeviceWrite_C``      no small top-level run hits it, and the large runs were not measured
 ``eb_cover_drain.ErrMgrRespLineWrite_C``        no small top-level run hits it, and the large runs were not measured
+``eb_cover_io.AtomicCompareShared_C``           the io unit test issues no compare on a shared line, as its shared operations are loads and swaps
 ``eb_cover_irq.FencedWithEntry_C``              no small top-level run hits it, and the large runs were not measured
 ``eb_cover_irq.LogCorrected_C``                 no small top-level run hits it, and the large runs were not measured
 ``eb_cover_irq.LogUncorrectable_C``             no small top-level run hits it, and the large runs were not measured
-``eb_cover_pair.AtomicCompare_C``               no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreAdd_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreClr_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreEor_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreSet_C``              no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreSmax_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreSmin_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreUmax_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
-``eb_cover_pair.AtomicStoreUmin_C``             no small top-level run issues it, and the I/O unit collector eb_cover_io that mirrors it was not measured
+``eb_cover_pair.AtomicCompare_C``               no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreAdd_C``              no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreClr_C``              no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreEor_C``              no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreSet_C``              no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreSmax_C``             no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreSmin_C``             no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreUmax_C``             no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
+``eb_cover_pair.AtomicStoreUmin_C``             no small top-level run issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
 ``eb_cover_pair.CloseFrontHoldFull_C``          no small top-level run hits it, and the large runs were not measured
 ``eb_cover_pair.CloseMarginReclaim_C``          no small top-level run hits it, and the large runs were not measured
 ``eb_cover_pair.CloseRefuseSetRule_C``          no small top-level run hits it, and the large runs were not measured
@@ -228,7 +235,7 @@ Point                                           Reason
 ``eb_cover_top.MeetTwoPairsRefused_C``          needs two pairs at once, which only the large build has, and the large runs were not measured
 ``eb_cover_top.MeetTwoPairsSameLine_C``         needs two pairs at once, which only the large build has, and the large runs were not measured
 ``eb_cover_top.ResetDeviceAccess_C``            no small top-level run hits it, and the large runs were not measured
-==============================================  =========================================================================================================
+==============================================  =====================================================================================================
 
 Cover points
 ============
