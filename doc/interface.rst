@@ -61,6 +61,25 @@ Every input is sampled on the rising edge of ``clk_i``. All AXI channels
 transfer when valid and ready are both high. A valid never waits for ready,
 and payload stays stable until it is accepted.
 
+Port timing
+-----------
+
+Every output of the block is driven from a register or from a few gates
+after one, so a core, the system interconnect or the register bus can take it
+late in the cycle. The block is timed with 600 ps of input delay and 600 ps of
+output delay at 480 MHz. The only paths from an input to an output of the same
+cycle are these handshakes of the core port:
+
+==================  ==================================================  ==========================================
+Output              Inputs of the same cycle                            Reason
+==================  ==================================================  ==========================================
+W ``ready``         the same core's AW ``valid``, ``addr``, ``len``,    the first beat of a write is accepted in
+                    ``user`` and ``lock``                               the cycle of its AW (see Acceptance)
+==================  ==================================================  ==========================================
+
+No input of the control port, the manager port, the APB port or ``irq_i``
+reaches an output in the same cycle.
+
 Core port
 =========
 
