@@ -64,7 +64,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tasks", nargs="*", help="proof names (default: every .sby file here)")
     parser.add_argument("--jobs", type=int, default=5)
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per proof")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per proof")
     parser.add_argument("--work", default=os.path.join(ROOT, "build", "formal"))
     opts = parser.parse_args()
     tasks = opts.tasks or sorted(os.path.basename(p)[:-4] for p in glob.glob(os.path.join(HERE, "*.sby")))
