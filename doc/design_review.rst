@@ -349,7 +349,7 @@ same way, by cases taken from the known-issues list and from the new rules.
        the number of further corrected errors. The RAS unit counts them all
        and sets overflow.
      - tb_ras, tb_compare, tb_ckpt and tb_sbuf, passed. ras_sbuf_copies on
-       both builds
+       both builds, passed
    * - DR-35
      - The manager answered SLVERR or DECERR to a fwd read. The core got the
        response (a DECERR unchanged), and no record was written.
@@ -366,4 +366,5 @@ same way, by cases taken from the known-issues list and from the new rules.
      - While a pair is starved the drain serves the pairs that hold borrowed
        lines first. The bound is stated in the interface specification
        (Quota).
-     - tb_drain, passed. reclaim_bound; formal property 3
+     - tb_drain, passed. Reservation return proof (quota part), passed.
+       reclaim_bound not yet run to its end: no run reaches starvation

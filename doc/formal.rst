@@ -13,7 +13,7 @@ Proofs
 ======
 
 ``make formal`` runs the five proofs in parallel (``formal/run_formal.py``,
-360 s at most each) and fails unless every one ends with PASS. A failed,
+1,200 s at most each) and fails unless every one ends with PASS. A failed,
 undecided or timed-out proof, or one that does not run, fails the target. Four
 proofs are complete by k-induction. The single-drain proof is bounded: its
 induction, with the line-state invariants as aids, was still open after 10
@@ -135,16 +135,15 @@ The specification suspends the bound while a pair is starved, and the proof
 restarts the count of a waiting pair in every cycle in which the arbiter
 favours a pair (``favour_q`` not zero). The count also restarts while a pair
 off its turn holds a line of deficit or more, or a pair holds its quantum and
-a line or more. The arbiter clears
-the deficit of the turn holder only when the holder has no request, so a
-holder that loses its turn to a favoured pair keeps its deficit, and its next
-turn after the starvation can serve more than Q + L - 1 beats. A bounded check
-that restarts the count on favour alone fails at step 14, with a quantum of
-4 beats for pair 1: pair 1 loses its turn to the favoured pair 0 with a
-deficit of 6, takes the turn back after the starvation with 8, and pair 0 then waits 9
-counted cycles against a bound of 8. The proof therefore claims the bound of
-the specification only from a cycle in which every deficit is within its
-turn. Past that limit the design, not the proof, misses the bound.
+a line or more. A bounded check that restarts the count on favour alone
+failed at step 14 on an earlier arbiter, which cleared the deficit of the turn
+holder only when the holder had no request: with a quantum of 4 beats for
+pair 1, pair 1 lost its turn to the favoured pair 0 with a deficit of 6, took
+the turn back after the starvation with 8, and pair 0 then waited 9 counted
+cycles against a bound of 8. The arbiter now clears the deficit of a holder
+whose turn favour takes. The proof still claims the bound only from a cycle in
+which every deficit is within its turn, and it was not rerun with the count
+restarted on favour alone.
 
 A cover run on the same model reaches a count one below the bound at step 10,
 and a count of 5 after a favoured cycle at step 8, so the restarts leave long

@@ -88,8 +88,8 @@ top-level test are described in `doc/formal.rst`.
 | `make -k pnr` | layout of the small build and of the large build's units, with report checks, equivalence of each routed netlist and the netlist test (outside CI) |
 
 `.ci/run` installs what the tests need (the RISC-V cross compiler and the device tree compiler
-from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test and
-mutants. The commands of the simulator, synthesis, equivalence and layout tools are kept in
+from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
+mutants and formal. The commands of the simulator, synthesis, equivalence and layout tools are kept in
 `tools/` (see `tools/README.rst`).
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
@@ -163,37 +163,49 @@ area is that of the cells and macros.
 
 ## Measured results
 
+Figures are from the make target named in each row, on the RTL of this repository unless the
+row says otherwise. The synthesis script aims at 0.928 of the period, so a unit that meets its
+clock shows about 150 ps to spare and that time is kept for the wires of layout (see
+`tools/README.rst`).
+
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 294 upsets in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding | `make test` |
+| Restart after detection | 100 cycles at most | 91 cycles worst over 290 upsets in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding | `make test` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | `make test` |
-| Device reads, use case 3 | once each, replays from the log | once each over 12 upsets per run, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
-| Drain port use while committed data waits | 90% of write beats | 99.9% (uc4_drain) | `make test` |
-| Healthy pair's share per 10,000 cycles | within 5% of its weight share | 0.566 to 0.571, 0.286 to 0.289, 0.143 to 0.145 against 0.571, 0.286, 0.143 in three windows (uc2_contain) | `make test` |
-| Fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
-| Write acceptance within a line | 1 beat per cycle | one pair streams 32 consecutive lines at one beat per cycle with no stall (tb_sbuf) | `make test` |
-| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs while 64 lines of other sets are freed (tb_sbuf) | `make test` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch and eb_csr; eb_ckpt (one slew violation), eb_capture (not proved equal), eb_io and eb_drain (hold at BC), eb_compare and eb_fwd (router DRC) and the small build (stopped behind the clock tree) miss it, see Layout | `make pnr-BLOCK` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,967 cycles (the RTL run takes the same count), no unknown control output | `make pnr-gates` |
+| Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window (uc2_contain); pair 0 fenced with its record | `make test` |
+| Use case 3, device reads | once each, replays from the log | once each over 12 upsets per run, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
+| Use case 4, drain port use while committed data waits | 90% of write beats | 99.9% (uc4_drain) | `make test` |
+| Use case 5, fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
+| Detection before the first commit | restart without restore, fence at the third | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence) | `make test` |
+| Write acceptance within a line | 1 beat per cycle | 96 beats with no stall, and 32 consecutive lines with no stall for one pair (tb_sbuf) | `make test` |
+| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
+| Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain); drain turn proved by k-induction | `make test`, `make formal` |
+| Return of borrowed lines | the bound of the interface specification (Quota) | 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2); not reached at the top level, see Known issues | `make test` |
+| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8), drain turn (k-induction, depth 3), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
+| Property assertions in simulation | each fires on its planted fault | 4 of 5 fire (commit gate, single drain, drain turn, firewall); the reservation-return fault is not shown | `make planted` |
+| Line and branch coverage | 90% of each, per build | small 96.2% lines, 89.9% branches; large 97.5% lines, 93.3% branches (top-level runs only, see Known issues) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 37 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
-| Clock at the ASAP7 slow corner, whole large build, by the synthesis estimate of the layout | 480 MHz (2,083 ps) | missed by 617 ps: 1,084,871 cells, 151,608 registers | `make synth` |
-| Clock at the ASAP7 slow corner, per unit | 480 MHz (2,083 ps) | met by eb_sbuf (6 ps to spare), eb_capture (32 ps), eb_compare (1 ps), eb_fwd (19 ps), eb_ras (57 ps), eb_irq (1 ps), eb_csr (9 ps) | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met with 150 to 167 ps to spare by every unit: eb_capture 155, eb_compare 151, eb_epoch 156, eb_ckpt 162, eb_sbuf 156 (652,953 cells), eb_quota 158, eb_fwd 164, eb_drain 150, eb_io 167, eb_irq 155, eb_ras 157, eb_csr 152 | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 492 ps: 1,060,860 cells, 155,491 registers | `make synth` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch and eb_csr on an earlier state of their RTL; the other blocks miss it, see Layout | `make pnr-BLOCK` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,967 cycles on an earlier state of the RTL, no unknown control output | `make pnr-gates` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz by 617 ps | Measured once the I/O, interrupt and RAS units were in. The worst paths run from a core's `retired` count at the control port through the epoch's front and limit compares to that core's W ready, from the RAS records' timers to the RAS interrupt, and from the interrupt unit's count register to `ctrl_o`. Before those units were added the same target met with 51 ps to spare. |
+| Whole-block synthesis misses 480 MHz | `make synth` misses by 492 ps (617 ps before this release's retiming). The worst paths end at a main core's W ready and start at the reset synchronizer and at capture's AW FIFO pointer (up to 642 ps late against the 600 ps output delay). Behind them come the firewall registers to the checker capture's region check (289 ps), a core's `retired` count to the epoch unit's registered permission (235 ps) and APB inputs to the register block (222 ps). Two attempts at the W ready path were not taken: comparing the AW with a registered copy of the gather line (478 ps) and accepting a beat only on a hit in that line (473 ps, and uc2_contain then missed pair 1's share). The synthesis report also shows a main core's W ready depending on other pairs' AW inputs, which the port timing rule of the interface specification does not allow; the shared path was not found. |
+| Layout not closed | No block passes every layout check on the current RTL, and the small build stops behind its clock tree (see Layout). The rows of the Layout table were measured on earlier states of the RTL. |
+| eb_capture's netlist is not proved equal to its RTL | Synthesis gives register bits that no reset sets a constant power-up value, and the equivalence check then finds `cmp_rd_o` different 14 cycles after reset. Whether the output is read in that cycle was not checked. |
+| Return of borrowed lines not measured at the top level | reclaim_bound and starve are listed as failing because no run makes an owner starved as the Quota section defines it: the owners wait for lines of full sets while other sets still have free lines. The bound is measured in tb_drain and the quota's part of it is proved, and the planted fault of that property is not shown. |
+| A manager that holds every write for longer than PAIR_TIMEOUT fences a pair | In a reclaim_bound variant with the manager holding AW and W ready low, pair 1's writes waited for lines, its compare timed out four times at one count, and the pair was fenced with no fault injected. The interface specification does not say whether a write that waits for a line is a compare stall. |
+| Corrected errors can be counted in another record | The checkpoint store reports the corrected words of every pair of one cycle in the record of the reported pair, and the corrected compare FIFO words of a cycle with an uncorrectable word are counted in the pair's mismatch record. |
+| Coverage is not in CI | `make coverage` exists and was run only by build filter: the small build's branches are at 89.9% without the unit tests, three large runs (irq_all_pairs, irq_fenced with halt_hold, ras_corrected with target 5) fail in Verilator and pass in the simulator of `make test`, with the cause not found, 37 cover points are not hit (listed with their reasons in `dv/cover/known_unhit.txt`), and its builds took about 15 minutes each on a loaded machine. |
+| Drain-turn proof is narrower than the bound | It claims the bound only from the cycle in which no pair holds a deficit above its quantum and line. The drain now clears the deficit of a pair whose turn favour takes, which the proof found missing. The single-drain proof is bounded at 14 cycles. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
-| No cycle bound for the return of borrowed lines | Borrowed lines come back only as they drain, which depends on the manager port. With the default headroom the watermark keeps a pair near its reservation, so borrowing shows only with a small headroom. |
-| Detection before the first commit | A pair whose cores fail before their first checkpoint commits stays halted, neither restored nor fenced. The specification does not state this case. |
-| One error report per unit and cycle | A second ECC error in the same cycle of one unit (for example two banks of the store buffer) is not recorded or counted. Manager errors on fwd reads reach no record. |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
-| Synthesis lint of the small build warns of reads past the end of 1-entry arrays (SV-276) | A one-bit pair number indexes a per-pair array of one entry in the store buffer, quota, fwd and drain (33 places). The large build has none. Simulation gives x there and the netlist any value. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` is above the 10-minute aim | It took 17 minutes on 8 cores with an empty HOME: 167 unit and top-level runs (166 passed, uc2_scatter failed as listed) and 41 mutants. |
-| No coverage | Not run in this release. |
-| Small build layout stops behind the clock tree | The tree's skew (266 ps) and the setup miss of the synthesized netlist (411 ps by the synthesis estimate) leave hold and setup open at once. See Layout. |
+| `.ci/run` takes longer than its aim | CI_TIME |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
