@@ -186,6 +186,7 @@ module tb_irq;
   longint cnt             [NumCores];
   bit     mk              [NumCores];
   bit     mk_sent         [NumCores];
+  longint mk_lim          [NumCores];
   bit     ack             [NumCores];
   int     ack_wait        [NumCores];
   bit     halted          [NumCores];
@@ -386,6 +387,7 @@ module tb_irq;
       int e = int'(core_epoch[c]);
       mk[c] = 1;
       mk_sent[c] = 1;
+      mk_lim[c] = lim;
       ep_traps[c][e] = cur_traps[c];
       ep_end[c][e] = cnt[c];
       cur_traps[c].delete();
@@ -402,7 +404,8 @@ module tb_irq;
       end
       return;
     end
-    if (mk_sent[c] && lim > cnt[c]) mk_sent[c] = 0;
+    // the limit of the ended epoch stays visible a cycle after the marker (K4)
+    if (mk_sent[c] && lim > cnt[c] && lim != mk_lim[c]) mk_sent[c] = 0;
     if (mk_sent[c]) return;
 
     // waiting in wfi under a close request ends the epoch early (K4, K11)
@@ -411,6 +414,7 @@ module tb_irq;
       int e = int'(core_epoch[c]);
       mk[c] = 1;
       mk_sent[c] = 1;
+      mk_lim[c] = lim;
       ep_traps[c][e] = cur_traps[c];
       ep_end[c][e] = cnt[c];
       cur_traps[c].delete();
