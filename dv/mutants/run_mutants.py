@@ -71,6 +71,30 @@ def run_one(row):
     return ident, "survived", test
 
 
+def baseline(test):
+    unit_dir = test.split("/", 1)[1]
+    files = os.path.join("dv", "unit", unit_dir, "files.f")
+    seeds_file = os.path.join(ROOT, "dv", "unit", unit_dir, "seeds")
+    seed = open(seeds_file).read().split()[0] if os.path.exists(seeds_file) else "1"
+    try:
+        proc = subprocess.run([SIM, files, f"tb_{unit_dir}", seed], cwd=ROOT, capture_output=True,
+                              text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return test, False
+    return test, proc.returncode == 0 and "TEST PASSED" in proc.stdout + proc.stderr
+
+
+def known_failing():
+    rows = {}
+    path = os.path.join(ROOT, "dv", "tests", "known_failing.txt")
+    if os.path.exists(path):
+        for line in open(path):
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.strip().partition(" ")
+                rows[key] = reason
+    return rows
+
+
 def main():
     rows = table("mutants.tsv")[1:]
     enabled = set(listed("enabled_units.txt"))
@@ -84,7 +108,21 @@ def main():
         print("no unit is enabled for mutants")
         print("0 passed, 0 failed")
         return 0
-    bad = killed = proved = 0
+    bad = killed = proved = skipped = 0
+
+    # a mutant is only killed by a test that passes without it
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        clean = dict(pool.map(baseline, sorted({row[7] for row in todo})))
+    failing = known_failing()
+    for row in [row for row in todo if not clean[row[7]]]:
+        if row[7] in failing:
+            skipped += 1
+            print(f"NOT RUN   {row[0]}  {row[7]} fails without the mutant, listed as a known issue")
+        else:
+            bad += 1
+            print(f"NOBASE    {row[0]}  {row[7]} fails without the mutant")
+    todo = [row for row in todo if clean[row[7]]]
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
         for ident, result, note in pool.map(run_one, todo):
             if result == "killed":
@@ -98,7 +136,8 @@ def main():
             else:
                 bad += 1
                 print(f"{result.upper():9} {ident}  {note}")
-    print(f"{killed} of {len(todo)} mutants killed, {proved} proved equivalent")
+    print(f"{killed} of {len(todo) + skipped} mutants killed, {proved} proved equivalent, "
+          f"{skipped} not run because their test fails without them")
     print(f"{killed + proved} passed, {len(todo) - killed - proved} failed")
     return 1 if bad else 0
 
