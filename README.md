@@ -184,7 +184,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8), drain turn (k-induction, depth 3), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 4 of 5 fire (commit gate, single drain, drain turn, firewall); the reservation-return fault is not shown | `make planted` |
 | Line and branch coverage | 90% of each, per build | small 96.2% lines, 89.9% branches; large 97.5% lines, 93.3% branches (top-level runs only, see Known issues) | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 37 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 35 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived, M37 and M38 not run because their test (unit/irq) fails without them | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met with 150 to 167 ps to spare by every unit: eb_capture 155, eb_compare 151, eb_epoch 156, eb_ckpt 162, eb_sbuf 156 (652,953 cells), eb_quota 158, eb_fwd 164, eb_drain 150, eb_io 167, eb_irq 155, eb_ras 157, eb_csr 152 | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 492 ps: 1,060,860 cells, 155,491 registers | `make synth` |
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch and eb_csr on an earlier state of their RTL; the other blocks miss it, see Layout | `make pnr-BLOCK` |
@@ -207,5 +207,6 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | CI_TIME |
+| The interrupt unit test fails (unit/irq) | Since the registered limit (K4) and the restart without restore words (K9) came in, the testbench's own core models fail it. One fault of the models was found and fixed (they took the ended epoch's limit, still shown after the marker, as a new one); seed 1 then ends with a pair never woken from WFI, and seed 2 trips the epoch unit's CountStep assertion. Whether the testbench or the design is at fault is not known. The top-level interrupt runs pass, and mutants M37 and M38 are not run while the test fails. |
+| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME, on 8 cores that other jobs shared, lint, elab and test took about 24 minutes (183 runs: 176 passed, 5 failed as listed and unit/irq failed before it was listed). Mutants (about 2 minutes) and formal (about 15 minutes on the loaded machine) were run apart from it. |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
