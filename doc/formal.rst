@@ -28,20 +28,17 @@ left to the simulation checker, whose planted double hand-over fires.
 ==================  ===================  ==============  =================================  ==========  ========
 Property            Proof file           Unit            Method                             Result      Time
 ==================  ===================  ==============  =================================  ==========  ========
-commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        9 s
-single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 14      PASS        437 s
-reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        19 s
-drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        7 s
-firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        302 s
+commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        6 s
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 14      PASS        321 s
+reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        8 s
+drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        5 s
+firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        219 s
 ==================  ===================  ==============  =================================  ==========  ========
 
-The times are those of one run of the five proofs in parallel with the limit
-raised to 1,500 s (7 min 17 s in all), on a machine that other jobs shared,
-with a load average between 30 and 70 on 8 cores. The single-drain check took
-more than the 360 s of ``make formal``, with 88 s spent reading the design and
-105 s on its last cycle. In runs with the limit at 360 s and a load average of
-about 60, both the single-drain check and the firewall proof ran out of the
-limit.
+The times are those of one run of ``make formal`` on the final RTL, with the
+five proofs in parallel on 8 cores that a mutant run shared. On a machine at
+a load average of 30 to 70 the single-drain check took up to 877 s and the
+firewall proof up to 750 s, which is why the limit of each proof is 1,200 s.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
