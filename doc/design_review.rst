@@ -368,3 +368,13 @@ same way, by cases taken from the known-issues list and from the new rules.
        (Quota).
      - tb_drain, passed. Reservation return proof (quota part), passed.
        reclaim_bound not yet run to its end: no run reaches starvation
+   * - DR-37
+     - While a pair was starved, favour took the drain's turn from a pair that
+       still held a deficit of 6 beats. After the starvation that pair took
+       the turn back with 8 and served short lines while another pair waited
+       9 counted cycles against a bound of 8.
+     - manager port bound missed
+     - The arbiter clears the deficit of a pair whose turn favour takes.
+     - drain-turn proof, passed with its claim limited to settled deficits.
+       The bounded check that found the fault reached 20 cycles without a
+       failure after the fix and was not run to its end
