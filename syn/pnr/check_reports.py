@@ -120,14 +120,20 @@ def route_drc(check, path):
         check.fail(f"{count} router DRC violations")
 
 
-def route_metrics(check, path):
+def read_json(check, path):
     text = read_text(check, path)
     if text is None:
-        return
+        return None
     try:
-        data = json.loads(text)
+        return json.loads(text)
     except ValueError as err:
         check.fail(f"{path.name}: {err}")
+        return None
+
+
+def route_metrics(check, path):
+    data = read_json(check, path)
+    if data is None:
         return
     for key, name in (("detailedroute__route__drc_errors", "router DRC violations"),
                       ("detailedroute__antenna__violating__nets", "antenna net violations"),
@@ -141,13 +147,8 @@ def route_metrics(check, path):
 
 
 def metrics(check, path):
-    text = read_text(check, path)
-    if text is None:
-        return
-    try:
-        data = json.loads(text)
-    except ValueError as err:
-        check.fail(f"{path.name}: {err}")
+    data = read_json(check, path)
+    if data is None:
         return
     for key, name in (("finish__design__instance__count__stdcell", "cells"),
                       ("finish__design__instance__count__macros", "macros"),
