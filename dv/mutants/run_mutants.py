@@ -33,6 +33,22 @@ def listed(name):
     return rows
 
 
+def unit_test(test, cwd, extra=()):
+    """True if the unit test passes (or, with --lint-only, builds), None on a time-out."""
+    unit_dir = test.split("/", 1)[1]
+    files = os.path.join("dv", "unit", unit_dir, "files.f")
+    seeds_file = os.path.join(ROOT, "dv", "unit", unit_dir, "seeds")
+    seed = open(seeds_file).read().split()[0] if os.path.exists(seeds_file) else "1"
+    try:
+        proc = subprocess.run([SIM, files, f"tb_{unit_dir}", seed, *extra], cwd=cwd,
+                              capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return None
+    if extra:
+        return proc.returncode == 0
+    return proc.returncode == 0 and "TEST PASSED" in proc.stdout + proc.stderr
+
+
 def run_one(row):
     ident, unit, path, line, _kind, old, new, test = row[:8]
     copy = os.path.join(WORK, ident)
@@ -52,47 +68,16 @@ def run_one(row):
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + new
     open(target, "w").write("\n".join(lines))
-    unit_dir = test.split("/", 1)[1]
-    files = os.path.join("dv", "unit", unit_dir, "files.f")
-    seeds_file = os.path.join(ROOT, "dv", "unit", unit_dir, "seeds")
-    seed = open(seeds_file).read().split()[0] if os.path.exists(seeds_file) else "1"
-    elab = subprocess.run([SIM, files, f"tb_{unit_dir}", seed, "--lint-only"], cwd=copy,
-                          capture_output=True, text=True)
-    if elab.returncode != 0:
+    if unit_test(test, copy, ["--lint-only"]) is False:
         return ident, "nobuild", "the mutant does not build"
-    try:
-        proc = subprocess.run([SIM, files, f"tb_{unit_dir}", seed], cwd=copy, capture_output=True,
-                              text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
+    passed = unit_test(test, copy)
+    if passed is None:
         return ident, "timeout", "wall-clock limit, not a kill"
-    out = proc.stdout + proc.stderr
-    if proc.returncode != 0 or "TEST PASSED" not in out:
-        return ident, "killed", test
-    return ident, "survived", test
+    return ident, "survived" if passed else "killed", test
 
 
 def baseline(test):
-    unit_dir = test.split("/", 1)[1]
-    files = os.path.join("dv", "unit", unit_dir, "files.f")
-    seeds_file = os.path.join(ROOT, "dv", "unit", unit_dir, "seeds")
-    seed = open(seeds_file).read().split()[0] if os.path.exists(seeds_file) else "1"
-    try:
-        proc = subprocess.run([SIM, files, f"tb_{unit_dir}", seed], cwd=ROOT, capture_output=True,
-                              text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return test, False
-    return test, proc.returncode == 0 and "TEST PASSED" in proc.stdout + proc.stderr
-
-
-def known_failing():
-    rows = {}
-    path = os.path.join(ROOT, "dv", "tests", "known_failing.txt")
-    if os.path.exists(path):
-        for line in open(path):
-            if line.strip() and not line.startswith("#"):
-                key, _, reason = line.strip().partition(" ")
-                rows[key] = reason
-    return rows
+    return test, bool(unit_test(test, ROOT))
 
 
 def main():
@@ -113,7 +98,7 @@ def main():
     # a mutant is only killed by a test that passes without it
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
         clean = dict(pool.map(baseline, sorted({row[7] for row in todo})))
-    failing = known_failing()
+    failing = listed(os.path.join(ROOT, "dv", "tests", "known_failing.txt"))
     for row in [row for row in todo if not clean[row[7]]]:
         if row[7] in failing:
             skipped += 1
