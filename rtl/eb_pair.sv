@@ -55,6 +55,7 @@ module eb_pair
     input  logic       ird_ready_i,
     input  logic       ird_rsp_valid_i,
     input  mrd_rsp_t   ird_rsp_i,
+    input  logic       ird_rsp_deny_i,
     input  logic       commit_defer_i,
     output logic       lock_req_o,
     output line_addr_t lock_line_o,
@@ -72,6 +73,7 @@ module eb_pair
     input count_t  irq_count_i,
     input logic    irq_close_i,
     input logic    front_hold_i,
+    output logic   read_behind_o,
 
     // quota closes
     input logic wm_close_i,
@@ -129,6 +131,8 @@ module eb_pair
   logic retire_any_chk;
   logic main_idle;
   logic chk_idle;
+  logic main_behind;
+  logic chk_behind;
   logic close_front;
   logic close_margin;
   logic front_clear;
@@ -157,6 +161,7 @@ module eb_pair
   logic amo_rd_valid;
   rd_req_t amo_rd;
   logic amo_rsp_take;
+  logic cap_wr_head;
   logic cap_wr_valid;
   sb_wr_t cap_wr;
   logic amo_wr_valid;
@@ -173,6 +178,7 @@ module eb_pair
   repl_r_t repl_r;
   logic repl_b_valid;
   repl_b_t repl_b;
+  logic main_blocked;
 
   // checker core towards compare
   logic chk_wr_valid;
@@ -208,8 +214,10 @@ module eb_pair
       .front_clear_i  (front_clear),
       .store_close_i  (store_close),
       .idle_o         (main_idle),
+      .read_behind_o  (main_behind),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
+      .sb_wr_head_o   (cap_wr_head),
       .sb_wr_valid_o  (cap_wr_valid),
       .sb_wr_o        (cap_wr),
       .sb_wr_ready_i  (sb_wr_ready_i),
@@ -265,8 +273,10 @@ module eb_pair
       .front_clear_i  (1'b1),
       .store_close_i  (1'b0),
       .idle_o         (chk_idle),
+      .read_behind_o  (chk_behind),
       .close_front_o  (),
       .close_margin_o (),
+      .sb_wr_head_o   (),
       .sb_wr_valid_o  (),
       .sb_wr_o        (),
       .sb_wr_ready_i  (1'b0),
@@ -314,6 +324,7 @@ module eb_pair
       .main_rd_valid_i  (main_rd_valid),
       .main_rd_i        (main_rd),
       .main_rd_ready_o  (main_rd_ready),
+      .main_blocked_i   (main_blocked),
       .repl_r_valid_i   (repl_r_valid),
       .repl_r_i         (repl_r),
       .repl_b_valid_i   (repl_b_valid),
@@ -406,6 +417,7 @@ module eb_pair
   );
 
   assign epoch_o = epoch_main;
+  assign read_behind_o = main_behind || chk_behind;
 
   // device accesses, atomics and the i/o log
   eb_io #(
@@ -444,6 +456,7 @@ module eb_pair
       .ird_ready_i    (ird_ready_i),
       .ird_rsp_valid_i(ird_rsp_valid_i),
       .ird_rsp_i      (ird_rsp_i),
+      .ird_rsp_deny_i (ird_rsp_deny_i),
       .amo_rd_valid_o (amo_rd_valid),
       .amo_rd_o       (amo_rd),
       .amo_rd_ready_i (rd_req_ready_i),
@@ -481,9 +494,15 @@ module eb_pair
   assign cap_rsp_valid = rd_rsp_valid_i && !amo_rsp_take;
   assign rd_rsp_ready_o = amo_rsp_take || cap_rsp_ready;
 
-  // a private atomic's write and the capture's writes never meet, atomics serialize the pair
+  // a private atomic's write and the capture's writes never meet, atomics serialize the pair; the
+  // beat is chosen by the capture's head and not by a valid, so the buffer's ready for the core
+  // stays free of w valid
   assign sb_wr_valid_o = amo_wr_valid || cap_wr_valid;
-  assign sb_wr_o = amo_wr_valid ? amo_wr : cap_wr;
+  assign sb_wr_o = cap_wr_head ? cap_wr : amo_wr;
+
+  // main request waiting for a line, for fwd or for the i/o unit
+  assign main_blocked = (cap_wr_valid && !sb_wr_ready_i) || (cap_rd_valid && !cap_rd_ready) ||
+                        (io_req_valid && !io_req_ready);
 
   // control ports of both cores
   always_comb begin
@@ -506,7 +525,7 @@ module eb_pair
     ctrl_chk_o.restore_data = restore_data_chk_i;
   end
 
-  `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && cap_wr_valid))
+  `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && cap_wr_head))
   `EB_ASSERT(WriteOneAcceptance_A,
              (cap_wr_valid && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
   `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)

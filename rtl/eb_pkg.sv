@@ -308,6 +308,8 @@ package eb_pkg;
     req_class_e       cls;
     logic [AtopW-1:0] atop;
     logic             lock;
+    logic [3:0]       cache;
+    logic [2:0]       prot;
     logic [2:0]       size;
     axi_burst_e       burst;
     logic [7:0]       len;
@@ -483,6 +485,8 @@ package eb_pkg;
     beat_idx_t  last;
     line_data_t data;
     line_mask_t mask;
+    // uncorrectable ecc words, the data words first and the byte mask last
+    logic [LineW/EccDataW:0] uncorr;
   } drain_line_t;
 
   // quota events

@@ -94,14 +94,16 @@ package eb_sbuf_pkg;
     SrcFwd   = 2'd3
   } bank_src_e;
 
-  // the first uncorrectable word, else the first corrected one, and the count of each kind
+  // the first uncorrectable word, else the first corrected one, the count of each kind and a
+  // flag per uncorrectable word
   typedef struct packed {
-    logic                corr;
-    logic                uncorr;
-    logic [WordIdxW-1:0] word;
-    logic [EccSynW-1:0]  syndrome;
-    logic [WordCntW-1:0] corr_cnt;
-    logic [WordCntW-1:0] err_cnt;
+    logic                    corr;
+    logic                    uncorr;
+    logic [WordIdxW-1:0]     word;
+    logic [EccSynW-1:0]      syndrome;
+    logic [WordCntW-1:0]     corr_cnt;
+    logic [WordCntW-1:0]     err_cnt;
+    logic [WordsPerLine-1:0] uncorr_words;
   } ecc_info_t;
 
   typedef struct packed {

@@ -130,6 +130,7 @@ module eb_top
   logic ird_rsp_valid;
   pair_t ird_rsp_pair;
   mrd_rsp_t ird_rsp;
+  logic ird_rsp_deny;
   logic [NumPairs-1:0] lock_req;
   line_addr_t [NumPairs-1:0] lock_line;
   logic [NumPairs-1:0] lock_release;
@@ -156,7 +157,7 @@ module eb_top
   err_evt_t [NumPairs-1:0] cmp_ecc;
   err_evt_t [NumPairs-1:0] epoch_err;
   err_evt_t sbuf_ecc;
-  err_evt_t ckpt_ecc;
+  err_evt_t [NumPairs-1:0] ckpt_ecc;
   err_evt_t drain_err;
   err_evt_t fwd_err;
   err_evt_t [NumPairs-1:0] io_err;
@@ -177,6 +178,7 @@ module eb_top
   count_t [NumPairs-1:0] irq_count;
   logic [NumPairs-1:0] irq_close;
   logic [NumPairs-1:0] front_hold;
+  logic [NumPairs-1:0] read_behind;
   logic [NumPairs-1:0] irq_fatal;
   logic irq_inj_done;
   logic ras_irq;
@@ -253,6 +255,7 @@ module eb_top
         .ird_ready_i         (ird_ready[p]),
         .ird_rsp_valid_i     (ird_rsp_valid && (ird_rsp_pair == pair_t'(p))),
         .ird_rsp_i           (ird_rsp),
+        .ird_rsp_deny_i      (ird_rsp_deny),
         .commit_defer_i      (lock_defer[p]),
         .lock_req_o          (lock_req[p]),
         .lock_line_o         (lock_line[p]),
@@ -268,6 +271,7 @@ module eb_top
         .irq_count_i         (irq_count[p]),
         .irq_close_i         (irq_close[p]),
         .front_hold_i        (front_hold[p]),
+        .read_behind_o       (read_behind[p]),
         .wm_close_i          (wm_close[p]),
         .reclaim_close_i     (reclaim_close[p]),
         .ckpt_ready_main_i   (ckpt_ready[2*p]),
@@ -386,6 +390,8 @@ module eb_top
       .rst_ni         (rst_n),
       .cfg_i          (pair_cfg),
       .active_i       (active),
+      .refuse_i       (refuse),
+      .refuse_reason_i(refuse_reason),
       .alloc_i        (alloc_evt),
       .free_i         (free_evt),
       .commit_i       (commit),
@@ -462,6 +468,7 @@ module eb_top
       .ird_rsp_valid_o(ird_rsp_valid),
       .ird_rsp_pair_o (ird_rsp_pair),
       .ird_rsp_o      (ird_rsp),
+      .ird_rsp_deny_o (ird_rsp_deny),
       .drained_o      (drained),
       .err_o          (drain_err)
   );
@@ -489,27 +496,28 @@ module eb_top
 
   // interrupts
   eb_irq u_irq (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .irq_i       (irq_i),
-      .route_i     (irq_route),
-      .ras_irq_i   (ras_irq),
-      .ras_pair_i  (ras_pair),
-      .view_i      (view),
-      .active_i    (active),
-      .halt_i      (halt),
-      .fenced_i    (fenced),
-      .retired_i   (core_retired),
-      .limit_i     (core_limit),
-      .irq_valid_o (irq_valid),
-      .irq_id_o    (irq_id),
-      .irq_count_o (irq_count),
-      .irq_close_o (irq_close),
-      .front_hold_o(front_hold),
-      .inj_i       (inj),
-      .inj_done_o  (irq_inj_done),
-      .ecc_o       (irq_ecc),
-      .fatal_o     (irq_fatal)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .irq_i        (irq_i),
+      .route_i      (irq_route),
+      .ras_irq_i    (ras_irq),
+      .ras_pair_i   (ras_pair),
+      .view_i       (view),
+      .active_i     (active),
+      .halt_i       (halt),
+      .fenced_i     (fenced),
+      .retired_i    (core_retired),
+      .limit_i      (core_limit),
+      .irq_valid_o  (irq_valid),
+      .irq_id_o     (irq_id),
+      .irq_count_o  (irq_count),
+      .irq_close_o  (irq_close),
+      .front_hold_o (front_hold),
+      .read_behind_i(read_behind),
+      .inj_i        (inj),
+      .inj_done_o   (irq_inj_done),
+      .ecc_o        (irq_ecc),
+      .fatal_o      (irq_fatal)
   );
 
   // error records and escalation
