@@ -1,7 +1,7 @@
 `include "eb_assert.svh"
 
 // verilator lint_off SYNCASYNCNET
-// readies are gated with rst_ni so that no port accepts while reset is asserted
+// the aw and ar readies are gated with rst_ni so that no port accepts while reset is asserted
 module eb_capture
   import eb_pkg::*;
 #(
@@ -27,12 +27,14 @@ module eb_capture
     input  logic   front_clear_i,
     input  logic   store_close_i,
     output logic   idle_o,
+    output logic   read_behind_o,
 
     // close requests
     output logic close_front_o,
     output logic close_margin_o,
 
     // main writes into the store buffer
+    output logic   sb_wr_head_o,
     output logic   sb_wr_valid_o,
     output sb_wr_t sb_wr_o,
     input  logic   sb_wr_ready_i,
@@ -116,28 +118,27 @@ module eb_capture
   end
 
   // error events, a second one in the same cycle waits in the hold register
-  err_evt_t         err_q;
-  err_evt_t         err_hold_q;
-  err_evt_t         aw_evt;
-  err_evt_t         ar_evt;
+  err_evt_t   err_q;
+  err_evt_t   err_hold_q;
+  err_evt_t   aw_evt;
+  err_evt_t   ar_evt;
 
   // permission of this cycle, see below
-  logic retire_ok;
-  logic front_clear;
-  logic count_held_q;
+  logic       retire_ok;
+  logic       front_clear;
+  logic       count_held_q;
 
   // write address
-  req_class_e       aw_cls;
-  err_kind_e        aw_err;
-  axi_resp_e        aw_resp;
-  logic             aw_burst_ok;
-  logic             aw_atomic;
-  logic             aw_push_ready;
-  logic             aw_fire;
-  logic             aw_head_valid;
-  aw_entry_t        aw_head;
-  logic             aw_pop;
-  logic       [1:0] aw_cnt;
+  req_class_e aw_cls;
+  err_kind_e  aw_err;
+  axi_resp_e  aw_resp;
+  logic       aw_burst_ok;
+  logic       aw_atomic;
+  logic       aw_push_ready;
+  logic       aw_fire;
+  logic       aw_head_valid;
+  aw_entry_t  aw_head;
+  logic       aw_pop;
 
   assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
 
@@ -165,29 +166,36 @@ module eb_capture
   req_class_e page_cls;
   err_kind_e  bypass_err;
   axi_resp_e  bypass_resp;
+  logic       page_region_err;
 
   eb_capture_page u_page (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .take_i    (aw_fire),
-      .addr_i    (axi_req_i.aw.addr),
-      .atomic_i  (aw_atomic),
-      .burst_ok_i(aw_burst_ok),
-      .fw_i      (fw_i),
-      .domain_i  (domain_i),
-      .hit_o     (page_hit),
-      .cls_o     (page_cls),
-      .err_o     (bypass_err),
-      .resp_o    (bypass_resp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (aw_fire),
+      .addr_i      (axi_req_i.aw.addr),
+      .atomic_i    (aw_atomic),
+      .burst_ok_i  (aw_burst_ok),
+      .fw_i        (fw_i),
+      .domain_i    (domain_i),
+      .hit_o       (page_hit),
+      .cls_o       (page_cls),
+      .err_o       (bypass_err),
+      .resp_o      (bypass_resp),
+      .region_err_o(page_region_err)
   );
 
-  assign axi_rsp_o.aw_ready = aw_push_ready && !err_hold_q.valid && (retire_ok || halt_i);
-  assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+  // a page hit needs an aw accepted two cycles after reset at the earliest, so the beat taken with
+  // its aw leaves reset out and keeps the reset tree off the w ready path
+  logic aw_room;
   logic aw_fifo_valid;
   aw_entry_t aw_fifo_head;
   logic w_head_valid;
+
+  assign aw_room = aw_push_ready && !err_hold_q.valid && (retire_ok || halt_i);
+  assign axi_rsp_o.aw_ready = rst_ni && aw_room;
+  assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   assign aw_head_valid = aw_fifo_valid || aw_fire;
-  assign w_head_valid = aw_fifo_valid || (aw_fire && page_hit);
+  assign w_head_valid = aw_fifo_valid || (axi_req_i.aw_valid && aw_room && page_hit);
   assign aw_head = aw_fifo_valid ? aw_fifo_head : aw_entry_t'{
           aw: axi_req_i.aw,
           cls: page_cls,
@@ -195,32 +203,33 @@ module eb_capture
           resp: bypass_resp
       };
 
-  eb_fifo #(
-      .Width($bits(aw_entry_t)),
-      .Depth(2)
-  ) u_aw_fifo (
+  logic aw_full;
+
+  assign aw_push_ready = !aw_full;
+
+  eb_capture_queue #(
+      .Width($bits(aw_entry_t))
+  ) u_aw_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(aw_fire && !(!aw_fifo_valid && aw_pop)),
+      .push_i      (aw_fire && !(!aw_fifo_valid && aw_pop)),
       .push_data_i (aw_entry_t'{aw: axi_req_i.aw, cls: aw_cls, err: aw_err, resp: aw_resp}),
-      .push_ready_o(aw_push_ready),
-      .pop_valid_o (aw_fifo_valid),
-      .pop_data_o  (aw_fifo_head),
-      .pop_ready_i (aw_pop && aw_fifo_valid),
-      .count_o     (aw_cnt)
+      .full_o      (aw_full),
+      .head_valid_o(aw_fifo_valid),
+      .head_o      (aw_fifo_head),
+      .pop_i       (aw_pop && aw_fifo_valid)
   );
 
   // read address
-  req_class_e       ar_cls;
-  err_kind_e        ar_err;
-  axi_resp_e        ar_resp;
-  logic             ar_push_ready;
-  logic             ar_fire;
-  logic             ar_head_valid;
-  ar_entry_t        ar_head;
-  logic             ar_pop;
-  logic       [1:0] ar_cnt;
+  req_class_e ar_cls;
+  err_kind_e  ar_err;
+  axi_resp_e  ar_resp;
+  logic       ar_push_ready;
+  logic       ar_fire;
+  logic       ar_head_valid;
+  ar_entry_t  ar_head;
+  logic       ar_pop;
+  logic       ar_full;
 
   // verilator lint_off PINCONNECTEMPTY
   // a read is always classified in full before it is dispatched
@@ -241,23 +250,21 @@ module eb_capture
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  assign ar_push_ready = rst_ni && !ar_full;
   assign axi_rsp_o.ar_ready = ar_push_ready && !err_hold_q.valid;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
-  eb_fifo #(
-      .Width($bits(ar_entry_t)),
-      .Depth(2)
-  ) u_ar_fifo (
+  eb_capture_queue #(
+      .Width($bits(ar_entry_t))
+  ) u_ar_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(ar_fire),
+      .push_i      (ar_fire),
       .push_data_i (ar_entry_t'{ar: axi_req_i.ar, cls: ar_cls, err: ar_err, resp: ar_resp}),
-      .push_ready_o(ar_push_ready),
-      .pop_valid_o (ar_head_valid),
-      .pop_data_o  (ar_head),
-      .pop_ready_i (ar_pop),
-      .count_o     (ar_cnt)
+      .full_o      (ar_full),
+      .head_valid_o(ar_head_valid),
+      .head_o      (ar_head),
+      .pop_i       (ar_pop)
   );
 
   // error events
@@ -322,6 +329,9 @@ module eb_capture
   logic                  w_io_last;
   logic                  w_io_front_wait;
   logic                  w_io_want;
+  logic                  w_io_sel;
+  logic                  w_err_known;
+  logic                  w_front_held_back;
   addr_t                 beat_addr;
   addr_t                 io_beat_addr;
 
@@ -354,15 +364,25 @@ module eb_capture
   assign w_io_want = w_io_head && axi_req_i.w_valid && !halt_i && retire_ok &&
                      (!w_io_last || wr_room) &&
                      (!aw_fifo_head.aw.user[AtopW-1] || rd_room) && !w_io_front_wait;
+  // the i/o request carries the write from its registered head on, so its ready can be formed
+  // before the beat is valid
+  assign w_io_sel = w_io_head;
+
+  // w ready is formed from the aw's valid, addr, len, user and lock alone (Port timing); a beat
+  // taken with its aw waits like a good one when its size or burst is refused, and is dropped
+  assign w_err_known = aw_fifo_valid ? (aw_fifo_head.err != ErrNone) : page_region_err;
+  assign w_front_held_back = !Checker && !w_err_known && (beat_q == '0) &&
+                             ((aw_head.cls == ClsAtomShared) ||
+                              (store_close_i && (aw_head.cls == ClsCache))) && !front_clear;
 
   always_comb begin
     axi_rsp_o.w_ready = 1'b0;
     if (w_head_valid && w_room) begin
       if (halt_i) begin
         axi_rsp_o.w_ready = 1'b1;
-      end else if (w_err) begin
+      end else if (w_err_known) begin
         axi_rsp_o.w_ready = retire_ok;
-      end else if (w_front_wait) begin
+      end else if (w_front_held_back) begin
         axi_rsp_o.w_ready = 1'b0;
       end else if (Checker) begin
         axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i;
@@ -399,11 +419,14 @@ module eb_capture
           cls: aw_head.cls,
           atop: aw_head.aw.user,
           lock: aw_head.aw.lock,
+          cache: aw_head.aw.cache,
+          prot: aw_head.aw.prot,
           size: aw_head.aw.size,
           burst: aw_head.aw.burst,
           len: aw_head.aw.len
       };
 
+  assign sb_wr_head_o = w_head_valid && w_to_sb;
   assign sb_wr_valid_o = w_live && w_to_sb && axi_req_i.w_valid && cmp_wr_ready_i;
   assign sb_wr_o = '{
           addr: beat_addr,
@@ -483,7 +506,7 @@ module eb_capture
   assign ar_cache = (ar_head.cls == ClsCache);
   assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room && !ar_front_wait &&
                    !ar_yield &&
-                   (ar_cache || (retire_ok && !w_io_want));
+                   (ar_cache || (retire_ok && !w_io_sel));
 
   assign fwd_req_valid_o = !Checker && ar_live && ar_cache && cmp_rd_ready_i;
   assign fwd_req_o = '{
@@ -516,6 +539,8 @@ module eb_capture
               cls: ar_head.cls,
               atop: '0,
               lock: ar_head.ar.lock,
+              cache: ar_head.ar.cache,
+              prot: ar_head.ar.prot,
               size: ar_head.ar.size,
               burst: ar_head.ar.burst,
               len: ar_head.ar.len
@@ -587,8 +612,8 @@ module eb_capture
     io_req_o = '0;
     io_req_o.epoch = epoch_i;
     io_req_o.gen = gen_q;
-    if (w_io_want) begin
-      io_req_valid_o = cmp_wr_ready_i;
+    if (w_io_sel) begin
+      io_req_valid_o = w_io_want && cmp_wr_ready_i;
       io_req_o.kind  = w_io_kind;
       io_req_o.id    = aw_fifo_head.aw.id;
       io_req_o.addr  = io_beat_addr;
@@ -598,7 +623,7 @@ module eb_capture
       io_req_o.atop  = aw_fifo_head.aw.user;
       io_req_o.data  = axi_req_i.w.data;
       io_req_o.strb  = axi_req_i.w.strb;
-      io_req_o.last  = axi_req_i.w.last;
+      io_req_o.last  = w_io_last;
     end else begin
       io_req_valid_o = ar_io_valid;
       io_req_o.kind  = ar_io_kind;
@@ -650,7 +675,7 @@ module eb_capture
     end
   end
 
-  assign retire_ok = count_held_q ? retire_ok_i : retire_any_i;
+  assign retire_ok   = count_held_q ? retire_ok_i : retire_any_i;
   assign front_clear = count_held_q && front_clear_i;
 
   // request ordinals, restarted at every halt like the compare counters
@@ -722,12 +747,11 @@ module eb_capture
 
   assign idle_o = !aw_head_valid && !ar_head_valid && rsp_idle;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the fifo counts are not needed
-  logic [1:0] fifo_cnt_unused;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign fifo_cnt_unused = aw_cnt ^ ar_cnt;
+  // a later read presented or queued behind a device read or shared atomic at the head; the
+  // core may present it as soon as the held read is in the queue (rule K1)
+  assign read_behind_o = ar_head_valid && !ar_err_head &&
+                         ((ar_head.cls == ClsDevice) || (ar_head.cls == ClsAtomShared)) &&
+                         (ar_full || axi_req_i.ar_valid);
 
   // core side handshakes
   `EB_ASSERT(a_aw_stable,
@@ -751,6 +775,8 @@ module eb_capture
   `EB_ASSERT(a_front_no_close, front_clear |-> !close_front_o)
   `EB_ASSERT(a_any_within_ok, retire_any_i |-> retire_ok_i)
   `EB_ASSERT(a_w_after_aw, w_fire |-> w_head_valid)
+  `EB_ASSERT(a_err_known_early, w_err_known |-> w_err)
+  `EB_ASSERT(a_io_last, io_req_valid_o && w_io_want |-> w_io_last == axi_req_i.w.last)
   `EB_ASSERT(a_page_class,
              aw_fire && page_hit && $stable(fw_i) && $stable(domain_i)
              |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))

@@ -19,7 +19,8 @@ module eb_capture_page
     output logic       hit_o,
     output req_class_e cls_o,
     output err_kind_e  err_o,
-    output axi_resp_e  resp_o
+    output axi_resp_e  resp_o,
+    output logic       region_err_o
 );
 
   // a write beat is taken with its aw only when the aw stays in the page of the core's previous
@@ -92,6 +93,7 @@ module eb_capture_page
   end
 
   assign hit_o = ready_q && same_page;
+  assign region_err_o = region_err_q != ErrNone;
 
   always_comb begin
     if (atomic_i) begin

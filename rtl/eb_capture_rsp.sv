@@ -185,25 +185,24 @@ module eb_capture_rsp
 
   // i/o responses wait in a short queue, so the ready towards the i/o unit comes from its count
   // and not from the search of the tracking table
-  logic          io_rsp_valid;
-  io_rsp_t       io_rsp;
-  logic          io_rsp_pop;
-  logic    [1:0] io_queue_count;
+  logic    io_rsp_valid;
+  io_rsp_t io_rsp;
+  logic    io_rsp_pop;
+  logic    io_queue_full;
 
-  eb_fifo #(
-      .Width($bits(io_rsp_t)),
-      .Depth(2)
+  assign io_rsp_ready_o = rst_ni && !io_queue_full;
+
+  eb_capture_queue #(
+      .Width($bits(io_rsp_t))
   ) u_io_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(io_rsp_valid_i),
+      .push_i      (io_rsp_valid_i && io_rsp_ready_o),
       .push_data_i (io_rsp_i),
-      .push_ready_o(io_rsp_ready_o),
-      .pop_valid_o (io_rsp_valid),
-      .pop_data_o  (io_rsp),
-      .pop_ready_i (io_rsp_pop),
-      .count_o     (io_queue_count)
+      .full_o      (io_queue_full),
+      .head_valid_o(io_rsp_valid),
+      .head_o      (io_rsp),
+      .pop_i       (io_rsp_pop && io_rsp_valid)
   );
 
   logic    r_valid_q;
@@ -279,8 +278,12 @@ module eb_capture_rsp
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (r_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_seq_q      <= '0;
+      r_by_write_q <= 1'b0;
+      r_q          <= '0;
+    end else if (r_load) begin
       r_seq_q <= rd_sel_seq;
       r_by_write_q <= rd_sel_by_write;
       r_q.id <= rd_sel_id;
@@ -384,8 +387,11 @@ module eb_capture_rsp
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (b_load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_q     <= '0;
+      b_seq_q <= '0;
+    end else if (b_load) begin
       b_q.id  <= wr_sel_id;
       b_seq_q <= wr_sel_seq;
       case (b_src)
@@ -416,13 +422,13 @@ module eb_capture_rsp
   logic [RdPorts-1:0] rd_exists_unused;
   logic [WrPorts-1:0] wr_exists_unused;
   core_id_t fwd_id_unused;
-  logic [3:0] last_unused;
+  logic [2:0] last_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   assign rd_exists_unused = rd_exists;
   assign wr_exists_unused = wr_exists;
   assign fwd_id_unused = fwd_rsp_i.id;
-  assign last_unused = {chk_r_i.last, fwd_rsp_i.last, io_rsp.last, ^io_queue_count};
+  assign last_unused = {chk_r_i.last, fwd_rsp_i.last, io_rsp.last};
 
   // response handshakes
   `EB_ASSERT(a_r_hold, r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))

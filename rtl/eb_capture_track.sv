@@ -66,7 +66,8 @@ module eb_capture_track
   logic                           consume_last;
   logic                           retire_head;
 
-  // an entry waits while an older entry has the same id, to keep the axi order per id
+  // an entry waits while an older entry is unanswered, so that answers keep the acceptance
+  // order whatever their ids
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic [IdxW-1:0] age_i;
@@ -75,7 +76,7 @@ module eb_capture_track
       for (int j = 0; j < Entries; j++) begin
         logic [IdxW-1:0] age_j;
         age_j = IdxW'(j) - head_q;
-        if (valid_q[j] && (entry_q[j].id == entry_q[i].id) && (age_j < age_i)) begin
+        if (valid_q[j] && (age_j < age_i)) begin
           blocked[i] = 1'b1;
         end
       end
@@ -133,7 +134,7 @@ module eb_capture_track
 
   // the head moves past answered entries, holes wait for it
   assign retire_head    = (used_q != '0) && !valid_q[head_q];
-  assign room_o         = rst_ni && (used_q != CntW'(Entries));
+  assign room_o         = used_q != CntW'(Entries);
   assign empty_o        = (valid_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,19 +158,23 @@ module eb_capture_track
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      entry_q[tail_q] <= '{
-          id: alloc_id_i,
-          dest: alloc_dest_i,
-          seq: alloc_seq_i,
-          by_write: alloc_by_write_i,
-          beats: alloc_beats_i,
-          resp: alloc_resp_i
-      };
-    end
-    if (consume_i && !consume_last) begin
-      entry_q[consume_idx].beats <= entry_q[consume_idx].beats - 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        entry_q[tail_q] <= '{
+            id: alloc_id_i,
+            dest: alloc_dest_i,
+            seq: alloc_seq_i,
+            by_write: alloc_by_write_i,
+            beats: alloc_beats_i,
+            resp: alloc_resp_i
+        };
+      end
+      if (consume_i && !consume_last) begin
+        entry_q[consume_idx].beats <= entry_q[consume_idx].beats - 1'b1;
+      end
     end
   end
 
