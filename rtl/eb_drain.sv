@@ -50,6 +50,7 @@ module eb_drain
     output logic                    ird_rsp_valid_o,
     output pair_t                   ird_rsp_pair_o,
     output mrd_rsp_t                ird_rsp_o,
+    output logic                    ird_rsp_deny_o,
 
     // accounting and errors
     output logic     [NumPairs-1:0][DrainIncW-1:0] drained_o,
@@ -62,10 +63,19 @@ module eb_drain
   localparam int unsigned FifoCntW = $clog2(LineBufDepth + 1);
   localparam int unsigned OwedW = $clog2(MgrWrites + 2);
 
+  // bursts that may hold unsent w beats, the offered aw counted, kept low so that few beats
+  // follow a firewall change
+  localparam int unsigned AwLead = 3;
+
   // memory attributes: normal non-cacheable bufferable for lines, device non-bufferable for eb_io
   localparam logic [3:0] CacheNormal = 4'b0011;
   localparam logic [3:0] CacheDevice = 4'b0000;
   localparam logic [2:0] ProtData = 3'b000;
+
+  // ecc words of a beat, and the line's byte mask as the word after its data
+  localparam int unsigned WordsPerBeat = DataW / EccDataW;
+  localparam int unsigned WordBytes = EccDataW / 8;
+  localparam int unsigned MaskWord = LineW / EccDataW;
 
   typedef struct packed {
     data_t data;
@@ -76,6 +86,7 @@ module eb_drain
 
   typedef struct packed {
     logic       dev;
+    logic       skip;
     pair_t      pair;
     line_idx_t  line;
     trk_t       tag;
@@ -84,11 +95,6 @@ module eb_drain
     logic [2:0] size;
     axi_burst_e burst;
   } wmeta_t;
-
-  typedef struct packed {
-    logic   pass;
-    wmeta_t meta;
-  } wcmd_t;
 
   typedef struct packed {
     logic      dev;
@@ -125,6 +131,7 @@ module eb_drain
   // ingress
   logic                                          line_fire;
   burst_data_t                                   line_beats;
+  logic                                          line_written;
   burst_data_t                                   buf_push_data;
   logic                                          buf_push_ready;
   logic                                          buf_valid;
@@ -136,24 +143,30 @@ module eb_drain
   logic        [BeatsPerLine-1:0][ FifoCntW-1:0] beat_count;
   wmeta_t                                        in_meta;
 
-  // firewall stages
-  logic                                          f1_valid_q;
-  logic                                          f2_valid_q;
-  wmeta_t                                        f1_q;
-  wmeta_t                                        f2_q;
-  logic        [  NumRegions-1:0]                hit;
-  logic        [  NumRegions-1:0]                allow;
-  logic        [  NumRegions-1:0]                f2_hit_q;
-  logic        [  NumRegions-1:0]                f2_allow_q;
-  logic                                          first_valid;
-  logic        [  RegionIdxW-1:0]                first_idx;
-
   // commands
+  logic                                          cmd_push;
   logic                                          cmd_push_ready;
   logic                                          cmd_valid;
-  wcmd_t                                         cmd_head;
+  wmeta_t                                        cmd_head;
   logic                                          cmd_pop;
   logic        [    FifoCntW-1:0]                cmd_count;
+
+  // firewall check ahead of the address channel
+  logic        [  NumRegions-1:0]                head_hit;
+  logic        [  NumRegions-1:0]                head_allow;
+  logic                                          head_first_valid;
+  logic        [  RegionIdxW-1:0]                head_first_idx;
+  logic                                          head_allowed;
+  logic        [  NumRegions-1:0]                chk_hit;
+  logic        [  NumRegions-1:0]                chk_allow;
+  logic                                          chk_first_valid;
+  logic        [  RegionIdxW-1:0]                chk_first_idx;
+  logic                                          chk_allowed;
+  logic                                          chk_valid_q;
+  wmeta_t                                        chk_q;
+  logic                                          chk_allowed_q;
+  logic                                          chk_pass;
+  logic                                          chk_load;
 
   // address channel and trackers
   logic                                          aw_valid_q;
@@ -162,6 +175,7 @@ module eb_drain
   logic                                          aw_free;
   logic                                          aw_load;
   logic                                          aw_fire;
+  logic                                          aw_lead;
   logic                                          drop;
   logic        [   MgrWrites-1:0]                busy_d;
   logic        [   MgrWrites-1:0]                busy_q;
@@ -284,6 +298,7 @@ module eb_drain
       asm_data_q[asm_cnt_q].strb <= dwr_i[in_build(asm_pair_q)].strb;
       if (asm_cnt_q == '0) begin
         asm_meta_q.dev   <= 1'b1;
+        asm_meta_q.skip  <= 1'b0;
         asm_meta_q.pair  <= asm_pair_q;
         asm_meta_q.line  <= '0;
         asm_meta_q.tag   <= dwr_i[in_build(asm_pair_q)].tag;
@@ -295,11 +310,23 @@ module eb_drain
     end
   end
 
-  // line beats from the first written beat on
+  // line beats from the first written beat on. An uncorrectable word loses its strobes here, so
+  // none of its bytes is written.
   always_comb begin
+    beat_idx_t beat;
+    line_written = 1'b0;
     for (int k = 0; k < BeatsPerLine; k++) begin
-      line_beats[k].data = line_i.data[DataW*32'(beat_idx_t'(line_i.first+beat_idx_t'(k)))+:DataW];
-      line_beats[k].strb = line_i.mask[StrbW*32'(beat_idx_t'(line_i.first+beat_idx_t'(k)))+:StrbW];
+      beat = line_i.first + beat_idx_t'(k);
+      line_beats[k].data = line_i.data[DataW*32'(beat)+:DataW];
+      line_beats[k].strb = line_i.mask[StrbW*32'(beat)+:StrbW];
+      for (int w = 0; w < WordsPerBeat; w++) begin
+        if (line_i.uncorr[WordsPerBeat*32'(beat)+w]) begin
+          line_beats[k].strb[w*WordBytes+:WordBytes] = '0;
+        end
+      end
+      if ((beat_idx_t'(k) <= line_i.last - line_i.first) && (line_beats[k].strb != '0)) begin
+        line_written = 1'b1;
+      end
     end
   end
 
@@ -310,6 +337,8 @@ module eb_drain
     if (line_valid_i) begin
       buf_push_data = line_beats;
       in_meta.dev   = 1'b0;
+      // nothing is written of a line whose byte mask, or every written byte, is uncorrectable
+      in_meta.skip  = line_i.uncorr[MaskWord] || !line_written;
       in_meta.pair  = line_i.pair;
       in_meta.line  = line_i.line;
       in_meta.tag   = '0;
@@ -346,59 +375,84 @@ module eb_drain
   assign buf_valid      = beat_valid[0];
   assign buf_count      = beat_count[0];
 
-  // firewall compare, registered ahead of issue
-  eb_drain_fw u_fw (
-      .fw_i    (fw_i),
-      .page_i  (f1_q.addr[AddrW-1:RegionGranW]),
-      .domain_i(cfg_i[in_build(f1_q.pair)].domain),
-      .hit_o   (hit),
-      .allow_o (allow)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f1_valid_q <= 1'b0;
-      f2_valid_q <= 1'b0;
-    end else begin
-      f1_valid_q <= line_fire || asm_push;
-      f2_valid_q <= f1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (line_fire || asm_push) begin
-      f1_q <= in_meta;
-    end
-    if (f1_valid_q) begin
-      f2_q       <= f1_q;
-      f2_hit_q   <= hit;
-      f2_allow_q <= allow;
-    end
-  end
-
-  eb_find_first #(
-      .Width(NumRegions)
-  ) u_region_first (
-      .vec_i  (f2_hit_q),
-      .valid_o(first_valid),
-      .idx_o  (first_idx)
-  );
-
   eb_fifo #(
-      .Width($bits(wcmd_t)),
+      .Width($bits(wmeta_t)),
       .Depth(LineBufDepth)
   ) u_cmd (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(f2_valid_q),
-      .push_data_i ({first_valid && f2_allow_q[first_idx], f2_q}),
+      .push_valid_i(cmd_push),
+      .push_data_i (in_meta),
       .push_ready_o(cmd_push_ready),
       .pop_valid_o (cmd_valid),
       .pop_data_o  (cmd_head),
       .pop_ready_i (cmd_pop),
       .count_o     (cmd_count)
   );
+
+  assign cmd_push = line_fire || asm_push;
+
+  // firewall check of the queue head as it moves into the check stage
+  eb_drain_fw u_fw_head (
+      .fw_i    (fw_i),
+      .page_i  (cmd_head.addr[AddrW-1:RegionGranW]),
+      .domain_i(cfg_i[in_build(cmd_head.pair)].domain),
+      .hit_o   (head_hit),
+      .allow_o (head_allow)
+  );
+
+  eb_find_first #(
+      .Width(NumRegions)
+  ) u_head_first (
+      .vec_i  (head_hit),
+      .valid_o(head_first_valid),
+      .idx_o  (head_first_idx)
+  );
+
+  assign head_allowed = head_first_valid && head_allow[head_first_idx];
+
+  // the command waiting in the check stage is checked again every cycle, so that a firewall
+  // change reaches a write the drain already holds
+  eb_drain_fw u_fw_chk (
+      .fw_i    (fw_i),
+      .page_i  (chk_q.addr[AddrW-1:RegionGranW]),
+      .domain_i(cfg_i[in_build(chk_q.pair)].domain),
+      .hit_o   (chk_hit),
+      .allow_o (chk_allow)
+  );
+
+  eb_find_first #(
+      .Width(NumRegions)
+  ) u_chk_first (
+      .vec_i  (chk_hit),
+      .valid_o(chk_first_valid),
+      .idx_o  (chk_first_idx)
+  );
+
+  assign chk_allowed = chk_first_valid && chk_allow[chk_first_idx];
+  assign chk_pass    = chk_allowed_q && !chk_q.skip;
+  assign chk_load    = cmd_valid && (!chk_valid_q || aw_load || drop);
+  assign cmd_pop     = chk_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+    end else if (chk_load) begin
+      chk_valid_q <= 1'b1;
+    end else if (aw_load || drop) begin
+      chk_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_load) begin
+      chk_q         <= cmd_head;
+      chk_allowed_q <= head_allowed;
+    end else begin
+      chk_allowed_q <= chk_allowed;
+    end
+  end
 
   // address channel, a refused burst waits for an idle channel to keep the data order
   eb_find_first #(
@@ -411,9 +465,9 @@ module eb_drain
 
   assign aw_free = !aw_valid_q || mgr_rsp_i.aw_ready;
   assign aw_fire = aw_valid_q && mgr_rsp_i.aw_ready;
-  assign aw_load = cmd_valid && cmd_head.pass && aw_free && trk_valid;
-  assign drop    = cmd_valid && !cmd_head.pass && !aw_valid_q && !b_valid_q && !rd_err_req;
-  assign cmd_pop = aw_load || drop;
+  assign aw_lead = (order_count + FifoCntW'(aw_valid_q)) < FifoCntW'(AwLead);
+  assign aw_load = chk_valid_q && chk_pass && aw_free && trk_valid && aw_lead;
+  assign drop    = chk_valid_q && !chk_pass && !aw_valid_q && !b_valid_q && !rd_err_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,15 +477,15 @@ module eb_drain
     end else if (aw_free) begin
       aw_valid_q <= aw_load;
       if (aw_load) begin
-        aw_q.id    <= {cmd_head.meta.pair, trk_idx};
-        aw_q.addr  <= cmd_head.meta.addr;
-        aw_q.len   <= 8'(cmd_head.meta.len);
-        aw_q.size  <= cmd_head.meta.size;
-        aw_q.burst <= cmd_head.meta.burst;
+        aw_q.id    <= {chk_q.pair, trk_idx};
+        aw_q.addr  <= chk_q.addr;
+        aw_q.len   <= 8'(chk_q.len);
+        aw_q.size  <= chk_q.size;
+        aw_q.burst <= chk_q.burst;
         aw_q.lock  <= 1'b0;
-        aw_q.cache <= cmd_head.meta.dev ? CacheDevice : CacheNormal;
+        aw_q.cache <= chk_q.dev ? CacheDevice : CacheNormal;
         aw_q.prot  <= ProtData;
-        aw_pair_q  <= cmd_head.meta.pair;
+        aw_pair_q  <= chk_q.pair;
       end
     end
   end
@@ -456,19 +510,19 @@ module eb_drain
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      trk_q[trk_idx].dev  <= cmd_head.meta.dev;
-      trk_q[trk_idx].pair <= cmd_head.meta.pair;
-      trk_q[trk_idx].line <= cmd_head.meta.line;
-      trk_q[trk_idx].tag  <= cmd_head.meta.tag;
-      trk_q[trk_idx].addr <= cmd_head.meta.addr;
+      trk_q[trk_idx].dev  <= chk_q.dev;
+      trk_q[trk_idx].pair <= chk_q.pair;
+      trk_q[trk_idx].line <= chk_q.line;
+      trk_q[trk_idx].tag  <= chk_q.tag;
+      trk_q[trk_idx].addr <= chk_q.addr;
     end
   end
 
   // data order follows the address channel
   assign order_push           = aw_fire || drop;
   assign order_push_data.pass = aw_fire;
-  assign order_push_data.pair = aw_fire ? aw_pair_q : cmd_head.meta.pair;
-  assign order_push_data.len  = aw_fire ? beat_idx_t'(aw_q.len) : cmd_head.meta.len;
+  assign order_push_data.pair = aw_fire ? aw_pair_q : chk_q.pair;
+  assign order_push_data.len  = aw_fire ? beat_idx_t'(aw_q.len) : chk_q.len;
 
   eb_fifo #(
       .Width($bits(worder_t)),
@@ -601,13 +655,13 @@ module eb_drain
           free_q       <= b_meta.line;
         end
       end else if (drop) begin
-        if (cmd_head.meta.dev) begin
-          dwr_rsp_valid_q[cmd_head.meta.pair] <= 1'b1;
-          dwr_rsp_q.tag                       <= cmd_head.meta.tag;
-          dwr_rsp_q.resp                      <= RespSlvErr;
+        if (chk_q.dev) begin
+          dwr_rsp_valid_q[chk_q.pair] <= 1'b1;
+          dwr_rsp_q.tag               <= chk_q.tag;
+          dwr_rsp_q.resp              <= RespSlvErr;
         end else begin
           free_valid_q <= 1'b1;
-          free_q       <= cmd_head.meta.line;
+          free_q       <= chk_q.line;
         end
       end
     end
@@ -622,11 +676,11 @@ module eb_drain
       err_d.addr  = b_meta.addr;
     end else if (rd_err_req) begin
       err_d = rd_err;
-    end else if (drop) begin
+    end else if (drop && !chk_allowed_q) begin
       err_d.valid = 1'b1;
       err_d.kind  = ErrFirewall;
-      err_d.pair  = cmd_head.meta.pair;
-      err_d.addr  = cmd_head.meta.addr;
+      err_d.pair  = chk_q.pair;
+      err_d.addr  = chk_q.addr;
     end
   end
 
@@ -661,6 +715,7 @@ module eb_drain
       .ird_rsp_valid_o(ird_rsp_valid_o),
       .ird_rsp_pair_o (ird_rsp_pair_o),
       .ird_rsp_o      (ird_rsp_o),
+      .ird_rsp_deny_o (ird_rsp_deny_o),
       .err_req_o      (rd_err_req),
       .err_o          (rd_err),
       .err_gnt_i      (rd_err_gnt)
@@ -688,13 +743,13 @@ module eb_drain
   `EB_ASSERT(w_owed_bound, w_owed_q <= OwedW'(MgrWrites))
   `EB_ASSERT(inflight_bound, inflight_q <= InflightW'(LineBufDepth))
   `EB_ASSERT(line_never_refused, line_valid_i |-> line_ready_o)
-  `EB_ASSERT(cmd_never_full, f2_valid_q |-> cmd_push_ready)
+  `EB_ASSERT(cmd_never_full, cmd_push |-> cmd_push_ready)
   `EB_ASSERT(order_never_full, order_push |-> order_push_ready)
   `EB_ASSERT(order_has_data, order_valid |-> buf_valid)
   `EB_ASSERT(
       beat_bufs_lockstep,
       beat_count == {BeatsPerLine{beat_count[0]}} && (&beat_valid == |beat_valid) && (&beat_push_ready == |beat_push_ready))
-  `EB_ASSERT(buf_covers_queues, buf_count >= cmd_count + order_count)
+  `EB_ASSERT(buf_covers_queues, buf_count >= cmd_count + FifoCntW'(chk_valid_q) + order_count)
   `EB_ASSERT(line_beats_ordered, line_valid_i |-> line_i.first <= line_i.last)
 
 endmodule

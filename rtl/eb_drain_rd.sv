@@ -33,6 +33,7 @@ module eb_drain_rd
     output logic                    ird_rsp_valid_o,
     output pair_t                   ird_rsp_pair_o,
     output mrd_rsp_t                ird_rsp_o,
+    output logic                    ird_rsp_deny_o,
 
     // firewall record, granted when the error port is free
     output logic     err_req_o,
@@ -70,6 +71,8 @@ module eb_drain_rd
   rd_entry_t                                  s2_q;
   logic      [NumRegions-1:0]                 hit;
   logic      [NumRegions-1:0]                 allow;
+  logic      [NumRegions-1:0]                 wait_hit;
+  logic      [NumRegions-1:0]                 wait_allow;
   logic      [NumRegions-1:0]                 s2_hit_q;
   logic      [NumRegions-1:0]                 s2_allow_q;
   logic                                       first_valid;
@@ -162,6 +165,16 @@ module eb_drain_rd
       .allow_o (allow)
   );
 
+  // the read waiting in the issue stage is checked again every cycle, so that a firewall change
+  // reaches it before its ar is offered
+  eb_drain_fw u_fw_wait (
+      .fw_i    (fw_i),
+      .page_i  (s2_q.req.addr[AddrW-1:RegionGranW]),
+      .domain_i(cfg_i[in_build(s2_q.pair)].domain),
+      .hit_o   (wait_hit),
+      .allow_o (wait_allow)
+  );
+
   eb_find_first #(
       .Width(NumRegions)
   ) u_region_first (
@@ -227,6 +240,9 @@ module eb_drain_rd
       s2_q       <= s1_q;
       s2_hit_q   <= hit;
       s2_allow_q <= allow;
+    end else begin
+      s2_hit_q   <= wait_hit;
+      s2_allow_q <= wait_allow;
     end
   end
 
@@ -342,6 +358,7 @@ module eb_drain_rd
   assign ird_rsp_valid_o = rsp_valid_q && rsp_dev_q;
   assign ird_rsp_pair_o  = rsp_pair_q;
   assign ird_rsp_o       = rsp_q;
+  assign ird_rsp_deny_o  = rsp_deny_q;
 
   // outstanding reads per pair
   always_comb begin
