@@ -50,6 +50,7 @@ module eb_io
     input  logic     ird_ready_i,
     input  logic     ird_rsp_valid_i,
     input  mrd_rsp_t ird_rsp_i,
+    input  logic     ird_rsp_deny_i,
 
     // private atomics and exclusives: a read through fwd, ordered with the capture's reads
     output logic    amo_rd_valid_o,
@@ -136,11 +137,13 @@ module eb_io
   logic hold_idle;
   logic hold_has_open;
   logic dw_room;
+  logic dw_ready;
   logic dw_accept;
   epoch_t oldest_q;
 
   assign dw_room = dw_mid_q || (32'(hold_free) >= 32'(io_req_i.len) + 1);
-  assign dw_accept = req_dw && !halt_i && dw_room && (!io_req_i.last || rsp_room);
+  assign dw_ready = !halt_i && dw_room && (!io_req_i.last || rsp_room);
+  assign dw_accept = req_dw && dw_ready;
   assign rsp_push_dw = dw_accept && io_req_i.last;
 
   eb_io_hold u_hold (
@@ -239,7 +242,7 @@ module eb_io
   end
 
   // head access: device reads, atomics and exclusives, one at a time
-  logic     head_accept;
+  logic     head_ready;
   err_evt_t log_err;
   addr_t    ird_rsp_addr;
 
@@ -251,7 +254,7 @@ module eb_io
       .req_head_i     (req_head),
       .io_req_i       (io_req_i),
       .excl_shared_i  (excl_shared),
-      .head_accept_o  (head_accept),
+      .head_ready_o   (head_ready),
       .retired_i      (retired_i),
       .epoch_i        (epoch_i),
       .cmp_i          (cmp_i),
@@ -296,7 +299,8 @@ module eb_io
       .fatal_o        (fatal_o)
   );
 
-  assign io_req_ready_o = rst_ni && (dw_accept || head_accept);
+  // ready does not wait for valid, so that the core's w ready never depends on its w valid
+  assign io_req_ready_o = rst_ni && ((io_req_i.kind == IoDevWrite) ? dw_ready : head_ready);
 
   // responses
   assign rsp_in = rsp_push_dw ? io_rsp_t
@@ -324,9 +328,10 @@ module eb_io
   err_evt_t err_hold_q;
   err_evt_t mgr_evt;
 
+  // a read that the drain's firewall refused is recorded by the drain alone
   always_comb begin
     mgr_evt = '0;
-    mgr_evt.valid = ird_rsp_valid_i && (ird_rsp_i.resp != RespOkay);
+    mgr_evt.valid = ird_rsp_valid_i && (ird_rsp_i.resp != RespOkay) && !ird_rsp_deny_i;
     mgr_evt.kind = ErrMgrResp;
     mgr_evt.pair = Pair;
     mgr_evt.addr = ird_rsp_addr;

@@ -12,7 +12,7 @@ module eb_io_head
     input  logic    req_head_i,
     input  io_req_t io_req_i,
     input  logic    excl_shared_i,
-    output logic    head_accept_o,
+    output logic    head_ready_o,
 
     // state of the pair
     input count_t      retired_i,
@@ -184,7 +184,8 @@ module eb_io_head
                     !view_i.commit && !commit_seen_q && !cmp_i.pend_valid &&
                     (undrained_i == '0) && hold_idle_i && log_free;
 
-  // request acceptance by the head
+  // request acceptance by the head, formed as if a request were presented
+  logic head_ready;
   logic head_accept;
   logic head_take;
   logic sc_holds;
@@ -192,21 +193,23 @@ module eb_io_head
   assign sc_holds = res_valid_q && (res_line_q == io_req_i.addr[AddrW-1:LineOffW]) && !excl_shared_i;
 
   always_comb begin
-    head_accept = 1'b0;
-    if (req_head_i && !halt_i) begin
+    head_ready = 1'b0;
+    if (!halt_i) begin
       if (state_q == HIdle) begin
         unique case (io_req_i.kind)
-          IoAtomPriv:  head_accept = 1'b0;
-          IoExclWrite: head_accept = !sc_holds;
-          default:     head_accept = 1'b1;
+          IoAtomPriv:  head_ready = 1'b0;
+          IoExclWrite: head_ready = !sc_holds;
+          default:     head_ready = 1'b1;
         endcase
       end else if (state_q == HWrite) begin
-        head_accept = !wr_en_q || amo_wr_ready_i;
+        head_ready = !wr_en_q || amo_wr_ready_i;
       end
     end
   end
 
-  assign head_take = req_head_i && !halt_i && (state_q == HIdle);
+  assign head_accept = req_head_i && head_ready;
+
+  assign head_take   = req_head_i && !halt_i && (state_q == HIdle);
 
   // the private write enters the buffer in the cycle the access is accepted, so both carry the
   // same epoch
@@ -656,7 +659,7 @@ module eb_io_head
   end
 
 
-  assign head_accept_o = head_accept;
+  assign head_ready_o = head_ready;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
