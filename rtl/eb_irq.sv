@@ -21,6 +21,7 @@ module eb_irq
     input logic        [NumPairs-1:0] fenced_i,
     input count_t      [NumCores-1:0] retired_i,
     input count_t      [NumCores-1:0] limit_i,
+    input logic        [NumPairs-1:0] read_behind_i,
 
     // delivery to the pairs
     output logic    [NumPairs-1:0] irq_valid_o,
@@ -193,6 +194,7 @@ module eb_irq
         .retired_chk_i (retired_i[2*p+1]),
         .limit_main_i  (limit_i[2*p]),
         .limit_chk_i   (limit_i[2*p+1]),
+        .read_behind_i (read_behind_i[p]),
         .inj_armed_i   (inj_armed && (inj_i.pair == pair_t'(p))),
         .inj_mask_i    (inj_mask),
         .inj_double_i  (inj_double),

@@ -22,6 +22,7 @@ module eb_irq_pair
     input count_t      retired_chk_i,
     input count_t      limit_main_i,
     input count_t      limit_chk_i,
+    input logic        read_behind_i,
 
     // error injection into the next log write
     input  logic            inj_armed_i,
@@ -141,7 +142,10 @@ module eb_irq_pair
   assign at_bnd = (retired_main_i == bnd) || (retired_chk_i == bnd);
   assign below = (limit_main_i <= bnd) && (limit_chk_i <= bnd)
       && (retired_main_i <= bnd) && (retired_chk_i <= bnd);
-  assign inc_ok = !front || (bnd_prev_q == bnd);
+  // a core that has a read queued or presented behind the request held at the boundary may
+  // already have presented the instruction at b + 1, so the interrupt then waits for a later
+  // boundary
+  assign inc_ok = !front || ((bnd_prev_q == bnd) && !read_behind_i);
   assign new_count = front ? bnd_inc : bnd;
 
   // the boundary plus one is formed from two halves, each incremented on its own and joined
