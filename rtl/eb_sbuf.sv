@@ -154,6 +154,8 @@ module eb_sbuf
 
   // gather registers and flush queues
   logic [NumPairs-1:0] need;
+  logic [NumPairs-1:0] room;
+  logic [NumPairs-1:0] new_line_ready;
   logic [NumPairs-1:0] inflight;
   gather_t [NumPairs-1:0] swap;
   gather_t [NumPairs-1:0] gather;
@@ -169,6 +171,8 @@ module eb_sbuf
         .wr_i          (wr_i[p]),
         .wr_ready_o    (wr_ready_o[p]),
         .need_o        (need[p]),
+        .room_o        (room[p]),
+        .ready_i       (new_line_ready[p]),
         .flush_i       (flush_i[p]),
         .discard_i     (discard_i[p]),
         .inflight_i    (inflight[p]),
@@ -189,8 +193,10 @@ module eb_sbuf
       .wr_valid_i     (PairSlots'(wr_valid_i)),
       .wr_i           (wr_i),
       .need_i         (need),
+      .room_i         (room),
       .inflight_o     (inflight),
       .swap_o         (swap),
+      .ready_o        (new_line_ready),
       .lines_i        (lines),
       .commit_i       (commit_i),
       .discard_i      (discard_i),
@@ -356,7 +362,8 @@ module eb_sbuf
             first: drain_rd_ent_q.cand.first,
             last: drain_rd_ent_q.cand.last,
             data: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.data,
-            mask: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.mask
+            mask: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.mask,
+            uncorr: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].ecc.uncorr_words
         };
         out_cnt_n = out_cnt_n + 1'b1;
       end

@@ -288,7 +288,8 @@ module eb_sbuf_bank
       end
     end
     rd_o.ecc.corr_cnt = corr_cnt;
-    rd_o.ecc.err_cnt  = err_cnt;
+    rd_o.ecc.err_cnt = err_cnt;
+    rd_o.ecc.uncorr_words = word_double;
     if (!op_q.valid) rd_o.ecc = '0;
   end
 

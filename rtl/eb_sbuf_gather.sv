@@ -11,6 +11,10 @@ module eb_sbuf_gather
     input  sb_wr_t wr_i,
     output logic   wr_ready_o,
     output logic   need_o,
+    output logic   room_o,
+
+    // the lookup takes the beat for a new line, whether or not it is presented
+    input logic ready_i,
 
     input logic flush_i,
     input logic discard_i,
@@ -42,6 +46,7 @@ module eb_sbuf_gather
 
   line_addr_t beat_line;
   beat_idx_t beat_idx;
+  logic line_hit;
   logic hit;
   logic push;
   gather_t push_ent;
@@ -49,10 +54,13 @@ module eb_sbuf_gather
 
   assign beat_line = wr_i.addr[AddrW-1:LineOffW];
   assign beat_idx = wr_i.addr[LineOffW-1:BeatOffW];
-  assign hit = wr_valid_i && gather_q.valid && ({gather_q.tag, gather_q.set} == beat_line) &&
-               (gather_q.epoch == wr_i.epoch);
-  assign wr_ready_o = hit || swap_i.valid;
-  assign need_o = wr_valid_i && !hit && (count_q < QueueCntW'(FlushDepth));
+  // ready does not wait for valid, so that the core's w ready never depends on its w valid
+  assign line_hit = gather_q.valid && ({gather_q.tag, gather_q.set} == beat_line) &&
+                    (gather_q.epoch == wr_i.epoch);
+  assign hit = wr_valid_i && line_hit;
+  assign wr_ready_o = line_hit || ready_i;
+  assign room_o = count_q < QueueCntW'(FlushDepth);
+  assign need_o = wr_valid_i && !hit && room_o;
 
   function automatic gather_t merge_beat(gather_t ent, data_t data, strb_t strb, beat_idx_t idx);
     gather_t res;
@@ -143,6 +151,7 @@ module eb_sbuf_gather
   `EB_ASSERT(QueueNoOverflow, push |-> (count_q - QueueCntW'(pop_i) < QueueCntW'(FlushDepth)))
   `EB_ASSERT(PopOnlyValid, pop_i |-> (count_q != '0))
   `EB_ASSERT(SwapOnlyPresented, swap_i.valid |-> wr_valid_i && !hit)
+  `EB_ASSERT(AcceptedBeatTaken, wr_valid_i && wr_ready_o |-> hit || swap_i.valid)
   `EB_ASSERT(HeadValid, (count_q != '0) |-> queue_q[0].valid)
 
 endmodule

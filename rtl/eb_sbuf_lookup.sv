@@ -10,8 +10,10 @@ module eb_sbuf_lookup
     input  logic    [PairSlots-1:0] wr_valid_i,
     input  sb_wr_t  [ NumPairs-1:0] wr_i,
     input  logic    [NumPairs-1:0] need_i,
+    input  logic    [NumPairs-1:0] room_i,
     output logic    [NumPairs-1:0] inflight_o,
     output gather_t [NumPairs-1:0] swap_o,
+    output logic    [NumPairs-1:0] ready_o,
 
     input line_t [NumLines-1:0] lines_i,
     input logic  [NumPairs-1:0] commit_i,
@@ -119,7 +121,8 @@ module eb_sbuf_lookup
 
   pair_t rr_ptr_q;
   pair_t ahead_ptr_q;
-  pair_t take_ptr_q;
+  pair_t turn_q;
+  pair_t turn_d;
   way_t way_ptr_q;
 
   logic any_epoch_event;
@@ -159,6 +162,7 @@ module eb_sbuf_lookup
   endfunction
 
   // demand lookups: a presented beat for a line the pair does not hold
+  logic [NumPairs-1:0] hold_hit;
   logic [NumPairs-1:0] hold_match;
   logic [NumPairs-1:0] ahead_match;
   logic [NumPairs-1:0] l0_req;
@@ -174,10 +178,9 @@ module eb_sbuf_lookup
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_demand
     // a held allocation without quota leaves the beat to the lookup, which refuses it
-    assign hold_match[p] = hold_q[p].valid && wr_valid_i[p] &&
-                           (wr_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
-                           (wr_i[p].epoch == hold_q[p].epoch) &&
-                           (!hold_q[p].alloc || may_alloc_i[p]);
+    assign hold_hit[p] = hold_q[p].valid && (wr_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
+                         (wr_i[p].epoch == hold_q[p].epoch) && (!hold_q[p].alloc || may_alloc_i[p]);
+    assign hold_match[p] = hold_hit[p] && wr_valid_i[p];
     // the lookahead for this line is already in the pipeline
     assign ahead_match[p] = ahead_fly_q[p] && wr_valid_i[p] && (wr_line[p] == ahead_line_q[p]) &&
                             (wr_i[p].epoch == ahead_epoch_q[p]);
@@ -348,65 +351,63 @@ module eb_sbuf_lookup
 
   // commits, discards and quota arrive late, so they gate the result last
   logic l3_live_early;
-  logic l3_alloc_early;
+  logic l3_settled;
+  logic l3_alloc_maybe;
+  logic l3_front_maybe;
+  logic [NumPairs-1:0] l3_ready;
+  logic [NumPairs-1:0] l3_take;
 
-  assign l3_live_early = l3_q.valid && !l3_q.ahead && !l3_q.dirty &&
-                         !(free_pend_i && (free_set == l3_q.set)) && l3_wr_valid &&
-                         l3_q.present && (l3_wr_epoch == l3_q.epoch);
-  assign l3_alloc_early = l3_live_early && (l3_q.dec == DecAlloc);
+  assign l3_settled = l3_q.valid && !l3_q.ahead && !l3_q.dirty && l3_q.present &&
+                      !(free_pend_i && (free_set == l3_q.set));
+  assign l3_live_early = l3_settled && l3_wr_valid && (l3_wr_epoch == l3_q.epoch);
   assign l3_live = l3_live_early && !any_epoch_event;
-  // quota is checked again where alloc_o is raised, because the stage-two check cannot see an
-  // allocation made by the request one stage ahead
-  assign l3_apply = l3_live && (l3_q.dec != DecRefuse) &&
-                    !((l3_q.dec == DecAlloc) && !l3_may_alloc);
+
+  // the held results give way to what this result may do before the beat is seen, so no pair's
+  // acceptance depends on another pair's beat
+  assign l3_alloc_maybe = l3_settled && (l3_q.dec == DecAlloc);
+  assign l3_front_maybe = l3_settled && (l3_q.dec == DecRefuse) && (l3_q.reason != RefuseQuota);
+
+  // quota is checked again here, because the stage-two check cannot see an allocation made by
+  // the request one stage ahead
+  for (genvar p = 0; p < NumPairs; p++) begin : g_l3_ready
+    assign l3_ready[p] = l3_settled && (l3_q.pair == pair_t'(p)) &&
+                         (wr_i[p].epoch == l3_q.epoch) && !any_epoch_event &&
+                         (l3_q.dec != DecRefuse) && !((l3_q.dec == DecAlloc) && !may_alloc_i[p]);
+    assign l3_take[p] = l3_ready[p] && wr_valid_i[p];
+  end
+
+  assign l3_apply = |l3_take;
   assign l3_alloc = l3_apply && (l3_q.dec == DecAlloc);
 
   // take a held result when the first beat of its line arrives; a demand allocation goes first
-  logic [NumPairs-1:0] take_ok;
+  // held hits of every pair are taken at once, a held allocation only on its pair's turn, so the
+  // one allocation of a cycle is known before any beat is seen
+  logic [NumPairs-1:0] take_ready;
+  logic [NumPairs-1:0] take_sel;
   logic take_valid;
-  pair_t take_pair;
   logic take_alloc;
-  gather_t take_swap;
   alloc_req_t take_req;
 
-  // a demand allocation that quota then stops still holds the takes back for a cycle; a commit,
-  // a discard or a change of the active pairs stops every take, so it gates the choice last
-  logic front_early;
-
-  assign front_early = l3_live_early && (l3_q.dec == DecRefuse) && (l3_q.reason != RefuseQuota);
-
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
-    assign take_ok[p] = hold_match[p] && need_i[p] && !inflight_q[p] && !refused_q[p] &&
-                        !(free_pend_i && (free_set == hold_q[p].set)) &&
-                        !(l3_alloc_early && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
-                        !(front_early && (l3_q.set == hold_q[p].set));
+    assign take_ready[p] = hold_hit[p] && room_i[p] && !inflight_q[p] && !refused_q[p] &&
+                           !global_change && !(free_pend_i && (free_set == hold_q[p].set)) &&
+                           !(l3_alloc_maybe && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
+                           !(l3_front_maybe && (l3_q.set == hold_q[p].set)) &&
+                           (!hold_q[p].alloc || (turn_q == pair_t'(p)));
+    assign take_sel[p] = take_ready[p] && need_i[p];
   end
 
-  logic [NumPairs-1:0] take_sel;
-
-  assign take_valid = (|take_ok) && !global_change;
-  assign take_pair  = rr_pair(take_ok, take_ptr_q);
-
-  for (genvar p = 0; p < NumPairs; p++) begin : g_take_sel
-    assign take_sel[p] = take_valid && (take_pair == pair_t'(p));
-  end
+  assign take_valid = |take_sel;
 
   always_comb begin
     take_alloc = 1'b0;
-    take_swap  = '0;
     take_req   = '0;
     for (int p = 0; p < NumPairs; p++) begin
-      if (pair_t'(p) == take_pair) begin
-        take_alloc = hold_q[p].alloc;
-        take_swap.valid = 1'b1;
-        take_swap.set = hold_q[p].set;
-        take_swap.way = hold_q[p].way;
-        take_swap.tag = hold_q[p].tag;
-        take_swap.epoch = hold_q[p].epoch;
-        take_swap.rmw = !hold_q[p].alloc;
+      if (pair_t'(p) == turn_q) begin
+        take_alloc = take_sel[p] && hold_q[p].alloc;
         take_req = '{
             valid: 1'b1,
-            pair: take_pair,
+            pair: turn_q,
             set: hold_q[p].set,
             way: hold_q[p].way,
             tag: hold_q[p].tag,
@@ -415,6 +416,30 @@ module eb_sbuf_lookup
             beat: wr_i[p].addr[LineOffW-1:BeatOffW]
         };
       end
+    end
+  end
+
+  // a beat is accepted when it opens the line of its demand lookup or of a held result
+  assign ready_o = l3_ready | take_ready;
+
+  // the turn goes first to a beat that waited for it, then to a pair at the last beat of its line,
+  // and stays while its pair still holds an allocation
+  always_comb begin
+    logic [NumPairs-1:0] holders;
+    logic [NumPairs-1:0] waiting;
+    logic [NumPairs-1:0] soon;
+    for (int p = 0; p < NumPairs; p++) begin
+      holders[p] = hold_d[p].valid && hold_d[p].alloc;
+      waiting[p] = hold_match[p] && hold_q[p].alloc && !take_sel[p];
+      soon[p] = wr_valid_i[p] && (wr_i[p].addr[LineOffW-1:BeatOffW] == BeatIdxW'(BeatsPerLine - 1));
+    end
+    turn_d = turn_q;
+    if ((waiting & holders) != '0) begin
+      turn_d = rr_pair(waiting & holders, next_pair(turn_q));
+    end else if ((soon & holders) != '0) begin
+      turn_d = rr_pair(soon & holders, next_pair(turn_q));
+    end else if (!pair_bit(holders, turn_q) && (holders != '0)) begin
+      turn_d = rr_pair(holders, next_pair(turn_q));
     end
   end
 
@@ -440,7 +465,7 @@ module eb_sbuf_lookup
           same: l3_q.same,
           beat: l3_wr_beat
       };
-    end else if (take_valid && take_alloc) begin
+    end else if (take_alloc) begin
       alloc_req_o = take_req;
     end
     // the event for quota is formed from the one-hot take, off the request's own mux
@@ -453,7 +478,7 @@ module eb_sbuf_lookup
       end
     end
     for (int p = 0; p < NumPairs; p++) begin
-      if (l3_apply && (l3_q.pair == pair_t'(p))) begin
+      if (l3_take[p]) begin
         swap_o[p].valid = 1'b1;
         swap_o[p].set   = l3_q.set;
         swap_o[p].way   = l3_q.way;
@@ -461,7 +486,14 @@ module eb_sbuf_lookup
         swap_o[p].epoch = l3_q.epoch;
         swap_o[p].rmw   = l3_q.dec == DecHit;
       end
-      if (take_sel[p]) swap_o[p] = take_swap;
+      if (take_sel[p]) begin
+        swap_o[p].valid = 1'b1;
+        swap_o[p].set   = hold_q[p].set;
+        swap_o[p].way   = hold_q[p].way;
+        swap_o[p].tag   = hold_q[p].tag;
+        swap_o[p].epoch = hold_q[p].epoch;
+        swap_o[p].rmw   = !hold_q[p].alloc;
+      end
     end
   end
 
@@ -479,12 +511,12 @@ module eb_sbuf_lookup
       ahead_cand[p] = ahead_pend_q[p];
       ahead_target[p] = ahead_line_q[p];
       ahead_target_epoch[p] = ahead_epoch_q[p];
-      if (l3_apply && (l3_q.pair == pair_t'(p))) begin
+      if (l3_take[p]) begin
         ahead_cand[p] = 1'b1;
         ahead_target[p] = l3_next;
         ahead_target_epoch[p] = l3_q.epoch;
       end
-      if (take_valid && (take_pair == pair_t'(p))) begin
+      if (take_sel[p]) begin
         ahead_cand[p] = 1'b1;
         ahead_target[p] = hold_q[p].next;
         ahead_target_epoch[p] = hold_q[p].epoch;
@@ -539,8 +571,7 @@ module eb_sbuf_lookup
               free_set,
               front_o.valid,
               front_o.set
-          ) || (take_valid && (take_pair == pair_t'(p))) ||
-              (hold_q[p].alloc && !may_alloc_i[p])) begin
+          ) || take_sel[p] || (hold_q[p].alloc && !may_alloc_i[p])) begin
         hold_d[p].valid = 1'b0;
       end
       if (l3_q.valid && l3_q.ahead && current) begin
@@ -623,7 +654,7 @@ module eb_sbuf_lookup
       ahead_epoch_q <= '0;
       rr_ptr_q <= '0;
       ahead_ptr_q <= '0;
-      take_ptr_q <= '0;
+      turn_q <= '0;
       way_ptr_q <= '0;
       alloc_late_q <= 1'b0;
       alloc_late_set_q <= '0;
@@ -672,7 +703,7 @@ module eb_sbuf_lookup
       ahead_epoch_q <= ahead_epoch_d;
       if (demand_valid) rr_ptr_q <= next_pair(demand_pair);
       if (ahead_valid) ahead_ptr_q <= next_pair(ahead_pair);
-      if (take_valid) take_ptr_q <= next_pair(take_pair);
+      turn_q <= turn_d;
       if (alloc_req_o.valid) way_ptr_q <= way_ptr_q + 1'b1;
     end
   end
@@ -683,14 +714,21 @@ module eb_sbuf_lookup
   `EB_ASSERT(AllocAfterAlloc,
              alloc_req_o.valid && alloc_late_q |-> alloc_req_o.set != alloc_late_set_q)
   `EB_ASSERT(RefuseHasReason, |refuse_o |-> |refused_q)
-  `EB_ASSERT(TakeWithoutDemand, take_valid |-> !pair_bit(inflight_q, take_pair) && !pair_bit(
-                                demand_req, take_pair))
-  `EB_ASSERT(OneSwapPerPair, !(l3_apply && take_valid && (l3_q.pair == take_pair)))
-  `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_valid && take_alloc))
-  `EB_ASSERT(HeldWayFree, take_valid && take_alloc |-> lines_i[line_index(
-                          take_req.set, take_req.way)].state == LnFree)
-  `EB_ASSERT(HeldHitOpen, take_valid && !take_alloc |-> lines_i[line_index(
-                          take_swap.set, take_swap.way)].state == LnOpen)
+  `EB_ASSERT(TakeWithoutDemand, (take_sel & (inflight_q | demand_req)) == '0)
+  `EB_ASSERT(OneSwapPerPair, (l3_take & take_sel) == '0)
+  `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_alloc))
+  `EB_ASSERT(HeldWayFree, take_alloc |-> lines_i[line_index(take_req.set, take_req.way
+                          )].state == LnFree)
   `EB_COVER(HeldTaken, take_valid)
+  `EB_COVER(HeldTakenTogether, $countones(take_sel) > 1)
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_take_check
+    `EB_ASSERT(HeldAllocOnTurn,
+               take_sel[p] && hold_q[p].alloc |-> take_alloc && (turn_q == pair_t'(p)))
+    `EB_ASSERT(HeldHitOpen,
+               take_sel[p] && !hold_q[p].alloc |-> lines_i[line_index(
+                   hold_q[p].set, hold_q[p].way
+               )].state == LnOpen)
+  end
 
 endmodule
