@@ -28,9 +28,9 @@ module eb_ckpt
     output logic       [NumPairs-1:0] restore_err_o,
 
     // ecc
-    input  inj_cfg_t inj_i,
-    output logic     inj_done_o,
-    output err_evt_t ecc_o
+    input  inj_cfg_t                inj_i,
+    output logic                    inj_done_o,
+    output err_evt_t [NumPairs-1:0] ecc_o
 );
 
   localparam int unsigned RamDepth = 2 * CkptWords;
@@ -296,14 +296,14 @@ module eb_ckpt
   assign inj_hit = |inj_core;
   assign inj_done_o = inj_done_q;
 
-  // ecc report, uncorrectable first, then the lowest core, with the further errors counted
+  // ecc report per pair, uncorrectable first, then the main core, with the further errors counted
   // the decoder flags are registered first, so the report is built in the cycle after the word
   // left the ram, where it is due, and not behind the ram read
-  logic       [NumCores-1:0] ecc_double_q;
-  logic       [NumCores-1:0] ecc_single_q;
-  logic       [ EccSynW-1:0] ecc_syndrome_q [NumCores];
-  word_idx_t  [NumPairs-1:0] ecc_word_q;
-  err_evt_t                  ecc;
+  logic      [NumCores-1:0] ecc_double_q;
+  logic      [NumCores-1:0] ecc_single_q;
+  logic      [ EccSynW-1:0] ecc_syndrome_q[NumCores];
+  word_idx_t [NumPairs-1:0] ecc_word_q;
+  err_evt_t  [NumPairs-1:0] ecc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,47 +326,43 @@ module eb_ckpt
     end
   end
 
-  always_comb begin
-    logic found;
-    logic [ErrCntW:0] seen;
-    logic [ErrCntW:0] corrected;
-    found = 1'b0;
-    ecc = '0;
-    for (int c = 0; c < NumCores; c++) begin
-      if (!found && ecc_double_q[c]) begin
-        found = 1'b1;
-        ecc.valid = 1'b1;
-        ecc.pair = pair_t'(c / 2);
-        ecc.addr = addr_t'({CoreIdxW'(c), ecc_word_q[c/2]});
-        ecc.syndrome = ecc_syndrome_q[c];
-        ecc.corrected = 1'b0;
-      end
-    end
-    for (int c = 0; c < NumCores; c++) begin
-      if (!found && ecc_single_q[c]) begin
-        found = 1'b1;
-        ecc.valid = 1'b1;
-        ecc.pair = pair_t'(c / 2);
-        ecc.addr = addr_t'({CoreIdxW'(c), ecc_word_q[c/2]});
-        ecc.syndrome = ecc_syndrome_q[c];
-        ecc.corrected = 1'b1;
-      end
-    end
-    ecc.kind = ecc.valid ? ErrCkptEcc : ErrNone;
+  for (genvar p = 0; p < NumPairs; p++) begin : g_ecc
+    localparam int unsigned MainCore = 2 * p;
+    localparam int unsigned ChkCore = 2 * p + 1;
 
-    seen = '0;
-    corrected = '0;
-    for (int c = 0; c < NumCores; c++) begin
-      seen = seen + (ErrCntW + 1)'(ecc_double_q[c] || ecc_single_q[c]);
-      corrected = corrected + (ErrCntW + 1)'(ecc_single_q[c]);
+    logic main_err;
+    logic chk_err;
+    logic main_first;
+
+    assign main_err = ecc_double_q[MainCore] || ecc_single_q[MainCore];
+    assign chk_err = ecc_double_q[ChkCore] || ecc_single_q[ChkCore];
+    assign main_first = ecc_double_q[MainCore] || (ecc_single_q[MainCore] && !ecc_double_q[ChkCore]);
+
+    always_comb begin
+      ecc[p] = '0;
+      ecc[p].valid = main_err || chk_err;
+      ecc[p].kind = ecc[p].valid ? ErrCkptEcc : ErrNone;
+      ecc[p].pair = pair_t'(p);
+      if (main_first) begin
+        ecc[p].addr = addr_t'({CoreIdxW'(MainCore), ecc_word_q[p]});
+        ecc[p].syndrome = ecc_syndrome_q[MainCore];
+        ecc[p].corrected = !ecc_double_q[MainCore];
+        ecc[p].corr_extra = ErrCntW'(ecc_single_q[ChkCore]);
+      end else if (chk_err) begin
+        ecc[p].addr = addr_t'({CoreIdxW'(ChkCore), ecc_word_q[p]});
+        ecc[p].syndrome = ecc_syndrome_q[ChkCore];
+        ecc[p].corrected = !ecc_double_q[ChkCore];
+        ecc[p].corr_extra = ErrCntW'(ecc_single_q[MainCore]);
+      end
+      ecc[p].multi = main_err && chk_err;
     end
-    ecc.multi = seen > (ErrCntW + 1)'(1);
-    ecc.corr_extra = ErrCntW'(ecc.corrected ? corrected - 1'b1 : corrected);
+
+    `EB_ASSERT(EccKnown, !$isunknown(ecc_o[p].valid))
+    `EB_ASSERT(EccAfterRead, ecc_o[p].valid |-> $past(rd_valid_q[p]))
   end
 
   assign ecc_o = ecc;
 
   `EB_ASSERT(InjOnce, inj_done_o |=> !inj_done_o)
-  `EB_ASSERT(EccKnown, !$isunknown(ecc_o.valid))
 
 endmodule

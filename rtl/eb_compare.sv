@@ -18,6 +18,9 @@ module eb_compare
     input  cmp_rd_t main_rd_i,
     output logic    main_rd_ready_o,
 
+    // the main core's presented request waits for the block
+    input logic main_blocked_i,
+
     // main responses to replicate
     input logic    repl_r_valid_i,
     input repl_r_t repl_r_i,
@@ -124,10 +127,7 @@ module eb_compare
   // skew fifo of main write beats
   logic                   main_wr_push;
   logic    [SkewCntW-1:0] skew_unmatched;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by assertions only
   logic    [SkewCntW-1:0] skew_cnt;
-  // verilator lint_on UNUSEDSIGNAL
   logic                   skew_head_valid;
   cmp_wr_t                skew_head;
   logic                   skew_ecc_valid;
@@ -250,10 +250,7 @@ module eb_compare
   // read records
   logic                  main_rd_push;
   logic    [RecCntW-1:0] rec_unmatched;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by assertions only
   logic    [RecCntW-1:0] rec_cnt;
-  // verilator lint_on UNUSEDSIGNAL
   logic                  rec_head_valid;
   cmp_rd_t               rec_head;
   logic                  rec_ecc_valid;
@@ -392,10 +389,7 @@ module eb_compare
   // replicated r beats
   logic                   r_head_valid;
   repl_r_t                r_head;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by assertions only
   logic    [ReplCntW-1:0] r_cnt;
-  // verilator lint_on UNUSEDSIGNAL
   logic                   r_ecc_valid;
   logic                   r_ecc_double;
   logic    [ EccSynW-1:0] r_ecc_syn;
@@ -443,10 +437,7 @@ module eb_compare
   // verilator lint_on UNUSEDSIGNAL
   logic                b_head_valid;
   repl_b_t             b_head;
-  // verilator lint_off UNUSEDSIGNAL
-  // read by assertions only
   logic    [BCntW-1:0] b_cnt;
-  // verilator lint_on UNUSEDSIGNAL
   logic                b_released;
   seq_t                b_dist;
   logic                b_pop;
@@ -486,6 +477,8 @@ module eb_compare
   // checkpoint signatures and marker counts
   logic   sig_pair;
   logic   sig_uneven;
+  logic   sig_main_ahead;
+  logic   sig_word_paired;
   logic   sig_done;
   logic   sig_valid;
   epoch_t sig_epoch;
@@ -504,6 +497,8 @@ module eb_compare
       .epoch_chk_i      (epoch_chk_i),
       .pair_o           (sig_pair),
       .uneven_o         (sig_uneven),
+      .main_ahead_o     (sig_main_ahead),
+      .word_paired_o    (sig_word_paired),
       .done_o           (sig_done),
       .valid_o          (sig_valid),
       .epoch_o          (sig_epoch),
@@ -534,23 +529,28 @@ module eb_compare
   end
 
   // stall timeout
+  // excused and halted cycles hold the count, and only progress restarts it
   logic [TimeoutW-1:0] stall_cnt_q;
-  logic [TimeoutW-1:0] stall_cnt_d;
   logic                waiting;
+  logic                main_waiting;
+  logic                excused;
   logic                progress;
+  logic                stall;
+  logic                stall_last;
   logic                timeout_q;
 
-  assign waiting = (skew_unmatched != '0) || (rec_unmatched != '0) ||
-                   (chk_wr_valid_i && !skew_head_valid) || (chk_rd_valid_i && !rec_head_valid) ||
-                   r_head_valid || b_head_valid || sig_uneven;
-  assign progress = wr_accept || rd_accept || r_pop || b_pop || sig_pair;
+  assign waiting = (skew_cnt != '0) || (rec_cnt != '0) || chk_wr_valid_i || chk_rd_valid_i ||
+                   (r_cnt != '0) || (b_cnt != '0) || sig_uneven;
+  assign main_waiting = (skew_cnt != '0) || (rec_cnt != '0) || (r_cnt != '0) || (b_cnt != '0) ||
+                        sig_main_ahead;
 
-  always_comb begin
-    stall_cnt_d = '0;
-    if (waiting && !progress && !halt_i && !failed_q) begin
-      stall_cnt_d = stall_cnt_q + 1'b1;
-    end
-  end
+  // a blocked main core excuses only a checker that waits for it. Anything of the main core
+  // that waits for the checker still counts, because the block can be waiting on the checker
+  // too (a line that frees only when the checker ends its epoch).
+  assign excused = main_blocked_i && !main_waiting;
+  assign progress = wr_accept || rd_accept || r_pop || b_pop || sig_pair || sig_word_paired;
+  assign stall = waiting && !progress && !halt_i && !failed_q && !excused;
+  assign stall_last = (stall_cnt_q + 1'b1 == stall_timeout_i) && (stall_timeout_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -560,9 +560,12 @@ module eb_compare
       stall_cnt_q <= '0;
       timeout_q   <= 1'b0;
     end else begin
-      stall_cnt_q <= (stall_cnt_q == stall_timeout_i) ? stall_cnt_q : stall_cnt_d;
-      timeout_q   <= (stall_timeout_i != '0) && (stall_cnt_d == stall_timeout_i) &&
-                     (stall_cnt_q != stall_timeout_i);
+      if (progress) begin
+        stall_cnt_q <= '0;
+      end else if (stall && (stall_cnt_q != stall_timeout_i)) begin
+        stall_cnt_q <= stall_cnt_q + 1'b1;
+      end
+      timeout_q <= stall && stall_last;
     end
   end
 
@@ -590,6 +593,7 @@ module eb_compare
   logic [1:0] fifo_double_count;
   logic [1:0] fifo_single_count;
   logic       detect_several;
+  logic       detect_other;
 
   assign fifo_double = {r_ecc_valid && r_ecc_double, rec_ecc_valid && rec_ecc_double,
                         skew_ecc_valid && skew_ecc_double};
@@ -598,13 +602,14 @@ module eb_compare
   assign fifo_double_count = 2'(fifo_double[0]) + 2'(fifo_double[1]) + 2'(fifo_double[2]);
   assign fifo_single_count = 2'(fifo_single[0]) + 2'(fifo_single[1]) + 2'(fifo_single[2]);
 
-  // more than one detection in this cycle
+  // more than one detection in this cycle, with and without the uncorrectable fifo words
   always_comb begin
     logic [3:0] count;
-    count = 4'(fifo_double_count) + 4'(force_q) + 4'(sig_done && !sig_count_eq)
+    count = 4'(force_q) + 4'(sig_done && !sig_count_eq)
         + 4'(sig_done && sig_count_eq && !sig_crc_eq) + 4'(wr2_valid_q && !wr2_equal)
         + 4'(rd2_valid_q && !rd2_equal_q) + 4'(timeout_q);
-    detect_several = count > 4'd1;
+    detect_other = count > 4'd1;
+    detect_several = count + 4'(fifo_double_count) > 4'd1;
   end
 
   // mismatch report, the first one freezes the pair until discard
@@ -658,7 +663,7 @@ module eb_compare
       mismatch.multi = detect_several || (fifo_single != '0);
       mismatch.corr_extra = ErrCntW'(fifo_single_count);
     end else begin
-      mismatch.multi = detect_several;
+      mismatch.multi = detect_other;
     end
     if (failed_q || flush) begin
       mismatch.valid = 1'b0;
@@ -680,7 +685,12 @@ module eb_compare
     end
   end
 
-  // corrected errors, unless the mismatch report already carries them
+  // fifo words that the mismatch report does not carry; an uncorrectable one behind a forced or
+  // signature mismatch comes here, so that it is recorded as a fifo error
+  logic ecc_double;
+
+  assign ecc_double = (fifo_double != '0) && mismatch.valid && (mismatch.kind != ErrFifoEcc);
+
   always_comb begin
     ecc_o = '0;
     ecc_o.pair = Pair;
@@ -688,7 +698,21 @@ module eb_compare
     ecc_o.corrected = 1'b1;
     ecc_o.multi = fifo_single_count > 2'd1;
     ecc_o.corr_extra = ErrCntW'(fifo_single_count - 2'd1);
-    if (fifo_single[0]) begin
+    if (ecc_double) begin
+      ecc_o.valid = 1'b1;
+      ecc_o.corrected = 1'b0;
+      ecc_o.multi = 3'(fifo_double_count) + 3'(fifo_single_count) > 3'd1;
+      ecc_o.corr_extra = ErrCntW'(fifo_single_count);
+      if (fifo_double[0]) begin
+        ecc_o.addr     = skew_ecc_data.addr;
+        ecc_o.syndrome = skew_ecc_syn;
+      end else if (fifo_double[1]) begin
+        ecc_o.addr     = rec_ecc_data.addr;
+        ecc_o.syndrome = rec_ecc_syn;
+      end else begin
+        ecc_o.syndrome = r_ecc_syn;
+      end
+    end else if (fifo_single[0]) begin
       ecc_o.valid    = 1'b1;
       ecc_o.addr     = skew_ecc_data.addr;
       ecc_o.syndrome = skew_ecc_syn;
@@ -721,6 +745,8 @@ module eb_compare
   `EB_ASSERT(a_skew_bound, skew_cnt <= skew_unmatched)
   `EB_ASSERT(a_rec_bound, rec_cnt <= rec_unmatched)
   `EB_ASSERT(a_repl_r_owed, repl_r_valid_i && !halt_i && !flush |-> r_cnt < ReplCntW'(ReplDepth))
+  `EB_ASSERT(a_blocked_hold, excused && !progress && !flush |=> $stable(stall_cnt_q))
+  `EB_ASSERT(a_main_wait_stalls, main_waiting && !progress && !halt_i && !failed_q |-> stall)
   `EB_ASSERT_KNOWN(a_mismatch_known, mismatch_o.valid)
 
 endmodule

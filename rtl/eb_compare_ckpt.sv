@@ -15,9 +15,12 @@ module eb_compare_ckpt
     input epoch_t   epoch_main_i,
     input epoch_t   epoch_chk_i,
 
-    // a result of each core taken together, and one core busy without the other
+    // a result of each core taken together, one core ahead of the other, which one, and a word
+    // taken from the core behind
     output logic pair_o,
     output logic uneven_o,
+    output logic main_ahead_o,
+    output logic word_paired_o,
 
     // result of the last pair, done for one cycle after it is taken
     output logic   done_o,
@@ -127,8 +130,30 @@ module eb_compare_ckpt
     end
   end
 
+  // a core is also ahead while its result waits for a core that is still inside its stream
+  logic main_ahead;
+  logic chk_ahead;
+  logic main_word_q;
+  logic chk_word_q;
+
+  assign main_ahead = (sig_main_busy && !sig_chk_busy) || (sig_main_valid && !sig_chk_valid);
+  assign chk_ahead  = (sig_chk_busy && !sig_main_busy) || (sig_chk_valid && !sig_main_valid);
+
+  // words taken, in step with the signature taps
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_word_q <= 1'b0;
+      chk_word_q  <= 1'b0;
+    end else begin
+      main_word_q <= ctrl_main_i.ckpt_valid && ckpt_ready_main_i && !flush_i;
+      chk_word_q  <= ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i && !flush_i;
+    end
+  end
+
   assign pair_o = sig_pair;
-  assign uneven_o = sig_main_busy != sig_chk_busy;
+  assign uneven_o = main_ahead || chk_ahead;
+  assign main_ahead_o = main_ahead;
+  assign word_paired_o = (main_word_q && chk_ahead) || (chk_word_q && main_ahead);
   assign done_o = sig_done_q;
   assign valid_o = sig_valid_q;
   assign epoch_o = sig_epoch_q;
@@ -144,5 +169,6 @@ module eb_compare_ckpt
 
   `EB_ASSERT(a_done_after_pair, done_o |-> valid_o)
   `EB_ASSERT(a_pair_both_valid, pair_o |-> sig_main_valid && sig_chk_valid)
+  `EB_ASSERT(a_ahead_uneven, main_ahead_o |-> uneven_o)
 
 endmodule

@@ -9,6 +9,10 @@ module eb_quota
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input logic      [NumPairs-1:0] active_i,
 
+    // refused lookups of presented writes
+    input logic    [NumPairs-1:0] refuse_i,
+    input refuse_e [NumPairs-1:0] refuse_reason_i,
+
     // line events from the store buffer
     input alloc_evt_t alloc_i,
     input free_evt_t  free_i,
@@ -188,8 +192,13 @@ module eb_quota
   logic [NumPairs-1:0] borrow_ok;
   logic                any_free;
   logic                reclaim;
+  logic                starving;
 
-  assign reclaim = |starved_q;
+  assign reclaim  = |starved_q;
+
+  // borrowing stops on the starved state of the next cycle, because the permission registered
+  // now is used by an allocation in that cycle
+  assign starving = |starved_d;
 
   always_comb begin
     any_free = alloc_inflight ? (count_sum < TotalLines - sum_t'(1)) : (count_sum < TotalLines);
@@ -216,7 +225,7 @@ module eb_quota
 
       resv_ok[p] = (count_inflight[p] < Reserved) && any_free;
       shared_ok[p] = (count_inflight[p] < cfg_i[p].line_limit) && pool_ok;
-      borrow_ok[p] = cfg_i[p].borrow_en && !reclaim &&
+      borrow_ok[p] = cfg_i[p].borrow_en && !starving &&
                      (borrow_inflight < cfg_i[p].borrow_limit) && any_free;
 
       may_alloc_d[p] = active_i[p] && (resv_ok[p] || shared_ok[p] || borrow_ok[p]);
@@ -245,13 +254,13 @@ module eb_quota
       resv_cap   = (others_count > TotalLines) ? '0 : TotalLines - others_count;
       shared_cap = (others_occ > TotalLines) ? '0 : TotalLines - others_occ;
 
-      // an owner short of its reservation with no free line stays starved until its reservation is whole
-      if (!active_q[p] || (count_q[p] >= Reserved)) begin
+      // an owner short of its reservation whose write finds its set full
+      if (!active_q[p] || (count_q[p] >= Reserved) || alloc_hit[p] || discard_i[p]) begin
         starved_d[p] = 1'b0;
       end else if (starved_q[p]) begin
-        starved_d[p] = (resv_cap < ReservedSum);
+        starved_d[p] = 1'b1;
       end else begin
-        starved_d[p] = (count_sum >= TotalLines);
+        starved_d[p] = refuse_i[p] && (refuse_reason_i[p] == RefuseSetFull);
       end
 
       wm_resv_cap_d[p] = (resv_cap < ReservedSum) ? line_cnt_t'(resv_cap) : Reserved;
@@ -340,6 +349,7 @@ module eb_quota
                )))
     `EB_ASSERT(BorrowLimitByAlloc,
                alloc_taken[p] && borrow_only_q[p] |-> borrowed_q[p] < $past(cfg_i[p].borrow_limit))
+    `EB_ASSERT(NoBorrowWhileStarved, alloc_taken[p] && borrow_only_q[p] |-> starved_q == '0)
   end
 
 endmodule

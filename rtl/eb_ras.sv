@@ -18,7 +18,7 @@ module eb_ras
     input err_evt_t [NumPairs-1:0] epoch_err_i,
     input err_evt_t [NumPairs-1:0] io_err_i,
     input err_evt_t                sbuf_ecc_i,
-    input err_evt_t                ckpt_ecc_i,
+    input err_evt_t [NumPairs-1:0] ckpt_ecc_i,
     input err_evt_t                drain_err_i,
     input err_evt_t                fwd_err_i,
     input err_evt_t                irq_ecc_i,
@@ -34,10 +34,10 @@ module eb_ras
   localparam int unsigned PortsPerPair = 6;
   localparam int unsigned SbufPort = PortsPerPair * NumPairs;
   localparam int unsigned CkptPort = SbufPort + 1;
-  localparam int unsigned DrainPort = SbufPort + 2;
-  localparam int unsigned FwdPort = SbufPort + 3;
-  localparam int unsigned IrqPort = SbufPort + 4;
-  localparam int unsigned NumPorts = SbufPort + 5;
+  localparam int unsigned DrainPort = CkptPort + NumPairs;
+  localparam int unsigned FwdPort = DrainPort + 1;
+  localparam int unsigned IrqPort = DrainPort + 2;
+  localparam int unsigned NumPorts = DrainPort + 3;
   localparam int unsigned EvtCorrW = ErrCntW + 1;
   localparam int unsigned CorrW = $clog2(NumPorts * (2 ** ErrCntW) + 1);
   localparam int unsigned DelayW = 16;
@@ -122,8 +122,10 @@ module eb_ras
       raw[PortsPerPair*p+4] = epoch_err_i[p];
       raw[PortsPerPair*p+5] = io_err_i[p];
     end
-    raw[SbufPort]  = sbuf_ecc_i;
-    raw[CkptPort]  = ckpt_ecc_i;
+    raw[SbufPort] = sbuf_ecc_i;
+    for (int p = 0; p < NumPairs; p++) begin
+      raw[CkptPort+p] = ckpt_ecc_i[p];
+    end
     raw[DrainPort] = drain_err_i;
     raw[FwdPort]   = fwd_err_i;
     raw[IrqPort]   = irq_ecc_i;
@@ -191,10 +193,13 @@ module eb_ras
     ev_src[SbufPort] = src_hot(RasSrcSbuf);
     ev_pair[SbufPort] = pair_hot(sbuf_ecc_i.pair);
 
-    // checkpoint words
-    ev[CkptPort].kind = ErrCkptEcc;
-    ev[CkptPort].sev = ckpt_ecc_i.corrected ? SevCorrected : SevFatal;
-    ev_pair[CkptPort] = pair_hot(ckpt_ecc_i.pair);
+    // checkpoint words, one port per pair
+    for (int p = 0; p < NumPairs; p++) begin
+      ev[CkptPort+p].kind = ErrCkptEcc;
+      ev[CkptPort+p].sev  = ckpt_ecc_i[p].corrected ? SevCorrected : SevFatal;
+      ev_src[CkptPort+p]  = src_hot(RasSrcPerPair * p + RasSrcCkpt);
+      ev_pair[CkptPort+p] = pair_hot(pair_t'(p));
+    end
 
     // drain responses and the firewall at issue, manager errors of reads
     ev_pair[DrainPort] = pair_hot(drain_err_i.pair);
@@ -207,9 +212,6 @@ module eb_ras
     for (int p = 0; p < NumPairs; p++) begin
       int unsigned src;
       src = RasSrcPerPair * p;
-      if (ckpt_ecc_i.pair == pair_t'(p)) begin
-        ev_src[CkptPort] = src_hot(src + RasSrcCkpt);
-      end
       if (drain_err_i.pair == pair_t'(p)) begin
         ev_src[DrainPort] =
             src_hot(src + ((drain_err_i.kind == ErrMgrResp) ? RasSrcMgr : RasSrcFirewall));
@@ -235,12 +237,13 @@ module eb_ras
   logic unused_fields;
 
   always_comb begin
-    unused_fields = ^{ckpt_ecc_i.kind, drain_err_i.corrected, fwd_err_i.corrected};
+    unused_fields = ^{drain_err_i.corrected, fwd_err_i.corrected};
     for (int p = 0; p < NumPairs; p++) begin
       unused_fields ^= ^{main_err_i[p].pair, main_err_i[p].corrected, chk_err_i[p].pair,
                          chk_err_i[p].corrected, mismatch_i[p].pair, mismatch_i[p].corrected,
                          cmp_ecc_i[p].pair, cmp_ecc_i[p].kind, epoch_err_i[p].pair,
-                         epoch_err_i[p].corrected, io_err_i[p].pair};
+                         epoch_err_i[p].corrected, io_err_i[p].pair, ckpt_ecc_i[p].kind,
+                         ckpt_ecc_i[p].pair};
     end
   end
 
@@ -633,7 +636,7 @@ module eb_ras
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_port_chk
     `EB_ASSERT(OneSource, $onehot0(ev_src[i]))
-    `EB_ASSERT(RoutedWhenValid, ev_valid[i] |-> $onehot(ev_src[i]) || (i >= CkptPort))
+    `EB_ASSERT(RoutedWhenValid, ev_valid[i] |-> $onehot(ev_src[i]) || (i >= DrainPort))
   end
 
 endmodule
