@@ -94,6 +94,7 @@ module eb_axi_mem
   endfunction
 
   function automatic int pick_r();
+    if (mgr_hold_r) return -1;
     for (int i = 0; i < ar_q.size(); i++) begin
       bit older;
       older = 0;
@@ -203,7 +204,8 @@ module eb_axi_mem
           bresp_t b;
           b.id   = aw_q[0].ax.id;
           b.resp = aw_q[0].error ? mgr_error_resp : RespOkay;
-          b.due  = cycle + $urandom_range(mgr_lat_max, 1);
+          b.due  = cycle + (mgr_b_lat_min > mgr_lat_max ? mgr_b_lat_min :
+                            $urandom_range(mgr_lat_max, mgr_b_lat_min));
           b.last_w = cycle;
           b_q.push_back(b);
           void'(aw_q.pop_front());
@@ -258,9 +260,9 @@ module eb_axi_mem
       end
 
       // request backpressure
-      rsp.aw_ready = !mgr_hold_writes && !chance(bp_pct);
-      rsp.w_ready  = !mgr_hold_writes && !chance(bp_pct);
-      rsp.ar_ready = !chance(bp_pct);
+      rsp.aw_ready = !mgr_hold_writes && !mgr_hold_aw && !chance(bp_pct);
+      rsp.w_ready  = !mgr_hold_writes && !mgr_hold_w && !chance(bp_pct);
+      rsp.ar_ready = !mgr_hold_reads && !chance(bp_pct);
       rsp_q <= rsp;
     end
   end

@@ -32,6 +32,7 @@ module eb_core_model
   typedef enum int {
     BStore,
     BAmo,
+    BAmoStore,
     BSc
   } b_kind_e;
 
@@ -50,10 +51,12 @@ module eb_core_model
     axi_resp_e        resp;
   } slot_t;
 
-  // a read instruction presented ahead of retirement
+  // a read instruction executed ahead of retirement; port marks one whose own request went to
+  // the block, unlike an L1 hit or a load served by an earlier instruction's fill
   typedef struct {
     longint unsigned  index;
     int               slot;
+    bit               port;
     logic [LineW-1:0] data;
   } read_t;
 
@@ -79,6 +82,7 @@ module eb_core_model
   read_t                       reads          [       $];
   l1_line_t                    l1             [ L1Lines];
   int unsigned                 l1_next;
+  int unsigned                 next_slot;
   longint unsigned             issue_next;
   int unsigned                 sink_b;
   b_kind_e                     owed_b         [       $];
@@ -169,6 +173,7 @@ module eb_core_model
     op_w_done = 0;
     ck_active = 0;
     issue_next = pos;
+    next_slot = 0;
     reads.delete();
   endfunction
 
@@ -211,9 +216,11 @@ module eb_core_model
     return 1;
   endfunction
 
+  // IDs are handed out in program order and a read waits for its own slot, because the
+  // lowest free slot depends on response timing and the checker would then present other
+  // IDs than the main core (K1)
   function automatic int free_slot();
-    for (int s = 0; s < read_slots && s < MaxSlots; s++) if (!slots[s].busy) return s;
-    return -1;
+    return slots[next_slot].busy ? -1 : int'(next_slot);
   endfunction
 
   function automatic void take_slot(int unsigned s, bit fill, longint unsigned addr);
@@ -227,6 +234,7 @@ module eb_core_model
     slots[s].line  = addr >> LineOffW;
     slots[s].resp  = RespOkay;
     slots[s].data  = '0;
+    next_slot      = (s + 1) % ((read_slots < MaxSlots) ? read_slots : MaxSlots);
 
     // a wrap fill starts at the beat of the load, an incr fill at the line start
     slots[s].first = int'((addr >> 4) % BeatsPerLine);
@@ -365,7 +373,7 @@ module eb_core_model
     req.w.last = 1'b1;
 
     // planned upset of this core's store stream
-    if (fault_kind[CoreIdx] inside {FaultAddr, FaultData, FaultStrb} &&
+    if (fault_kind[CoreIdx] inside {FaultAddr, FaultData, FaultStrb, FaultAttr} &&
         (fault_armed[CoreIdx] || fault_every[CoreIdx]) && index >= fault_point[CoreIdx] &&
         count < ctrl_i.limit) begin
       case (fault_kind[CoreIdx])
@@ -375,6 +383,12 @@ module eb_core_model
           lane_bit = 8 * int'(trace.recs[index].addr & 15) +
                      (fault_bit[CoreIdx] % (8 * (1 << trace.recs[index].size)));
           req.w.data[lane_bit] ^= 1'b1;
+        end
+        FaultAttr: begin
+          if (fault_bit[CoreIdx] % 9 < 3) req.aw.prot[fault_bit[CoreIdx]%9] ^= 1'b1;
+          else if (fault_bit[CoreIdx] % 9 < 7) req.aw.cache[fault_bit[CoreIdx]%9-3] ^= 1'b1;
+          else if (fault_bit[CoreIdx] % 9 == 7) req.aw.size[0] ^= 1'b1;
+          else req.aw.burst = BurstWrap;
         end
         default:   req.w.strb[fault_bit[CoreIdx]%StrbW] ^= 1'b1;
       endcase
@@ -417,7 +431,7 @@ module eb_core_model
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+    if (!rst_ni || core_reset[CoreIdx]) begin
       core_req_t idle;
       state = StIdle;
       count = 0;
@@ -436,6 +450,7 @@ module eb_core_model
       hung[CoreIdx] = 0;
       irq_taken[CoreIdx].delete();
       ck_active  = 0;
+      next_slot  = 0;
       stall_left = 0;
       stall_next = 0;
       for (int s = 0; s < MaxSlots; s++) slots[s].busy = 0;
@@ -542,6 +557,10 @@ module eb_core_model
           longint unsigned at;
           kind = owed_b.pop_front();
           at   = owed_b_pos.pop_front();
+          if (kind == BAmoStore && op_active && op_kind == OpAmo) begin
+            slots[op_slot].done = 1;
+            slots[op_slot].resp = core_rsp_i.b.resp;
+          end
           if (kind == BSc) begin
             sc_done = 1;
             sc_resp = core_rsp_i.b.resp;
@@ -558,7 +577,7 @@ module eb_core_model
             fail($sformatf(
                  "core %0d %s got response %s",
                  CoreIdx,
-                 kind == BAmo ? "atomic" : "store",
+                 kind inside {BAmo, BAmoStore} ? "atomic" : "store",
                  core_rsp_i.b.resp.name()
                  ));
           end
@@ -682,7 +701,8 @@ module eb_core_model
           longint unsigned presented;
           presented = count;
           foreach (reads[r])
-          if (count_at(reads[r].index) + 1 > presented) presented = count_at(reads[r].index) + 1;
+          if (reads[r].port && count_at(reads[r].index) + 1 > presented)
+            presented = count_at(reads[r].index) + 1;
           if (op_active && count + op_retire > presented) presented = count + op_retire;
           if (irq_pend)
             fail($sformatf(
@@ -794,7 +814,7 @@ module eb_core_model
                        rec.addr,
                        slots[op_slot].resp.name()
                        ));
-                else if (rec.rd != 0 && load_value(
+                else if (rec.rd != 0 && rec.op[5:4] != 2'b01 && load_value(
                         slots[op_slot].data, rec
                     ) != rec.rdval && !ref_model.fault_pending && !value_free(
                         rec
@@ -965,11 +985,23 @@ module eb_core_model
             int s;
             s = free_slot();
             put_write(req, s, rec.addr, rec.size, rec.data, 1'b0, rec.op);
+
+            // AtomicCompare: the compare value at the address, the swap value in the other half
+            if (rec.op == 6'b110001) begin
+              int unsigned lane;
+              lane = int'(rec.addr & 15) ^ (1 << rec.size);
+              req.aw.size = 3'(rec.size + 1);
+              for (int b = 0; b < (1 << rec.size); b++) begin
+                req.w.data[8*(int'(rec.addr&15)+b)+:8] = rec.rdval[8*b+:8];
+                req.w.data[8*(lane+b)+:8] = rec.data[8*b+:8];
+                req.w.strb[lane+b] = 1'b1;
+              end
+            end
             take_slot(s, 0, rec.addr);
             l1_drop(rec.addr);
             op_slot = s;
             start_op(OpAmo, 1);
-            owed_b.push_back(BAmo);
+            owed_b.push_back((rec.op[5:4] == 2'b01) ? BAmoStore : BAmo);
             owed_b_pos.push_back(pos);
           end else begin
             put_write(req, 0, rec.addr, rec.size, rec.data, 1'b1, 0);
@@ -1007,6 +1039,7 @@ module eb_core_model
               read_t entry;
               entry.index = issue_next;
               entry.slot = -1;
+              entry.port = 0;
               e = l1_find(rec.addr >> LineOffW);
               if (e >= 0 && !l1[e].pending) begin
                 l1_hits[CoreIdx]++;
@@ -1032,6 +1065,7 @@ module eb_core_model
                 l1[l1_next].line = rec.addr >> LineOffW;
                 l1_next = (l1_next + 1) % L1Lines;
                 entry.slot = s;
+                entry.port = 1;
                 reads.push_back(entry);
                 put_read(req, s, rec, 1'b1);
                 issue_next++;
@@ -1046,8 +1080,16 @@ module eb_core_model
               if (rec.kind == KindLr) l1_drop(rec.addr);
               entry.index = issue_next;
               entry.slot  = s;
+              entry.port  = 1;
               reads.push_back(entry);
               put_read(req, s, rec, 1'b0);
+              if (fault_kind[CoreIdx] == FaultRead && fault_armed[CoreIdx] &&
+                  issue_next >= fault_point[CoreIdx]) begin
+                req.ar.addr[fault_bit[CoreIdx]%24] ^= 1'b1;
+                fault_armed[CoreIdx] = 0;
+                ref_model.injected(issue_next);
+                $display("[%0d] core %0d: address flip in read %0d", cycle, CoreIdx, issue_next);
+              end
               issue_next++;
               break;
             end

@@ -40,7 +40,9 @@ package eb_env_pkg;
     FaultAddr = 1,
     FaultData = 2,
     FaultStrb = 3,
-    FaultCkpt = 4
+    FaultCkpt = 4,
+    FaultAttr = 5,
+    FaultRead = 6
   } fault_kind_e;
 
   typedef struct {
@@ -543,9 +545,19 @@ package eb_env_pkg;
   // knobs shared by the testbench components
   int unsigned bp_pct;
   bit mgr_hold_writes;
+
+  // one channel of the manager port held back while set
+  bit mgr_hold_aw;
+  bit mgr_hold_w;
+  bit mgr_hold_reads;
+  bit mgr_hold_r;
   int unsigned mgr_lat_max;
   int unsigned ckpt_gap_pct;
   bit merge_stores;
+
+  // least write response latency; above mgr_lat_max it is the latency of every B, and reads
+  // keep mgr_lat_max
+  int unsigned mgr_b_lat_min;
 
   // core read path: ids in use, instructions looked ahead, L1 data cache
   int unsigned read_slots;
@@ -573,6 +585,9 @@ package eb_env_pkg;
   bit wfi_end;
   int unsigned budget[NumPairs];
   bit core_run[NumCores];
+
+  // a core model set here returns to its reset state at the next clock edge
+  bit core_reset[NumCores];
   bit probe_first[NumCores];
   longint unsigned probe_addr[NumCores];
   int unsigned probe_done[NumCores];
@@ -811,6 +826,11 @@ package eb_env_pkg;
       if (resp != RespOkay && resp != RespExOkay) errors_seen++;
       if (resp == RespSlvErr && !allow_error.exists(index))
         fail($sformatf("pair %0d access at position %0d got SLVERR", pair, index));
+
+      // a private access reads the pair's open lines, where a pending upset may have landed
+      if (owner.fault_pending && index < owner.trace.n &&
+          !is_device(owner.trace.recs[index].addr) && !is_shared(owner.trace.recs[index].addr))
+        return;
       if (first_data.exists(index)) begin
         replays++;
         if (first_data[index] != value || first_resp[index] != resp)
@@ -1088,7 +1108,12 @@ package eb_env_pkg;
     cycle = 0;
     bp_pct = 0;
     mgr_hold_writes = 0;
+    mgr_hold_aw = 0;
+    mgr_hold_w = 0;
+    mgr_hold_reads = 0;
+    mgr_hold_r = 0;
     mgr_lat_max = 4;
+    mgr_b_lat_min = 1;
     mgr_error_resp = RespSlvErr;
     mgr_error_reads.delete();
     mgr_hold_b = 0;
@@ -1106,6 +1131,7 @@ package eb_env_pkg;
     devices = new();
     for (int c = 0; c < NumCores; c++) begin
       core_run[c] = 0;
+      core_reset[c] = 0;
       fills_at_halt_max[c] = 0;
       fills_out[c] = 0;
       l1_hits[c] = 0;
