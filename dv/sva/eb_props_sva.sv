@@ -151,7 +151,9 @@ module eb_drain_once_sva
 
 endmodule
 
-// every manager address issue lies in a region that allows the domain of the pair in its id
+// every manager address issue lies in a region that allows the domain of the pair in its id; an
+// address is checked when it is first offered, against the firewall of two cycles before, and an
+// offered address stays until it is taken
 module eb_fw_sva
   import eb_pkg::*;
 (
@@ -159,42 +161,69 @@ module eb_fw_sva
     input logic rst_ni,
 
     input logic                     aw_valid,
+    input logic                     aw_ready,
     input addr_t                    aw_addr,
     input pair_t                    aw_pair,
     input logic                     ar_valid,
+    input logic                     ar_ready,
     input addr_t                    ar_addr,
     input pair_t                    ar_pair,
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input fw_table_t                fw_i
 );
 
-  function automatic logic fw_pass(logic [AddrW-1:RegionGranW] page, pair_t pair);
+  function automatic logic fw_pass(fw_table_t fw, pair_cfg_t [NumPairs-1:0] cfg,
+                                   logic [AddrW-1:RegionGranW] page, pair_t pair);
     logic    found;
     logic    pass;
     domain_t domain;
     domain = '0;
     for (int p = 0; p < NumPairs; p++) begin
-      if (pair_t'(p) == pair) domain = cfg_i[p].domain;
+      if (pair_t'(p) == pair) domain = cfg[p].domain;
     end
     found = 1'b0;
     pass  = 1'b0;
     for (int r = 0; r < NumRegions; r++) begin
-      if (!found && fw_i[r].en && (page >= fw_i[r].base) && (page <= fw_i[r].limit)) begin
+      if (!found && fw[r].en && (page >= fw[r].base) && (page <= fw[r].limit)) begin
         found = 1'b1;
-        pass  = fw_i[r].allow[domain];
+        pass  = fw[r].allow[domain];
       end
     end
     return pass;
   endfunction
 
+  fw_table_t                fw_q1;
+  fw_table_t                fw_q2;
+  pair_cfg_t [NumPairs-1:0] cfg_q1;
+  pair_cfg_t [NumPairs-1:0] cfg_q2;
+  logic                     aw_wait_q;
+  logic                     ar_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_wait_q <= 1'b0;
+      ar_wait_q <= 1'b0;
+    end else begin
+      aw_wait_q <= aw_valid && !aw_ready;
+      ar_wait_q <= ar_valid && !ar_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fw_q1  <= fw_i;
+    fw_q2  <= fw_q1;
+    cfg_q1 <= cfg_i;
+    cfg_q2 <= cfg_q1;
+  end
+
   WriteInRegion_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_valid |-> fw_pass(aw_addr[AddrW-1:RegionGranW], aw_pair))
+      aw_valid && !aw_wait_q |-> fw_pass(fw_q2, cfg_q2, aw_addr[AddrW-1:RegionGranW], aw_pair))
   else $error("assertion %m failed: write to %h outside the regions of its pair", aw_addr);
 
   ReadInRegion_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid |-> fw_pass(ar_addr[AddrW-1:RegionGranW], ar_pair))
+      ar_valid && !ar_wait_q |-> fw_pass(fw_q2, cfg_q2, ar_addr[AddrW-1:RegionGranW], ar_pair))
   else $error("assertion %m failed: read of %h outside the regions of its pair", ar_addr);
 
 endmodule
@@ -389,9 +418,11 @@ bind eb_drain eb_fw_sva u_fw_sva (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .aw_valid(mgr_req_o.aw_valid),
+    .aw_ready(mgr_rsp_i.aw_ready),
     .aw_addr (mgr_req_o.aw.addr),
     .aw_pair (mgr_req_o.aw.id[MgrIdW-1:MgrTrkW]),
     .ar_valid(mgr_req_o.ar_valid),
+    .ar_ready(mgr_rsp_i.ar_ready),
     .ar_addr (mgr_req_o.ar.addr),
     .ar_pair (mgr_req_o.ar.id[MgrIdW-1:MgrTrkW]),
     .cfg_i   (cfg_i),

@@ -322,6 +322,50 @@ module tb_top;
     end
   end
 
+  // per-cycle trace of one pair (+trace_pair=N)
+  int trace_pair = -1;
+
+  initial if (!$value$plusargs("trace_pair=%d", trace_pair)) trace_pair = -1;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_trace
+    always @(posedge clk) begin
+      if (rst_n && trace_pair == p)
+        $display(
+            "trace %0d: retired %0d/%0d limit %0d/%0d stall %0d/%0d ar %0b%0b/%0b%0b r %0b%0b/%0b%0b reads %0d/%0d skew %0d repl %0d",
+            cycle,
+            ctrl_in[2*p].retired,
+            ctrl_in[2*p+1].retired,
+            ctrl_out[2*p].limit,
+            ctrl_out[2*p+1].limit,
+            g_core[2*p+1].u_core.stall_left,
+            g_core[2*p+1].u_core.stall_next,
+            core_req[2*p].ar_valid,
+            core_rsp[2*p].ar_ready,
+            core_req[2*p+1].ar_valid,
+            core_rsp[2*p+1].ar_ready,
+            core_rsp[2*p].r_valid,
+            core_req[2*p].r_ready,
+            core_rsp[2*p+1].r_valid,
+            core_req[2*p+1].r_ready,
+            reads_out[2*p],
+            reads_out[2*p+1],
+            skew_now[p],
+            repl_now[p]
+        );
+      for (int c = 2 * p; c < 2 * p + 2; c++)
+      if (rst_n && trace_pair == p && core_req[c].ar_valid)
+        $display(
+            "trace %0d: core %0d ar id %0d addr 0x%0h len %0d ready %0b",
+            cycle,
+            c,
+            core_req[c].ar.id,
+            core_req[c].ar.addr,
+            core_req[c].ar.len,
+            core_rsp[c].ar_ready
+        );
+    end
+  end
+
   // control port rules towards the cores
   for (genvar c = 0; c < NumCores; c++) begin : g_ctrl_check
     a_restore_in_halt :
@@ -654,6 +698,22 @@ module tb_top;
   `include "tests_io.svh"
   `include "tests_irq.svh"
   `include "tests_first.svh"
+  `include "tests_cover.svh"
+  `include "tests_fw.svh"
+
+  // records of the traced pair at each of its halts
+  initial begin
+    ras_rec_t record;
+    wait (dispatched);
+    if (trace_pair >= 0 && trace_pair < NumPairs)
+      forever begin
+        @(posedge clk iff ctrl_out[2*trace_pair].halt);
+        read_record(7 * trace_pair + SrcMismatch, record);
+        read_record(7 * trace_pair + SrcTimeout, record);
+        @(posedge clk iff !ctrl_out[2*trace_pair].halt);
+      end
+  end
+  `include "tests_soak.svh"
 
   initial begin
     init_env();
@@ -751,6 +811,7 @@ module tb_top;
   `EB_TEST("irq_all_pairs", irq_all_pairs_test())
   `EB_TEST("irq_restore", irq_restore_test())
   `EB_TEST("irq_front_device", irq_front_device_test())
+  `EB_TEST("irq_close_front_ahead", irq_close_front_ahead_test())
   `EB_TEST("irq_fenced", irq_fenced_test())
   `EB_TEST("irq_reset_pending", irq_reset_pending_test())
   `EB_TEST("model_irq_front_close", model_irq_front_close_test())
@@ -762,6 +823,30 @@ module tb_top;
   `EB_TEST("io_mgr_err_fwd", io_mgr_err_fwd_test())
   `EB_TEST("reclaim_bound", reclaim_bound_test())
   `EB_TEST("starve", starve_test())
+  `EB_TEST("mgr_hold", mgr_hold_test())
+  `EB_TEST("mgr_hold_timeout", mgr_hold_timeout_test())
+  `EB_TEST("cover_line_mgr_err", cover_line_mgr_err_test())
+  `EB_TEST("cover_drain_firewall", cover_drain_firewall_test())
+  `EB_TEST("cover_drain_firewall_held", cover_drain_firewall_held_test())
+  `EB_TEST("cover_irq_log_fatal", cover_irq_log_fatal_test())
+  `EB_TEST("cover_wfi_close", cover_wfi_close_test())
+  `EB_TEST("cover_fence_clear", cover_fence_clear_test())
+  `EB_TEST("cover_discard_alloc", cover_discard_alloc_test())
+  `EB_TEST("cover_reset_lock", cover_reset_lock_test())
+  `EB_TEST("cover_w4", cover_w4_test())
+  `EB_TEST("cover_hold_full", cover_hold_full_test())
+  `EB_TEST("cover_amo_forms", cover_amo_forms_test())
+  `EB_TEST("cover_fault_kind", cover_fault_kind_test())
+  `EB_TEST("cover_irq_halt", cover_irq_halt_test())
+  `EB_TEST("cover_sbuf_double", cover_sbuf_double_test())
+  `EB_TEST("cover_reclaim_close", cover_reclaim_close_test())
+  `EB_TEST("cover_read_issue_firewall", cover_read_issue_firewall_test())
+  `EB_TEST("cover_discard_atomic", cover_discard_atomic_test())
+  `EB_TEST("fw_read_held", fw_read_held_test())
+  `EB_TEST("fw_write_held", fw_write_held_test())
+  `EB_TEST("fw_domain_change", fw_domain_change_test())
+  `EB_TEST("soak", soak_test())
+  `EB_TEST("soak_reset", soak_reset_test())
 
   `undef EB_TEST
 

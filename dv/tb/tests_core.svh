@@ -1,8 +1,9 @@
-// cores with the write-through L1 data cache and fills in flight
+// cores with the write-through L1 data cache and fills in flight, looking as far ahead as K1
+// allows
 task automatic use_l1();
   l1_on = 1;
   read_slots = 12;
-  lookahead = 24;
+  lookahead = CloseMargin / 2;
 endtask
 
 // every port in the first cycle after the synchronized release of reset
@@ -150,6 +151,12 @@ task automatic test_skew();
   use_l1();
   stall_len = 1500;
 
+  // The loads program stores every 23 instructions and meets the same set again after 32
+  // stores. With four active pairs a pair holds one uncommitted line per set, so an epoch
+  // longer than about 620 instructions can refuse the main core's store for the whole
+  // stall, and replication would then never fill. Epochs are kept to 512 instructions.
+  for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+
   // one stall in the store phase for the write skew, two among the loads for replication
   for (int p = 0; p < NumPairs; p++) begin
     stall_at[2*p+1].push_back(300);
@@ -169,6 +176,7 @@ task automatic test_skew();
            "pair %0d replication peaked at %0d beats, expected %0d", p, repl_max[p], ReplDepth));
     if (skew_full_waits[p] == 0) fail($sformatf("pair %0d: no write waited at full skew", p));
     if (repl_full_waits[p] == 0) fail($sformatf("pair %0d: no read waited at full replication", p));
+    if (refs[p].rollbacks != 0) fail($sformatf("pair %0d rolled back with no fault injected", p));
   end
 endtask
 

@@ -11,6 +11,12 @@ bit              irq_main_seen   [NumPairs];
 bit              irq_main_inside [NumPairs];
 bit              irq_chk_seen    [NumPairs];
 bit              irq_chk_inside  [NumPairs];
+
+// count and limit of each core in the cycle its count last moved
+longint unsigned irq_reach_count [NumCores];
+longint unsigned irq_reach_limit [NumCores];
+bit              irq_at_restore  [NumPairs];
+bit              irq_halt_prev   [NumPairs];
 bit              irq_watch;
 int unsigned     irq_upset_ids   [$];
 bit              irq_fenced_pair [NumPairs];
@@ -74,7 +80,8 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
       end
       if (ctrl_out[2*p].irq_valid) begin
         if (irq_fenced_pair[p]) fail($sformatf("interrupt delivered to fenced pair %0d", p));
-        if (ctrl_out[2*p].halt && !ctrl_out[2*p].restart)
+        // a delivery decided in the cycle before a halt comes in its first cycle
+        if (ctrl_out[2*p].halt && !ctrl_out[2*p].restart && irq_halt_prev[p])
           fail($sformatf("pair %0d interrupt %0d delivered while halted", p, ctrl_out[2*p].irq_id
                ));
         // in a restart cycle the cores still report their count from before the halt
@@ -86,16 +93,28 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
                                 ctrl_in[2*p].retired, ctrl_in[2*p+1].retired);
         irq_due[p] = ctrl_out[2*p].irq_count;
         irq_due_valid[p] = 1;
+        irq_at_restore[p] = ctrl_out[2*p].restart && ctrl_out[2*p].irq_count == io_restored[p];
         irq_main_seen[p] = 0;
         irq_chk_seen[p] = 0;
       end
       if (ctrl_out[2*p].restart) refs[p].irq.restart_done();
 
-      // both cores take a delivered interrupt on the same side of the boundary (K10, Q6)
-      if (irq_due_valid[p] && !ctrl_out[2*p].halt) begin
+      for (int k = 2 * p; k < 2 * p + 2; k++) begin
+        if (ctrl_in[k].retired != irq_reach_count[k]) begin
+          irq_reach_count[k] = ctrl_in[k].retired;
+          irq_reach_limit[k] = ctrl_out[k].limit;
+        end
+      end
+
+      // both cores take a delivered interrupt on the same side of the boundary (K10, Q6). A core
+      // that already stood at the count when the delivery came is judged by its limit in the
+      // cycle it got there, because its marker may have raised the limit since. In a restart
+      // cycle the cores still report their counts from before the halt.
+      if (irq_due_valid[p] && !ctrl_out[2*p].halt && !ctrl_out[2*p].restart) begin
         if (!irq_main_seen[p] && ctrl_in[2*p].retired >= irq_due[p]) begin
           irq_main_seen[p]   = 1;
-          irq_main_inside[p] = ctrl_out[2*p].limit > irq_due[p];
+          irq_main_inside[p] = (ctrl_in[2*p].retired == irq_due[p]) ?
+              irq_reach_limit[2*p] > irq_due[p] : ctrl_out[2*p].limit > irq_due[p];
           if (io_trace)
             $display(
                 "[%0d] pair %0d main core at %0d for the interrupt at %0d, limit %0d",
@@ -105,11 +124,14 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
                 irq_due[p],
                 ctrl_out[2*p].limit
             );
-          if (irq_main_inside[p]) refs[p].irq.took_inside(irq_due[p]);
+          // a redelivery at the restored count opens the next epoch, so the restored
+          // checkpoint still lacks it after a further rollback
+          if (irq_main_inside[p] && !irq_at_restore[p]) refs[p].irq.took_inside(irq_due[p]);
         end
         if (!irq_chk_seen[p] && ctrl_in[2*p+1].retired >= irq_due[p]) begin
           irq_chk_seen[p]   = 1;
-          irq_chk_inside[p] = ctrl_out[2*p+1].limit > irq_due[p];
+          irq_chk_inside[p] = (ctrl_in[2*p+1].retired == irq_due[p]) ?
+              irq_reach_limit[2*p+1] > irq_due[p] : ctrl_out[2*p+1].limit > irq_due[p];
           if (io_trace)
             $display(
                 "[%0d] pair %0d checker at %0d for the interrupt at %0d, limit %0d",
@@ -135,6 +157,8 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_irq_watch
     end
   end
 end
+
+always @(posedge clk) for (int p = 0; p < NumPairs; p++) irq_halt_prev[p] <= ctrl_out[2*p].halt;
 
 task automatic irq_prepare();
   for (int i = 0; i < NumIrqs; i++) begin
@@ -305,7 +329,9 @@ task automatic uc3_replay_test();
   end
 endtask
 
-// interrupts on every pair in the same cycle, several times
+// interrupts on every pair in the same cycle, several times. The edges of one cycle are
+// written to irq at once, because Verilator kept only the last of several non-blocking writes
+// to bits of irq made in a loop, so only the last pair saw its edge.
 task automatic irq_all_pairs_test();
   select_pairs("irq_traffic", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 512;
@@ -314,11 +340,14 @@ task automatic irq_all_pairs_test();
   io_start();
   irq_configure_all();
   for (int round = 0; round < 4; round++) begin
+    logic [NumIrqs-1:0] edges;
     repeat (1500 + 500 * round) @(posedge clk);
+    edges = '0;
     for (int p = 0; p < NumPairs; p++) begin
       refs[p].irq.raised(NumPairs * round + p);
-      irq[NumPairs*round+p] <= 1'b1;
+      edges[NumPairs*round+p] = 1'b1;
     end
+    irq <= irq | edges;
     repeat (2) @(posedge clk);
     irq <= '0;
   end
@@ -370,6 +399,70 @@ task automatic irq_front_device_test();
   for (int k = 0; k < 4; k++) irq_before_device_read(0, 2 + 8 * k, NumPairs * k);
   io_finish();
   irq_finish(1);
+endtask
+
+// each round of io_loop has a device read with a load close behind it. A short budget for the
+// epoch that one read opens puts a budget end before the next read, and the budget is raised
+// again for the epoch after it. The next read's close in front then waits for the commit of
+// the budget end's epoch, and both cores present the load behind their read meanwhile. An edge
+// raised while the main core stands at that read must not be delivered one count after it, and
+// waits for a later boundary
+task automatic irq_close_front_ahead_test();
+  int unsigned behind;
+  select_pairs("io_loop", 1);
+  dev_regions = 1;
+  budget[0] = 1024;
+  irq_prepare();
+  load_programs();
+  refs[0].irq = new(refs[0]);
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  irq_configure_all();
+  start_cores();
+  behind = 0;
+  for (int k = 0; k < 8 && behind < 3 && !programs_done(); k++) begin
+    longint signed first;
+    longint signed index;
+    longint unsigned at;
+    int unsigned loads;
+    first = io_nth_device_read(0, 4 + 6 * k);
+    index = io_nth_device_read(0, 5 + 6 * k);
+    if (first < 0 || index < 0) break;
+    while (ctrl_in[0].retired + 4 < io_count(0, first) && !programs_done()) @(posedge clk);
+    u_apb.write(pair_reg(0, OffBudget), 32'd10);
+    while (ctrl_in[0].retired < io_count(0, first) && !programs_done()) @(posedge clk);
+    u_apb.write(pair_reg(0, OffBudget), 32'd1024);
+    while (ctrl_in[0].retired < io_count(0, index) && !programs_done()) @(posedge clk);
+    at = io_count(0, index);
+    if (ctrl_in[0].retired != at || ctrl_out[0].limit == at) begin
+      $display("[%0d] device read at %0d: main core at %0d, limit %0d, previous read at %0d",
+               cycle, at, ctrl_in[0].retired, ctrl_out[0].limit, io_count(0, first));
+      continue;
+    end
+
+    // loads of the main core taken while its read waits for the close in front
+    loads = 0;
+    fork
+      irq_raise(NumPairs * k);
+      while (ctrl_out[0].limit != at && ctrl_in[0].retired == at) begin
+        if (core_req[0].ar_valid && core_rsp[0].ar_ready && !is_device(core_req[0].ar.addr))
+          loads++;
+        @(posedge clk);
+      end
+    join
+    $display("[%0d] device read at %0d: %0d loads of the main core taken before the close", cycle,
+             at, loads);
+    if (ctrl_out[0].limit == at && loads > 0) behind++;
+  end
+  wait_done();
+  io_expect_handler_log();
+  check_memory();
+  read_counters();
+  irq_finish(1);
+  if (refs[0].rollbacks != 0)
+    fail($sformatf("fault-free run rolled back %0d times", refs[0].rollbacks));
+  if (behind == 0) fail("stimulus: no close in front met a load presented behind the device read");
 endtask
 
 // close in front at the count of a delivered interrupt (Q6). The program fills one set with
@@ -487,10 +580,13 @@ task automatic irq_fenced_test();
   end
   irq_fenced_pair[0] = 1;
   for (int round = 0; round < 3; round++) begin
+    logic [NumIrqs-1:0] edges;
+    edges = '0;
     for (int p = 0; p < NumPairs; p++) begin
       refs[p].irq.raised(NumPairs * round + p);
-      irq[NumPairs*round+p] <= 1'b1;
+      edges[NumPairs*round+p] = 1'b1;
     end
+    irq <= irq | edges;
     repeat (2) @(posedge clk);
     irq <= '0;
     repeat (1000) @(posedge clk);
@@ -524,9 +620,14 @@ task automatic irq_reset_pending_test();
   io_start();
   irq_configure_all();
   repeat (800) @(posedge clk);
-  for (int p = 0; p < NumPairs; p++) begin
-    refs[p].irq.raised(p);
-    irq[p] <= 1'b1;
+  begin
+    logic [NumIrqs-1:0] edges;
+    edges = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      refs[p].irq.raised(p);
+      edges[p] = 1'b1;
+    end
+    irq <= irq | edges;
   end
   @(posedge clk);
   irq <= '0;
