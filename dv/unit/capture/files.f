@@ -5,6 +5,7 @@ rtl/eb_capture_class.sv
 rtl/eb_capture_page.sv
 rtl/eb_capture_rsp.sv
 rtl/eb_capture_track.sv
+rtl/eb_capture_queue.sv
 rtl/eb_capture.sv
 dv/unit/capture/tb_capture_env.sv
 dv/unit/capture/tb_capture.sv

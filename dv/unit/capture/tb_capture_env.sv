@@ -279,7 +279,8 @@ module tb_capture_env
     q.aw.len = len;
     q.aw.size = size;
     q.aw.burst = burst;
-    q.aw.cache = 4'hf;
+    q.aw.cache = 4'($urandom);
+    q.aw.prot = 3'($urandom);
     q.aw.user = atomic ? atop : '0;
     for (int i = 0; i <= int'(len); i++) begin
       axi_w_t w;
@@ -307,6 +308,8 @@ module tb_capture_env
     q.ar.len = len;
     q.ar.size = size;
     q.ar.burst = burst;
+    q.ar.cache = 4'($urandom);
+    q.ar.prot = 3'($urandom);
     q.v = classify(a, len, size, burst, 0);
     q.ordinal = -1;
     ar_list.push_back(q);
@@ -327,6 +330,7 @@ module tb_capture_env
     bit        halted;
     int        ordinal;
     bit        by_write;
+    cmp_rd_t   rec;
     core_r_t   data[$];
   } rexp_t;
 
@@ -341,7 +345,9 @@ module tb_capture_env
     req_attr_t attr;
   } beat_exp_t;
 
-  beat_exp_t beat_exp[$];
+  beat_exp_t beat_exp         [$];
+  int        wr_beats_checked;
+  int        rd_recs_checked;
 
   // reads waiting in the fwd model, and checker responses owed by the compare model
   typedef struct {
@@ -551,6 +557,8 @@ module tb_capture_env
                                    cls: q.v.cls,
                                    atop: q.aw.user,
                                    lock: q.aw.lock,
+                                   cache: q.aw.cache,
+                                   prot: q.aw.prot,
                                    size: q.aw.size,
                                    burst: q.aw.burst,
                                    len: q.aw.len
@@ -589,6 +597,7 @@ module tb_capture_env
         end else begin
           beat_exp_t e;
           e = beat_exp.pop_front();
+          if (cw_f) wr_beats_checked++;
           if (cw_f && (cmp_wr.addr != e.addr || cmp_wr.data != e.w.data || cmp_wr.strb != e.w.strb ||
                        cmp_wr.last != e.w.last || cmp_wr.attr != e.attr || cmp_wr.epoch != epoch)) begin
             fail(
@@ -636,6 +645,7 @@ module tb_capture_env
         e.halted = dropped;
         e.ordinal = aw_ordinal(w_burst);
         e.by_write = 1;
+        e.rec = '0;
         r_exp[q.aw.id].push_back(e);
       end
       w_beat++;
@@ -660,6 +670,21 @@ module tb_capture_env
       e.halted = halt;
       e.ordinal = -1;
       e.by_write = 0;
+      e.rec = '{
+          id: q.ar.id,
+          addr: q.ar.addr,
+          attr: '{
+              cls: q.v.cls,
+              atop: '0,
+              lock: q.ar.lock,
+              cache: q.ar.cache,
+              prot: q.ar.prot,
+              size: q.ar.size,
+              burst: q.ar.burst,
+              len: q.ar.len
+          },
+          epoch: '0
+      };
       r_exp[q.ar.id].push_back(e);
       if (!halt && q.v.err != ErrNone) begin
         err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.ar.addr, default: '0});
@@ -673,7 +698,7 @@ module tb_capture_env
       if (!Checker && !front_clear && cmp_rd.attr.cls inside {ClsDevice, ClsAtomShared}) begin
         fail("device read or shared atomic dispatched away from the front of its epoch");
       end
-      mark_dispatched(cmp_rd.id, rd_seq);
+      mark_dispatched(cmp_rd, rd_seq);
       if (Checker)
         chk_r_jobs.push_back('{id: cmp_rd.id, beats: int'(cmp_rd.attr.len) + 1, gen: 0});
       if (!Checker && !q_cache_read(cmp_rd)) io_jobs.push_back(io_req);
@@ -757,10 +782,16 @@ module tb_capture_env
   endfunction
 
   // the oldest undispatched read of that id gets its ordinal
-  task automatic mark_dispatched(core_id_t id, int ordinal);
+  task automatic mark_dispatched(cmp_rd_t rec, int ordinal);
+    core_id_t id;
+    id = rec.id;
     for (int i = 0; i < r_exp[id].size(); i++) begin
       if (r_exp[id][i].ordinal < 0 && !r_exp[id][i].local_rsp) begin
         r_exp[id][i].ordinal = ordinal;
+        if (rec.addr != r_exp[id][i].rec.addr || rec.attr != r_exp[id][i].rec.attr) begin
+          fail($sformatf("read record %p, expected %p", rec, r_exp[id][i].rec));
+        end
+        rd_recs_checked++;
         return;
       end
     end
@@ -1182,6 +1213,37 @@ module tb_capture_env
   endtask
 
   // cacheable reads go on while retire_ok is low, writes wait
+  // every single bit of cache and prot flipped from the core model's values
+  task automatic test_attr_bits();
+    int wr_before;
+    int rd_before;
+    fw = '0;
+    fw[0].en = 1'b1;
+    fw[0].limit = '1;
+    fw[0].allow = '1;
+    for (int b = 0; b < 7; b++) begin
+      logic [6:0] bits;
+      bits = {4'b0011, 3'b000} ^ (7'd1 << b);
+      add_write(1, 0, 0);
+      aw_list[$].aw.cache = bits[6:3];
+      aw_list[$].aw.prot  = bits[2:0];
+      add_read(1, 0);
+      ar_list[$].ar.cache = bits[6:3];
+      ar_list[$].ar.prot  = bits[2:0];
+    end
+    wr_before = wr_beats_checked;
+    rd_before = rd_recs_checked;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    drain("cache and prot bits", 2000);
+    if (wr_beats_checked - wr_before < 7 || rd_recs_checked - rd_before != 7) begin
+      fail($sformatf(
+           "cache and prot bits: %0d write beats and %0d read records checked",
+           wr_beats_checked - wr_before,
+           rd_recs_checked - rd_before
+           ));
+    end
+  endtask
+
   task automatic test_loads_ungated();
     int reads_before;
     int writes_before;
@@ -1267,6 +1329,8 @@ module tb_capture_env
     io_rsp = '0;
     io_rsp_valid = 0;
     wr_epoch_start = 0;
+    wr_beats_checked = 0;
+    rd_recs_checked = 0;
     clear_model();
     w_done.delete();
     fw = '0;
@@ -1283,6 +1347,7 @@ module tb_capture_env
     test_front();
     test_stream();
     test_atomic_return();
+    test_attr_bits();
     test_loads_ungated();
     test_reset();
     epoch = epoch + 3;

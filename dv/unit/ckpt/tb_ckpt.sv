@@ -24,7 +24,7 @@ module tb_ckpt;
   logic       [NumPairs-1:0] restore_err;
   inj_cfg_t                  inj;
   logic                      inj_done;
-  err_evt_t                  ecc;
+  err_evt_t   [NumPairs-1:0] ecc;
 
   eb_ckpt dut (
       .clk_i          (clk),
@@ -95,6 +95,7 @@ module tb_ckpt;
   int         rs_corrected;
   int         rs_multi;
   int         rs_mixed;
+  int         rs_two_pairs;
   int         rs_uncorr;
   int         commits;
   int         stalls_seen;
@@ -177,16 +178,19 @@ module tb_ckpt;
   end
 
   task automatic check_outputs();
-    int exp_ecc_core;
-    bit exp_ecc_double;
-    int exp_ecc_word;
-    int exp_seen;
-    int exp_corr;
-    exp_ecc_core   = -1;
-    exp_ecc_double = 0;
-    exp_ecc_word   = 0;
-    exp_seen       = 0;
-    exp_corr       = 0;
+    int exp_ecc_core  [NumPairs];
+    bit exp_ecc_double[NumPairs];
+    int exp_ecc_word  [NumPairs];
+    int exp_seen      [NumPairs];
+    int exp_corr      [NumPairs];
+    int reporting;
+    for (int p = 0; p < NumPairs; p++) begin
+      exp_ecc_core[p]   = -1;
+      exp_ecc_double[p] = 0;
+      exp_ecc_word[p]   = 0;
+      exp_seen[p]       = 0;
+      exp_corr[p]       = 0;
+    end
 
     for (int p = 0; p < NumPairs; p++) begin
       bit exp_done;
@@ -248,22 +252,20 @@ module tb_ckpt;
           for (int r = 0; r < 2; r++) begin
             int c;
             c = 2 * p + r;
-            if (m_com_flip[c][k] == FlipDouble || m_com_flip[c][k] == FlipSingle) exp_seen++;
-            if (m_com_flip[c][k] == FlipSingle) exp_corr++;
-            if (m_com_flip[c][k] == FlipDouble && (exp_ecc_core < 0 || !exp_ecc_double)) begin
-              if (exp_ecc_core < 0 || !exp_ecc_double || c < exp_ecc_core) begin
-                exp_ecc_core   = c;
-                exp_ecc_double = 1;
-                exp_ecc_word   = k;
-              end
+            if (m_com_flip[c][k] == FlipDouble || m_com_flip[c][k] == FlipSingle) exp_seen[p]++;
+            if (m_com_flip[c][k] == FlipSingle) exp_corr[p]++;
+            if (m_com_flip[c][k] == FlipDouble && !exp_ecc_double[p]) begin
+              exp_ecc_core[p]   = c;
+              exp_ecc_double[p] = 1;
+              exp_ecc_word[p]   = k;
             end
           end
           for (int r = 0; r < 2; r++) begin
             int c;
             c = 2 * p + r;
-            if (m_com_flip[c][k] == FlipSingle && exp_ecc_core < 0) begin
-              exp_ecc_core = c;
-              exp_ecc_word = k;
+            if (m_com_flip[c][k] == FlipSingle && exp_ecc_core[p] < 0) begin
+              exp_ecc_core[p] = c;
+              exp_ecc_word[p] = k;
             end
           end
         end
@@ -295,37 +297,43 @@ module tb_ckpt;
       end
     end
 
-    // ecc report
-    if (exp_ecc_core < 0) begin
-      if (ecc.valid !== 1'b0) begin
-        $error("unexpected ecc report %p", ecc);
+    // ecc report of every pair, each with its own errors only
+    reporting = 0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (exp_ecc_core[p] < 0) begin
+        if (ecc[p].valid !== 1'b0) begin
+          $error("pair %0d unexpected ecc report %p", p, ecc[p]);
+          errors++;
+        end
+        continue;
+      end
+      reporting++;
+      if (ecc[p].valid !== 1'b1 || ecc[p].kind != ErrCkptEcc || ecc[p].pair != pair_t'(p)
+          || ecc[p].corrected !== !exp_ecc_double[p]
+          || ecc[p].addr != addr_t'(128 * exp_ecc_core[p] + exp_ecc_word[p])
+          || ecc[p].syndrome === 'x) begin
+        $error("pair %0d ecc report %p expected core %0d word %0d double %0b", p, ecc[p],
+               exp_ecc_core[p], exp_ecc_word[p], exp_ecc_double[p]);
         errors++;
       end
-    end else begin
-      if (ecc.valid !== 1'b1 || ecc.kind != ErrCkptEcc || ecc.pair != pair_t'(exp_ecc_core / 2)
-          || ecc.corrected !== !exp_ecc_double
-          || ecc.addr[CkptIdxW-1:0] != CkptIdxW'(exp_ecc_word)) begin
-        $error("ecc report %p expected core %0d word %0d double %0b", ecc, exp_ecc_core,
-               exp_ecc_word, exp_ecc_double);
+      // further errors of the pair and cycle
+      if (ecc[p].multi !== (exp_seen[p] > 1)
+          || int'(ecc[p].corr_extra) != exp_corr[p] - (exp_ecc_double[p] ? 0 : 1)) begin
+        $error("pair %0d ecc report multi %0b extra %0d, expected %0d errors with %0d corrected",
+               p, ecc[p].multi, ecc[p].corr_extra, exp_seen[p], exp_corr[p]);
         errors++;
       end
-      // further errors of the cycle
-      if (ecc.multi !== (exp_seen > 1)
-          || int'(ecc.corr_extra) != exp_corr - (exp_ecc_double ? 0 : 1)) begin
-        $error("ecc report multi %0b extra %0d, expected %0d errors with %0d corrected", ecc.multi,
-               ecc.corr_extra, exp_seen, exp_corr);
-        errors++;
-      end
-      if (exp_seen > 1) begin
+      if (exp_seen[p] > 1) begin
         rs_multi++;
-        if (exp_ecc_double && exp_corr > 0) rs_mixed++;
+        if (exp_ecc_double[p] && exp_corr[p] > 0) rs_mixed++;
       end
-      if (exp_ecc_double) begin
+      if (exp_ecc_double[p]) begin
         rs_uncorr++;
       end else begin
         rs_corrected++;
       end
     end
+    if (reporting > 1) rs_two_pairs++;
 
     // injection acknowledge
     if (inj_done) begin
@@ -593,6 +601,45 @@ module tb_ckpt;
     wait_idle(p);
   endtask
 
+  // errors in the first words of two pairs, read back by restores that start in one cycle
+  task automatic two_pairs(int p, int q);
+    int pairs[2];
+    int restores[2];
+    pairs = '{p, q};
+    foreach (pairs[i]) begin
+      case (rnd() % 3)
+        0: inject(pairs[i], rnd() % 2, FlipSingle);
+        1: inject(pairs[i], rnd() % 2, FlipDouble);
+        default: inject_both(pairs[i], FlipSingle + rnd() % 2, FlipSingle + rnd() % 2);
+      endcase
+    end
+    wait_done(p);
+    wait_done(q);
+
+    @(negedge clk);
+    commit[p] = 1'b1;
+    commit[q] = 1'b1;
+    @(negedge clk);
+    commit[p]  = 1'b0;
+    commit[q]  = 1'b0;
+    discard[p] = 1'b1;
+    discard[q] = 1'b1;
+    @(negedge clk);
+    discard[p] = 1'b0;
+    discard[q] = 1'b0;
+
+    restores   = '{rs_count[p], rs_count[q]};
+    @(negedge clk);
+    restore_start[p] = 1'b1;
+    restore_start[q] = 1'b1;
+    @(negedge clk);
+    restore_start[p] = 1'b0;
+    restore_start[q] = 1'b0;
+    while (rs_count[p] == restores[0] || rs_count[q] == restores[1]) begin
+      @(negedge clk);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -608,6 +655,7 @@ module tb_ckpt;
     rs_uncorr = 0;
     rs_multi = 0;
     rs_mixed = 0;
+    rs_two_pairs = 0;
     inj_lock = new(1);
     rst_n = 1'b0;
     commit = '0;
@@ -683,20 +731,32 @@ module tb_ckpt;
     wait fork;
     repeat (5) @(negedge clk);
 
+    if (NumPairs > 1) begin
+      for (int n = 0; n < 16; n++) begin
+        int p;
+        int q;
+        p = rnd() % NumPairs;
+        q = (p + 1 + rnd() % (NumPairs - 1)) % NumPairs;
+        two_pairs(p, q);
+      end
+      repeat (5) @(negedge clk);
+    end
+
     // every behaviour must have been seen
     if (inj_seen != inj_expected || inj_expected == 0) begin
       $error("inj_done seen %0d times for %0d injections", inj_seen, inj_expected);
       errors++;
     end
-    if (rs_corrected == 0 || rs_uncorr == 0 || stalls_seen == 0 || rs_multi == 0 || rs_mixed == 0)
-        begin
-      $error("coverage hole: corrected %0d uncorrectable %0d stalls %0d multi %0d mixed %0d",
-             rs_corrected, rs_uncorr, stalls_seen, rs_multi, rs_mixed);
+    if (rs_corrected == 0 || rs_uncorr == 0 || stalls_seen == 0 || rs_multi == 0 || rs_mixed == 0
+        || (NumPairs > 1 && rs_two_pairs == 0)) begin
+      $error(
+          "coverage hole: corrected %0d uncorrectable %0d stalls %0d multi %0d mixed %0d two pairs %0d",
+          rs_corrected, rs_uncorr, stalls_seen, rs_multi, rs_mixed, rs_two_pairs);
       errors++;
     end
     $display(
-        "commits %0d restores %0p corrected %0d uncorrectable %0d several %0d mixed %0d stall cycles %0d",
-        commits, rs_count, rs_corrected, rs_uncorr, rs_multi, rs_mixed, stalls_seen);
+        "commits %0d restores %0p corrected %0d uncorrectable %0d several %0d mixed %0d two pairs %0d stall cycles %0d",
+        commits, rs_count, rs_corrected, rs_uncorr, rs_multi, rs_mixed, rs_two_pairs, stalls_seen);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED: %0d errors", errors);
     end

@@ -12,6 +12,7 @@ module tb_compare;
   logic                       main_rd_valid;
   cmp_rd_t                    main_rd;
   logic                       main_rd_ready;
+  logic                       main_blocked;
   logic                       repl_r_valid;
   repl_r_t                    repl_r;
   logic                       repl_b_valid;
@@ -54,6 +55,7 @@ module tb_compare;
       .main_rd_valid_i  (main_rd_valid),
       .main_rd_i        (main_rd),
       .main_rd_ready_o  (main_rd_ready),
+      .main_blocked_i   (main_blocked),
       .repl_r_valid_i   (repl_r_valid),
       .repl_r_i         (repl_r),
       .repl_b_valid_i   (repl_b_valid),
@@ -180,6 +182,21 @@ module tb_compare;
   int               ecc_seen;
   int               inj_seen;
 
+  // stall count of the specification, with its own timeout expectation
+  bit               model_on;
+  int               model_count;
+  bit               model_due;
+  bit               model_done;
+  int               model_timeouts;
+  int               model_excused;
+  int               model_held;
+  bit               ck_main_open;
+  bit               ck_chk_open;
+
+  // markers to pulse in the next cycle
+  bit               mark_main;
+  bit               mark_chk;
+
   // checkpoint streams
   logic      [63:0] ck_main_words  [$];
   logic      [63:0] ck_chk_words   [$];
@@ -211,6 +228,13 @@ module tb_compare;
     chk_b_seen = 0;
     mm_expect = 0;
     mm_seen = 0;
+    model_count = 0;
+    model_due = 0;
+    model_done = 0;
+    ck_main_open = 0;
+    ck_chk_open = 0;
+    mark_main = 0;
+    mark_chk = 0;
   endtask
 
   // stimulus generation
@@ -219,6 +243,8 @@ module tb_compare;
     a.cls   = ClsCache;
     a.atop  = '0;
     a.lock  = 1'b0;
+    a.cache = 4'(rnd(0, 15));
+    a.prot  = 3'(rnd(0, 7));
     a.size  = 3'd4;
     a.burst = BurstIncr;
     a.len   = 8'(len);
@@ -261,6 +287,10 @@ module tb_compare;
     r.epoch = ep + epoch_t'(chance(30));
     chk_rl.push_back(r);
   endtask
+
+  // main requests held by the block
+  bit hold_wr;
+  bit hold_rd;
 
   // per-cycle drive
   bit main_w_on;
@@ -319,6 +349,9 @@ module tb_compare;
       main_rd_valid = (main_ri < main_rl.size()) && chance(main_r_pct);
       if (main_rd_valid) main_rd = main_rl[main_ri];
     end
+    if (hold_wr) main_wr_valid = 0;
+    if (hold_rd) main_rd_valid = 0;
+    main_blocked = (hold_wr && main_wi < main_wl.size()) || (hold_rd && main_ri < main_rl.size());
     if (!chk_rd_valid || chk_rd_fired) begin
       chk_rd_valid = (chk_ri < chk_rl.size()) && chance(chk_r_pct);
       if (chk_rd_valid) chk_rd = chk_rl[chk_ri];
@@ -336,8 +369,10 @@ module tb_compare;
     if (repl_b_valid) repl_b = '{b: b_todo[b_pick].b, seq: b_todo[b_pick].seq};
     chk_r_ready = chance(rready_pct);
     chk_b_ready = chance(bready_pct);
-    ctrl_main.marker = 1'b0;
-    ctrl_chk.marker = 1'b0;
+    ctrl_main.marker = mark_main;
+    ctrl_chk.marker = mark_chk;
+    mark_main = 0;
+    mark_chk = 0;
     ctrl_main.ckpt_valid = (ck_main_idx < ck_main_words.size()) && chance(70);
     ctrl_main.ckpt_data = ctrl_main.ckpt_valid ? ck_main_words[ck_main_idx] : '0;
     ctrl_chk.ckpt_valid = (ck_chk_idx < ck_chk_words.size()) && chance(70);
@@ -356,6 +391,49 @@ module tb_compare;
     return ErrNone;
   endfunction
 
+  // a cycle stalls when something of one core waits for the other core and the pair is not
+  // halted. A blocked main core excuses the cycle only if nothing of the main core waits for the
+  // checker. A main entry waits from the cycle after it was taken, a core is ahead in the
+  // checkpoint stream from the cycle after its marker, and a timeout is reported in the cycle
+  // after the last stall cycle. The model pairs no checkpoint results, so at most one core sends
+  // a marker while it runs.
+  task automatic stall_model();
+    bit main_waits;
+    bit chk_waits;
+    bit progress;
+    bit report;
+    report = mismatch.valid && (mismatch.kind == ErrTimeout);
+    if (report != model_due) begin
+      $error("stall model: timeout report %0b, expected %0b (count %0d of %0d)", report, model_due,
+             model_count, stall_timeout);
+      errors++;
+    end
+    if (model_due) model_timeouts++;
+    model_due = 0;
+    if (model_done) return;
+    if (ck_main_open && ck_chk_open) begin
+      $error("stall model: both cores sent a marker");
+      errors++;
+    end
+    main_waits = (main_wi > chk_wi) || (main_ri > chk_ri) || (r_given.size() != 0) ||
+        (b_given.size() != 0) || ck_main_open;
+    chk_waits = chk_wr_valid || chk_rd_valid || ck_chk_open;
+    progress = chk_wr_fired || chk_rd_fired || (chk_r_valid && chk_r_ready) ||
+        (chk_b_valid && chk_b_ready);
+    if (progress) begin
+      model_count = 0;
+    end else if (chk_waits && !main_waits && !halt && main_blocked) begin
+      model_excused++;
+      if (model_count != 0) model_held++;
+    end else if ((main_waits || chk_waits) && !halt) begin
+      model_count++;
+      if (model_count == int'(stall_timeout)) begin
+        model_due  = 1;
+        model_done = 1;
+      end
+    end
+  endtask
+
   task automatic observe();
     int lag;
     main_wr_fired = main_wr_valid && main_wr_ready;
@@ -363,6 +441,7 @@ module tb_compare;
     main_rd_fired = main_rd_valid && main_rd_ready;
     chk_rd_fired  = chk_rd_valid && chk_rd_ready;
     if (!rst_n) return;
+    if (model_on) stall_model();
 
     // write beats
     if (main_wr_valid && main_wr_ready) begin
@@ -507,6 +586,8 @@ module tb_compare;
     // checkpoint words
     if (ctrl_main.ckpt_valid && ckpt_ready_main) ck_main_idx++;
     if (ctrl_chk.ckpt_valid && ckpt_ready_chk) ck_chk_idx++;
+    if (ctrl_main.marker) ck_main_open = 1;
+    if (ctrl_chk.marker) ck_chk_open = 1;
 
     // mismatch reports
     if (mismatch.valid) begin
@@ -542,6 +623,9 @@ module tb_compare;
     chk_wr_valid = 0;
     main_rd_valid = 0;
     chk_rd_valid = 0;
+    main_blocked = 0;
+    hold_wr = 0;
+    hold_rd = 0;
     repl_r_valid = 0;
     repl_b_valid = 0;
     main_wr = '0;
@@ -708,10 +792,16 @@ module tb_compare;
       3: chk_wl[1].attr.size ^= 3'd1;
       4: chk_wl[1].last ^= 1'b1;
       5: chk_wl[1].epoch ^= 4'd1;
+      6: chk_wl[1].attr.cache[2] ^= 1'b1;
+      7: chk_wl[1].attr.prot[1] ^= 1'b1;
       default: ;
     endcase
     set_policy(100, 100, 0, 0, 100, 100, 100, -1);
     expect_mismatch(what, 100);
+    if (field inside {6, 7} && mm_seen_kind != ErrMmAttr) begin
+      $error("%s: mismatch kind %0d, expected ErrMmAttr", what, mm_seen_kind);
+      errors++;
+    end
     if (chk_b_seen != 0) begin
       $error("%s: checker b given for a mismatching write", what);
       errors++;
@@ -725,10 +815,12 @@ module tb_compare;
       0: chk_rl[0].id ^= 4'd1;
       1: chk_rl[0].addr[20] ^= 1'b1;
       2: chk_rl[0].attr.len ^= 8'd2;
+      3: chk_rl[0].attr.cache[0] ^= 1'b1;
+      4: chk_rl[0].attr.prot[2] ^= 1'b1;
       default: ;
     endcase
     set_policy(0, 0, 100, 100, 100, 100, 100, -1);
-    if (field < 3) begin
+    if (field < 5) begin
       expect_mismatch(what, 100);
       if (chk_r_seen != 0) begin
         $error("%s: checker r given for a mismatching read", what);
@@ -796,6 +888,373 @@ module tb_compare;
     do_discard();
   endtask
 
+  // runs under the stall model with a short timeout
+  task automatic stall_start(int timeout);
+    do_discard();
+    stall_timeout = 16'(timeout);
+    model_on = 1;
+    model_timeouts = 0;
+    model_excused = 0;
+    model_held = 0;
+  endtask
+
+  task automatic stall_end(string what, int timeouts);
+    if (model_timeouts != timeouts) begin
+      $error("%s: %0d timeouts, expected %0d", what, model_timeouts, timeouts);
+      errors++;
+    end
+    model_on = 0;
+    stall_timeout = 16'(DefaultStallTimeout);
+    do_discard();
+  endtask
+
+  // cycles until a mismatch report, 0 if none came within the limit
+  task automatic cycles_to_report(int limit, output int n);
+    n = 0;
+    while (!mm_seen && n < limit) begin
+      cycle();
+      n++;
+    end
+    if (!mm_seen) n = 0;
+  endtask
+
+  // the checker waits for a main request that the block holds for three timeouts, after
+  // some stall cycles in which the main core presented nothing
+  task automatic test_held(bit read, int lead_stalls, int timeouts);
+    string what;
+    int n;
+    what = $sformatf("%s held after %0d stall cycles", read ? "read" : "write", lead_stalls);
+    stall_start(64);
+    if (read) add_read(rnd(0, 3), 4'd2);
+    else add_write(1, 4'd2);
+    set_policy(0, read ? 0 : 100, 0, read ? 100 : 0, 100, 100, 100, -1);
+    repeat (lead_stalls) cycle();
+    hold_wr = !read;
+    hold_rd = read;
+    repeat (3 * 64) cycle();
+    if (mm_seen || model_count != lead_stalls || model_excused != 3 * 64) begin
+      $error("%s: report %0b, count %0d and %0d cycles excused while held", what, mm_seen,
+             model_count, model_excused);
+      errors++;
+    end
+    hold_wr = 0;
+    hold_rd = 0;
+    set_policy(100, 100, 100, 100, 100, 100, 100, -1);
+    if (timeouts == 0) begin
+      run_until_drained(what, 300);
+      expect_no_mismatch(what);
+    end else begin
+      // the cycle that takes the main request still stalls the waiting checker
+      cycles_to_report(8, n);
+      if (n != 2 || mm_seen_kind != ErrTimeout) begin
+        $error("%s: report kind %0d in cycle %0d after the release, expected a timeout in 2", what,
+               mm_seen_kind, n);
+        errors++;
+      end
+    end
+    stall_end(what, timeouts);
+  endtask
+
+  // a silent checker times out after exactly the timeout when the main core waits for nothing
+  task automatic test_silent(int kind);
+    string what;
+    int n;
+    int expect_n;
+    what = $sformatf("silent checker, case %0d", kind);
+    stall_start(rnd(20, 100));
+    case (kind)
+      0: begin
+        add_write(1, 4'd1);
+        set_policy(100, 0, 0, 0, 100, 0, 0, -1);
+      end
+      1: begin
+        add_read(rnd(0, 3), 4'd1);
+        set_policy(0, 0, 100, 0, 100, 0, 0, -1);
+      end
+      3: begin
+        // a compared write whose b is not yet replicated leaves nothing waiting
+        add_write(1, 4'd1);
+        set_policy(100, 100, 0, 0, 0, 0, 0, -1);
+        while (chk_wi == 0) cycle();
+        set_policy(0, 0, 0, 0, 0, 0, 0, -1);
+        repeat (6) cycle();
+        add_write(1, 4'd1);
+        set_policy(0, 100, 0, 0, 0, 0, 0, -1);
+      end
+      default: begin
+        add_write(1, 4'd1);
+        set_policy(0, 100, 0, 0, 100, 0, 0, -1);
+      end
+    endcase
+    // a main entry waits from the cycle after it is taken, a checker request from its first
+    expect_n = int'(stall_timeout) + ((kind >= 2) ? 1 : 2);
+    cycles_to_report(expect_n + 20, n);
+    if (n != expect_n || mm_seen_kind != ErrTimeout) begin
+      $error("%s: report kind %0d in cycle %0d, expected a timeout in cycle %0d (timeout %0d)",
+             what, mm_seen_kind, n, expect_n, stall_timeout);
+      errors++;
+    end
+    stall_end(what, 1);
+  endtask
+
+  // the wait moves between a held write and a held read with no progress, and then restarts
+  task automatic test_held_switch();
+    int n;
+    stall_start(64);
+    add_write(1, 4'd3);
+    add_read(0, 4'd3);
+
+    // no progress: 20 stall cycles between held phases of both kinds, then the rest
+    set_policy(0, 100, 0, 100, 100, 100, 100, -1);
+    hold_wr = 1;
+    repeat (100) cycle();
+    hold_wr = 0;
+    repeat (20) cycle();
+    set_policy(0, 100, 100, 100, 100, 100, 100, -1);
+    hold_rd = 1;
+    repeat (100) cycle();
+    hold_rd = 0;
+    set_policy(0, 100, 0, 100, 100, 100, 100, -1);
+    hold_wr = 1;
+    repeat (100) cycle();
+    hold_wr = 0;
+    if (mm_seen || model_count != 20) begin
+      $error("held switch: report %0b with count %0d, expected none at 20", mm_seen, model_count);
+      errors++;
+    end
+    cycles_to_report(100, n);
+    if (n != 64 - 20 + 1 || mm_seen_kind != ErrTimeout) begin
+      $error("held switch: report kind %0d in cycle %0d, expected a timeout in %0d", mm_seen_kind,
+             n, 64 - 20 + 1);
+      errors++;
+    end
+    stall_end("held switch", 1);
+
+    // progress between the held phases restarts the count
+    stall_start(64);
+    add_write(1, 4'd3);
+    add_read(0, 4'd3);
+    set_policy(0, 100, 0, 100, 100, 100, 100, -1);
+    repeat (50) cycle();
+    hold_wr = 1;
+    repeat (100) cycle();
+    hold_wr = 0;
+    set_policy(100, 100, 0, 100, 100, 100, 100, -1);
+    while (chk_wi == 0) cycle();
+    set_policy(0, 100, 100, 100, 100, 100, 100, -1);
+    repeat (30) cycle();
+    hold_rd = 1;
+    repeat (100) cycle();
+    hold_rd = 0;
+    repeat (20) cycle();
+    expect_no_mismatch("held switch with progress");
+    run_until_drained("held switch with progress", 300);
+    expect_no_mismatch("held switch with progress");
+    stall_end("held switch with progress", 0);
+  endtask
+
+  // the next main request is blocked while a main entry waits for a silent checker
+  task automatic test_blocked_behind(bit read);
+    string what;
+    int n;
+    what = $sformatf("main %s waits behind a blocked one", read ? "read" : "write");
+    stall_start(rnd(20, 100));
+    if (read) begin
+      add_read(rnd(0, 3), 4'd1);
+      add_read(rnd(0, 3), 4'd1);
+      set_policy(0, 0, 100, 0, 0, 0, 0, -1);
+      while (main_ri == 0) cycle();
+      hold_rd = 1;
+    end else begin
+      add_write(1, 4'd1);
+      add_write(1, 4'd1);
+      set_policy(100, 0, 0, 0, 0, 0, 0, -1);
+      while (main_wi == 0) cycle();
+      hold_wr = 1;
+    end
+    cycles_to_report(int'(stall_timeout) + 20, n);
+    if (n != int'(stall_timeout) + 1 || mm_seen_kind != ErrTimeout || !main_blocked ||
+        model_excused != 0) begin
+      $error("%s: kind %0d in cycle %0d, expected a timeout in %0d (blocked %0b, %0d excused)",
+             what, mm_seen_kind, n, int'(stall_timeout) + 1, main_blocked, model_excused);
+      errors++;
+    end
+    stall_end(what, 1);
+  endtask
+
+  // blocked main core ahead in the checkpoint stream of a silent checker
+  task automatic test_blocked_ckpt_main();
+    string what;
+    int n;
+    what = "blocked main ahead in the checkpoint stream";
+    stall_start(rnd(20, 60));
+    add_write(1, 4'd1);
+    set_policy(100, 0, 0, 0, 0, 0, 0, -1);
+    hold_wr = 1;
+    repeat (8) cycle();
+    for (int i = 0; i < CkptWords; i++) ck_main_words.push_back({$urandom, $urandom});
+    ctrl_main.retired = count_t'({$urandom, $urandom});
+    mark_main = 1;
+    cycles_to_report(int'(stall_timeout) + 20, n);
+    if (n != int'(stall_timeout) + 2 || mm_seen_kind != ErrTimeout || !main_blocked ||
+        model_excused != 0) begin
+      $error("%s: kind %0d in cycle %0d, expected a timeout in %0d (blocked %0b, %0d excused)",
+             what, mm_seen_kind, n, int'(stall_timeout) + 2, main_blocked, model_excused);
+      errors++;
+    end
+    stall_end(what, 1);
+  endtask
+
+  // checker ahead in the checkpoint stream and presenting its write while the main write is
+  // blocked; only the checker waits, then both streams pair equal
+  task automatic test_blocked_ckpt_chk();
+    string what;
+    logic [63:0] words[$];
+    count_t count;
+    int n;
+    what = "blocked main behind the checker's checkpoint";
+    stall_start(64);
+    for (int i = 0; i < CkptWords; i++) words.push_back({$urandom, $urandom});
+    count = count_t'({$urandom, $urandom});
+    epoch_main = 4'd6;
+    epoch_chk = 4'd6;
+    ctrl_main.retired = count;
+    ctrl_chk.retired = count;
+    ck_chk_words = words;
+    add_write(1, 4'd7);
+    set_policy(100, 100, 0, 0, 100, 100, 100, -1);
+    hold_wr = 1;
+    mark_chk = 1;
+    n = 0;
+    while (ck_chk_idx < CkptWords && n < 1000) begin
+      cycle();
+      n++;
+    end
+    repeat (3 * 64) cycle();
+    if (mm_seen || ck_chk_idx != CkptWords || model_count != 0 || model_excused < 3 * 64) begin
+      $error("%s: report %0b, %0d words sent, count %0d and %0d cycles excused", what, mm_seen,
+             ck_chk_idx, model_count, model_excused);
+      errors++;
+    end
+
+    // the model pairs no streams, so it stops before the main checkpoint
+    model_on = 0;
+    hold_wr = 0;
+    ck_main_words = words;
+    mark_main = 1;
+    n = 0;
+    while (ck_main_idx < CkptWords && n < 1000) begin
+      cycle();
+      n++;
+    end
+    run_until_drained(what, 300);
+    if (!status.sig_valid || status.sig_epoch != 4'd6 || !status.sig_equal) begin
+      $error("%s: sig_valid %0b epoch %0d equal %0b, expected an equal result of epoch 6", what,
+             status.sig_valid, status.sig_epoch, status.sig_equal);
+      errors++;
+    end
+    expect_no_mismatch(what);
+    stall_end(what, 0);
+  endtask
+
+  // blocked main core with its checkpoint result waiting for a checker that stopped inside its
+  // own stream; the per-cycle model pairs no streams, so the report is checked against a window
+  // that allows for the short pipeline from the last word to the result
+  task automatic test_blocked_ckpt_partial();
+    string what;
+    logic [63:0] words[$];
+    count_t count;
+    int n;
+    what = "blocked main ahead of a checker inside its stream";
+    stall_start(rnd(20, 60));
+    model_on = 0;
+    for (int i = 0; i < CkptWords; i++) words.push_back({$urandom, $urandom});
+    count = count_t'({$urandom, $urandom});
+    ctrl_main.retired = count;
+    ctrl_chk.retired = count;
+    ck_main_words = words;
+    n = rnd(10, CkptWords - 10);
+    ck_chk_words = {};
+    for (int i = 0; i <= n; i++) ck_chk_words.push_back(words[i]);
+    add_write(1, 4'd1);
+    set_policy(100, 0, 0, 0, 0, 0, 0, -1);
+    hold_wr = 1;
+    mark_main = 1;
+    mark_chk = 1;
+    n = 0;
+    while (ck_main_idx < CkptWords && n < 1000) begin
+      cycle();
+      n++;
+    end
+    expect_no_mismatch(what);
+    cycles_to_report(int'(stall_timeout) + 20, n);
+    if (n < int'(stall_timeout) + 1 || n > int'(stall_timeout) + 4 || mm_seen_kind != ErrTimeout ||
+        !main_blocked) begin
+      $error("%s: kind %0d in cycle %0d, expected a timeout in %0d to %0d (blocked %0b)", what,
+             mm_seen_kind, n, int'(stall_timeout) + 1, int'(stall_timeout) + 4, main_blocked);
+      errors++;
+    end
+    stall_end(what, 0);
+  endtask
+
+  // random holds, checker stops and traffic; the model decides every timeout
+  task automatic test_stall_random(int budget);
+    int spent;
+    int n;
+    int main_w;
+    int main_r;
+    int chk_w;
+    int chk_r;
+    int r_take;
+    int b_take;
+    epoch_t ep;
+    stall_start(rnd(12, 40));
+    $display("stall random: timeout %0d", stall_timeout);
+    spent = 0;
+    ep = '0;
+    while (spent < budget) begin
+      if (mm_seen) begin
+        if (mm_seen_kind != ErrTimeout) begin
+          $error("stall random: mismatch kind %0d", mm_seen_kind);
+          errors++;
+        end
+        do_discard();
+      end
+      while (main_wl.size() - main_wi < 8) add_write(rnd(1, 4), ep);
+      while (main_rl.size() - main_ri < 4) add_read(rnd(0, 3), ep);
+      if (chance(5)) ep++;
+      chk_w  = chance(40) ? 0 : rnd(40, 100);
+      chk_r  = chance(40) ? 0 : rnd(40, 100);
+      r_take = chance(30) ? 0 : rnd(40, 100);
+      b_take = chance(30) ? 0 : rnd(40, 100);
+      main_w = rnd(30, 100);
+      main_r = rnd(30, 100);
+
+      // a quiet main core lets the checker wait alone before a block
+      if (chance(30)) begin
+        main_w = 0;
+        main_r = 0;
+      end
+      set_policy(main_w, chk_w, main_r, chk_r, rnd(40, 100), r_take, b_take, -1);
+      hold_wr = chance(40);
+      hold_rd = chance(40);
+      n = rnd(4, 3 * int'(stall_timeout));
+      while (n > 0 && !mm_seen) begin
+        cycle();
+        n--;
+        spent++;
+      end
+    end
+    $display("stall random: %0d timeouts, %0d cycles excused, %0d of them holding a count",
+             model_timeouts, model_excused, model_held);
+    if (model_timeouts == 0 || model_held == 0) begin
+      $error("stall random: %0d timeouts and %0d held counts, expected both", model_timeouts,
+             model_held);
+      errors++;
+    end
+    stall_end("stall random", model_timeouts);
+  endtask
+
   task automatic test_ecc(bit repl_target, bit double_bit);
     string what;
     what = $sformatf("ecc %s %s", repl_target ? "repl" : "skew", double_bit ? "double" : "single");
@@ -841,7 +1300,7 @@ module tb_compare;
 
   // errors in the skew, record and replication fifos of one cycle, forced at the decoders
   // kind per fifo: 0 none, 1 corrected, 2 uncorrectable
-  task automatic ecc_cycle(int skew_kind, int rec_kind, int repl_kind);
+  task automatic ecc_cycle(int skew_kind, int rec_kind, int repl_kind, bit forced = 0);
     int kinds[3];
     addr_t addrs[3];
     logic [EccSynW-1:0] syns[3];
@@ -853,7 +1312,8 @@ module tb_compare;
     int total;
     string what;
     kinds = '{skew_kind, rec_kind, repl_kind};
-    what = $sformatf("ecc skew %0d record %0d replication %0d", skew_kind, rec_kind, repl_kind);
+    what = $sformatf("ecc skew %0d record %0d replication %0d forced %0b", skew_kind, rec_kind,
+                     repl_kind, forced);
     do_discard();
     wr = '0;
     rd = '0;
@@ -886,8 +1346,25 @@ module tb_compare;
     force dut.r_ecc_valid = kinds[2] != 0;
     force dut.r_ecc_double = kinds[2] == 2;
     force dut.r_ecc_syn = syns[2];
+    if (forced) force dut.force_q = 1'b1;
     #1;
-    if (first_double >= 0) begin
+    if (forced) begin
+      // the forced mismatch leads, every fifo word goes to the fifo report, uncorrectable first
+      if (mismatch.valid !== 1'b1 || mismatch.kind != ErrForced || mismatch.multi !== 1'b0
+          || mismatch.corr_extra != '0) begin
+        $error("%s: mismatch report %p", what, mismatch);
+        errors++;
+      end
+      if (ecc.valid !== 1'b1 || ecc.kind != ErrFifoEcc
+          || ecc.corrected !== (first_double < 0)
+          || ecc.addr !== addrs[(first_double >= 0) ? first_double : first_single]
+          || ecc.syndrome !== syns[(first_double >= 0) ? first_double : first_single]
+          || ecc.multi !== (total > 1)
+          || int'(ecc.corr_extra) != singles - ((first_double >= 0) ? 0 : 1)) begin
+        $error("%s: fifo report %p", what, ecc);
+        errors++;
+      end
+    end else if (first_double >= 0) begin
       if (mismatch.valid !== 1'b1 || mismatch.kind != ErrFifoEcc || mismatch.corrected !== 1'b0
           || mismatch.addr !== addrs[first_double] || mismatch.syndrome !== syns[first_double]
           || mismatch.multi !== (total > 1) || int'(mismatch.corr_extra) != singles) begin
@@ -922,6 +1399,7 @@ module tb_compare;
     release dut.r_ecc_valid;
     release dut.r_ecc_double;
     release dut.r_ecc_syn;
+    if (forced) release dut.force_q;
     do_discard();
   endtask
 
@@ -931,6 +1409,7 @@ module tb_compare;
         for (int repl_kind = 0; repl_kind < 3; repl_kind++) begin
           if ((skew_kind != 0) + (rec_kind != 0) + (repl_kind != 0) >= 1) begin
             ecc_cycle(skew_kind, rec_kind, repl_kind);
+            ecc_cycle(skew_kind, rec_kind, repl_kind, 1);
           end
         end
       end
@@ -1281,11 +1760,27 @@ module tb_compare;
     test_field("write attributes", 3);
     test_field("write last", 4);
     test_field("write epoch", 5);
+    test_field("write cache", 6);
+    test_field("write prot", 7);
     test_read_field("read id", 0);
     test_read_field("read address", 1);
     test_read_field("read attributes", 2);
-    test_read_field("read epoch differs", 3);
+    test_read_field("read cache", 3);
+    test_read_field("read prot", 4);
+    test_read_field("read epoch differs", 5);
     test_timeout();
+    test_held(0, 0, 0);
+    test_held(0, 63, 1);
+    test_held(1, 0, 0);
+    test_held(1, 63, 1);
+    for (int kind = 0; kind < 4; kind++) test_silent(kind);
+    test_held_switch();
+    test_blocked_behind(0);
+    test_blocked_behind(1);
+    test_blocked_ckpt_main();
+    test_blocked_ckpt_chk();
+    test_blocked_ckpt_partial();
+    test_stall_random(20000);
     test_ecc(0, 0);
     test_ecc(0, 1);
     test_ecc(1, 0);

@@ -4,6 +4,7 @@ module tb_drain;
   import eb_pkg::*;
 
   localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned MaskWord = LineW / EccDataW;
   localparam int unsigned Window = 10000;
 
   // record states
@@ -32,6 +33,8 @@ module tb_drain;
     logic [3:0][StrbW-1:0] beat_strb;
     logic [LineW-1:0]      line_data;
     logic [LineBytes-1:0]  line_mask;
+    logic [MaskWord:0]     uncorr;
+    bit                    skip;
   } wr_rec_t;
 
   typedef struct {
@@ -76,6 +79,7 @@ module tb_drain;
     int ird_rate;
     int deny;
     int sb_latency;
+    int uncorr;
   } knobs_t;
 
   logic                                      clk;
@@ -114,6 +118,7 @@ module tb_drain;
   logic                                      ird_rsp_valid;
   pair_t                                     ird_rsp_pair;
   mrd_rsp_t                                  ird_rsp;
+  logic                                      ird_rsp_deny;
   logic        [NumPairs-1:0][DrainIncW-1:0] drained;
   err_evt_t                                  err;
 
@@ -153,6 +158,7 @@ module tb_drain;
       .ird_rsp_valid_o(ird_rsp_valid),
       .ird_rsp_pair_o (ird_rsp_pair),
       .ird_rsp_o      (ird_rsp),
+      .ird_rsp_deny_o (ird_rsp_deny),
       .drained_o      (drained),
       .err_o          (err)
   );
@@ -220,6 +226,10 @@ module tb_drain;
   int              grant_wait_max[NumPairs];
   int              debt          [NumPairs];
   int              overtakes;
+  fw_table_t       fw_past       [       2];
+  bit              aw_wait;
+  int              uncorr_lines;
+  int              mask_drops;
 
   // the turn bound of the manager port section, in counted cycles
   function automatic int grant_bound(int p);
@@ -246,16 +256,20 @@ module tb_drain;
     $error("cycle %0d: %s", cycle, msg);
   endfunction
 
-  // firewall verdict from the region table, lowest-numbered enabled region wins
-  function automatic bit fw_allows(longint unsigned addr, int pair);
+  // firewall verdict from a region table, lowest-numbered enabled region wins
+  function automatic bit fw_allows_in(fw_table_t regions, longint unsigned addr, int pair);
     longint unsigned page;
     page = addr >> RegionGranW;
     for (int r = 0; r < NumRegions; r++) begin
-      if (fw[r].en && page >= longint'(fw[r].base) && page <= longint'(fw[r].limit)) begin
-        return fw[r].allow[cfg[pair].domain];
+      if (regions[r].en && page >= longint'(regions[r].base) && page <= longint'(regions[r].limit)) begin
+        return regions[r].allow[cfg[pair].domain];
       end
     end
     return 1'b0;
+  endfunction
+
+  function automatic bit fw_allows(longint unsigned addr, int pair);
+    return fw_allows_in(fw, addr, pair);
   endfunction
 
   // memory read data
@@ -342,6 +356,27 @@ module tb_drain;
     for (int p = 0; p < NumPairs; p++) fw[15].allow[cfg[p].domain] = 1'b1;
   endfunction
 
+  // the line space loses the allow bit of one pair; its lines that have no aw offered yet, also
+  // those the drain holds, must now be refused
+  function automatic int revoke_lines(int pair);
+    longint unsigned offered;
+    int held;
+    offered = mgr_req.aw_valid ? 64'(mgr_req.aw.addr) : '1;
+    fw[0].allow[cfg[pair].domain] = 1'b0;
+    held = 0;
+    foreach (wrs[id]) begin
+      if (!wrs[id].dev && wrs[id].pair == pair && wrs[id].pass && wrs[id].addr != offered &&
+          wrs[id].state inside {StQueued, StPicked, StArrived}) begin
+        wrs[id].pass = fw_allows(wrs[id].addr, pair);
+        if (!wrs[id].pass && wrs[id].state == StArrived) begin
+          expect_err(ErrFirewall, pair, wrs[id].addr);
+          held++;
+        end
+      end
+    end
+    return held;
+  endfunction
+
   function automatic int new_line_idx();
     int idx;
     for (int tries = 0; tries < 4096; tries++) begin
@@ -408,10 +443,25 @@ module tb_drain;
         r.line_mask[b*StrbW+:StrbW] = StrbW'($urandom) | StrbW'(1);
       else r.line_mask[b*StrbW+:StrbW] = chance(20) ? '0 : StrbW'($urandom);
     end
+    // uncorrectable words from the store buffer, in the written beats or in the byte mask
+    r.uncorr = '0;
+    if (kn.uncorr > 0 && chance(kn.uncorr)) begin
+      if (chance(20)) r.uncorr[MaskWord] = 1'b1;
+      else begin
+        r.uncorr[2*(r.first+rnd(r.len+1))+rnd(2)] = 1'b1;
+        if (chance(30)) r.uncorr[rnd(MaskWord)] = 1'b1;
+      end
+    end
+    r.skip = r.uncorr[MaskWord];
     for (int k = 0; k < 4; k++) begin
       r.beat_data[k] = (k <= r.len) ? r.line_data[(r.first+k)*DataW+:DataW] : '0;
       r.beat_strb[k] = (k <= r.len) ? r.line_mask[(r.first+k)*StrbW+:StrbW] : '0;
+      for (int w = 0; w < 2; w++) begin
+        if (k <= r.len && r.uncorr[2*(r.first+k)+w]) r.beat_strb[k][8*w+:8] = '0;
+      end
     end
+    // a line left without a written byte is not issued either
+    if (r.beat_strb == '0) r.skip = 1'b1;
     r.addr = addr + 64'(r.first * StrbW);
     id = next_wr++;
     wrs[id] = r;
@@ -440,6 +490,8 @@ module tb_drain;
     r.tag = tag;
     r.b_resp = 0;
     r.line_idx = -1;
+    r.uncorr = '0;
+    r.skip = 1'b0;
     do begin
       addr = (pick_page(1'b1, pair) << RegionGranW) | (64'(rnd(64)) << LineOffW);
       if (chance(25)) begin
@@ -569,6 +621,7 @@ module tb_drain;
     b_cur = 0;
     r_cur = 0;
     last_sb_due = 0;
+    aw_wait = 1'b0;
   endfunction
 
   // checks on the ending cycle
@@ -577,6 +630,7 @@ module tb_drain;
     bit [NumPairs-1:0] rd_waiting;
     bit [NumPairs-1:0] rd_granted;
     bit stalled;
+    int waiting_bursts;
 
     // turn bound, counting only cycles that the manager, the trackers and the store buffer leave free
     stalled = (mgr_req.aw_valid && !mgr_rsp.aw_ready) || (mgr_req.w_valid && !mgr_rsp.w_ready) ||
@@ -645,6 +699,20 @@ module tb_drain;
       fail("line refused by the drain");
     end
 
+    // at most three bursts, an offered aw included, hold w beats not yet offered
+    waiting_bursts = int'(w_order.size()) + int'(mgr_req.aw_valid) -
+        int'(mgr_req.w_valid && mgr_req.w.last);
+    if (waiting_bursts > 3) fail($sformatf("%0d bursts wait for w beats", waiting_bursts));
+
+    // a write is checked against the firewall of two cycles before its aw is first offered
+    if (mgr_req.aw_valid && !aw_wait) begin
+      if (!fw_allows_in(fw_past[1], 64'(mgr_req.aw.addr), int'(mgr_req.aw.id[MgrIdW-1:MgrTrkW])))
+        fail($sformatf("aw %h offered outside the regions of its pair", mgr_req.aw.addr));
+    end
+    aw_wait = mgr_req.aw_valid && !mgr_rsp.aw_ready;
+    fw_past[1] = fw_past[0];
+    fw_past[0] = fw;
+
     // address channel
     if (mgr_req.aw_valid && mgr_rsp.aw_ready) begin
       longint unsigned a = 64'(mgr_req.aw.addr);
@@ -653,6 +721,7 @@ module tb_drain;
       else begin
         id = wr_of_addr[a];
         if (!wrs[id].pass) fail($sformatf("aw %h refused by the firewall was issued", a));
+        if (wrs[id].skip) fail($sformatf("aw %h issued for a line with nothing to write", a));
         if (wrs[id].state != StArrived) fail($sformatf("aw %h in state %0d", a, wrs[id].state));
         if (int'(mgr_req.aw.id[MgrIdW-1:MgrTrkW]) != wrs[id].pair) fail("aw id pair field");
         if (wr_of_id.exists(mid)) fail($sformatf("aw id %0h already outstanding", mid));
@@ -707,19 +776,23 @@ module tb_drain;
       if (!line_of_idx.exists(int'(free_idx)))
         fail($sformatf("free of unknown line %0d", free_idx));
       else begin
+        bit issue;
         id = line_of_idx[int'(free_idx)];
-        if (wrs[id].pass && wrs[id].state != StAnswered)
+        issue = wrs[id].pass && !wrs[id].skip;
+        if (issue && wrs[id].state != StAnswered)
           fail($sformatf("line %0d freed in state %0d", free_idx, wrs[id].state));
-        if (!wrs[id].pass) begin
+        if (!issue) begin
           if (wrs[id].state != StArrived)
             fail($sformatf("refused line %0d freed in state %0d", free_idx, wrs[id].state));
-          drops_seen++;
+          if (wrs[id].pass) mask_drops++;
+          else drops_seen++;
         end
-        if (wrs[id].pass) begin
+        if (issue) begin
           for (int k = 0; k <= wrs[id].len; k++)
           model_drained[wrs[id].pair] += longint'(popcnt(wrs[id].beat_strb[k]));
         end
-        if (wrs[id].pass) lines_done++;
+        if (wrs[id].uncorr != '0) uncorr_lines++;
+        if (issue) lines_done++;
         if (debt[wrs[id].pair] > 0) debt[wrs[id].pair]--;
         retire_write(id);
       end
@@ -867,7 +940,7 @@ module tb_drain;
     end
     if (rsp.data != exp_data) fail($sformatf("read %h beat %0d data", rds[id].addr, rds[id].rcvd));
     if (rsp.resp != exp_resp) fail($sformatf("read %h beat %0d resp", rds[id].addr, rds[id].rcvd));
-    if (src == 0 && frd_rsp_deny != !rds[id].pass)
+    if ((src == 0 ? frd_rsp_deny : ird_rsp_deny) != !rds[id].pass)
       fail($sformatf("read %h beat %0d refused flag", rds[id].addr, rds[id].rcvd));
     if (rsp.last != (rds[id].rcvd == rds[id].len)) fail("read last");
     rds[id].rcvd++;
@@ -914,14 +987,15 @@ module tb_drain;
     for (int p = 0; p < NumPairs; p++) favour[p] <= rst_n && debt[p] > 0;
     if (sb_pipe.size() > 0 && sb_pipe[0].due <= cycle) begin
       wr_rec_t r = wrs[sb_pipe[0].rec];
-      line_valid <= 1'b1;
-      line.line  <= line_idx_t'(r.line_idx);
-      line.pair  <= pair_t'(r.pair);
-      line.addr  <= line_addr_t'(r.addr >> LineOffW);
-      line.first <= beat_idx_t'(r.first);
-      line.last  <= beat_idx_t'(r.last);
-      line.data  <= r.line_data;
-      line.mask  <= r.line_mask;
+      line_valid  <= 1'b1;
+      line.line   <= line_idx_t'(r.line_idx);
+      line.pair   <= pair_t'(r.pair);
+      line.addr   <= line_addr_t'(r.addr >> LineOffW);
+      line.first  <= beat_idx_t'(r.first);
+      line.last   <= beat_idx_t'(r.last);
+      line.data   <= r.line_data;
+      line.mask   <= r.line_mask;
+      line.uncorr <= r.uncorr;
     end else begin
       line_valid <= 1'b0;
       line <= 'x;
@@ -1157,6 +1231,7 @@ module tb_drain;
     k.ird_rate = 0;
     k.deny = 0;
     k.sb_latency = 3;
+    k.uncorr = 0;
     return k;
   endfunction
 
@@ -1258,8 +1333,13 @@ module tb_drain;
       grant_wait_max[p] = 0;
     end
     overtakes = 0;
+    uncorr_lines = 0;
+    mask_drops = 0;
+    aw_wait = 1'b0;
     favour = '0;
     set_firewall();
+    fw_past[0] = fw;
+    fw_past[1] = fw;
     kn = quiet_knobs();
     mgr_rsp = '0;
     cand_valid = '0;
@@ -1443,6 +1523,37 @@ module tb_drain;
       quiesce("borrowed lines");
       set_weights(1, 1, 1, 1);
     end
+
+    // a firewall change while the port holds lines the drain has taken
+    begin
+      int pair;
+      int held;
+      int drops_before;
+      kn = quiet_knobs();
+      kn.line_backlog = 6;
+      kn.aw_ready = 0;
+      pair = rnd(NumPairs);
+      run(300, 1'b1, 1'b0);
+      drops_before = drops_seen;
+      held = revoke_lines(pair);
+      run(4, 1'b1, 1'b0);
+      kn.aw_ready = 100;
+      run(500, 1'b1, 1'b0);
+      quiesce("firewall change");
+      $display("firewall change: pair %0d, %0d lines held by the drain refused, %0d refused in all",
+               pair, held, drops_seen - drops_before);
+      if (held == 0) fail("the drain held no line of the pair at the firewall change");
+      set_firewall();
+    end
+
+    // uncorrectable words in lines from the store buffer
+    kn = random_knobs();
+    kn.uncorr = 30;
+    run(5000, 1'b1, 1'b1);
+    quiesce("uncorrectable words");
+    $display("uncorrectable words: %0d lines, %0d freed with nothing to write", uncorr_lines,
+             mask_drops);
+    if (uncorr_lines == 0 || mask_drops == 0) fail("no line with an uncorrectable word drained");
 
     for (int p = 0; p < NumPairs; p++)
     $display("turns: pair %0d waited at most %0d counted cycles", p, grant_wait_max[p]);

@@ -165,6 +165,7 @@ module tb_io;
       .ird_ready_i    (ird_ready),
       .ird_rsp_valid_i(ird_rsp_valid),
       .ird_rsp_i      (ird_rsp),
+      .ird_rsp_deny_i (1'b0),
       .amo_rd_valid_o (amo_rd_valid),
       .amo_rd_o       (amo_rd),
       .amo_rd_ready_i (amo_rd_ready),

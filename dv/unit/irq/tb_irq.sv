@@ -41,27 +41,28 @@ module tb_irq;
   logic        [NumPairs-1:0] fatal;
 
   eb_irq dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .irq_i       (irq),
-      .route_i     (route),
-      .ras_irq_i   (ras_irq),
-      .ras_pair_i  (ras_pair),
-      .view_i      (view),
-      .active_i    (active),
-      .halt_i      (halt),
-      .fenced_i    (fenced),
-      .retired_i   (retired),
-      .limit_i     (limit),
-      .irq_valid_o (irq_valid),
-      .irq_id_o    (irq_id),
-      .irq_count_o (irq_count),
-      .irq_close_o (irq_close),
-      .front_hold_o(front_hold),
-      .inj_i       (inj),
-      .inj_done_o  (inj_done),
-      .ecc_o       (ecc),
-      .fatal_o     (fatal)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .irq_i        (irq),
+      .route_i      (route),
+      .ras_irq_i    (ras_irq),
+      .ras_pair_i   (ras_pair),
+      .view_i       (view),
+      .active_i     (active),
+      .halt_i       (halt),
+      .fenced_i     (fenced),
+      .retired_i    (retired),
+      .limit_i      (limit),
+      .irq_valid_o  (irq_valid),
+      .irq_id_o     (irq_id),
+      .irq_count_o  (irq_count),
+      .irq_close_o  (irq_close),
+      .front_hold_o (front_hold),
+      .read_behind_i('0),
+      .inj_i        (inj),
+      .inj_done_o   (inj_done),
+      .ecc_o        (ecc),
+      .fatal_o      (fatal)
   );
 
   // epoch control of each pair as the environment
@@ -186,7 +187,7 @@ module tb_irq;
   longint cnt             [NumCores];
   bit     mk              [NumCores];
   bit     mk_sent         [NumCores];
-  longint mk_lim          [NumCores];
+  bit     mk_now          [NumCores];
   bit     ack             [NumCores];
   int     ack_wait        [NumCores];
   bit     halted          [NumCores];
@@ -307,6 +308,7 @@ module tb_irq;
       ack_q[c] = 1'b0;
       mk[c] = 0;
       mk_sent[c] = 0;
+      mk_now[c] = 0;
       ack[c] = 0;
       ack_wait[c] = 0;
       halted[c] = 0;
@@ -387,7 +389,7 @@ module tb_irq;
       int e = int'(core_epoch[c]);
       mk[c] = 1;
       mk_sent[c] = 1;
-      mk_lim[c] = lim;
+      mk_now[c] = 1;
       ep_traps[c][e] = cur_traps[c];
       ep_end[c][e] = cnt[c];
       cur_traps[c].delete();
@@ -404,8 +406,14 @@ module tb_irq;
       end
       return;
     end
-    // the limit of the ended epoch stays visible a cycle after the marker (K4)
-    if (mk_sent[c] && lim > cnt[c] && lim != mk_lim[c]) mk_sent[c] = 0;
+    // the limit read in the marker cycle is still the ended epoch's (K4). It is skipped by
+    // cycle and not by value, because after an early end at wfi the next epoch can have the
+    // same limit.
+    if (mk_now[c]) begin
+      mk_now[c] = 0;
+      return;
+    end
+    if (mk_sent[c] && lim > cnt[c]) mk_sent[c] = 0;
     if (mk_sent[c]) return;
 
     // waiting in wfi under a close request ends the epoch early (K4, K11)
@@ -414,7 +422,7 @@ module tb_irq;
       int e = int'(core_epoch[c]);
       mk[c] = 1;
       mk_sent[c] = 1;
-      mk_lim[c] = lim;
+      mk_now[c] = 1;
       ep_traps[c][e] = cur_traps[c];
       ep_end[c][e] = cnt[c];
       cur_traps[c].delete();
@@ -673,6 +681,7 @@ module tb_irq;
             halted[c] = 0;
             ack[c] = 0;
             mk_sent[c] = 0;
+            mk_now[c] = 0;
             cnt[c] = after_fence[p] ? 0 : committed_cnt[p];
           end
           if (after_fence[p]) committed_cnt[p] = 0;
@@ -688,8 +697,10 @@ module tb_irq;
           core_rollback(p);
           bad_ep[p].delete();
           sig_at[p] = -1;
-          // the replay meets the same refused store again
-          if (directed && front_at[p] >= 0) directed_fronts[p].push_front(front_at[p]);
+          // the replay meets a refused store again unless the epoch was already closed in front
+          // of it, since the restored limit then puts it first in its epoch as the close did
+          if (directed && front_at[p] >= 0 && !front_closed[p])
+            directed_fronts[p].push_front(front_at[p]);
           front_at[p] = -1;
           front_closed[p] = 0;
         end
@@ -876,13 +887,14 @@ module tb_irq;
     @(negedge clk);
     rst_n = 1'b0;
     n_resets++;
+    // the cores are reset with the block, so their counts are 0 from the first reset cycle
+    reset_models();
     repeat (cycles) begin
       @(negedge clk);
       if (irq_valid != '0 || irq_close != '0 || front_hold != '0 || fatal != '0 || ecc.valid ||
           inj_done)
         fail("output active during reset");
     end
-    reset_models();
     inj.arm = 1'b0;
     inj_expect = 0;
     inj_wait = 0;

@@ -9,6 +9,8 @@ module tb_quota;
   logic                      rst_n;
   pair_cfg_t  [NumPairs-1:0] cfg;
   logic       [NumPairs-1:0] active;
+  logic       [NumPairs-1:0] refuse;
+  refuse_e    [NumPairs-1:0] refuse_reason;
   alloc_evt_t                alloc;
   free_evt_t                 free;
   logic       [NumPairs-1:0] commit;
@@ -24,6 +26,8 @@ module tb_quota;
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .active_i       (active),
+      .refuse_i       (refuse),
+      .refuse_reason_i(refuse_reason),
       .alloc_i        (alloc),
       .free_i         (free),
       .commit_i       (commit),
@@ -36,8 +40,10 @@ module tb_quota;
   );
 
   initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
+    clk           = 1'b0;
+    rst_n         = 1'b0;
+    refuse        = '0;
+    refuse_reason = '{default: RefuseNone};
   end
   always #5 clk = ~clk;
 
@@ -61,10 +67,16 @@ module tb_quota;
   int s_closing[NumPairs];
   int s_com[NumPairs];
 
+  // a write of the pair that waits refused, and its current reason
+  int s_wait[NumPairs];
+  refuse_e s_reason[NumPairs];
+
   // coverage of the permission paths and special cases
   int cov_resv, cov_shared, cov_borrow, cov_starve, cov_reclaim_close, cov_wm;
   int cov_alloc_commit, cov_alloc_discard, cov_free_alloc, cov_inactive_free, cov_commit_discard;
   int cov_refused_shared;
+  int cov_full_below, cov_full_at_resv, cov_other_below, cov_gap_starved, cov_starve_borrowed;
+  int cov_end_alloc, cov_end_discard, cov_end_inactive;
 
   int errors;
   int seed;
@@ -100,6 +112,8 @@ module tb_quota;
       s_cur[p] = 1;
       s_closing[p] = 0;
       s_com[p] = 0;
+      s_wait[p] = 0;
+      s_reason[p] = RefuseNone;
     end
   endtask
 
@@ -136,7 +150,7 @@ module tb_quota;
     int grows[NumPairs];
     int total;
     int any_free;
-    int reclaim;
+    int starving;
     int n_may[NumPairs];
     int n_bonly[NumPairs];
     int n_starved[NumPairs];
@@ -145,17 +159,37 @@ module tb_quota;
     int n_wm[NumPairs];
     int a_pair;
 
-    total   = 0;
-    reclaim = 0;
-    a_pair  = alloc.valid ? int'(alloc.pair) : -1;
+    total = 0;
+    starving = 0;
+    a_pair = alloc.valid ? int'(alloc.pair) : -1;
     for (int q = 0; q < NumPairs; q++) begin
       cnt[q]   = m_count(q);
       occ[q]   = (m_act[q] && cnt[q] < ResvLines) ? ResvLines : cnt[q];
       grows[q] = !m_act[q] || cnt[q] >= ResvLines;
       total += cnt[q];
-      reclaim |= m_starved[q];
     end
     any_free = (total + (alloc.valid ? 1 : 0)) < NumLines;
+
+    // starvation (Quota): a set-full refusal below the reservation starts it, and it lasts until
+    // the pair allocates, holds its reservation, has its epochs discarded or is inactive
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!m_act[p] || cnt[p] >= ResvLines || a_pair == p || discard[p]) n_starved[p] = 0;
+      else if (m_starved[p]) n_starved[p] = 1;
+      else n_starved[p] = refuse[p] && refuse_reason[p] == RefuseSetFull;
+      if (m_starved[p] && !n_starved[p]) begin
+        if (a_pair == p) cov_end_alloc++;
+        else if (discard[p]) cov_end_discard++;
+        else if (!m_act[p]) cov_end_inactive++;
+      end
+      if (m_act[p] && !m_starved[p] && refuse[p]) begin
+        if (refuse_reason[p] == RefuseSetFull && cnt[p] < ResvLines) cov_full_below++;
+        if (refuse_reason[p] == RefuseSetFull && cnt[p] >= ResvLines) cov_full_at_resv++;
+        if (refuse_reason[p] != RefuseSetFull && cnt[p] < ResvLines) cov_other_below++;
+      end
+      if (m_starved[p] && !refuse[p]) cov_gap_starved++;
+      // no pair borrows for an allocation made while a pair is starved
+      starving |= n_starved[p];
+    end
 
     // permission with the allocation of this cycle counted
     for (int p = 0; p < NumPairs; p++) begin
@@ -170,7 +204,7 @@ module tb_quota;
       bor = m_bor[p] + ((a_pair == p && m_bonly[p]) ? 1 : 0);
       r_ok = own < ResvLines && any_free;
       s_ok = own < int'(cfg[p].line_limit) && pool < NumLines;
-      b_ok = cfg[p].borrow_en && !reclaim && bor < int'(cfg[p].borrow_limit) && any_free;
+      b_ok = cfg[p].borrow_en && !starving && bor < int'(cfg[p].borrow_limit) && any_free;
       n_may[p] = active[p] && (r_ok || s_ok || b_ok);
       n_bonly[p] = active[p] && b_ok && !r_ok && !s_ok;
       if (m_act[p] && own >= ResvLines && own < int'(cfg[p].line_limit) && !s_ok && !b_ok)
@@ -191,12 +225,9 @@ module tb_quota;
           others_occ += occ[q];
         end
       end
-      resv_cap   = imax(NumLines - others_cnt, 0);
+      resv_cap = imax(NumLines - others_cnt, 0);
       shared_cap = imax(NumLines - others_occ, 0);
-      if (!m_act[p] || cnt[p] >= ResvLines) n_starved[p] = 0;
-      else if (m_starved[p]) n_starved[p] = resv_cap < ResvLines;
-      else n_starved[p] = total >= NumLines;
-      n_w1_resv[p]   = imin(resv_cap, ResvLines);
+      n_w1_resv[p] = imin(resv_cap, ResvLines);
       n_w1_shared[p] = imin(shared_cap, int'(cfg[p].line_limit));
       begin
         int cap;
@@ -280,6 +311,7 @@ module tb_quota;
   int ph_free_pct;
   int ph_discard_pm;
   int ph_toggle_pm;
+  int ph_refuse_pm;
 
   task automatic new_phase(int phase);
     int kind;
@@ -320,7 +352,16 @@ module tb_quota;
     ph_free_pct   = (kind == 2) ? 5 : $urandom_range(90, 20);
     ph_discard_pm = $urandom_range(8, 0);
     ph_toggle_pm  = (kind == 4) ? 3 : 0;
+    ph_refuse_pm  = $urandom_range(30, 5);
   endtask
+
+  function automatic refuse_e random_reason();
+    int pick;
+    pick = $urandom_range(7, 0);
+    if (pick < 4) return RefuseSetFull;
+    if (pick < 6) return RefuseSetRule;
+    return RefuseQuota;
+  endfunction
 
   task automatic drive_inputs();
     int cand[$];
@@ -332,13 +373,21 @@ module tb_quota;
     any_starved = 0;
     for (int p = 0; p < NumPairs; p++) any_starved |= m_starved[p];
 
-    // allocation by the store buffer stand-in, only where permitted
-    for (int p = 0; p < NumPairs; p++)
-      if (may_alloc[p] && $urandom_range(99, 0) < ph_alloc_pct[p]) cand.push_back(p);
+    // allocation by the store buffer stand-in, only where permitted; a refused write waits until
+    // its set frees a way or quota returns
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!may_alloc[p]) continue;
+      if (s_wait[p]) begin
+        if ($urandom_range(99, 0) < ((s_reason[p] == RefuseQuota) ? 50 : 4)) cand.push_back(p);
+      end else if ($urandom_range(99, 0) < ph_alloc_pct[p]) begin
+        cand.push_back(p);
+      end
+    end
     if (cand.size() > 0) begin
       int p;
       int e;
       p = cand[$urandom_range(cand.size()-1, 0)];
+      s_wait[p] = 0;
       e = s_cur[p];
       if (s_closing[p] && $urandom_range(3, 0) == 0) e = (s_cur[p] + 15) % 16;
       alloc.valid = 1'b1;
@@ -387,15 +436,42 @@ module tb_quota;
       end
     end
 
-    // enable and fence, which drops the open epochs
+    // enable, and fence, which drops the open epochs, or disable, which keeps them
     for (int p = 0; p < NumPairs; p++) begin
       if ($urandom_range(999, 0) < ph_toggle_pm) begin
         active[p] = !active[p];
-        if (!active[p]) begin
+        if (!active[p]) s_wait[p] = 0;
+        if (!active[p] && $urandom_range(1, 0) == 0) begin
           discard[p] = 1'b1;
           s_closing[p] = 0;
           s_cur[p] = (s_com[p] + 1) % 16;
         end
+      end
+    end
+
+    // refused writes: a level while the write waits, low for a cycle when a change in its set,
+    // quota or epochs makes the lookup run again, which can give another reason
+    for (int p = 0; p < NumPairs; p++) begin
+      int writes;
+      writes = active[p] && ph_alloc_pct[p] > 0 && !(alloc.valid && int'(alloc.pair) == p);
+      if (discard[p]) s_wait[p] = 0;
+      if (!s_wait[p] && writes && $urandom_range(999, 0) < ph_refuse_pm) begin
+        s_wait[p]   = 1;
+        s_reason[p] = random_reason();
+      end
+      refuse[p] = 1'b0;
+      refuse_reason[p] = RefuseNone;
+      if (s_wait[p]) begin
+        if ($urandom_range(9, 0) == 0) begin
+          if ($urandom_range(2, 0) == 0) s_reason[p] = random_reason();
+        end else begin
+          refuse[p] = 1'b1;
+          refuse_reason[p] = s_reason[p];
+        end
+      end else if (discard[p] && $urandom_range(1, 0) == 0) begin
+        // the discarded write's refusal is still shown in the cycle of the discard
+        refuse[p] = 1'b1;
+        refuse_reason[p] = random_reason();
       end
     end
 
@@ -418,6 +494,8 @@ module tb_quota;
     rst_n = 1'b0;
     alloc = '0;
     free = '0;
+    refuse = '0;
+    refuse_reason = '{default: RefuseNone};
     commit = '0;
     discard = '0;
     model_reset();
@@ -475,8 +553,15 @@ module tb_quota;
              cov_alloc_commit, cov_alloc_discard, cov_free_alloc, cov_inactive_free);
     $display("quota coverage: commit+discard %0d shared refused %0d", cov_commit_discard,
              cov_refused_shared);
+    $display("quota coverage: set full below %0d at reservation %0d, other reason below %0d",
+             cov_full_below, cov_full_at_resv, cov_other_below);
+    $display("quota coverage: starved without refusal %0d, ended by alloc %0d discard %0d",
+             cov_gap_starved, cov_end_alloc, cov_end_discard);
+    $display("quota coverage: starvation ended by inactive %0d", cov_end_inactive);
     if (cov_resv == 0 || cov_wm == 0 || cov_alloc_discard == 0 || cov_free_alloc == 0 ||
-        cov_alloc_commit == 0) begin
+        cov_alloc_commit == 0 || cov_full_below == 0 || cov_full_at_resv == 0 ||
+        cov_other_below == 0 || cov_gap_starved == 0 || cov_end_alloc == 0 ||
+        cov_end_discard == 0 || cov_end_inactive == 0) begin
       $error("a basic path was never exercised");
       errors++;
     end

@@ -4,12 +4,12 @@ module tb_ras;
   import eb_pkg::*;
 
   localparam int unsigned MaxCycles = 400000;
-  localparam int NumPorts = 6 * NumPairs + 5;
+  localparam int NumPorts = 7 * NumPairs + 4;
   localparam int SbufPort = 6 * NumPairs;
   localparam int CkptPort = SbufPort + 1;
-  localparam int DrainPort = SbufPort + 2;
-  localparam int FwdPort = SbufPort + 3;
-  localparam int IrqPort = SbufPort + 4;
+  localparam int DrainPort = CkptPort + NumPairs;
+  localparam int FwdPort = DrainPort + 1;
+  localparam int IrqPort = DrainPort + 2;
   localparam int CtrlSlot = 30;
   localparam int Corrected = 0;
   localparam int Uncorrected = 1;
@@ -31,7 +31,7 @@ module tb_ras;
   err_evt_t    [NumPairs-1:0] epoch_err;
   err_evt_t    [NumPairs-1:0] io_err;
   err_evt_t                   sbuf_ecc;
-  err_evt_t                   ckpt_ecc;
+  err_evt_t    [NumPairs-1:0] ckpt_ecc;
   err_evt_t                   drain_err;
   err_evt_t                   fwd_err;
   err_evt_t                   irq_ecc;
@@ -153,6 +153,10 @@ module tb_ras;
     return m;
   endfunction
 
+  function automatic bit is_ckpt(int port);
+    return port >= CkptPort && port < DrainPort;
+  endfunction
+
   // routing as the source table and the errors table give it
   function automatic hit_t route(int port, err_evt_t e);
     hit_t h;
@@ -192,6 +196,12 @@ module tb_ras;
           end
         end
       endcase
+    end else if (is_ckpt(port)) begin
+      // the port, not the report, names the pair
+      h.pair = port - CkptPort;
+      h.src  = 7 * h.pair + 4;
+      h.kind = int'(ErrCkptEcc);
+      h.sev  = e.corrected ? Corrected : Fatal;
     end else begin
       h.pair = int'(e.pair);
       case (port)
@@ -199,11 +209,6 @@ module tb_ras;
           h.src  = 28;
           h.kind = int'(ErrSbufEcc);
           h.sev  = e.corrected ? Corrected : ((e.kind == ErrSbufEcc) ? Fatal : Uncorrected);
-        end
-        CkptPort: begin
-          h.src  = 7 * h.pair + 4;
-          h.kind = int'(ErrCkptEcc);
-          h.sev  = e.corrected ? Corrected : Fatal;
         end
         DrainPort: h.src = 7 * h.pair + ((e.kind == ErrMgrResp) ? 6 : 3);
         FwdPort:   h.src = 7 * h.pair + 6;
@@ -227,9 +232,9 @@ module tb_ras;
         default: return io_err[port/6];
       endcase
     end
+    if (is_ckpt(port)) return ckpt_ecc[port-CkptPort];
     case (port)
       SbufPort:  return sbuf_ecc;
-      CkptPort:  return ckpt_ecc;
       DrainPort: return drain_err;
       FwdPort:   return fwd_err;
       default:   return irq_ecc;
@@ -592,6 +597,7 @@ module tb_ras;
   // error stimulus
   function automatic err_evt_t make_evt(int port);
     err_evt_t e;
+    bit counted;
     err_kind_e kinds_mm[10] = '{
         ErrMmAddr,
         ErrMmData,
@@ -632,15 +638,15 @@ module tb_ras;
           e.corrected = (e.kind == ErrIoLogEcc) && (rnd(100) < corr_bias);
         end
       endcase
+    end else if (is_ckpt(port)) begin
+      e.pair = pair_t'(port - CkptPort);
+      e.kind = ErrCkptEcc;
+      e.corrected = rnd(100) < corr_bias;
     end else begin
       case (port)
         SbufPort: begin
           e.corrected = rnd(100) < corr_bias;
           e.kind = (e.corrected || rnd(2) == 0) ? ErrSbufEcc : ErrMmData;
-        end
-        CkptPort: begin
-          e.kind = ErrCkptEcc;
-          e.corrected = rnd(100) < corr_bias;
         end
         DrainPort: e.kind = (rnd(2) == 0) ? ErrMgrResp : ErrFirewall;
         FwdPort:   e.kind = ErrMgrResp;
@@ -654,9 +660,9 @@ module tb_ras;
     // further errors of the same unit and cycle
     if (rnd(4) == 0) begin
       e.multi = 1'b1;
-      if (port >= SbufPort ? (port == SbufPort || port == CkptPort) :
-                             (port % 6 == 3 || (port % 6 == 5 && e.kind == ErrIoLogEcc)))
-        e.corr_extra = ErrCntW'(rnd(2 ** ErrCntW));
+      if (port >= SbufPort) counted = port == SbufPort || is_ckpt(port);
+      else counted = port % 6 == 3 || (port % 6 == 5 && e.kind == ErrIoLogEcc);
+      if (counted) e.corr_extra = ErrCntW'(rnd(2 ** ErrCntW));
     end
     return e;
   endfunction
@@ -693,10 +699,11 @@ module tb_ras;
               4: epoch_err[i/6] <= e;
               default: io_err[i/6] <= e;
             endcase
+          end else if (is_ckpt(i)) begin
+            ckpt_ecc[i-CkptPort] <= e;
           end else begin
             case (i)
               SbufPort:  sbuf_ecc <= e;
-              CkptPort:  ckpt_ecc <= e;
               DrainPort: drain_err <= e;
               FwdPort:   fwd_err <= e;
               default:   irq_ecc <= e;
@@ -727,10 +734,11 @@ module tb_ras;
         4: epoch_err[port/6] = e;
         default: io_err[port/6] = e;
       endcase
+    end else if (is_ckpt(port)) begin
+      ckpt_ecc[port-CkptPort] = e;
     end else begin
       case (port)
         SbufPort:  sbuf_ecc = e;
-        CkptPort:  ckpt_ecc = e;
         DrainPort: drain_err = e;
         FwdPort:   fwd_err = e;
         default:   irq_ecc = e;
@@ -790,7 +798,7 @@ module tb_ras;
       ports[kind]++;
       case (kind)
         0: begin
-          port = CkptPort;
+          port = CkptPort + p;
           e = evt(ErrCkptEcc, p, 0);
         end
         1: begin
@@ -923,8 +931,8 @@ module tb_ras;
     write(rec_addr(s, 7), (32'd1 << 24) | (32'd3 << 16));
     pulses_before = irq_pulses;
     for (int n = 0; n < 6; n++) begin
-      inject(CkptPort, evt(ErrCkptEcc, p, 1));
-      inject(CkptPort, '0);
+      inject(CkptPort + p, evt(ErrCkptEcc, p, 1));
+      inject(CkptPort + p, '0);
       idle(3);
     end
     if (irq_pulses - pulses_before != 2)
@@ -947,8 +955,8 @@ module tb_ras;
 
     // clearing the record lets the next error in
     write(rec_addr(s, 0), 32'h3);
-    inject(CkptPort, evt(ErrCkptEcc, p, 1));
-    inject(CkptPort, '0);
+    inject(CkptPort + p, evt(ErrCkptEcc, p, 1));
+    inject(CkptPort + p, '0);
     idle(2);
     read(rec_addr(s, 0), data);
     if (data[1:0] != 2'b01) fail($sformatf("ERR_STATUS %h after a clear", data));
@@ -1058,7 +1066,7 @@ module tb_ras;
           e = evt(ErrSbufEcc, p, corrected);
         end
         1: begin
-          port = CkptPort;
+          port = CkptPort + p;
           s = 7 * p + 4;
           e = evt(ErrCkptEcc, p, corrected);
         end
@@ -1141,6 +1149,133 @@ module tb_ras;
       if (data[1:0] != 2'b11) fail($sformatf("source %0d status %h on a held record", s, data));
     end
     foreach (kinds[k]) if (kinds[k] == 0) fail($sformatf("case %0d of several errors not run", k));
+  endtask
+
+  // checkpoint reports of two pairs in one cycle: each record takes its own pair's errors only,
+  // with overflow set by that pair's second error
+  task automatic test_ckpt_pairs();
+    logic [31:0] data;
+    int          mixed;
+    mixed = 0;
+    for (int n = 0; n < 40; n++) begin
+      int       p;
+      int       q;
+      err_evt_t e           [       2];
+      int       pairs       [       2];
+      int       exp_count   [NumPairs];
+      bit       exp_over    [NumPairs];
+      bit       exp_valid   [NumPairs];
+      int       exp_kind_sev[NumPairs];
+      do_reset(2);
+      write('h3c4, 32'hffff_ffff);
+      p = rnd(NumPairs);
+      q = (NumPairs == 1) ? p : (p + 1 + rnd(NumPairs - 1)) % NumPairs;
+      pairs = '{p, q};
+      for (int k = 0; k < NumPairs; k++) begin
+        exp_count[k] = 0;
+        exp_over[k]  = 0;
+        exp_valid[k] = 0;
+      end
+
+      // two rounds, the second on held records
+      for (int round = 0; round < 2; round++) begin
+        @(negedge clk);
+        #0.1;
+        for (int i = 0; i < 2; i++) begin
+          int extra;
+          bit corrected;
+          if (i == 1 && q == p) continue;
+          corrected = rnd(3) != 0;
+          extra = rnd(2);
+          e[i] = evt(ErrCkptEcc, pairs[i], corrected);
+          e[i].corr_extra = ErrCntW'(extra);
+          e[i].multi = extra != 0 || rnd(4) == 0;
+          set_port(CkptPort + pairs[i], e[i]);
+          exp_over[pairs[i]]  = exp_valid[pairs[i]] || e[i].multi;
+          exp_valid[pairs[i]] = 1;
+          exp_count[pairs[i]] += int'(corrected) + extra;
+          if (extra != 0 && !corrected) mixed++;
+        end
+        @(negedge clk);
+        #0.1;
+        ckpt_ecc = '0;
+        idle(2);
+        for (int k = 0; k < NumPairs; k++) begin
+          read(rec_addr(7 * k + 4, 0), data);
+          if (data[0] !== exp_valid[k] || data[1] !== exp_over[k])
+            fail($sformatf(
+                 "checkpoint record of pair %0d: status %h, expected valid %0b overflow %0b",
+                 k,
+                 data,
+                 exp_valid[k],
+                 exp_over[k]
+                 ));
+          read(rec_addr(7 * k + 4, 6), data);
+          if (int'(data[15:0]) != exp_count[k])
+            fail($sformatf(
+                 "checkpoint record of pair %0d: count %0d, expected %0d",
+                 k,
+                 data[15:0],
+                 exp_count[k]
+                 ));
+        end
+      end
+    end
+    if (mixed == 0) fail("no uncorrectable checkpoint report with a corrected word beside it");
+  endtask
+
+  // compare reports: corrected fifo words reach the fifo record whichever report carries them,
+  // and an uncorrectable fifo word goes there too
+  task automatic test_fifo_shapes();
+    logic [31:0] data;
+    for (int n = 0; n < 24; n++) begin
+      int       p;
+      int       extra;
+      bit       forced;
+      err_evt_t e_mm;
+      err_evt_t e_fifo;
+      do_reset(2);
+      write('h3c4, 32'hffff_ffff);
+      p = rnd(NumPairs);
+      extra = 1 + rnd(3);
+      forced = n % 2;
+      if (forced) begin
+        // a mismatch leads the compare report, the fifo report carries the uncorrectable word
+        e_mm = evt(ErrForced, p, 0);
+        e_mm.addr = '0;
+        e_mm.multi = 1'b1;
+        e_fifo = evt(ErrFifoEcc, p, 0);
+        e_fifo.corr_extra = ErrCntW'(extra);
+        e_fifo.multi = 1'b1;
+      end else begin
+        // the uncorrectable word leads the compare report
+        e_mm = evt(ErrFifoEcc, p, 0);
+        e_mm.corr_extra = ErrCntW'(extra);
+        e_mm.multi = 1'b1;
+        e_fifo = '0;
+      end
+      @(negedge clk);
+      #0.1;
+      mismatch[p] = e_mm;
+      cmp_ecc[p]  = e_fifo;
+      @(negedge clk);
+      #0.1;
+      mismatch[p] = '0;
+      cmp_ecc[p]  = '0;
+      idle(2);
+      read(rec_addr(29, 0), data);
+      if (data[1:0] != 2'b11 || data[3:2] != 2'(Uncorrected) || data[8:4] != 5'(ErrFifoEcc))
+        fail($sformatf("fifo record status %h, forced %0b", data, forced));
+      read(rec_addr(29, 6), data);
+      if (int'(data[15:0]) != extra)
+        fail($sformatf("fifo record count %0d, expected %0d", data[15:0], extra));
+      read(rec_addr(7 * p, 6), data);
+      if (data[15:0] != '0)
+        fail($sformatf("mismatch record of pair %0d counts %0d", p, data[15:0]));
+      read(rec_addr(7 * p, 0), data);
+      if (data[0] !== forced || (forced && data[8:4] != 5'(ErrForced)))
+        fail($sformatf("mismatch record of pair %0d status %h, forced %0b", p, data, forced));
+    end
   endtask
 
   // manager errors of reads through fwd go to the manager source of their pair
@@ -1302,6 +1437,8 @@ module tb_ras;
     test_corrected();
     test_same_cycle();
     test_several();
+    test_ckpt_pairs();
+    test_fifo_shapes();
     test_fwd();
     test_fatal();
     test_escalation();

@@ -1298,6 +1298,72 @@ module tb_sbuf;
     end
   endtask
 
+  // held results of every pair taken in one cycle. Each pair opens the line after line0 with
+  // one beat, writes line0 and then presents the first beat of the next line together with the
+  // other pairs, so every held result is a hit. In the second round the last pair finds no
+  // open line there and holds an allocation instead. It writes line0 after the others, so the
+  // turn is its own when the first beats arrive.
+  task automatic held_together_directed();
+    longint line0[NumPairs];
+    int waited[NumPairs];
+    int took_at[NumPairs];
+    int opened;
+    gen_random = 0;
+    drain_enable = 1;
+    fwd_enable = 0;
+    quota_limit = 2000;
+    active = '1;
+    for (int round = 0; round < 2; round++) begin
+      opened = (round == 0) ? NumPairs : NumPairs - 1;
+      for (int p = 0; p < NumPairs; p++) begin
+        line0[p] = (longint'(round * 8 + p + 60) << SetW) + longint'(p * 16 + round * 4 + 100);
+      end
+
+      for (int p = 0; p < opened; p++) begin
+        beat_q[p].push_back(random_beat(p, line0[p] + 1, 3));
+        wait_accept(p, waited[p]);
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        for (int k = 0; k < 4; k++) beat_q[p].push_back(random_beat(p, line0[p], k));
+        wait_accept(p, waited[p]);
+      end
+      wait_cycles(8);
+
+      // first beats of every pair in one cycle
+      for (int p = 0; p < NumPairs; p++) begin
+        beat_q[p].push_back(random_beat(p, line0[p] + 1, 0));
+        waited[p]  = 0;
+        took_at[p] = -1;
+      end
+      for (int t = 0; t < 100; t++) begin
+        bit busy;
+        busy = 0;
+        @(posedge clk_i);
+        for (int p = 0; p < NumPairs; p++) begin
+          if (wr_valid[p] && !wr_ready[p]) waited[p]++;
+          if (wr_valid[p] && wr_ready[p]) took_at[p] = cycle;
+          if ((beat_q[p].size() != 0) || wr_valid[p]) busy = 1;
+        end
+        @(negedge clk_i);
+        if (!busy) break;
+      end
+      for (int p = 0; p < NumPairs; p++) begin
+        if (took_at[p] < 0) begin
+          fail($sformatf("held round %0d: pair %0d first beat not taken", round, p));
+        end else if (waited[p] != 0) begin
+          fail($sformatf("held round %0d: pair %0d waited %0d cycles", round, p, waited[p]));
+        end else if (took_at[p] != took_at[0]) begin
+          fail($sformatf("held round %0d: pair %0d taken apart from pair 0", round, p));
+        end
+      end
+      $display("held results: round %0d, %0d pairs took their first beat at cycle %0d", round,
+               NumPairs, took_at[0]);
+
+      for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
+      quiesce(20000);
+    end
+  endtask
+
   // ecc: corrected and uncorrectable, committed and open
   task automatic ecc_directed();
     longint la;
@@ -1623,6 +1689,7 @@ module tb_sbuf;
     measure_targets();
     stream_targets();
     lookahead_directed();
+    held_together_directed();
     ecc_directed();
     inj_read_directed();
     ecc_multi_directed();
