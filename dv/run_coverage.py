@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -20,10 +21,9 @@ VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--coverage-line", "--coverage-user",
 ]
-# a generated file this large takes the compiler far longer to optimize than the rest of the
-# model, so it is compiled without optimization
-BIG_SOURCE = 4 << 20
 OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+# more groups than compile jobs, so the last groups of one model overlap the other models
+GROUPS_PER_JOB = 3
 
 
 def unit_build(unit):
@@ -57,31 +57,47 @@ def collect(runs_file):
     return builds, runs
 
 
-def build_one(item, outdir, threads):
-    name, files, top = item
-    start = time.time()
-    mdir = os.path.join(outdir, "obj", name)
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(threads), "--top-module", top,
-                                            "-Mdir", mdir, "-o", "sim"]
-    for path in files:
-        cmd += ["-f", path]
-    log = open(os.path.join(outdir, "logs", f"build_{name}.log"), "w")
-    proc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    if proc.returncode == 0:
-        make = ["make", "-C", mdir, "-f", f"V{top}.mk", "-j", str(threads)]
-        big = sorted(path[:-4] + ".o" for path in os.listdir(mdir) if path.endswith(".cpp")
-                     and "__Slow" not in path and os.path.getsize(os.path.join(mdir, path)) > BIG_SOURCE)
-        if big:
-            # the precompiled header must carry the flags of the optimized files
-            proc = subprocess.run(make + OPT + [f"V{top}__pch.h.fast.gch"], stdout=log,
-                                  stderr=subprocess.STDOUT)
-        if big and proc.returncode == 0:
-            proc = subprocess.run(make + ["OPT_FAST=-O0", "VK_PCH_I_FAST="] + big, stdout=log,
-                                  stderr=subprocess.STDOUT)
-        if proc.returncode == 0:
-            proc = subprocess.run(make + OPT, stdout=log, stderr=subprocess.STDOUT)
-    log.close()
-    return name, proc.returncode == 0, time.time() - start
+def build_all(builds, outdir, jobs):
+    """Verilates and compiles every model under one make, so the compile jobs of all models
+    share one job server. Returns the names that failed and the seconds of each model."""
+    objcache = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+    rules = [".PHONY: all", "all: " + " ".join(f"{name}/sim" for name, _, _ in builds), ""]
+    for name, files, top in builds:
+        mdir = os.path.join(outdir, "obj", name)
+        log = os.path.join(outdir, "logs", f"build_{name}.log")
+        stamp = os.path.join(outdir, "obj", f"{name}.time")
+        cmd = ["verilator"] + VERILATOR_FLAGS + ["--output-groups", str(GROUPS_PER_JOB * jobs),
+                                                "--top-module", top, "-Mdir", mdir, "-o", "sim"]
+        for path in files:
+            cmd += ["-f", path]
+        make = ["$(MAKE)", "-C", mdir, "-f", f"V{top}.mk"] + OPT + objcache
+        # a unit model compiles in its own job, so the top-level models, which take longest,
+        # get every job that the units leave
+        shared = "+" if name.startswith("top_") else ""
+        if not shared:
+            make.insert(1, "-j1")
+        rules += [
+            f"{name}/sim:",
+            f"\t@rm -rf {mdir} && mkdir -p {mdir} && date +%s.%N > {stamp}",
+            f"\tcd {ROOT} && {' '.join(cmd)} > {log} 2>&1",
+            f"\t{shared}{' '.join(make)} >> {log} 2>&1",
+            f"\t@date +%s.%N >> {stamp}",
+            "",
+        ]
+    makefile = os.path.join(outdir, "obj", "models.mk")
+    with open(makefile, "w") as handle:
+        handle.write("\n".join(rules))
+    subprocess.run(["make", "-k", "-j", str(jobs), "-f", makefile], cwd=outdir,
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    failed, secs = [], {}
+    for name, _, _ in builds:
+        stamp = os.path.join(outdir, "obj", f"{name}.time")
+        times = open(stamp).read().split() if os.path.exists(stamp) else []
+        if len(times) == 2 and os.path.exists(os.path.join(outdir, "obj", name, "sim")):
+            secs[name] = float(times[1]) - float(times[0])
+        else:
+            failed.append(name)
+    return failed, secs
 
 
 def run_one(run, outdir, timeout):
@@ -213,6 +229,49 @@ def figures(dat, exclusions):
     return lines, branches, users, used
 
 
+def run_keys(path):
+    """Every line point, branch point and cover point of rtl/ that a run hit."""
+    keys = set()
+    for fields, count in parse_points(path):
+        if not count:
+            continue
+        page = fields.get("page", "")
+        if page.startswith("v_user"):
+            keys.add(("user",) + point_name(fields))
+            continue
+        name = fields.get("f", "")
+        if name.startswith("rtl/") and not name.startswith("rtl/macros/"):
+            keys.add((page.split("/", 1)[0], name, fields.get("l", ""), fields.get("n", ""),
+                      fields.get("o", "")))
+    return keys
+
+
+def redundant(runs, outdir, secs):
+    """Top-level runs, longest first, each of whose hit points some other kept run also hits."""
+    hits = {}
+    for run in runs:
+        path = os.path.join(outdir, "dat", run[0].replace("/", "_") + ".dat")
+        if run[0].startswith("top/") and os.path.exists(path):
+            # lines and branches count per build, cover points over both
+            hits[run[0]] = {key if key[0] == "user" else (run[2],) + key for key in run_keys(path)}
+    count = {}
+    for keys in hits.values():
+        for key in keys:
+            count[key] = count.get(key, 0) + 1
+    dropped = []
+    for name in sorted(hits, key=lambda name: -secs.get(name, 0)):
+        if all(count[key] > 1 for key in hits[name]):
+            dropped.append(name)
+            for key in hits[name]:
+                count[key] -= 1
+    return dropped
+
+
+def child_cpu():
+    times = os.times()
+    return times.children_user + times.children_system
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -227,16 +286,21 @@ def main():
     parser.add_argument("--min", type=float, default=90.0, help="least line and branch percent")
     parser.add_argument("--outdir", default=os.path.join(ROOT, "build", "cover"))
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--filter", default="", help="only runs whose name holds this")
+    parser.add_argument("--filter", default="",
+                        help="only runs whose name holds one of these comma-separated words")
     parser.add_argument("--no-build", action="store_true", help="reuse the built models")
+    parser.add_argument("--redundant", action="store_true",
+                        help="list the top-level runs that add no point to the others")
     opts = parser.parse_args()
+    opts.outdir = os.path.abspath(opts.outdir)
     began = time.time()
     for sub in ("obj", "dat", "logs"):
         os.makedirs(os.path.join(opts.outdir, sub), exist_ok=True)
     for old in os.listdir(os.path.join(opts.outdir, "dat")):
         os.remove(os.path.join(opts.outdir, "dat", old))
     builds, runs = collect(opts.runs)
-    runs = [run for run in runs if opts.filter in run[0]]
+    words = opts.filter.split(",")
+    runs = [run for run in runs if any(word in run[0] for word in words)]
     needed = {run[1] for run in runs}
     builds = [item for item in builds if item[0] in needed]
     failed = []
@@ -244,23 +308,33 @@ def main():
     # models, the two top-level ones first as they take longest
     if not opts.no_build:
         builds.sort(key=lambda item: not item[0].startswith("top_"))
-        threads = max(1, opts.build_jobs // 2)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-            for name, ok, secs in pool.map(lambda item: build_one(item, opts.outdir, threads), builds):
-                print(f"{'BUILT' if ok else 'FAIL '} {name}  {secs:.0f} s", flush=True)
-                if not ok:
-                    failed.append(f"build {name}")
+        start, cpu = time.time(), child_cpu()
+        broken, secs = build_all(builds, opts.outdir, opts.build_jobs)
+        for name, _, _ in builds:
+            if name in broken:
+                failed.append(f"build {name}")
+                print(f"FAIL  build {name}  log {os.path.relpath(os.path.join(opts.outdir, 'logs', f'build_{name}.log'), ROOT)}", flush=True)
+            else:
+                print(f"BUILT {name}  {secs[name]:.0f} s", flush=True)
+        print(f"models built in {time.time() - start:.0f} s, {child_cpu() - cpu:.0f} s of CPU",
+              flush=True)
     broken = {name.split()[1] for name in failed}
     runs = [run for run in runs if run[1] not in broken]
 
     # runs, longest first; a listed run that fails is reported but does not fail the target
-    known = {row[0]: " ".join(row[1:]) for row in read_table(os.path.join(COVER, "known_failing.txt"))}
+    known = {}
+    for path in (os.path.join(ROOT, "dv", "tests", "known_failing.txt"),
+                 os.path.join(COVER, "known_failing.txt")):
+        known.update((row[0], " ".join(row[1:])) for row in read_table(path))
     listed = []
     runs.sort(key=lambda run: (not run[0].startswith("top/large"), not run[0].startswith("top/")))
+    run_secs = {}
+    start, cpu = time.time(), child_cpu()
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         for name, ok, why, secs, log in pool.map(lambda run: run_one(run, opts.outdir, opts.timeout), runs):
             base = name.rsplit("/s", 1)[0]
             note = "  (listed as a known issue, now passes)" if base in known else ""
+            run_secs[name] = secs
             if ok:
                 print(f"PASS  {name}  {secs:.0f} s{note}", flush=True)
             elif base in known:
@@ -269,6 +343,9 @@ def main():
             else:
                 failed.append(name)
                 print(f"FAIL  {name}  {secs:.0f} s  {why}  log {os.path.relpath(log, ROOT)}", flush=True)
+
+    print(f"{len(runs)} runs in {time.time() - start:.0f} s, {child_cpu() - cpu:.0f} s of CPU",
+          flush=True)
 
     # merge and figures per build
     exclusions = read_exclusions(opts.exclusions)
@@ -353,6 +430,9 @@ def main():
     stale = sorted(set(exclusions) - used_all) if not opts.filter else []
     for path, number in stale:
         low.append(f"exclusion {path}:{number} matches no point")
+    if opts.redundant:
+        for name in redundant(runs, opts.outdir, run_secs):
+            print(f"redundant {name}  {run_secs[name]:.0f} s")
     for line in report:
         print(line)
     for line in failed:

@@ -13,6 +13,11 @@ module eb_cover_irq
     input epoch_view_t view_i,
     input logic        halt_i,
     input logic        fenced_i,
+    input count_t      retired_main_i,
+    input count_t      retired_chk_i,
+    input count_t      limit_main_i,
+    input count_t      limit_chk_i,
+    input logic        read_behind_i,
     input logic        ent_valid_i,
     input logic        taken_inside_i,
     input logic        owed_i,
@@ -25,9 +30,20 @@ module eb_cover_irq
 );
 
   logic drop;
+  logic at_boundary;
+  logic front_due;
 
   assign drop = usable_i && !owed_i && view_i.commit
       && ((view_i.commit_count > ent_count_i) || ((view_i.commit_count == ent_count_i) && taken_inside_i));
+
+  // a core stands at the boundary and neither core is past it
+  assign at_boundary = ((retired_main_i == view_i.boundary) || (retired_chk_i == view_i.boundary))
+      && (retired_main_i <= view_i.boundary) && (retired_chk_i <= view_i.boundary)
+      && (limit_main_i <= view_i.boundary) && (limit_chk_i <= view_i.boundary);
+
+  // a delivery at the boundary plus one would be decided here
+  assign front_due = cand_valid_i && !ent_valid_i && view_i.running && !halt_i && !fenced_i
+      && front_i && at_boundary;
 
   `EB_COVER(Q1DeliverAtBoundary_C, deliver_i && !front_i)
   `EB_COVER(Q2DeliverAfterFront_C, deliver_i && front_i)
@@ -42,6 +58,9 @@ module eb_cover_irq
   `EB_COVER(LogUncorrectable_C, err_double_i)
   `EB_COVER(FencedWithEntry_C, fenced_i && ent_valid_i)
 
+  // a boundary closed in front while a read waits behind a held request (K1)
+  `EB_COVER(FrontReadWithheld_C, front_due && read_behind_i && !deliver_i)
+
 endmodule
 
 bind eb_irq_pair eb_cover_irq u_cover_irq (
@@ -54,6 +73,11 @@ bind eb_irq_pair eb_cover_irq u_cover_irq (
     .view_i        (view_i),
     .halt_i        (halt_i),
     .fenced_i      (fenced_i),
+    .retired_main_i(retired_main_i),
+    .retired_chk_i (retired_chk_i),
+    .limit_main_i  (limit_main_i),
+    .limit_chk_i   (limit_chk_i),
+    .read_behind_i (read_behind_i),
     .ent_valid_i   (ent_valid_q),
     .taken_inside_i(inside_q),
     .owed_i        (owed_q),

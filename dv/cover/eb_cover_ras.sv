@@ -13,7 +13,7 @@ module eb_cover_ras
     input err_evt_t [NumPairs-1:0] epoch_err_i,
     input err_evt_t [NumPairs-1:0] io_err_i,
     input err_evt_t                sbuf_ecc_i,
-    input err_evt_t                ckpt_ecc_i,
+    input err_evt_t [NumPairs-1:0] ckpt_ecc_i,
     input err_evt_t                drain_err_i,
     input err_evt_t                fwd_err_i,
     input err_evt_t                irq_ecc_i,
@@ -76,8 +76,20 @@ module eb_cover_ras
             sbuf_ecc_i.valid && !sbuf_ecc_i.corrected && (sbuf_ecc_i.kind == ErrSbufEcc))
 
   // checkpoint words
-  `EB_COVER(ErrCkptEccCorrected_C, ckpt_ecc_i.valid && ckpt_ecc_i.corrected)
-  `EB_COVER(ErrCkptEccFatal_C, ckpt_ecc_i.valid && !ckpt_ecc_i.corrected)
+  logic ckpt_corrected;
+  logic ckpt_fatal;
+
+  always_comb begin
+    ckpt_corrected = 1'b0;
+    ckpt_fatal = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      ckpt_corrected |= ckpt_ecc_i[p].valid && ckpt_ecc_i[p].corrected;
+      ckpt_fatal |= ckpt_ecc_i[p].valid && !ckpt_ecc_i[p].corrected;
+    end
+  end
+
+  `EB_COVER(ErrCkptEccCorrected_C, ckpt_corrected)
+  `EB_COVER(ErrCkptEccFatal_C, ckpt_fatal)
 
   // manager port and the firewall at drain
   `EB_COVER(ErrMgrRespLine_C, drain_err_i.valid && (drain_err_i.kind == ErrMgrResp))
