@@ -21,7 +21,7 @@ module eb_ckpt_miter
     logic [NumPairs-1:0]       restore_done;
     logic [NumPairs-1:0]       restore_err;
     logic                      inj_done;
-    err_evt_t                  ecc;
+    err_evt_t [NumPairs-1:0]   ecc;
   } ckpt_out_t;
 
   ckpt_out_t design_out;
@@ -121,7 +121,12 @@ module eb_ckpt_miter
       (u_design.restore_valid_q == u_mutant.restore_valid_q) &&
       (u_design.restore_data_q == u_mutant.restore_data_q) &&
       (u_design.inj_used_q == u_mutant.inj_used_q) && (u_design.inj_done_q == u_mutant.inj_done_q) &&
-      (u_design.ecc_q == u_mutant.ecc_q);
+      (u_design.ecc_double_q == u_mutant.ecc_double_q) &&
+      (u_design.ecc_single_q == u_mutant.ecc_single_q) &&
+      (u_design.ecc_syndrome_q[0] == u_mutant.ecc_syndrome_q[0]) &&
+      (u_design.ecc_syndrome_q[1] == u_mutant.ecc_syndrome_q[1]) &&
+      ((u_design.ecc_double_q | u_design.ecc_single_q) == '0 ||
+       u_design.ecc_word_q == u_mutant.ecc_word_q);
 
   logic index_equal;
 
