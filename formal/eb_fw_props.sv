@@ -80,57 +80,17 @@ module eb_fw_props
     end
   end
 
-  // induction aids: a pass decision kept in a pipeline stage or queue entry matches the rule
-  logic cmd_ok;
+  // induction aids: a pass decision kept in a pipeline stage matches the rule
   logic wr_stage_ok;
   logic rd_stage_ok;
 
-  // the command word of eb_drain, pass bit over the write's metadata
-  typedef struct packed {
-    logic       pass;
-    logic       dev;
-    pair_t      pair;
-    line_idx_t  line;
-    trk_t       tag;
-    addr_t      addr;
-    beat_idx_t  len;
-    logic [2:0] size;
-    axi_burst_e burst;
-  } cmd_t;
-
-  // entry i is in use when it lies count entries or fewer past the read pointer, with wrap
-  logic [CmdDepth-1:0] in_use;
-
-  always_comb begin
-    logic [5:0] rd;
-    logic [5:0] cnt;
-    rd  = 6'(eb_drain.u_cmd.rd_ptr_q);
-    cnt = 6'(eb_drain.u_cmd.count_q);
-    for (int i = 0; i < CmdDepth; i++) begin
-      if (6'(i) >= rd) in_use[i] = (6'(i) - rd) < cnt;
-      else in_use[i] = (6'(i) + 6'(CmdDepth) - rd) < cnt;
-    end
-  end
-
-  always_comb begin
-    cmd_ok = 1'b1;
-    for (int i = 0; i < CmdDepth; i++) begin
-      cmd_t cmd;
-      cmd = cmd_t'(eb_drain.u_cmd.mem_q[i]);
-      if (in_use[i] && cmd.pass && is_sym(cmd.addr, cmd.pair) && !sym_pass) begin
-        cmd_ok = 1'b0;
-      end
-    end
-  end
-
   always_comb begin
     wr_stage_ok = 1'b1;
-    if (eb_drain.f2_valid_q && is_sym(eb_drain.f2_q.addr, eb_drain.f2_q.pair) &&
-        ((eb_drain.first_valid && eb_drain.f2_allow_q[eb_drain.first_idx]) != sym_pass)) begin
+    if (eb_drain.chk_valid_q && is_sym(eb_drain.chk_q.addr, eb_drain.chk_q.pair) &&
+        (eb_drain.chk_allowed_q != sym_pass)) begin
       wr_stage_ok = 1'b0;
     end
-    if (eb_drain.f1_valid_q && (int'(eb_drain.f1_q.pair) >= NumPairs)) wr_stage_ok = 1'b0;
-    if (eb_drain.f2_valid_q && (int'(eb_drain.f2_q.pair) >= NumPairs)) wr_stage_ok = 1'b0;
+    if (eb_drain.chk_valid_q && (int'(eb_drain.chk_q.pair) >= NumPairs)) wr_stage_ok = 1'b0;
     if (eb_drain.aw_valid_q && (eb_drain.aw_pair_q != aw_pair)) wr_stage_ok = 1'b0;
     if (eb_drain.aw_valid_q && is_sym(eb_drain.aw_q.addr, aw_pair) && !sym_pass) wr_stage_ok = 1'b0;
   end
@@ -161,7 +121,6 @@ module eb_fw_props
   always_comb begin
     if (rst_ni && started_q) begin
       queue_pointers : assert (cmd_ptr_ok);
-      queued_writes_pass : assert (cmd_ok);
       write_stage_pass : assert (wr_stage_ok);
       read_stage_pass : assert (rd_stage_ok);
     end

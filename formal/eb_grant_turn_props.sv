@@ -98,9 +98,8 @@ module eb_grant_turn_props
     end
   end
 
-  // the count starts only while every pair off its turn holds less than a line of deficit and no
-  // pair holds more than its quantum and a line. A pair that loses its turn while favour masks it
-  // keeps its deficit, and its next turn can then run past Q + L - 1 beats.
+  // deficits within their turns: a pair off its turn holds less than a line of deficit, and no
+  // pair more than its quantum and a line
   logic settled;
 
   always_comb begin
@@ -141,8 +140,7 @@ module eb_grant_turn_props
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPairs; p++) begin
-      if (!live || granted[p] || !cand_valid_i[p] || !settled ||
-          (eb_drain_dwrr.favour_q != '0)) begin
+      if (!live || granted[p] || !cand_valid_i[p] || (eb_drain_dwrr.favour_q != '0)) begin
         wait_q[p] <= '0;
       end else if (!excluded[p]) begin
         wait_q[p] <= wait_q[p] + 1'b1;
@@ -150,9 +148,8 @@ module eb_grant_turn_props
     end
   end
 
-  // induction aids: while a pair waits the deficits stay settled, the waiting pair's count and
-  // the turn holder's deficit together stay within the holder's turn, and the turn holder itself
-  // does not wait
+  // induction aids: the deficits stay settled, the waiting pair's count and the turn holder's
+  // deficit together stay within the holder's turn, and the turn holder itself does not wait
   logic aids_ok;
 
   always_comb begin
@@ -161,7 +158,6 @@ module eb_grant_turn_props
       int unsigned quantum;
       quantum = 4 * ((cfg_i[eb_drain_dwrr.cur_q].weight == '0) ? 1 :
                      32'(cfg_i[eb_drain_dwrr.cur_q].weight));
-      if ((wait_q[p] != '0) && !settled) aids_ok = 1'b0;
       if ((eb_drain_dwrr.cur_q != pair_t'(p)) && (wait_q[p] != '0) &&
           (32'(wait_q[p]) + 32'(eb_drain_dwrr.deficit_q[eb_drain_dwrr.cur_q]) >
            quantum + LineBeats - 1)) begin
@@ -178,6 +174,7 @@ module eb_grant_turn_props
       end
     end
     if (eb_drain_dwrr.hold_q && !cand_valid_i[eb_drain_dwrr.hold_pair_q]) aids_ok = 1'b0;
+    if (!settled) aids_ok = 1'b0;
   end
 
   logic within_bound;
@@ -187,6 +184,20 @@ module eb_grant_turn_props
     for (int p = 0; p < NumPairs; p++) begin
       if (wait_q[p] > bound[p]) within_bound = 1'b0;
     end
+  end
+
+  // reachability: a pair waits one cycle short of the bound
+  logic long_wait;
+
+  always_comb begin
+    long_wait = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (wait_q[p] + 1'b1 == bound[p]) long_wait = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (live) waits_bound_less_one : cover (long_wait);
   end
 
   always_comb begin

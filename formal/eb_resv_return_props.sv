@@ -8,6 +8,8 @@ module eb_resv_return_props
 
     input pair_cfg_t  [NumPairs-1:0] cfg_i,
     input logic       [NumPairs-1:0] active_i,
+    input logic       [NumPairs-1:0] refuse_i,
+    input refuse_e    [NumPairs-1:0] refuse_reason_i,
     input alloc_evt_t                alloc_i,
     input free_evt_t                 free_i,
     input logic       [NumPairs-1:0] discard_i,
@@ -107,7 +109,8 @@ module eb_resv_return_props
     counts_ok = 1'b1;
     for (int p = 0; p < NumPairs; p++) begin
       total += 32'(eb_quota.count_q[p]);
-      if (eb_quota.count_q[p] != eb_quota.committed_q[p] + eb_quota.open_total_q[p]) counts_ok = 1'b0;
+      if (eb_quota.count_q[p] != eb_quota.committed_q[p] + eb_quota.open_total_q[p])
+        counts_ok = 1'b0;
       if (eb_quota.open_total_q[p] != eb_quota.open_cnt_q[p][0] + eb_quota.open_cnt_q[p][1]) begin
         counts_ok = 1'b0;
       end
@@ -122,6 +125,24 @@ module eb_resv_return_props
       if (eb_quota.borrow_only_q[p] && !eb_quota.may_alloc_q[p]) counts_ok = 1'b0;
     end
     if (total > NumLines) counts_ok = 1'b0;
+  end
+
+  // reachability: a set-full refusal starves pair 0 while pair 1 holds borrowed lines
+  logic set_full_prev_q;
+  logic starved0_prev_q;
+
+  always_ff @(posedge clk_i) begin
+    set_full_prev_q <= live && refuse_i[0] && (refuse_reason_i[0] == RefuseSetFull);
+    starved0_prev_q <= eb_quota.starved_q[0];
+  end
+
+  logic starved_by_refusal;
+
+  assign starved_by_refusal = set_full_prev_q && !starved0_prev_q && eb_quota.starved_q[0] &&
+      (eb_quota.borrowed_q[1] != '0);
+
+  always_comb begin
+    if (live) starved_by_set_full : cover (starved_by_refusal);
   end
 
   always_comb begin
@@ -140,6 +161,8 @@ bind eb_quota eb_resv_return_props u_resv_return_props (
     .rst_ni         (rst_ni),
     .cfg_i          (cfg_i),
     .active_i       (active_i),
+    .refuse_i       (refuse_i),
+    .refuse_reason_i(refuse_reason_i),
     .alloc_i        (alloc_i),
     .free_i         (free_i),
     .discard_i      (discard_i),

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 3
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 14
 
 [engines]
 smtbmc yices

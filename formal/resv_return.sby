@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 8
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 12
 
 [engines]
 smtbmc yices

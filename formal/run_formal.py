@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 """Runs the SymbiYosys proofs of this folder and prints result, depth and time of each.
 
+A proof file may hold tasks, such as a proof and a cover run of the same model; it passes only if
+every task passes.
+
 The proofs read copies of the RTL in build/formal/src, where $onehot(x), which the formal front
 end lacks, is replaced by the exact expression ((x != 0) && ((x & (x - 1)) == 0)). Only a task
 whose status is PASS passes; a failure, an undecided proof, an error or a time-out fails the run.
@@ -34,9 +37,18 @@ def prepare(work):
         open(os.path.join(src, os.path.basename(path)), "w").write(text)
 
 
+def tasks_of(sby):
+    text = open(sby).read()
+    match = re.search(r"^\[tasks\]\n(.*?)(?:^\[|\Z)", text, re.M | re.S)
+    return match.group(1).split() if match else []
+
+
 def depth_of(sby):
-    match = re.search(r"^depth\s+(\d+)", open(sby).read(), re.M)
-    return match.group(1) if match else "?"
+    text = open(sby).read()
+    depths = re.findall(r"^(?:(\w+):\s*)?depth\s+(\d+)", text, re.M)
+    if not depths:
+        return "?"
+    return ", ".join(f"{task} {depth}" if task else depth for task, depth in depths)
 
 
 def run(task, work, timeout):
@@ -51,12 +63,18 @@ def run(task, work, timeout):
         out += f"\ntime-out after {timeout} s\n"
     elapsed = time.time() - start
     open(os.path.join(work, task + ".log"), "w").write(out)
-    status_file = os.path.join(work, task, "status")
-    status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+    # a file with tasks (a proof and its cover run) passes only if every task passes
+    status = "PASS"
+    for name in [f"{task}_{sub}" for sub in tasks_of(os.path.join(HERE, task + ".sby"))] or [task]:
+        status_file = os.path.join(work, name, "status")
+        sub_status = open(status_file).read().split()[0] if os.path.exists(status_file) else "ERROR"
+        if sub_status != "PASS":
+            status = sub_status
     if "time-out after" in out:
         status = "TIMEOUT"
     failed = [line.split("summary:", 1)[1].strip() for line in out.splitlines()
-              if "summary:" in line and ("failed assertion" in line or "counterexample" in line)]
+              if "summary:" in line and ("failed assertion" in line or "counterexample" in line or
+                                          "unreached cover" in line)]
     return task, status, elapsed, failed
 
 
@@ -79,7 +97,7 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             task, status, elapsed, failed = job.result()
             depth = depth_of(os.path.join(HERE, task + ".sby"))
-            print(f"{task:16s} {status:8s} depth {depth:>3s} {elapsed:7.1f} s", flush=True)
+            print(f"{task:16s} {status:8s} {elapsed:7.1f} s  depth {depth}", flush=True)
             for line in failed:
                 print(f"    {line}")
             bad += status != "PASS"
