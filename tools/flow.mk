@@ -29,13 +29,28 @@ define synth_run
 	  2>&1 | tee $(3).log; test $${PIPESTATUS[0]} -eq 0
 endef
 
+# port_gates TOP FILELIST OUT: the design as one-bit gates before mapping, for the port path check
+define port_gates
+	rm -f $(3)
+	gatesyn tools/ports.tcl $(1) $(2) $(3) $(NPROC) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) \
+	  > $(3).log 2>&1 || { tail -n 20 $(3).log; exit 1; }
+	test -s $(3)
+endef
+
 # layout: gatesyn netlist, laypnr under the stock flow, eqcheck of the routed netlist
 LAYPNR ?= $(shell command -v laypnr)
 PNR_CORES ?= 4
 PNR_EQ_BUDGET ?= 1800
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
+# laypnr's own options and commands: a skew limit for the tree (its default is a tenth of the
+# period) and timing repair on extracted wires after detailed routing
+PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 30
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES)
+  FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+  'CTS_ARGS=$(PNR_CTS_ARGS)' POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_route.tcl)
+
+# no power-up value for an unreset register, so the netlist behaves as silicon that starts unknown
+PNR_SYNTH_ARGS ?= --keep-power-up
 
 # the platform's barred cells and tie cells, so synthesis maps to what layout may use
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -47,7 +62,7 @@ define pnr_synth
 	rm -rf $(3) && mkdir -p $(3)
 	gatesyn --top $(1) --threads $(PNR_CORES) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') --tie-cells $(PNR_TIE_CELLS) \
-	  --same-polarity --figures 'aim 0.928' --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
+	  --same-polarity --figures 'aim 0.928' $(PNR_SYNTH_ARGS) --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
 	  -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }
 	grep 'FLOW-040' $(3)/synth.log
 endef
@@ -67,7 +82,7 @@ ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdc
 
 define pnr_gates
 	mkdir -p build/pnr/small/gates
-	printf '%s\n' +incdir+rtl/include +incdir+dv/env +incdir+dv/tb +define+EB_SMALL \
+	printf '%s\n' +incdir+rtl/include +incdir+dv/env +incdir+dv/tb +define+EB_SMALL +define+EB_NETLIST \
 	  rtl/eb_pkg.sv rtl/lib/eb_ram_pkg.sv rtl/eb_sbuf_pkg.sv -f rtl/eb_macros.f \
 	  build/pnr/small/synth/eb_top.v dv/env/eb_env_pkg.sv dv/env/eb_core_model.sv \
 	  dv/env/eb_axi_mem.sv dv/env/eb_apb_driver.sv dv/tb/tb_top.sv $(ASAP7_CELL_MODELS) \

@@ -65,14 +65,16 @@ budget_wall_s: $budget
 JOB
 
 cd "$work"
+start=$(date +%s)
 set +e
 eqcheck --config job.yaml > run.log 2>&1
 status=$?
 set -e
+seconds=$(( $(date +%s) - start ))
 tail -n 8 run.log
 case $status in
-  0) echo "$block: routed netlist equal to the rtl" ;;
-  2) echo "$block: no answer within the budget of $budget s (a failure)" ;;
-  *) echo "$block: equivalence check failed with exit $status" ;;
+  0) echo "$block: routed netlist equal to the rtl in $seconds s" ;;
+  2) echo "$block: no answer after $seconds s, budget_wall_s $budget (a failure)" ;;
+  *) echo "$block: equivalence check failed with exit $status after $seconds s" ;;
 esac
 exit $status

@@ -4,55 +4,14 @@
 lassign $argv top file_list sdc out threads
 set libs [lrange $argv 5 end]
 
-# file list: sources, +incdir+, +define+ and nested -f, paths from the current folder
-proc read_list {path} {
-  global includes defines sources
-  set handle [open $path]
-  set text [read $handle]
-  close $handle
-  set words {}
-  foreach line [split $text "\n"] {
-    set line [lindex [split $line "#"] 0]
-    set line [string trim [regsub {//.*$} $line ""]]
-    if {$line ne ""} {
-      lappend words {*}$line
-    }
-  }
-  for {set i 0} {$i < [llength $words]} {incr i} {
-    set word [lindex $words $i]
-    if {$word eq "-f"} {
-      incr i
-      read_list [lindex $words $i]
-    } elseif {[string match "+incdir+*" $word]} {
-      lappend includes {*}[lrange [split $word "+"] 2 end]
-    } elseif {[string match "+define+*" $word]} {
-      lappend defines {*}[lrange [split $word "+"] 2 end]
-    } else {
-      lappend sources $word
-    }
-  }
-}
-
-set includes {}
-set defines {SYNTHESIS}
-set sources {}
-read_list $file_list
+source tools/file_list.tcl
+read_file_list $file_list
 
 set_thread_count $threads
 foreach lib $libs {
   read_liberty $lib
 }
 
-set options {}
-foreach dir [lsort -unique $includes] {
-  lappend options -include $dir
-}
-foreach name [lsort -unique $defines] {
-  if {[string first "=" $name] < 0} {
-    set name "$name=1"
-  }
-  lappend options -define $name
-}
 set_design_rules -same_polarity
 read_rtl -top $top {*}$options {*}$sources
 link_design $top

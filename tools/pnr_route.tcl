@@ -1,0 +1,5 @@
+# Hold and limits are repaired once more on extracted wires, because hold at the fast corner still
+# moved after the last repair on global routes. The router's report is written again with them.
+repair_routed_timing -hold_margin 5 \
+  -extract_args [list -ext_model_file $::env(RCX_RULES)] \
+  -route_args [list -output_drc $::env(REPORTS_DIR)/5_route_drc.rpt]
