@@ -12,7 +12,7 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab coverage model synth synth-unit mutants formal planted pnr pnr-gates clean
+.PHONY: all ci lint test elab ports coverage model synth synth-unit mutants formal planted pnr pnr-gates clean
 
 all: lint test elab
 
@@ -39,6 +39,12 @@ elab: $(BUILDS:%=elab-%)
 elab-%:
 	mkdir -p $(BUILD_DIR)/elab
 	$(call synth_lint,eb_top,rtl/eb_$*.f,$(BUILD_DIR)/elab/$*)
+
+# ports: every path from an input to an output of the same cycle must be in the port timing table
+ports:
+	mkdir -p $(BUILD_DIR)/ports
+	$(call port_gates,eb_top,rtl/eb_large.f,$(BUILD_DIR)/ports/eb_top.gates.v)
+	$(PYTHON) syn/port_paths.py $(BUILD_DIR)/ports/eb_top.gates.v --report $(BUILD_DIR)/ports/paths.txt
 
 # protocol models, outside ci
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
@@ -69,9 +75,13 @@ pnr_list = $(if $(filter small,$(1)),rtl/eb_small.f,rtl/eb_large.f)
 pnr: $(PNR_BLOCKS:%=pnr-%) pnr-gates
 
 pnr-%:
-	$(call pnr_synth,$(call pnr_top,$*),$(call pnr_list,$*),build/pnr/$*/synth)
+	$(MAKE) --no-print-directory pnr-synth-$*
 	$(call pnr_layout,$*)
 	$(MAKE) --no-print-directory -k pnr-check-$* pnr-equiv-$*
+
+# the layout netlist alone, as pnr-gates needs for the small build
+pnr-synth-%:
+	$(call pnr_synth,$(call pnr_top,$*),$(call pnr_list,$*),build/pnr/$*/synth)
 
 pnr-check-%:
 	$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
@@ -81,6 +91,7 @@ pnr-equiv-%:
 
 # the small build's netlist in a top-level test, from x
 pnr-gates: cases
+	@test -s build/pnr/small/synth/eb_top.v || { echo "pnr-gates: no small build netlist, run make pnr-synth-small"; exit 1; }
 	$(call pnr_gates,1,+test=uc1_upset +cases=$(CASES_OUT) +points=40 +known_after_reset)
 
 # one-line rtl faults against each unit's own test

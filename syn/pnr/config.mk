@@ -18,12 +18,35 @@ export CORNERS = WC BC
 
 # sram macros
 MACRO_NAMES = $(notdir $(basename $(wildcard $(PLATFORM_HOME)/asap7/lef/fakeram*.lef $(PLATFORM_HOME)/asap7/lef/fakeregfile*.lef)))
-export ADDITIONAL_LEFS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lef/$(name).lef)
+RAM_NAMES = $(filter fakeram%,$(MACRO_NAMES))
+REGFILE_NAMES = $(filter fakeregfile%,$(MACRO_NAMES))
+
+# The register files' M4 obstruction leaves a 0.1 um strip open along the pin edge, where the
+# router put wires against the power pins (over 700 violations). The copies read by the flow
+# block all of M4, as the RAMs' own views do.
+REGFILE_LEF_DIR = $(WORK_HOME)/lef
+$(shell mkdir -p $(REGFILE_LEF_DIR) && for name in $(notdir $(basename $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeregfile*.lef))); do \
+  awk '/^  SIZE/ { w = $$2; h = $$4 } /^  OBS/ { obs = 1 } obs && /LAYER M4/ { m4 = 1 } \
+  obs && m4 && /RECT/ { print "    RECT 0 0 " w " " h " ;"; m4 = 0; next } { print }' \
+  $(FLOW_HOME)/platforms/asap7/lef/$$name.lef > $(REGFILE_LEF_DIR)/$$name.lef; done)
+
+export ADDITIONAL_LEFS = $(foreach name,$(RAM_NAMES),$(PLATFORM_HOME)/asap7/lef/$(name).lef) \
+  $(foreach name,$(REGFILE_NAMES),$(REGFILE_LEF_DIR)/$(name).lef)
 export ADDITIONAL_LIBS = $(foreach name,$(MACRO_NAMES),$(PLATFORM_HOME)/asap7/lib/NLDM/$(name).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 4 2
+
+# Macros are kept unmirrored with their origin on the track grid, so that the M4 pins along
+# their west edge sit on the M3 and M5 tracks.
+export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_snap.tcl
+
+# The macro placer had not placed the store buffer's 16 macros after 20 minutes (614,000 cells),
+# so they are placed by a script in two rows at the bottom and top edges.
+ifeq ($(BLOCK),eb_sbuf)
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/sbuf_macros.tcl
+endif
 
 # The hold buffers HB1xp67 to HB4xp67 stay usable, unlike the platform's other xp cells. Every
 # input path needs about the clock tree's latency of hold delay (above 200 ps), because the
@@ -42,7 +65,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # repair margins in picoseconds
 export SETUP_SLACK_MARGIN ?= 10
-export HOLD_SLACK_MARGIN ?= 5
+# Hold at the fast corner lost up to 29 ps from placement to routed wires.
+export HOLD_SLACK_MARGIN ?= 35
 
 # hooks after the clock tree, global route and final report
 export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/cts_hold.tcl
