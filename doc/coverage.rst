@@ -22,16 +22,21 @@ Builds and runs
 ---------------
 
 Every model is verilated with ``--cc --exe --main --timing --assert
---coverage-line --coverage-user`` and compiled at ``-O1``, the two top-level
-models at the same time. Verilator inlines every task into the process that
-calls it, so ``tb_top`` starts each test in an initial process of its own, which
-waits for the test name and runs only when the name is its own. The generated
-model then splits into many source files of at most a few megabytes, which
-compile in parallel. A generated source file over 4 MB would be compiled at
-``-O0``, and none is that large. Each run must exit with status 0 and print
-the pass line of its testbench. A run
-that fails, a model that does not build, a missing coverage file or a merge
-that fails makes the target fail.
+--coverage-line --coverage-user`` and compiled at ``-O1``. All models are
+built under one make with one job for each core (``--build-jobs``). A unit
+model compiles in one job of its own, and the two top-level models share the
+jobs that the units leave. Verilator joins the generated files of a model into
+three groups for each job, so the last groups of one top-level model compile
+beside the groups of the other. The compiler is called
+through ccache when ccache is installed. Verilator inlines every task into
+the process that calls it, so ``tb_top`` starts each test in an initial
+process of its own, which waits for the test name and runs only when the name
+is its own. The unit tests and the top-level runs then run ``COVER_JOBS`` at a
+time, the large top-level runs first.
+
+Each run must exit with status 0 and print the pass line of its testbench. A
+run that fails, a model that does not build, a missing coverage file or a
+merge that fails makes the target fail.
 
 =======  ===============================================  ===================================
 Figure   Runs merged                                      Source of the runs
@@ -45,15 +50,27 @@ small    ``csr_small``, ``ras_small`` and the small       ``dv/unit/*/files.f`` 
 A unit test belongs to the build whose parameters it is compiled with, so the
 small figure takes only the two unit tests that define ``EB_SMALL``. The
 top-level runs are those of the test list that start from reset, with one
-seed for each test, build and set of plusargs (108 runs, 65 large and 43
-small). The runs that start from a random state, the further seeds of
-``uc1_upset`` and the known failure ``uc2_scatter`` are left out.
+seed for each test, build and set of plusargs, less the runs that add nothing
+to the others. The runs that start from a random state, the further seeds of
+``uc1_upset`` and the known failure ``uc2_scatter`` are left out. Of the 108
+runs of the list, 98 are kept (65 large and 33 small).
 
-A top-level run that fails in Verilator although it passes in the simulator
-of ``make test`` is listed in ``dv/cover/known_failing.txt`` with its reason.
-It is reported as a known issue and does not fail the target, but it gives no
-coverage data, because Verilator writes the coverage file only when the run
-finishes.
+A run adds nothing when every line point, branch point and cover point that it
+hits is also hit by a kept run, lines and branches counted within its build
+and cover points over both builds. ``python3 dv/run_coverage.py --redundant``
+lists such runs, longest first, after the figures. Every run that a table of
+cover points below names is kept. The ten small runs below were left out on
+the measurement of the small build:
+
+* ``io_lrsc``, ``io_private_amo_order``, ``io_shared_atomic_race``
+* ``model_fwd_flush``, ``model_marker_alloc``, ``model_read_after_store``
+* ``rollback_many_reads``, ``sameline``, ``smoke``, ``watermark``
+
+A run that fails in ``make test`` as well is listed in
+``dv/tests/known_failing.txt``, and a run that fails only in Verilator in
+``dv/cover/known_failing.txt``, each with its reason. Such a run is reported
+as a known issue and does not fail the target, but it gives no coverage data,
+because Verilator writes the coverage file only when the run finishes.
 
 Line and branch figures
 -----------------------
@@ -95,8 +112,9 @@ Excluded                   Reason
 ``data_columns()`` of      a constant function that only sets a localparam at elaboration
 ``eb_secded_enc`` and
 ``eb_secded_dec``
-default arms in ``eb_io``  the enum or the branch above leaves no value for them
-(two), ``eb_io_alu``,
+default arms in            the enum or the branch above leaves no value for them
+``eb_io_head`` (two),
+``eb_io_alu``,
 ``eb_ras_rec`` and
 ``eb_csr``
 =========================  =================================================================
@@ -104,62 +122,57 @@ default arms in ``eb_io``  the enum or the branch above leaves no value for them
 Results
 -------
 
-The small figure was measured with the split testbench over the 43 small
-top-level runs of ``dv/cover/top_runs.txt`` (``python3 dv/run_coverage.py
---filter top/small``), without the small unit tests. The large top-level
-model was measured over its 62 top-level runs (``--filter top/large``),
-without the unit tests. Its runs took 892 s with two runs at once. A cover
-point counts as hit in either build, so the points hit only by large runs
-are taken off the list of points known to be unhit.
+Both figures come from one full run of ``make coverage`` in ``.ci/run`` on
+commit 51a7f7f (161 runs: 104 for the large build with its unit tests, 57 for
+the small build with ``csr_small`` and ``ras_small``), with the exclusions of
+the list above. Every run passed.
 
-Three large runs fail in Verilator and give no coverage data. ``irq_all_pairs``
-stops with "pair 0: 4 raised interrupts never delivered" and passes in the
-simulator of ``make test`` on the same seed. ``irq_fenced`` (``+halt_hold``)
-stops with "pair 1: 3 raised interrupts never delivered", and
-``ras_corrected`` (``+target=5 +pair=1``, seed 5) with "core 2 interrupt 63
-delivered for count 779, the core has retired 778 and presented up to 781".
-These two were not yet run in the simulator of ``make test``, and the cause of
-all three is not yet found.
+=====  ==================================  ===============  ===============  ============
+Build  Runs merged                         Lines            Branches         Cover points
+=====  ==================================  ===============  ===============  ============
+small  top-level runs, ``csr_small`` and   2,461 of 2,515   1,485 of 1,610   133 of 156
+       ``ras_small``                       (97.9%)          (92.2%)
+large  top-level runs and the other unit   2,513 of 2,519   1,589 of 1,618   123 of 158
+       tests                               (99.8%)          (98.2%)
+=====  ==================================  ===============  ===============  ============
 
-=====  ===================  ===============  ===============  ============
-Build  Runs merged          Lines            Branches         Cover points
-=====  ===================  ===============  ===============  ============
-small  43 top-level runs    2,302 of 2,392   1,398 of 1,555   85 of 140
-                            (96.2%)          (89.9%)
-large  62 top-level runs    2,333 of 2,392   1,451 of 1,555   104 of 140
-                            (97.5%)          (93.3%)
-=====  ===================  ===============  ===============  ============
+The large ``skew`` run, which had failed its own check in Verilator, passes in
+both simulators. It had also failed in the simulator of ``make test`` on seed
+4. Two testbench faults caused it: the run's epochs were long enough for the
+set rule to refuse a store of the main core while its checker was held back,
+so the replication FIFO never filled, and the core models took the lowest free
+read ID, which depends on response timing and broke K1. ``HeldTakenTogether``
+is hit by the store buffer unit test, and ``CloseMarginReclaim_C`` by the
+large build's ``cover_reclaim_close``. Four points stay unhit, each listed in
+``dv/cover/known_unhit.txt`` with its reason.
 
 The ``io`` unit test, built with the collector ``eb_cover_io``, passes in
 Verilator on seeds 1 to 8 (``python3 dv/run_coverage.py --filter unit/io/``).
 Alone it covers 263 of 279 lines (94.3%) and 296 of 312 branches (94.9%) of
 the I/O path, and hits 13 of the 14 points of ``eb_cover_io``.
 
-Every small run passes in Verilator. The 43 runs took 189 s with two runs at
-once. The small branch figure is below 90% without the unit tests
-``csr_small`` and ``ras_small``, which were not run with this model. With
-them the earlier small model reached 91.4%. ``make coverage`` fails while the
-large figure is missing.
-
 Build time
 ----------
 
-The times below were taken at a machine load of 30 to 70 on 8 cores.
+The machine was never idle while these times were taken. Its load was 20 to
+110 on 8 cores, so the times are far above those of an idle machine, and the
+CPU times are the better guide.
 
-=================================  ==========================  ==========================
-Step                               One initial process         A process for each test
-=================================  ==========================  ==========================
-Verilator, large ``tb_top``        277 s, largest file 22 MB   221 s, largest file 2.5 MB
-Verilator, small ``tb_top``        not taken                   105 s, largest file 2.9 MB
-C++ build, small ``tb_top``        about 35 minutes            875 s, four jobs
-C++ build, large ``tb_top``        not finished                1,045 s, two jobs
-=================================  ==========================  ==========================
+====================================================  ===============  ==============
+Step                                                  Wall             CPU
+====================================================  ===============  ==============
+both top-level models, four groups each, two jobs     1,639 s          34 min with
+each (load 30 to 50)                                                   four runs
+small top-level model with ``csr_small`` and          1,260 s          not taken
+``ras_small``, 18 groups, six jobs in all (load 50
+to 110)
+47 small runs and unit tests, three at once, merge    504 s            not taken
+both top-level models, six groups each, two jobs      2,527 s          49 min
+(load 20 to 44)
+====================================================  ===============  ==============
 
-Verilator joins the generated files into as many groups as the build jobs
-it is given (``-j``), and each group is compiled as one unit. With four jobs
-the groups of the small model held 9 to 11 MB of source each, and the last
-two took about 14 minutes, so more groups than jobs may balance the build
-better.
+One generated source file of 1.3 MB compiled in 11 s of CPU at ``-O0`` and in
+31 s at ``-O1``. The run time of a model built at ``-O0`` was not measured.
 
 Faults found in Verilator
 -------------------------
@@ -181,53 +194,111 @@ falling edge, which keeps the cycle timing of every transfer.
 The large unit tests that were built earlier (``ckpt``, ``compare``, ``csr``,
 ``drain``, ``epoch`` and ``fwd``) pass in Verilator on seeds 1 and 2.
 
+Verilator and the simulator of ``make test`` draw different random numbers from
+the same seed, so a run of one seed takes other latencies and upsets in each.
+Three large runs failed only in Verilator:
+
+* ``irq_all_pairs`` and ``irq_fenced`` (``+halt_hold``) raised one input for
+  every pair in a loop of non-blocking writes to bits of ``irq``. Verilator
+  kept only the last write, so only pair 3 saw an edge (``irq_i`` was
+  ``0x8`` at the block). The tests now set the edges in a local vector and
+  write ``irq`` once, and ``irq_reset_pending`` does the same. The three tests
+  pass in the simulator of ``make test`` with the change.
+* ``ras_corrected`` (``+target=5 +pair=1``, seed 5) shows a design fault. Pair
+  1 stands at count 778 with a device read of the main core held, and the
+  block closes the epoch in front of it. The checker's device read was
+  accepted, and the checker presents reads up to count 781 behind it (K1).
+  The block then delivers RAS interrupt 63 for count 779 (Q2), which the
+  checker cannot take before the instruction at 779 (K10). The fault is fixed
+  (design review DR-46), and the run passes.
+
 Points known to be unhit
 ------------------------
 
-Every point below is listed in ``dv/cover/known_unhit.txt``. The reasons come
-from the small and large top-level runs and the ``io`` unit test.
+Every point below is listed in ``dv/cover/known_unhit.txt``. The directed
+runs ``cover_*`` of ``dv/tb/tests_cover.svh``, ``first_ckpt_upset`` and
+``io_mgr_err_fwd`` in ``dv/cover/top_runs.txt`` reach the other points.
 
-=============================================  ===========================================================================================================
+=============================================  ==================================================================
 Point                                          Reason
-=============================================  ===========================================================================================================
-``eb_cover_drain.ErrFirewallLineDrain_C``      no small or large top-level run of the list hits it
-``eb_cover_drain.ErrFirewallReadIssue_C``      no small or large top-level run of the list hits it
-``eb_cover_drain.ErrMgrRespLineWrite_C``       no small or large top-level run of the list hits it
-``eb_cover_io.AtomicCompareShared_C``          the io unit test issues no compare on a shared line, as its shared operations are loads and swaps
-``eb_cover_irq.FencedWithEntry_C``             no small or large top-level run of the list hits it
-``eb_cover_irq.LogUncorrectable_C``            no small or large top-level run of the list hits it
-``eb_cover_pair.AtomicCompare_C``              no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreAdd_C``             no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreClr_C``             no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreEor_C``             no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreSet_C``             no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreSmax_C``            no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreSmin_C``            no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreUmax_C``            no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.AtomicStoreUmin_C``            no top-level run of the list issues it, and the io unit test hits its mirror in eb_cover_io on seeds 1 to 8
-``eb_cover_pair.CloseFrontHoldFull_C``         no small or large top-level run of the list hits it
-``eb_cover_pair.CloseMarginReclaim_C``         no small or large top-level run of the list hits it
-``eb_cover_pair.CloseWfi_C``                   no small or large top-level run of the list hits it
-``eb_cover_pair.FenceClearWithReads_C``        no small or large top-level run of the list hits it
-``eb_cover_pair.FenceClear_C``                 no small or large top-level run of the list hits it
-``eb_cover_pair.K11WfiBothCores_C``            no small or large top-level run of the list hits it
-``eb_cover_pair.K7RestartIrqDropped_C``        no small or large top-level run of the list hits it
-``eb_cover_pair.K9RestartWithoutRestore_C``    no small or large top-level run of the list hits it
-``eb_cover_pair.RollbackBeforeFirstCommit_C``  no small or large top-level run of the list hits it
-``eb_cover_pair.W4SharedWaitsForB_C``          no small or large top-level run of the list hits it
-``eb_cover_ras.ErrFirewallDrain_C``            no small or large top-level run of the list hits it
-``eb_cover_ras.ErrIrqLogEccFatal_C``           no small or large top-level run of the list hits it
-``eb_cover_ras.ErrMgrRespFwd_C``               no small or large top-level run of the list hits it
-``eb_cover_ras.ErrSbufEccCommitted_C``         no small or large top-level run of the list hits it
-``eb_cover_ras.ErrSbufEccOpen_C``              no small or large top-level run of the list hits it
-``eb_cover_ras.g_pair.ErrBurstCore_C``         no small or large top-level run of the list hits it
-``eb_cover_ras.g_pair.ErrMmAttr_C``            no small or large top-level run of the list hits it
-``eb_cover_ras.g_pair.ErrMmEpoch_C``           no small or large top-level run of the list hits it
-``eb_cover_ras.g_pair.ErrMmMarker_C``          no small or large top-level run of the list hits it
-``eb_cover_ras.g_pair.ErrMmRead_C``            no small or large top-level run of the list hits it
-``eb_cover_sbuf.MeetDiscardAndAllocation_C``   no small or large top-level run of the list hits it
-``eb_cover_top.ResetDeviceAccess_C``           no small or large top-level run of the list hits it
-=============================================  ===========================================================================================================
+=============================================  ==================================================================
+``eb_cover_pair.FenceClearWithReads_C``        The block answers every outstanding read during the halt, so a
+                                               read is still outstanding at fence_clear only when it was
+                                               presented in the halt cycle and then accepted and dropped. No
+                                               fence tried for ``cover_fence_clear`` left a read outstanding,
+                                               also not after 20 forced mismatches under a read stream.
+``eb_cover_ras.g_pair.ErrMmEpoch_C``           Needs a core that sends its marker below its limit, which K4
+                                               excludes. A core model that did so tripped the epoch unit
+                                               assertions ``LimitNotBelowMain`` and ``LimitNotBelowChk``.
+``eb_cover_ras.g_pair.ErrMmMarker_C``          As ``ErrMmEpoch_C``.
+``eb_cover_sbuf.MeetDiscardAndAllocation_C``   No rollback of ``uc1_upset``, of ``cover_discard_alloc`` (60
+                                               forced mismatches under scattered stores), of
+                                               ``cover_discard_atomic`` (71 forced mismatches swept over the
+                                               allocations of shared atomics) or of any other run came in a
+                                               cycle with an allocation of the same pair.
+=============================================  ==================================================================
+
+Directed runs
+-------------
+
+The small rows that the directed runs add to ``dv/cover/top_runs.txt`` were
+run in the small top-level model (``python3 dv/run_coverage.py --no-build
+--filter top/small`` with those rows). The model was compiled at ``-O0`` file
+by file, because its grouped ``-O1`` build had not finished after 40 minutes
+at a machine load of about 70. Every run passed except ``cover_irq_halt`` in
+its earlier form, and each point that the tables below name for a small run
+was hit, except ``K7RestartIrqDropped_C``.
+
+The rows of ``cover_irq_halt``, ``irq_close_front_ahead`` and
+``cover_sbuf_double`` were later measured in both top-level models, built at
+``-O1`` (``python3 dv/run_coverage.py --filter
+cover_irq_halt,irq_close_front_ahead,cover_sbuf_double``). All six runs
+passed. ``cover_irq_halt`` hit ``K7RestartIrqDropped_C`` on both builds, in
+its fourth trial on the large build and its twelfth on the small one, and
+``irq_close_front_ahead`` hit ``FrontReadWithheld_C`` on both builds.
+
+The runs of ``dv/tb/tests_cover.svh`` each reach a case that the other tests
+leave out and check its outcome against the specification. Runs that need a
+program shape no test program has build it from the loaded trace, as a list
+of records the core models execute like any other trace.
+
+===============================  ========================================================================
+Run                              Case and check
+===============================  ========================================================================
+``cover_line_mgr_err``           SLVERR on one committed line write: ErrMgrResp record with the line,
+                                 no rollback, memory image as the ISA simulator left it
+``cover_drain_firewall``         the allow bit of a pair's region is cleared while its last epoch is
+                                 open (cores in WFI): no beat of it reaches the manager port, ErrFirewall
+                                 record in the pair's window
+``cover_drain_firewall_held``    as above with committed lines held behind the manager port: the lines
+                                 that the drain holds are refused, ErrFirewall record
+``cover_read_issue_firewall``    three fwd reads wait for the pair's only read credit while the allow
+                                 bit is cleared: SLVERR to both cores, ErrFirewall record of the first
+``cover_irq_log_fatal``          two flipped bits in an interrupt log entry: fatal ErrIoLogEcc record with
+                                 address bit 39, pair fenced, NMI and fault_n
+``cover_wfi_close``              an interrupt while both cores wait in WFI: markers at the WFI count,
+                                 delivery at that count
+``cover_fence_clear``            a pair fenced with an interrupt logged, its cores reset, then
+                                 fence_clear: status enabled only, no restore word, limit 0
+``cover_reset_lock``             reset while a shared atomic holds its line lock, then the whole run again
+``cover_w4``                     device writes ahead of shared atomics with B held (W4)
+``cover_hold_full``              device writes only, with the manager port held until the hold queue fills
+``cover_amo_forms``              AtomicLoad sent as AtomicStore and AtomicSwap as AtomicCompare, private
+                                 and with ``+shared``: memory and shared words as the ISA simulator left
+                                 them
+``cover_fault_kind``             one checker upset of an attribute (``+bit=7`` size, ``+bit=1`` prot),
+                                 of a read address, or a refused burst of a main-core store: the
+                                 record kind and one rollback
+``cover_irq_halt``               a forced mismatch timed so that a delivery comes in the first halt
+                                 cycle: the cores drop it and the restart brings it again
+``cover_sbuf_double``            two flipped bits in a store buffer word, read at drain (fatal, fence)
+                                 or read back while open with ``+prog=sameline`` (rollback)
+``cover_discard_alloc``          forced mismatches while every pair stores to scattered lines
+``cover_discard_atomic``         forced mismatches swept over the allocations of shared atomics: every
+                                 atomic executes once and the shared words end as the ISA simulator
+                                 left them
+``cover_reclaim_close``          a starved owner makes a borrower close with the margin (large build)
+===============================  ========================================================================
 
 Cover points
 ============
@@ -247,8 +318,7 @@ Collector           Bound into       Points
 ``eb_cover_sbuf``   ``eb_sbuf``      requests that meet inside the store buffer
 ``eb_cover_top``    ``eb_top``       block reset under traffic, requests that meet
                                      between pairs
-``eb_cover_io``     ``eb_io``        atomic operations of the I/O head, in the
-                                     ``io`` unit build only
+``eb_cover_io``     ``eb_io``        atomic operations of the I/O head
 ==================  ===============  ==================================================
 
 A point of a module that has several instances (a pair, a generate loop) is
@@ -257,7 +327,7 @@ the collectors' and the RTL's own, with the number and names of the runs that
 hit it over both builds. The target fails while a point is hit by no run,
 unless the point is listed in ``dv/cover/known_unhit.txt`` with its reason.
 Such a point is reported by name, and a listed point that a run hits is
-reported as hit. The unit collector ``eb_cover_io`` is listed in
+reported as hit. The collector ``eb_cover_io`` is listed in ``dv/cover/cover.f`` and in
 ``dv/cover/unit_io.f``, which the script adds to the ``io`` unit build.
 The tables name one run that hits each point, "none" for a point that no
 measured run hit and "not measured" for a point that the measured models did
@@ -281,13 +351,13 @@ Point                             Case                                          
 ``CloseFrontSharedRead_C``        shared load-reserved presented                                 ``io_lrsc_shared`` (small)
 ``CloseFrontSharedAtomic_C``      shared atomic or store-conditional presented                   ``io_lrsc_shared`` (small)
 ``CloseFrontStoreAfterDevice_C``  first ordinary store after a device write                      ``io_device_rw`` (small)
-``CloseFrontHoldFull_C``          device write that finds the hold queue full                    none
+``CloseFrontHoldFull_C``          device write that finds the hold queue full                    ``cover_hold_full`` (small)
 ``CloseBehindShared_C``           shared atomic or SC that writes, closed behind the access      ``io_lrsc_shared`` (small)
 ``CloseMarginDeviceWrite_C``      device write accepted                                          ``io_device_rw`` (small)
 ``CloseMarginWatermark_C``        watermark                                                      ``model_irq_log_epoch_key`` (small, halt_hold)
-``CloseMarginReclaim_C``          reclaim request from a line owner                              none
+``CloseMarginReclaim_C``          reclaim request from a line owner                              ``cover_reclaim_close`` (large)
 ``CloseMarginIrq_C``              pending interrupt                                              ``irq_all_pairs`` (small)
-``CloseWfi_C``                    WFI with a close requested                                     none
+``CloseWfi_C``                    WFI with a close requested                                     ``cover_wfi_close`` (small)
 ================================  =============================================================  ==============================================
 
 Rollback and fence
@@ -302,12 +372,12 @@ Point                            Case                                           
 ``RollbackOpenOnly_C``           rollback with one uncommitted epoch, the open one  ``commit_mismatch`` (small)
 ``RollbackClosingAndOpen_C``     rollback with a closing and an open epoch          ``commit_mismatch`` (small)
 ``RollbackWithCommit_C``         commit and rollback in the same cycle              ``commit_mismatch_drift`` (small)
-``RollbackBeforeFirstCommit_C``  detection before the first commit                  none
+``RollbackBeforeFirstCommit_C``  detection before the first commit                  ``first_ckpt_upset`` (small)
 ``RollbackRetry_C``              rollback of a replay                               none
 ``FenceThirdFailure_C``          third failed replay of one epoch                   none
 ``FenceHaltTimeout_C``           halt not acknowledged in 64 cycles                 ``hang_fence`` (small)
 ``FenceRestoreError_C``          uncorrectable checkpoint word during the restore   ``uc5_escalation`` (small, pair=0)
-``FenceClear_C``                 fence_clear of a fenced pair                       none
+``FenceClear_C``                 fence_clear of a fenced pair                       ``cover_fence_clear`` (small)
 ``FenceClearWithReads_C``        fence_clear while main-core reads are outstanding  none
 ===============================  =================================================  ==================================
 
@@ -328,13 +398,13 @@ Point                                Case                                       
 ``K6HaltWithRequest_C``              K6, halt while a request is presented                      ``commit_mismatch`` (small)
 ``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      ``hang_fence`` (small)
 ``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            ``irq_restore`` (small, halt_hold)
-``K7RestartIrqDropped_C``            K7, restart after a delivery during halt                   none
+``K7RestartIrqDropped_C``            K7, restart after a delivery during halt                   ``cover_irq_halt`` (small)
 ``K8ReadAnswered_C``                 K8, R beats taken while the core runs                      ``backpressure`` (small)
 ``K9RestartAfterRestore_C``          K9, restart after the restore words                        ``commit_mismatch`` (small)
-``K9RestartWithoutRestore_C``        K9, restart with no restore words                          none
+``K9RestartWithoutRestore_C``        K9, restart with no restore words                          ``first_ckpt_upset`` (small)
 ``K10IrqAtLimit_C``                  K10, delivery at a count equal to the limit                ``irq_all_pairs`` (small)
 ``K10IrqInside_C``                   K10, delivery at a count below the limit                   ``uc3_replay`` (small, points=12,halt_hold)
-``K11WfiBothCores_C``                K11, both markers at a WFI below the limit                 none
+``K11WfiBothCores_C``                K11, both markers at a WFI below the limit                 ``cover_wfi_close`` (small)
 ``K12SecondDelivery_C``              K12, a second delivery to the pair                         ``irq_all_pairs`` (small)
 ===================================  =========================================================  ===========================================
 
@@ -355,15 +425,15 @@ Point                        Case                                               
 ``W1DeviceWriteAccepted_C``  W1, a device write accepted into the hold queue                        ``io_device_rw`` (small)
 ``W2ReleasedWriteIssued_C``  W2, a released device write issued                                     ``io_device_rw`` (small)
 ``W3CommitDeferred_C``       W3, a commit deferred by a device write's B                            ``io_device_rw`` (small)
-``W4SharedWaitsForB_C``      W4, a shared atomic waits for released device writes                   none
-``AtomicStoreAdd_C``         AtomicStore ADD                                                        none
-``AtomicStoreClr_C``         AtomicStore CLR                                                        none
-``AtomicStoreEor_C``         AtomicStore EOR                                                        none
-``AtomicStoreSet_C``         AtomicStore SET                                                        none
-``AtomicStoreSmax_C``        AtomicStore SMAX                                                       none
-``AtomicStoreSmin_C``        AtomicStore SMIN                                                       none
-``AtomicStoreUmax_C``        AtomicStore UMAX                                                       none
-``AtomicStoreUmin_C``        AtomicStore UMIN                                                       none
+``W4SharedWaitsForB_C``      W4, a shared atomic waits for released device writes                   ``cover_w4`` (small)
+``AtomicStoreAdd_C``         AtomicStore ADD                                                        ``cover_amo_forms`` (small)
+``AtomicStoreClr_C``         AtomicStore CLR                                                        ``cover_amo_forms`` (small)
+``AtomicStoreEor_C``         AtomicStore EOR                                                        ``cover_amo_forms`` (small)
+``AtomicStoreSet_C``         AtomicStore SET                                                        ``cover_amo_forms`` (small)
+``AtomicStoreSmax_C``        AtomicStore SMAX                                                       ``cover_amo_forms`` (small)
+``AtomicStoreSmin_C``        AtomicStore SMIN                                                       ``cover_amo_forms`` (small)
+``AtomicStoreUmax_C``        AtomicStore UMAX                                                       ``cover_amo_forms`` (small)
+``AtomicStoreUmin_C``        AtomicStore UMIN                                                       ``cover_amo_forms`` (small)
 ``AtomicLoadAdd_C``          AtomicLoad ADD                                                         ``io_mix`` (small, max_cycles=60000)
 ``AtomicLoadClr_C``          AtomicLoad CLR                                                         ``io_mix`` (small, max_cycles=60000)
 ``AtomicLoadEor_C``          AtomicLoad EOR                                                         ``io_mix`` (small, max_cycles=60000)
@@ -373,7 +443,7 @@ Point                        Case                                               
 ``AtomicLoadUmax_C``         AtomicLoad UMAX                                                        ``io_mix`` (small, max_cycles=60000)
 ``AtomicLoadUmin_C``         AtomicLoad UMIN                                                        ``io_mix`` (small, max_cycles=60000)
 ``AtomicSwap_C``             AtomicSwap                                                             ``io_mix`` (small, max_cycles=60000)
-``AtomicCompare_C``          AtomicCompare                                                          none
+``AtomicCompare_C``          AtomicCompare                                                          ``cover_amo_forms`` (small)
 ``AtomicWord_C``             an atomic on 4 bytes                                                   ``io_mix`` (small, max_cycles=60000)
 ``AtomicDouble_C``           an atomic on 8 bytes                                                   ``io_mix`` (small, max_cycles=60000)
 ``AtomicShared_C``           an atomic executed over committed state                                ``io_shared_amo`` (small)
@@ -382,7 +452,8 @@ Point                        Case                                               
 Interrupts
 ----------
 
-The points cover rules Q1 to Q6 and the interrupt log.
+The points cover rules Q1 to Q6, the delivery withheld at the boundary plus
+one and the interrupt log.
 
 =========================  ============================================================  ==============================================
 Point                      Case                                                          Run
@@ -397,8 +468,10 @@ Point                      Case                                                 
 ``PendingWhileLogged_C``   an interrupt pending while the log is occupied                ``irq_all_pairs`` (small)
 ``RasIrqDelivered_C``      the RAS interrupt delivered with ID 63                        ``ras_corrected`` (small, target=2,pair=0)
 ``LogCorrected_C``         corrected word of the interrupt log                           none
-``LogUncorrectable_C``     uncorrectable word of the interrupt log                       none
-``FencedWithEntry_C``      a pair fenced while its log holds an entry                    none
+``LogUncorrectable_C``     uncorrectable word of the interrupt log                       ``cover_irq_log_fatal`` (small)
+``FencedWithEntry_C``      a pair fenced while its log holds an entry                    ``cover_fence_clear`` (small)
+``FrontReadWithheld_C``    no delivery at the boundary plus one while a read waits       ``irq_close_front_ahead`` (small)
+                           behind a held device read or shared load-reserved (K1)
 =========================  ============================================================  ==============================================
 
 Errors
@@ -412,13 +485,13 @@ Point                        Case                                               
 ===========================  ===================================================  ==============================================
 ``ErrDecodeCore_C``          address in no enabled region                         ``first_cycle`` (small)
 ``ErrFirewallCore_C``        domain not allowed in the region                     ``io_firewall`` (small)
-``ErrBurstCore_C``           burst shape refused                                  none
+``ErrBurstCore_C``           burst shape refused                                  ``cover_fault_kind`` (small, kind=burst,bit=8)
 ``ErrMmAddr_C``              compare mismatch of the address                      ``uc1_upset`` (small, points=40)
 ``ErrMmData_C``              compare mismatch of the data                         ``io_rollback_read`` (small, halt_hold)
 ``ErrMmStrb_C``              compare mismatch of the strobes                      ``uc1_upset`` (small, points=40)
-``ErrMmAttr_C``              compare mismatch of the attributes                   none
+``ErrMmAttr_C``              compare mismatch of the attributes                   ``cover_fault_kind`` (small, kind=attr,bit=7)
 ``ErrMmEpoch_C``             compare mismatch of the epoch                        none
-``ErrMmRead_C``              compare mismatch of a read                           none
+``ErrMmRead_C``              compare mismatch of a read                           ``cover_fault_kind`` (small, kind=read)
 ``ErrMmSig_C``               checkpoint signature mismatch                        ``model_irq_log_epoch_key`` (small, halt_hold)
 ``ErrMmMarker_C``            marker counts differ                                 none
 ``ErrTimeout_C``             compare stall over PAIR_TIMEOUT                      ``hang_fence`` (small)
@@ -431,19 +504,19 @@ Point                        Case                                               
 ``ErrIoLogEccFatal_C``       uncorrectable I/O log word                           none
 ``ErrMgrRespDeviceRead_C``   manager error on a device read                       none
 ``ErrSbufEccCorrected_C``    corrected store buffer word                          none
-``ErrSbufEccOpen_C``         uncorrectable store buffer word in an open line      none
-``ErrSbufEccCommitted_C``    uncorrectable store buffer word in a committed line  none
+``ErrSbufEccOpen_C``         uncorrectable store buffer word in an open line      ``cover_sbuf_double`` (small, prog=sameline,expect=open)
+``ErrSbufEccCommitted_C``    uncorrectable store buffer word in a committed line  ``cover_sbuf_double`` (small)
 ``ErrCkptEccCorrected_C``    corrected checkpoint word                            ``ras_corrected`` (small, target=2,pair=0)
 ``ErrCkptEccFatal_C``        uncorrectable checkpoint word                        ``uc5_escalation`` (small, pair=0)
 ``ErrMgrRespLine_C``         manager write error reported by the drain            none
-``ErrFirewallDrain_C``       firewall error reported by the drain                 none
-``ErrMgrRespFwd_C``          manager error on a fwd read                          none
+``ErrFirewallDrain_C``       firewall error reported by the drain                 ``cover_drain_firewall`` (small)
+``ErrMgrRespFwd_C``          manager error on a fwd read                          ``io_mgr_err_fwd`` (small)
 ``ErrIrqLogEccCorrected_C``  corrected interrupt log word                         none
-``ErrIrqLogEccFatal_C``      uncorrectable interrupt log word                     none
-``ErrMgrRespLineWrite_C``    manager error on a line write                        none
+``ErrIrqLogEccFatal_C``      uncorrectable interrupt log word                     ``cover_irq_log_fatal`` (small)
+``ErrMgrRespLineWrite_C``    manager error on a line write                        ``cover_line_mgr_err`` (small)
 ``ErrMgrRespDeviceWrite_C``  manager error on a device write                      none
-``ErrFirewallLineDrain_C``   line fails the firewall at drain                     none
-``ErrFirewallReadIssue_C``   read fails the firewall at issue                     none
+``ErrFirewallLineDrain_C``   line fails the firewall at drain                     ``cover_drain_firewall`` (small)
+``ErrFirewallReadIssue_C``   read fails the firewall at issue                     ``cover_read_issue_firewall`` (small)
 ``RasIrq_C``                 RAS interrupt raised                                 ``ras_corrected`` (small, target=2,pair=0)
 ``Nmi_C``                    nmi_o asserted                                       ``commit_mismatch`` (small)
 ``FaultN_C``                 fault_no asserted                                    ``commit_mismatch`` (small)
@@ -484,6 +557,6 @@ Point                      Case                                      Run
 ``ResetRegisterAccess_C``  an APB transfer in progress               ``uc3_replay`` (small, points=12,halt_hold)
 ``ResetRollback_C``        a pair halted or restoring                ``ras_reset_mid`` (small)
 ``ResetEscalation_C``      nmi_o asserted                            ``ras_reset_mid`` (small)
-``ResetDeviceAccess_C``    a device access or line lock in progress  none
+``ResetDeviceAccess_C``    a device access or line lock in progress  ``cover_reset_lock`` (small)
 ``ResetIrqPending_C``      an interrupt pending                      ``ras_reset_mid`` (small)
 =========================  ========================================  ===========================================

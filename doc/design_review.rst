@@ -367,7 +367,8 @@ same way, by cases taken from the known-issues list and from the new rules.
        lines first. The bound is stated in the interface specification
        (Quota).
      - tb_drain, passed. Reservation return proof (quota part), passed.
-       reclaim_bound not yet run to its end: no run reaches starvation
+       reclaim_bound and starve, passed: longest starvation 1,968 cycles
+       against a bound of 25,300
    * - DR-37
      - While a pair was starved, favour took the drain's turn from a pair that
        still held a deficit of 6 beats. After the starvation that pair took
@@ -375,6 +376,157 @@ same way, by cases taken from the known-issues list and from the new rules.
        9 counted cycles against a bound of 8.
      - manager port bound missed
      - The arbiter clears the deficit of a pair whose turn favour takes.
-     - drain-turn proof, passed with its claim limited to settled deficits.
-       The bounded check that found the fault reached 20 cycles without a
-       failure after the fix and was not run to its end
+     - drain-turn proof (k-induction, the bound of the Manager port section
+       with no condition on deficits), passed
+   * - DR-38
+     - Restores of two pairs read a corrected checkpoint word each in one
+       cycle. The checkpoint store sent one report, for the lower pair, with
+       one further corrected error, so pair 0's checkpoint record counted both
+       words and pair 2's record counted none. In the compare unit a forced
+       mismatch in the cycle of an uncorrectable FIFO word took the report,
+       and the FIFO record never saw the uncorrectable word.
+     - errors counted in the wrong record
+     - The checkpoint store reports each pair apart, to its own record. FIFO
+       words behind a forced, marker or signature mismatch are sent in the
+       FIFO report, the uncorrectable word first.
+     - tb_ckpt, tb_ras and tb_compare, passed. ras_* and uc5_escalation on
+       both builds, passed
+   * - DR-39
+     - Borrowers filled the sets that an owner below its reservation wrote
+       to, while other sets still had free ways. The owner's writes waited
+       over 1,300 cycles, but the owner was never starved, because starvation
+       needed a full buffer, which uneven sets never reach. Borrowing and the
+       reclaim closes never stopped for it.
+     - no bound on the return of reserved lines
+     - A pair is starved while it holds fewer than its reserved lines and a
+       write of it waits refused with its set full. It stays starved until
+       it allocates a line, holds its reservation, is discarded or becomes
+       inactive.
+     - tb_quota, passed. Reservation return proof with a cover of a set-full
+       starvation, passed. starve and reclaim_bound (seeds 1 and 2, and with
+       a write response latency of 100), passed
+   * - DR-40
+     - A borrow permission was registered in the cycle in which a set-full
+       refusal started a starvation, and the next cycle's allocation used it
+       while the pair was starved.
+     - a line borrowed while a pair is starved
+     - Borrowing is gated by the starved state of the next cycle.
+     - Reservation return proof (found it as a counterexample at step 7),
+       passed. tb_quota with the NoBorrowWhileStarved assertion, passed
+   * - DR-41
+     - The manager held AW and W ready low for longer than PAIR_TIMEOUT. The
+       main core's writes waited for lines, the checker caught up and waited
+       for them, and the compare counted those cycles as a stall. The pair
+       timed out four times at one count and was fenced with no fault.
+     - healthy pair fenced
+     - A cycle in which only the checker waits, for a main core whose
+       request waits for the block, is not a stall. A cycle in which any
+       main-core entry or checkpoint word waits for the checker is one.
+     - tb_compare cases for a held write and read, passed. mgr_hold and
+       mgr_hold_timeout on both builds, passed
+   * - DR-42
+     - Both cores started a checkpoint stream, the main core finished it and
+       the checker stopped inside its own while the main core's next request
+       waited for the block. Neither core counted as ahead in the stream, so
+       the compare never timed out.
+     - hang of one pair
+     - A core whose finished stream waits for the other core's counts as
+       ahead, and a word taken from the core behind counts as progress.
+     - tb_compare, passed
+   * - DR-43
+     - A flipped prot bit of a checker store was not detected and its epoch
+       committed. The compared attributes held the class, AWATOP, lock, size,
+       burst and len, but not cache and prot, which the Core port section
+       says are compared.
+     - upset not detected
+     - The compared write and read records carry cache and prot. The skew
+       and record FIFOs grow by 7 bits within their existing macros.
+     - tb_capture and tb_compare, passed. cover_fault_kind with prot and
+       cache bits on both builds, passed
+   * - DR-44
+     - The manager held the port while the drain's line buffer held committed
+       lines of pair 0, and software then cleared the allow bit of its
+       region. The lines had been checked when the drain took them, so 44
+       beats were written outside the region after the change.
+     - write outside a firewall region
+     - The firewall is checked in a registered stage in front of AW, again
+       every cycle while a line waits there, and at most three bursts may
+       wait for W data, so at most 13 beats follow a change.
+     - tb_drain, passed. cover_drain_firewall_held (small) and
+       cover_drain_firewall on both builds, passed. Firewall proof, passed
+   * - DR-45
+     - A committed line with two flipped bits in one store buffer word raised
+       the fatal record, the fence, NMI and fault_n, but its corrupted bytes
+       were still written on the manager port.
+     - corrupt data written to memory
+     - The uncorrectable word of a drained line goes out with its strobes
+       clear, and the rest of the line is written. A line whose byte mask
+       word is uncorrectable is freed unissued.
+     - tb_drain, passed. cover_sbuf_double on both builds, passed
+   * - DR-46
+     - A close in front of a device read applied late, because the previous
+       epoch was still closing. Meanwhile both cores had their device reads
+       taken into the capture queue and presented the next load. The
+       pending interrupt was then delivered at the boundary plus one, for an
+       instruction that both cores had already presented, so they could not
+       take it there.
+     - false mismatch, repeated on replay
+     - An interrupt is not delivered at the boundary plus one while a core
+       has a read presented or queued behind the held device read or shared
+       load-reserved. It waits for a later boundary. K1 now says a read is
+       presented only for an instruction below the limit.
+     - irq_close_front_ahead on both builds, passed. ras_corrected with
+       target 5 in Verilator, passed before the merge with the port timing
+       change of the capture unit
+   * - DR-47
+     - A fwd read had its firewall compare registered when it entered the
+       drain's issue stage, and waited there for a tracker while the manager
+       held AR ready low. Software then cleared the allow bit of its region,
+       and the read was issued outside the region on the old answer.
+     - read outside a firewall region
+     - The read waiting in the issue stage is compared again every cycle, so
+       an AR is checked against the firewall of two cycles before it is
+       first offered, as a write's AW is. The simulation property of the
+       read side checks that rule.
+     - fw_read_held on both builds, passed. On the design before the fix,
+       the test's own issue check fired in four of its six rows (a read
+       first offered 20 to 25 cycles after the change). fw_domain_change on
+       both builds, passed
+   * - DR-48
+     - A pair's reads waited behind an AR that the manager held. Software
+       cleared the allow bit of their region, and the next read, refused at
+       the core port, was answered SLVERR at once, ahead of the older reads
+       of the same core. In another run a cacheable read was answered ahead
+       of an older device read that waited for the manager. The core port
+       answered in order per ID only.
+     - read answers out of order
+     - The response trackers of the capture unit answer an entry only when
+       every older entry of the core has been answered, so reads and writes
+       are answered in the order they were accepted, whatever their IDs.
+     - fw_read_held and fw_domain_change on both builds, passed. soak on
+       the large build with seed 2 (line fills behind a held device read),
+       passed
+   * - DR-49
+     - A device read that the drain's firewall refused came back to the I/O
+       unit as SLVERR beats, and the I/O unit recorded it as a manager
+       error response, although it never reached the manager port.
+     - false error record
+     - The drain marks the beats of a refused device read as it does for a
+       fwd read, and the I/O unit records no manager error for them. The
+       drain's firewall record is the only one.
+     - fw_read_held with a device read on both builds, passed
+   * - DR-50
+     - A core with its L1 data cache read 24 instructions ahead of its
+       retired count. A pending interrupt closed the epoch with the margin
+       of 16, so line fills for instructions above the new limit were
+       already presented, and the interrupt was delivered at that limit
+       below them, which K10 does not allow.
+     - interrupt taken at different points by the two cores
+     - K1 bounds a core's reads to less than 8 instructions ahead of its
+       retired count. A close with the margin takes its count up to four
+       cycles before the limit applies, and a core retires at most two
+       instructions a cycle, so the close finds every presented read below
+       its limit. The core models look ahead at most that far, and their
+       K10 check counts only reads whose request reached the block, not L1
+       hits.
+     - soak and soak_reset on both builds, passed

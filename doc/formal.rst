@@ -14,8 +14,11 @@ Proofs
 
 ``make formal`` runs the five proofs in parallel (``formal/run_formal.py``,
 1,200 s at most each) and fails unless every one ends with PASS. A failed,
-undecided or timed-out proof, or one that does not run, fails the target. Four
-proofs are complete by k-induction. The single-drain proof is bounded: its
+undecided or timed-out proof, or one that does not run, fails the target. The
+reservation-return and drain-turn files also hold a cover run of the same
+model, and such a file passes only if its proof passes and every cover
+statement is reached within the cover depth. Four proofs are complete by
+k-induction. The single-drain proof is bounded: its
 induction, with the line-state invariants as aids, was still open after 10
 minutes at depth 3, far past the budget of the target, so the proof is a
 bounded model check of 14 cycles from reset. A cover run on the same model
@@ -28,16 +31,19 @@ left to the simulation checker, whose planted double hand-over fires.
 ==================  ===================  ==============  =================================  ==========  ========
 Property            Proof file           Unit            Method                             Result      Time
 ==================  ===================  ==============  =================================  ==========  ========
-commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        6 s
-single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 14      PASS        321 s
-reservation return  resv_return.sby      eb_quota        k-induction, depth 8               PASS        8 s
-drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3               PASS        5 s
-firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        219 s
+commit gate         commit_gate.sby      eb_epoch        k-induction, depth 4               PASS        13 s
+single drain        drain_once.sby       eb_sbuf, cut    bounded model check, depth 14      PASS        487 s
+reservation return  resv_return.sby      eb_quota        k-induction, depth 8;              PASS        22 s
+                                                         cover, depth 12
+drain turn          grant_turn.sby       eb_drain_dwrr   k-induction, depth 3;              PASS        18 s
+                                                         cover, depth 14
+firewall            fw_issue.sby         eb_drain        k-induction, depth 2               PASS        345 s
 ==================  ===================  ==============  =================================  ==========  ========
 
-The times are those of one run of ``make formal`` on the final RTL, with the
-five proofs in parallel on 8 cores that a mutant run shared. On a machine at
-a load average of 30 to 70 the single-drain check took up to 877 s and the
+The times are those of one run of ``make formal``, with the five proofs in
+parallel on 8 cores at a load average of about 55 from other jobs. The time of
+a file with a cover run covers both of its tasks. On a machine at a load
+average of 30 to 70 the single-drain check has taken up to 877 s and the
 firewall proof up to 750 s, which is why the limit of each proof is 1,200 s.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
@@ -97,7 +103,18 @@ Reservation return
 Reserved lines are returned within the bound of Interface, Quota. The bound
 depends on epoch closes, the drain and the manager port, so the proof covers
 the quota unit's part of it, on ``eb_quota`` with two pairs
-(``EB_FORMAL_PAIRS=2``):
+(``EB_FORMAL_PAIRS=2``).
+
+A pair is starved while it holds fewer than its reserved lines and a write of
+it waits refused with every way of its set held (set full, which includes a
+full buffer). It stays starved until it allocates a line, holds its
+reservation, has its uncommitted epochs discarded or becomes inactive. A
+refusal by the set rule or by quota does not starve a pair. The store buffer
+reports the refusal of a presented write to the quota unit as a level with its
+reason (``refuse_i``, ``refuse_reason_i``), and both inputs are free in the
+proof. The starved state and the allocation permission are both registered,
+and the borrow permission is computed from the starved state of the next
+cycle, because an allocation in that cycle uses it. The proof checks:
 
 * while a pair is starved, no pair's borrowed count rises,
 * while a pair is starved, every pair holding borrowed lines is asked to close
@@ -107,11 +124,12 @@ the quota unit's part of it, on ``eb_quota`` with two pairs
 
 A borrower that returns a line at least every G cycles therefore ends the
 starvation, or holds no borrowed line, within B G cycles, where B is the sum
-of the borrow limits. The three checks act only in starved states. A cover run
-on the same model, with pair 1 borrowing up to 4 lines and pair 0 idle,
-reaches starvation of pair 0 while pair 1 holds borrowed lines at cycle 19.
-The bound of the specification, with its three assumptions, is checked in
-simulation (``ReservationReturned_A``).
+of the borrow limits. The three checks act only in starved states, so the
+cover run shows that such states are reached. Its cover statement is a cycle
+in which pair 0 has just become starved by a set-full refusal in the cycle
+before while pair 1 holds a borrowed line, and it is reached at step 7 from
+reset. The bound of the specification, with its three assumptions, is checked
+in simulation (``ReservationReturned_A``).
 
 Drain turn
 ----------
@@ -128,23 +146,21 @@ offered pick, are not counted. That the room returns within the second part
 is checked in simulation (``PickedWithinBound_A``), which counts the whole
 bound as the specification states it.
 
-The specification suspends the bound while a pair is starved, and the proof
-restarts the count of a waiting pair in every cycle in which the arbiter
-favours a pair (``favour_q`` not zero). The count also restarts while a pair
-off its turn holds a line of deficit or more, or a pair holds its quantum and
-a line or more. A bounded check that restarts the count on favour alone
-failed at step 14 on an earlier arbiter, which cleared the deficit of the turn
-holder only when the holder had no request: with a quantum of 4 beats for
-pair 1, pair 1 lost its turn to the favoured pair 0 with a deficit of 6, took
-the turn back after the starvation with 8, and pair 0 then waited 9 counted
-cycles against a bound of 8. The arbiter now clears the deficit of a holder
-whose turn favour takes. The proof still claims the bound only from a cycle in
-which every deficit is within its turn, and it was not rerun with the count
-restarted on favour alone.
+The specification suspends the bound while a pair is starved. The drain
+favours the pairs that hold borrowed lines only while a pair is starved, so the
+proof restarts the count of a waiting pair in every cycle in which the arbiter
+favours a pair (``favour_q`` not zero), and in no other cycle. The bound is
+therefore claimed as Interface, Manager port states it. That every deficit
+stays within its turn is proved along with it as an induction aid: a pair off
+its turn holds less than a line of deficit, and no pair holds more than its
+quantum and a line. The arbiter keeps this because it clears the deficit of a
+pair whose turn favour takes. On a copy with the earlier arbiter, which
+cleared the deficit of the turn holder only when the holder had no request,
+the proof fails that aid at step 3 from reset, and a bounded check of the
+bound alone fails at step 14.
 
-A cover run on the same model reaches a count one below the bound at step 10,
-and a count of 5 after a favoured cycle at step 8, so the restarts leave long
-waits in the proof. The planted turn holder fault fails the proof.
+The cover run reaches a wait one below the bound at step 10. A cover of a wait
+equal to the bound was still unreached at step 23 when that run was stopped.
 
 Firewall
 --------
@@ -175,7 +191,8 @@ single drain           the drain picks only a pair that offers a line, and a lin
 single drain           no error injection is armed
 reservation return     configuration and the set of active pairs do not change
 reservation return     the store buffer allocates only where permitted, for at most two open
-                       epochs of a pair, and frees only committed lines
+                       epochs of a pair, and frees only committed lines (its refusals are
+                       free)
 drain turn             configuration does not change
 drain turn             an offered line keeps its span until picked, a device write keeps its
                        request until started, and both fit in one line (store buffer, I/O unit)
@@ -212,19 +229,21 @@ Assertion                          Bound into   Checks
 ``AllocIntoFree_A``                eb_sbuf      allocation only of a free line
 ``ReservationReturned_A``          eb_top       the return bound of Interface, Quota
 ``PickedWithinBound_A``            eb_top       the turn bound of Interface, Manager port
-``WriteInRegion_A``                eb_drain     AW address inside the pair's regions
-``ReadInRegion_A``                 eb_drain     AR address inside the pair's regions
+``WriteInRegion_A``                eb_drain     AW first offered inside the pair's regions, as
+                                                the firewall stood two cycles before
+``ReadInRegion_A``                 eb_drain     AR first offered inside the pair's regions, as
+                                                the firewall stood two cycles before
 =================================  ===========  ==============================================
 
 ``ReservationReturned_A`` takes the write response latency L_B as the longest
 seen so far in the run, and T_S and B from the pairs with PAIR_BORROW.borrow_en
 set. A starved interval in which the manager holds AW or W ready low breaks
-the first assumption of the bound and is not checked. The top-level test
-``starve`` (large build) is the run that reaches starvation with borrowed
-lines: three pairs fill the buffer, borrowing the reservation of pair 0, which
-is enabled but idle, and pair 0 then starts. ``PickedWithinBound_A`` is not
-counted while a pair is starved, where the specification suspends the turn
-bound.
+the first assumption of the bound and is not checked. The top-level tests
+``starve`` and ``reclaim_bound`` (large build) reach starvation with borrowed
+lines. The borrowers fill the sets while the manager holds every write, and
+the owners' first stores meet a full set once the manager has been released.
+``PickedWithinBound_A`` is not counted while a pair is starved, where the
+specification suspends the turn bound.
 
 Planted faults
 ==============
@@ -239,17 +258,18 @@ Row    File                 Fault                                         Result
 =====  ===================  ============================================  =======================
 P1     eb_epoch.sv          commit without the equal signature            fired in smoke, small
 P2     eb_sbuf_lines.sv     a picked line stays committed (drains twice)  fired in smoke, small
-P3     eb_sbuf_order.sv     only pair 0 offers lines to the drain         not shown, see below
+P3     eb_sbuf_order.sv     only pair 0 offers lines to the drain         fired in starve, large
 P4     eb_drain_dwrr.sv     the turn holder keeps the port                fired in uc4_drain, large
 P5     eb_drain.sv          address bit 39 flipped at issue               fired in smoke, small
 =====  ===================  ============================================  =======================
 
-P3 is not shown firing. It needs a top-level run that reaches starvation with
-borrowed lines, the only state in which ``ReservationReturned_A`` can fail, and
-no run of the suite reaches that state yet. The quota's part of
-the property is covered by the formal proof. Two planted faults were also run
-against the proofs, on a copy of the sources. The turn holder fault fails one
-of the drain turn proof's invariants at step 2 from reset. The commit gate
-fault leaves the commit-gate proof undecided: the base case holds to depth 4
-and the induction step fails on ``commit_after_equal``, so the target fails
-but the proof shows no trace from reset.
+With P3 planted, pair 0 stays starved with 17 borrowed lines held, and the
+assertion fails 9,474 cycles into the starvation against its bound of 9,472.
+No write response had been seen in that run, so L_B counted as 0.
+
+Two planted faults were also run against the proofs, on a copy of the sources.
+The turn holder fault fails one of the drain turn proof's invariants at step 2
+from reset. The commit gate fault leaves the commit-gate proof undecided: the
+base case holds to depth 4 and the induction step fails on
+``commit_after_equal``, so the target fails but the proof shows no trace from
+reset.

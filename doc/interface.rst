@@ -78,7 +78,11 @@ W ``ready``         the same core's AW ``valid``, ``addr``, ``len``,    the firs
 ==================  ==================================================  ==========================================
 
 No input of the control port, the manager port, the APB port or ``irq_i``
-reaches an output in the same cycle.
+reaches an output in the same cycle. W ``ready`` does not depend on W
+``valid``, on the W beat or on another core's inputs. The first beat of a write
+whose size or burst is refused is therefore accepted in the cycle of its AW
+only when a good beat would be, and it is then dropped. ``make ports`` checks
+the whole block for paths outside this table.
 
 Core port
 =========
@@ -219,6 +223,22 @@ core got, in the same order, R beats of read k only after its read request k
 compared equal and B of write k only after its write k compared equal. The R
 beat of an atomic that returns a value follows the rule of its write.
 
+The compare stalls while a request, response or checkpoint word of one core
+waits for its counterpart from the other core: a main-core beat or read record
+that the checker has not matched, a checker request with nothing to compare
+with, an R beat or B response the checker has not taken, or one core ahead in
+the checkpoint stream. A cycle in which only the checker waits, for a main
+core whose presented request waits for the block (a write beat for a line, a
+read for fwd or the manager port, a device access or atomic at the I/O unit),
+is not a stall, and neither is a cycle in which the pair is halted. A cycle
+in which any main-core beat, read record, R beat, B response or checkpoint
+word waits for the checker is a stall whatever the main core waits for,
+because the block's own wait can depend on the checker (a line that frees
+only after the checker ends its epoch). The compare times out (ErrTimeout) after
+PAIR_TIMEOUT stall cycles with no request compared, response taken or
+checkpoint word paired in between. A write that waits for a line, however
+long the manager holds the drain, therefore never times out its pair.
+
 Control port
 ============
 
@@ -267,7 +287,11 @@ K1    Requests are presented in program order and only for instructions that wil
       the request sequence depends on the architectural execution alone and never on response
       timing. A request is presented only after the previous request of the core was accepted
       (its AR, or the last W beat of a write). Reads may be outstanding while later requests
-      are presented.
+      are presented. A read is presented only for an instruction below ``limit`` and less
+      than 8 instructions ahead of ``retired``. A close with the margin takes its count up to
+      four cycles before the new limit applies, and a core retires at most two instructions
+      a cycle (K3), so every read that it finds presented lies below the new limit. One that
+      was presented before a close in front lowered the limit stays presented (K4).
 K2    Stores, device accesses and atomics are presented only when they are the oldest
       unretired instruction. A store retires in the cycle its last W beat is accepted. A
       load, AMO, load-reserved or store-conditional retires when its response arrives.
@@ -649,7 +673,9 @@ Q1     A rising edge of an enabled input makes it pending for its routed pair. A
        first event of the next epoch, at the boundary count.
 Q2     When the boundary was closed in front of a presented write, device access or atomic,
        the interrupt is delivered at the boundary count plus one, after that instruction
-       retires.
+       retires. When a core has a read presented or queued behind a held device read or
+       shared load-reserved, the interrupt is not delivered at this boundary and stays
+       pending for a later one.
 Q3     The delivery is logged with its count (not with an epoch number). The entry is dropped
        when the epoch whose checkpoint contains the taken interrupt commits: the main core
        took it inside that epoch, below its limit.
@@ -703,6 +729,18 @@ the oldest open epoch. Delivery waits for a core at the boundary instead of
 following the close at once, because cores that wait in WFI end their epoch
 early below the margin limit and would never reach it. A boundary that the
 cores pass before the delivery is due is not used, and the next one is.
+
+The read request of a device read or shared load-reserved is accepted into
+the capture queue before the block can classify it, so its core may present
+later reads while the request is held (K1). Until the limit drops to b, both
+cores can therefore present reads for b + 1 and later, for example while the
+close in front waits for the commit of the previous epoch, and a delivery at
+b + 1 would then break K10. The block does not deliver at b + 1 in a cycle in
+which a core has a read presented at its port or queued behind such a held
+request. That condition holds until the limit is raised, so the interrupt
+waits for a later boundary, such as the one that its margin close sets. Reads
+are presented only below the limit (K1), so none can appear once the decision
+is made.
 
 At most one delivered interrupt of a pair is not yet committed. The next one
 is delivered only after the log entry of the previous one has been dropped,
@@ -794,10 +832,17 @@ read credit. A pair has PAIR_CREDITS outstanding reads (8 by default, 32 in
 all). A read has the shape of the core read that caused it, INCR or WRAP, at
 most 4 beats, inside one line.
 
+A read is checked against the firewall with its pair's domain, as the region
+registers and the domain stood two cycles before the cycle in which its AR is
+first offered, so a read that waits for a tracker or for the address channel
+is checked again while it waits. An AR that is already offered when the
+firewall changes is not withdrawn.
+
 A fwd read answered with SLVERR or DECERR on any beat is recorded once, as
 ErrMgrResp of its pair with the address of the manager read, and each such
-beat reaches the core as SLVERR. A fwd read that the drain's firewall refuses
-is recorded as a firewall error only.
+beat reaches the core as SLVERR. A fwd read or device read that the drain's
+firewall refuses gets SLVERR on every beat and is recorded as a firewall error
+only.
 
 Writes
 ------
@@ -807,9 +852,27 @@ deficit-weighted round robin, with the deficit in beats and a quantum of
 PAIR_WEIGHT x 4 beats. A committed line drains as one INCR burst of 16-byte
 beats from its first to its last written beat, with its byte mask as strobes,
 so a beat can have all strobes low. The drain picks one line per cycle. A
-device write issues with the shape the core gave it. Every issue is checked
-against the firewall with the owner pair's domain. A line that fails is freed
-without being issued and recorded.
+device write issues with the shape the core gave it.
+
+Every issue is checked against the firewall with the owner pair's domain, as
+the region registers and the domain stood two cycles before the cycle in which
+the AW is first offered. A firewall change therefore also applies to lines
+that the drain already holds. A line that fails is freed without being issued
+and recorded. An AW that is already offered when the firewall changes is not
+withdrawn, because AXI does not allow it, and its burst completes. At most
+three bursts, an offered AW included, hold W beats that the drain has not yet
+offered. Once a firewall change applies, at most 13 beats of bursts checked
+before it are therefore written (three bursts of four beats and one offered
+beat).
+
+A line is read from the store buffer with the ECC result of each word, before
+its AW. An uncorrectable data word has its eight strobes cleared, so none of
+its bytes is written, and the rest of the line is written as committed. When
+the uncorrectable word is the line's byte mask, no byte of the line is known
+to be committed, and the line is freed without being issued. So is a line
+whose written bytes all lie in uncorrectable words. The drain adds no record
+of its own in these cases, because the store buffer records the error as fatal
+for the owner pair (see Errors).
 
 A pair keeps its turn while its deficit covers the beats of its next line or
 device write, so one turn of pair q serves at most Q_q + L - 1 beats,
@@ -897,11 +960,11 @@ A record keeps the first error until software clears valid, and a later error
 only sets overflow. When several errors reach one empty record in the same
 cycle, the record takes the first in this order of reports and sets overflow:
 for each pair in turn the main core port, the checker port, the compare unit,
-corrected compare FIFO words, epoch control and the I/O unit, then the store
-buffer, the checkpoint store, the drain, read forwarding and the interrupt
-unit. Every
-corrected error that reaches the RAS unit is counted, also while the record is
-held. A cleared record keeps its last contents until the next error.
+the compare FIFO words reported apart, epoch control and the I/O unit, then
+the store buffer, the checkpoint store, the drain, read forwarding and the
+interrupt unit. Every corrected error that reaches the RAS unit is counted,
+also while the record is held. A cleared record keeps its last contents until
+the next error.
 
 One unit can detect several errors in one cycle, for example in two banks of
 the store buffer, in the skew and the replication FIFO of one pair, in the
@@ -913,6 +976,13 @@ each corrected error adds one to ERR_COUNT and to the bucket level, exactly as
 if it had come in a cycle of its own. A record that is already valid, or that
 takes two or more errors in one cycle, whether from one report or from
 several, sets overflow.
+
+The checkpoint store reports each pair apart, so that the errors of one pair
+are never counted in the record of another. In the compare unit an
+uncorrectable FIFO word leads the report unless a forced, marker or signature
+mismatch of the same cycle does. In that case the FIFO words of the cycle are
+reported apart for source 29, the uncorrectable word first, and the mismatch
+report flags only the other detections of the cycle.
 
 ==============================  =========================================================
 Source                          Address recorded (ERR_ADDR)
@@ -1087,6 +1157,7 @@ Two shared atomics on one line                      The line lock orders them. T
                                                     result.
 Shared atomic against another pair's commit         The commit is deferred until the lock is released.
 Interrupt against a presented request               Delivered at the boundary count plus one (Q2).
+Interrupt against a held read with reads behind it  Pending until a later boundary (Q2).
 Interrupt against a close in front at its count     The close waits for the checker's take (Q6).
 Interrupt arriving during a restore                 Pending until the next boundary (Q5).
 Interrupt pending while the pair's log is occupied  Waits until the logged interrupt commits, then is delivered.
@@ -1114,7 +1185,10 @@ compare stall over PAIR_TIMEOUT    none        timeout (ErrTimeout)    rolls bac
 uncorrectable in open line, FIFO   none        ECC (ErrSbufEcc,        rolls back
                                                ErrFifoEcc)
 corrected error                    none        ECC, corrected          continues, count and bucket updated
-uncorrectable in committed state   none        ECC, fatal              is fenced, NMI and fault_n
+uncorrectable in committed state   none        ECC, fatal              is fenced, NMI and fault_n, the line drains
+                                                                       with the word's strobes low, or is freed
+                                                                       unissued when the word is its byte mask or
+                                                                       holds every written byte
 third failed replay of one epoch   none        fence (ErrFence)        is fenced
 halt not acknowledged in 64        none        fence (ErrHaltTimeout)  is fenced
 manager error on a line write      none        manager (ErrMgrResp)    continues, the line is freed
@@ -1156,10 +1230,15 @@ occurs before the beat is accepted:
 * a change of the set of active pairs,
 * for a held allocation, the pair's quota no longer permitting one.
 
-A held result that would allocate waits one cycle when a waiting beat
-allocates in the same cycle, so the block allocates at most one line per
-cycle. A result of refuse is not held. A pair that stores to consecutive lines
-is therefore accepted at one beat per cycle across line boundaries.
+The block allocates at most one line per cycle. A held result that would
+allocate waits one cycle when the lookup of a waiting beat ends with an
+allocation in that cycle, and it is taken only on its pair's turn. The turn is
+decided a cycle ahead. It goes to a pair whose first beat waited for it, then to
+a pair that presents the last beat of a line, and otherwise stays with a pair
+that still holds an allocation. Held results that hit the pair's own open line
+are taken by every pair in the same cycle. A result of refuse is not held. A
+pair that stores to consecutive lines is therefore accepted at one beat per
+cycle across line boundaries.
 
 Quota
 =====
@@ -1184,9 +1263,12 @@ lines that an inactive pair still holds count against the pool, so its unused
 reservation serves the pool and borrowing. An active pair's reservation counts
 in full even while the pair holds fewer lines.
 
-A pair is starved when it holds fewer than its reserved lines and no line of
-the buffer is free. It stays starved until 128 lines are not held by the other
-pairs, or it holds its reservation. While any pair is starved no pair borrows,
+A pair is starved while it holds fewer than its reserved lines and a write of
+it waits refused with every way of its set held (set full, which includes a
+full buffer). It stays starved until it allocates a line, holds its
+reservation, has its uncommitted epochs discarded or becomes inactive. A
+refusal by the set rule or by quota does not starve a pair. While any pair is
+starved no pair borrows,
 each pair that holds borrowed lines closes its epoch with the margin, and the
 drain serves the pairs that hold borrowed lines ahead of all other pairs (see
 Manager port). A free or a discarded line of a pair pays back its borrowed
