@@ -78,6 +78,7 @@ top-level test are described in `doc/formal.rst`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | builds the test programs, then runs unit and top-level tests on fixed seeds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
+| `make ports` | fails on any path from an input to an output of the large build that the port timing table of the interface specification does not allow |
 | `make coverage` | line, branch and cover-point coverage in Verilator over the unit tests and the runs of `dv/cover/top_runs.txt`, per build (`doc/coverage.rst`) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its unit's own test |
 | `make formal` | SymbiYosys proofs of the five system properties on the formal build (`doc/formal.rst`) |
@@ -89,7 +90,7 @@ top-level test are described in `doc/formal.rst`.
 
 `.ci/run` installs what the tests need (the RISC-V cross compiler and the device tree compiler
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
-mutants and formal. The commands of the simulator, synthesis, equivalence and layout tools are kept in
+mutants, coverage, formal and ports. The commands of the simulator, synthesis, equivalence and layout tools are kept in
 `tools/` (see `tools/README.rst`).
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
@@ -105,61 +106,100 @@ from one configuration (`syn/pnr/config.mk`) and the block's SDC (`syn/eb.sdc`),
 million cells) is laid out unit by unit at its own parameters: eb_capture, eb_compare, eb_sbuf,
 eb_quota, eb_fwd, eb_epoch, eb_ckpt, eb_io, eb_irq, eb_drain, eb_ras and eb_csr. Units with a
 pair parameter are laid out for pair 0, and eb_capture for the main core. `make pnr-small` or
-`make pnr-eb_ras` runs one block.
+`make pnr-eb_ras` runs one block, and `make pnr-synth-small` or `make pnr-synth-eb_ras` only its
+synthesis. The tool of each step and its own options are listed in `tools/README.rst`.
 
-The SRAM macros are placed with a halo of 2 um and joined to the M5 straps of the power grid
-through their M4 pins. After routing, `syn/pnr/final_checks.tcl` reports the worst setup and
-hold path of each corner, the routed signal nets and the connection of both supply nets, and
-`syn/pnr/check_reports.py` fails on any negative slack, slew, capacitance or fanout violation,
-router DRC or antenna violation, unrouted net, supply fault, missing report or line it cannot
-read. Each routed netlist is then proved equal to the RTL from reset, and an undecided proof
-counts as a failure. The small build's netlist also runs uc1_upset from unknown register
-values, with `+known_after_reset` checking that every control output is known through reset
-and the 16 cycles after it.
+The SRAM macros have their pins on M4 along one edge. They are placed with a halo of 4 um at
+the sides and 2 um above and below, and `syn/pnr/macro_snap.tcl` then puts each macro in R0
+with its origin on the common grid of the M3, M4 and M5 tracks. The macros are joined to the
+M5 straps of the power grid through their M4 pins. The platform's register file views
+(fakeregfile) leave M4 open in a 0.1 um strip along the pin edge, and the router placed wires
+there against the power pins, so eb_compare and eb_fwd ended with hundreds of violations. The
+flow reads copies of these views, made in the build folder, in which M4 is blocked over the
+whole macro as in the RAM views. The macro placer had not placed eb_sbuf's 16 macros after 20
+minutes, so `syn/pnr/sbuf_macros.tcl` places them for that block alone. Each bank's four macros
+stand side by side, 12 um apart, with banks 0 and 1 along the bottom edge and banks 2 and 3
+along the top.
+
+The clock tree is built with a skew limit of 30 ps. The tree's default limit is a tenth of the
+period, and eb_ckpt's tree with 16 macros had used 176 ps of it (14 ps with the limit). Hold is repaired by the
+flow after the clock tree, again with a cap of 50 % buffers (`syn/pnr/cts_hold.tcl`), after
+the slew and load repair on the global routes (`syn/pnr/grt_repair.tcl`), and on extracted
+wires after detailed routing. The margin is 35 ps up to global routing and 5 ps on the routed
+wires. Without the last two repairs, eb_csr ended 6.0 ps short of hold at BC.
 
 Every input needs hold delay of about the clock tree's latency, because the input minimum delay
 of 50 ps counts from the ideal clock edge. The flow therefore keeps the hold buffers (HB1xp67
-to HB4xp67) usable and repairs hold again after the clock tree with a higher buffer cap.
+to HB4xp67) usable.
+
+After routing, `syn/pnr/final_checks.tcl` reports the worst setup and hold path of each corner,
+the routed signal nets and the connection of both supply nets, and `syn/pnr/check_reports.py`
+fails on any negative slack, slew, capacitance or fanout violation, router DRC or antenna
+violation, unrouted net, supply fault, missing report or line it cannot read. Each routed
+netlist is then proved equal to the RTL from reset, and an undecided proof counts as a failure.
+The small build's synthesized netlist also runs uc1_upset from unknown register values
+(`make pnr-gates`, after `make pnr-synth-small` or `make pnr-small`), with `+known_after_reset`
+checking that every control output is known through reset and the 16 cycles after it.
+
+The rows of eb_capture, eb_io and eb_drain were measured on RTL commit 813b543 and the others on
+07a7436, since which the RTL of those units has not changed. Cells count every placed cell but
+fillers (taps, ties, clock and repair buffers included), and area is that of the cells and
+macros. The equivalence column gives the time of the check.
 
 | Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|
-| eb_ras | 54,944 | 7,417 | 69.9 / 804.9 | 57.8 / 3.7 | 0 | 55,126 of 55,126 | proved |
-| eb_quota | 3,932 | 476 | 159.6 / 841.4 | 61.7 / 6.7 | 0 | 4,100 of 4,100 | proved |
-| eb_epoch | 6,808 | 844 | 104.4 / 492.6 | 50.5 / 7.9 | 0 | 6,693 of 6,693 | proved |
-| eb_csr | 16,112 | 2,043 | 155.8 / 778.9 | 68.9 / 5.2 | 0 | 15,593 of 15,593 | proved |
-| eb_ckpt (16 macros) | 19,371 | 10,335 | 75.8 / 490.1 | 68.6 / 4.4 | 0 | 16,735 of 16,735 | proved |
-| eb_capture | 14,119 | 1,525 | 76.5 / 471.1 | 50.0 / 6.9 | 0 | 15,275 of 15,275 | differs (see below) |
-| eb_compare (11 macros) | | | | | 700 | | not run |
-| eb_fwd (16 macros) | | | | | 379 | | not run |
-| eb_io | 42,172 | 5,139 | 65.6 / 471.0 | 0.5 / -23.8 | 0 | 42,547 of 42,547 | no answer in 1,800 s |
-| eb_drain | 69,218 | 8,615 | 152.0 / 532.0 | 14.5 / -15.7 | 0 | 70,493 of 70,493 | stopped unfinished |
-| eb_irq | 19,436 | 2,357 | 34.9 / 493.1 | 73.3 / 8.2 | 0 | 20,471 of 20,471 | not run |
-| eb_sbuf | | | | | | | not run |
+| eb_ras | 61,987 | 8,283 | 99.7 / 825.2 | 119.7 / 31.1 | 0 | 62,973 of 62,973 | proved, 52 s |
+| eb_quota | 4,106 | 494 | 163.2 / 852.4 | 87.9 / 33.3 | 0 | 4,278 of 4,278 | proved, 9 s |
+| eb_epoch | 8,035 | 977 | 112.6 / 714.5 | 116.1 / 33.2 | 0 | 7,900 of 7,900 | proved, 9 s |
+| eb_csr | 17,457 | 2,200 | 235.2 / 546.5 | 118.4 / 32.6 | 0 | 16,927 of 16,927 | proved, 28 s |
+| eb_irq | 21,645 | 2,564 | 22.8 / 520.6 | 111.0 / 31.9 | 0 | 22,667 of 22,667 | proved, 29 s |
+| eb_ckpt (16 macros) | 21,333 | 10,415 | 265.8 / 571.9 | 111.5 / 23.9 | 0 | 17,141 of 17,141 | proved, 14 s |
+| eb_compare (11 macros) | 37,071 | 6,383 | 76.1 / 495.2 | 125.2 / 29.7 | 0 | 35,195 of 35,195 | proved, 23 s |
+| eb_capture | 15,682 | 1,843 | 32.5 / 486.8 | 50.0 / 31.4 | 0 | 16,789 of 16,789 | proved, 9 s |
+| eb_fwd (16 macros) | 51,894 | 8,201 | 134.8 / 506.4 | 125.9 / 32.0 | 0 | 50,243 of 50,243 | proved, 80 s |
+| eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s |
+| eb_drain | 73,147 | 9,309 | 42.1 / 464.0 | 115.6 / 31.1 | 0 | 74,410 of 74,410 | proved, 47 s |
+| eb_sbuf (16 macros), clock tree, RTL 07a7436 | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked |
 
-The small build (288,480 cells and 63 macros from synthesis) did not get past the clock tree. Its
-tree for 56,118 sinks has a latency of 308 to 575 ps (266 ps of skew). After the tree, setup
-repair ended at -563 ps (worst end `core_rsp_o`), and hold repair stopped at its cap of 68,166
-buffers with 22,815 ends still missing hold, so the run was stopped there.
+Every unit that was laid out passes the layout checks and is proved equal to its RTL. Synthesis
+for layout assumes no power-up value for a register without reset (`PNR_SYNTH_ARGS`, see
+`tools/README.rst`), so the netlist behaves as silicon that starts unknown. On earlier RTL, with
+assumed power-up values, the equivalence check had found eb_capture and eb_fwd different and
+ended without an answer on eb_io and eb_drain, because synthesis had turned register bits that
+no reset sets into constants.
 
-eb_capture is not proved equal to its RTL, and neither is its synthesized netlist: synthesis
-turned 16 register bits that no reset sets (such as `u_rsp.u_wr_track.entry_q[102]`) into
-constants of their assumed power-up value, and the check finds `cmp_rd_o[17]` different in the
-14th cycle after reset. Those bits need a reset for the proof. eb_compare ended detailed routing
-with 700 violations (mostly metal spacing and shorts, on M4 along the vertical line x = 57.5 um),
-so no parasitics were extracted and it has no timing figures. eb_fwd ended the same way with 379
-violations, all on M4 along the right edge of a fakeregfile_128x64 macro (x = 108.7 um). Both
-units hold fakeregfile macros, which no other routed block has. eb_io misses hold at the fast
-corner by 23.8 ps on 28 ends (worst `io_req_i[99]` to `u_hold.beat_q[906]`), and eb_drain by
-15.7 ps on 6 ends, because the hold margin of 5 ps given to repair does not cover the change
-from placement to routed wires.
+eb_sbuf was laid out on RTL 07a7436 and did not reach routing. Synthesis gave 617,275 cells
+(72,903 registers, area 118,743 um^2) and estimated the clock met with 173 ps to spare. The die
+is 515 um square at 45 % utilization. Global placement took 47 minutes and 7.0 GB. It ended
+with the wiring estimate of the most crowded 1 % of the die at 1.76 times its target (the most
+crowded 5 % at 1.44 horizontally and 1.62 vertically). After the placement's resizing the cells
+cover 136,913 um^2 (52 %) and setup is missed by 1,126 ps at WC, with more than 40,000 ends late.
+Most of these paths start at `discard_i` (29,539 ends) and `commit_epoch_i` (5,162), which
+arrive 600 ps into the cycle and fan out to line registers all over the die. The worst end at a
+bank's write data (from `discard_i` through the ECC encoder to
+`g_bank[2].u_bank.u_ram.g_macros.g_rows[0].g_cols[1].g_m.u_macro`) and in `u_lines.lines_q`
+(from `u_order.s2_q`, 976 ps late). A trial global route of the placed design (without
+timing) found that it will not route. 63 % of the die asks for more than the detailed router
+fills with ease, 132,190 edges of the routing grid lack tracks, and the tightest spot asks for
+206 %. The clock tree has a latency of 487 to 501 ps with 13.7 ps of skew. After the tree
+57,434 ends missed hold, the worst by 452 ps at the input register `u_lookup.active_q[2]`. The
+two hold repairs after the tree added more than 85,000 hold buffers. They left hold met (2.3 ps
+at worst) and setup 602.3 ps short. The report between the two repairs counted 7,670 ends short
+of setup at WC, the worst from `u_order.fs2_set_q[5]` to `alloc_o[1]`, 5 slew violations of up
+to 42 ps and a period of 2,695 ps that would be met. The clock tree stage took 96 minutes and 10.8 GB,
+and the run was stopped at the start of global routing.
 
-eb_ckpt fails its check on one slew violation (a hold buffer, 371.5 ps against the limit of
-320 ps), measured before the flow repaired slew again on the global routes. eb_sbuf has not
-been laid out. Every row was measured on an earlier state of its unit's RTL and is to be run
-again, and eb_irq's equivalence check was not run because its RTL had changed by then.
-
-Cells count every placed cell but fillers (taps, ties, clock and repair buffers included), and
-area is that of the cells and macros.
+On RTL 8084540 the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
+which estimates the clock missed by 364 ps) was stopped in the hold repair after the clock tree.
+Its tree has a latency of 436 to 458 ps (21.6 ps of skew, against 266 ps without the limit).
+Setup repair after the tree ended at -542 ps on one end, `core_rsp_o[144]`, the same path that
+synthesis reports from the main capture's AW FIFO read pointer. After the tree, 56,965 ends
+missed hold. The flow's repair stopped at its cap of 65,792 buffers with 4,012 ends still
+missing, and the second repair had reached a worst hold slack of -395 ps (at
+`g_pair[0].u_pair.u_compare.u_ckpt.u_sig_main.count_q[48]`) when the run was stopped. The
+layout has not been run again. On RTL 813b543 the layout synthesis of the small build gives
+299,410 cells, 62,333 registers and 63 macros, and estimates the clock missed by 91 ps on the
+path from the main capture's AW queue head to `core_rsp_o[144]`.
 
 ## Measured results
 
@@ -180,33 +220,32 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Write acceptance within a line | 1 beat per cycle | 96 beats with no stall, and 32 consecutive lines with no stall for one pair (tb_sbuf) | `make test` |
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
 | Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain); drain turn proved by k-induction | `make test`, `make formal` |
-| Return of borrowed lines | the bound of the interface specification (Quota) | 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2); not reached at the top level, see Known issues | `make test` |
-| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8), drain turn (k-induction, depth 3), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
-| Property assertions in simulation | each fires on its planted fault | 4 of 5 fire (commit gate, single drain, drain turn, firewall); the reservation-return fault is not shown | `make planted` |
-| Line and branch coverage | 90% of each, per build | small 96.2% lines, 89.9% branches; large 97.5% lines, 93.3% branches (top-level runs only, see Known issues) | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 41 rows: 35 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived, M37 and M38 not run because their test (unit/irq) fails without them | `make mutants` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met with 150 to 167 ps to spare by every unit: eb_capture 155, eb_compare 151, eb_epoch 156, eb_ckpt 162, eb_sbuf 156 (652,953 cells), eb_quota 158, eb_fwd 164, eb_drain 150, eb_io 167, eb_irq 155, eb_ras 157, eb_csr 152 | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 492 ps: 1,060,860 cells, 155,491 registers | `make synth` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch and eb_csr on an earlier state of their RTL; the other blocks miss it, see Layout | `make pnr-BLOCK` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,967 cycles on an earlier state of the RTL, no unknown control output | `make pnr-gates` |
+| Writes waiting for lines while the manager holds AW and W ready low | no compare timeout, rollback or fence | writes waited up to 16,652 cycles against a PAIR_TIMEOUT of 4,096 with no timeout, and memory equals Spike's (mgr_hold, both builds); a checker that stops presenting still times out 4,096 cycles after its last compare (mgr_hold_timeout, both builds) | `make test` |
+| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,027 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2) and 97 and 198 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test` |
+| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
+| Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
+| Line and branch coverage | 90% of each, per build | large 99.8% lines (2,513 of 2,519), 98.2% branches (1,589 of 1,618); small 97.9% lines (2,461 of 2,515), 92.2% branches (1,485 of 1,610); 161 runs with the unit tests, all passing; cover points 123 of 158 (large) and 133 of 156 (small) models, four points hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 164, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152 | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL 813b543): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
+| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (RTL 813b543): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
+| Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, RTL 813b543); small build 66,248 um^2 (RTL 813b543); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
+| Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
+| Paths from an input to an output in the same cycle | only those of the port timing table (interface specification, Port timing) | 36 groups, all W ready from the same core's AW, none outside the table | `make ports` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain on the RTL of this release; eb_sbuf placed on RTL 07a7436 but not routed (602 ps short of setup after its clock tree, and too crowded to route); the small build stopped in hold repair, see Layout | `make pnr-BLOCK` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,523 cycles with 20 rollbacks on RTL 813b543 (299,410 cells, 62,333 registers), no unknown control output | `make pnr-gates` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz | `make synth` misses by 492 ps (617 ps before this release's retiming). The worst paths end at a main core's W ready and start at the reset synchronizer and at capture's AW FIFO pointer (up to 642 ps late against the 600 ps output delay). Behind them come the firewall registers to the checker capture's region check (289 ps), a core's `retired` count to the epoch unit's registered permission (235 ps) and APB inputs to the register block (222 ps). Two attempts at the W ready path were not taken: comparing the AW with a registered copy of the gather line (478 ps) and accepting a beat only on a hit in that line (473 ps, and uc2_contain then missed pair 1's share). The synthesis report also shows a main core's W ready depending on other pairs' AW inputs, which the port timing rule of the interface specification does not allow; the shared path was not found. |
-| Layout not closed | No block passes every layout check on the current RTL, and the small build stops behind its clock tree (see Layout). The rows of the Layout table were measured on earlier states of the RTL. |
-| eb_capture's netlist is not proved equal to its RTL | Synthesis gives register bits that no reset sets a constant power-up value, and the equivalence check then finds `cmp_rd_o` different 14 cycles after reset. Whether the output is read in that cycle was not checked. |
-| Return of borrowed lines not measured at the top level | reclaim_bound and starve are listed as failing because no run makes an owner starved as the Quota section defines it: the owners wait for lines of full sets while other sets still have free lines. The bound is measured in tb_drain and the quota's part of it is proved, and the planted fault of that property is not shown. |
-| A manager that holds every write for longer than PAIR_TIMEOUT fences a pair | In a reclaim_bound variant with the manager holding AW and W ready low, pair 1's writes waited for lines, its compare timed out four times at one count, and the pair was fenced with no fault injected. The interface specification does not say whether a write that waits for a line is a compare stall. |
-| Corrected errors can be counted in another record | The checkpoint store reports the corrected words of every pair of one cycle in the record of the reported pair, and the corrected compare FIFO words of a cycle with an uncorrectable word are counted in the pair's mismatch record. |
-| Coverage is not in CI | `make coverage` exists and was run only by build filter: the small build's branches are at 89.9% without the unit tests, three large runs (irq_all_pairs, irq_fenced with halt_hold, ras_corrected with target 5) fail in Verilator and pass in the simulator of `make test`, with the cause not found, 37 cover points are not hit (listed with their reasons in `dv/cover/known_unhit.txt`), and its builds took about 15 minutes each on a loaded machine. |
-| Drain-turn proof is narrower than the bound | It claims the bound only from the cycle in which no pair holds a deficit above its quantum and line. The drain now clears the deficit of a pair whose turn favour takes, which the proof found missing. The single-drain proof is bounded at 14 cycles. |
+| Whole-block synthesis misses 480 MHz | `make synth` misses by 237 ps (617 ps before the retiming of every unit, 492 ps before the port timing change). Every unit meets the clock alone with 150 ps or more to spare. The worst paths end at a main core's W ready (`core_rsp_o`) and start at the main capture's AW queue head (387 ps late for pair 2, 295 to 380 ps for the others): the queue's valid bit selects the head whose line the store buffer compares, and its acceptance returns to W ready, which has about 750 ps after the edge under the output delay of 600 ps. Answering the store buffer's acceptance for the queued head's line and the incoming AW's line apart and selecting with the queue's valid at the last gate was measured at 217 ps and is not part of this design, because it changes the store buffer after its layout; the paths that remain then run through the I/O unit's store-conditional check, which looks up the firewall class on the request address instead of taking the class that the capture unit already holds. `make ports` shows no path outside the port timing table. |
+| Layout not closed | eb_sbuf's placement is too crowded to route and misses setup by 602 ps after its clock tree (1,126 ps at placement, mostly on paths from `discard_i` and `commit_epoch_i`, which arrive 600 ps into the cycle, to line registers all over the die; RTL 07a7436, one attempt, stopped at global routing). The small build stops in hold repair after its clock tree (about 57,000 ends short of hold, setup 542 ps short on the W ready path, RTL 8084540, two attempts). |
+| Coverage: four unhit cover points | FenceClearWithReads, ErrMmEpoch and ErrMmMarker (which need a core that breaks K4) and MeetDiscardAndAllocation are hit by no run, each with its reason in `dv/cover/known_unhit.txt`. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| The interrupt unit test fails (unit/irq) | Since the registered limit (K4) and the restart without restore words (K9) came in, the testbench's own core models fail it. One fault of the models was found and fixed (they took the ended epoch's limit, still shown after the marker, as a new one); seed 1 then ends with a pair never woken from WFI, and seed 2 trips the epoch unit's CountStep assertion. Whether the testbench or the design is at fault is not known. The top-level interrupt runs pass, and mutants M37 and M38 are not run while the test fails. |
-| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME, on 8 cores that other jobs shared, lint, elab and test took about 24 minutes (183 runs: 176 passed, 5 failed as listed and unit/irq failed before it was listed). Mutants (about 2 minutes) and formal (about 15 minutes on the loaded machine) were run apart from it. |
+| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME, on the 8 cores of this machine with no other work of ours beside it, `.ci/run` passed in 81 min 50 s against the half hour aimed at: lint and elab, then test (254 runs, 253 passed and uc2_scatter failed as listed) about 45 minutes, mutants, and coverage 35 minutes (its two top-level Verilator models took 12 minutes each to build), with formal and ports beside them. |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
