@@ -49,8 +49,8 @@ module eb_capture_queue #(
   assign head_valid_o = head_valid_q;
   assign head_o       = head_q;
 
-  `EB_ASSERT(a_push_room, push_i |-> !tail_valid_q)
-  `EB_ASSERT(a_pop_valid, pop_i |-> head_valid_q)
-  `EB_ASSERT(a_tail_behind_head, tail_valid_q |-> head_valid_q)
+  `EB_ASSERT(PushRoom_A, push_i |-> !tail_valid_q)
+  `EB_ASSERT(PopValid_A, pop_i |-> head_valid_q)
+  `EB_ASSERT(TailBehindHead_A, tail_valid_q |-> head_valid_q)
 
 endmodule
