@@ -37,6 +37,10 @@ module eb_axi_mem
   longint unsigned bytes_pair    [NumPairs];
   longint unsigned writes_out;
   longint unsigned reads_out;
+  longint unsigned writes_out_max;
+  longint unsigned reads_out_max;
+  longint unsigned pair_reads_out[NumPairs];
+  longint unsigned pair_reads_out_max[NumPairs];
   longint unsigned last_activity;
 
   // longest time from a burst's last W beat to its B, since the test last cleared it
@@ -114,6 +118,7 @@ module eb_axi_mem
       rsp_q <= '0;
       writes_out = 0;
       reads_out  = 0;
+      for (int p = 0; p < NumPairs; p++) pair_reads_out[p] = 0;
       b_latency_max = 0;
     end else begin
       mgr_rsp_t rsp;
@@ -131,6 +136,7 @@ module eb_axi_mem
         aw_q.push_back(entry);
         writes_out++;
         if (writes_out > MgrWrites) fail($sformatf("%0d manager writes outstanding", writes_out));
+        if (writes_out > writes_out_max) writes_out_max = writes_out;
         last_activity = cycle;
       end
       if (mgr_req_i.w_valid && rsp.w_ready) begin
@@ -158,6 +164,10 @@ module eb_axi_mem
         ar_q.push_back(entry);
         reads_out++;
         if (reads_out > MgrReads) fail($sformatf("%0d manager reads outstanding", reads_out));
+        if (reads_out > reads_out_max) reads_out_max = reads_out;
+        pair_reads_out[mgr_req_i.ar.id >> MgrTrkW]++;
+        if (pair_reads_out[mgr_req_i.ar.id >> MgrTrkW] > pair_reads_out_max[mgr_req_i.ar.id >> MgrTrkW])
+          pair_reads_out_max[mgr_req_i.ar.id >> MgrTrkW] = pair_reads_out[mgr_req_i.ar.id >> MgrTrkW];
         last_activity = cycle;
       end
 
@@ -233,7 +243,10 @@ module eb_axi_mem
       end
       if (rsp.r_valid && mgr_req_i.r_ready) begin
         rsp.r_valid = 1'b0;
-        if (rsp.r.last) reads_out--;
+        if (rsp.r.last) begin
+          reads_out--;
+          pair_reads_out[rsp.r.id >> MgrTrkW]--;
+        end
       end
       if (!rsp.r_valid) begin
         if (r_cur < 0) r_cur = pick_r();

@@ -442,7 +442,8 @@ module tb_top;
       for (int c = 0; c < NumCores; c++)
       $display("core %0d: L1 hits %0d, fills %0d, most fills outstanding at a halt %0d", c,
                l1_hits[c], l1_fills[c], fills_at_halt_max[c]);
-    $display("cycles %0d, manager write beats %0d", cycle, u_mem.w_beats);
+    $display("cycles %0d, manager write beats %0d, most outstanding %0d writes and %0d reads", cycle,
+             u_mem.w_beats, u_mem.writes_out_max, u_mem.reads_out_max);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -783,6 +784,7 @@ module tb_top;
   `EB_TEST("reg_reset", reg_reset_test())
   `EB_TEST("uc2_scatter", uc2_scatter_test())
   `EB_TEST("reclaim", reclaim_test())
+  `EB_TEST("mgr_outstanding", mgr_outstanding_test())
   `EB_TEST("rollback_many_reads", test_rollback_many_reads())
   `EB_TEST("commit_mismatch", test_commit_mismatch())
   `EB_TEST("commit_mismatch_drift", test_commit_mismatch_drift())

@@ -940,3 +940,38 @@
   task automatic mgr_hold_timeout_test();
     mgr_hold_run(1);
   endtask
+
+// every pair streams line fills while the manager port holds its read data now and then:
+// each pair's reads outstanding rise to its credits (8 by default), writes rise to the port's 32,
+// and the memory model fails any read or write past 32
+task automatic mgr_outstanding_test();
+  select_pairs("loads", NumPairs);
+  use_l1();
+  mgr_lat_max = 100;
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  fork
+    while (!programs_done()) begin
+      repeat (2000) @(posedge clk);
+      mgr_hold_r = 1'b1;
+      repeat (500) @(posedge clk);
+      mgr_hold_r = 1'b0;
+    end
+  join_none
+  wait_done();
+  check_memory();
+  read_counters();
+  $display("most manager reads outstanding %0d", u_mem.reads_out_max);
+  if (u_mem.writes_out_max != MgrWrites)
+    fail($sformatf("at most %0d manager writes outstanding, expected %0d", u_mem.writes_out_max,
+                   MgrWrites));
+  for (int p = 0; p < NumPairs; p++) begin
+    $display("pair %0d: most manager reads outstanding %0d", p, u_mem.pair_reads_out_max[p]);
+    if (u_mem.pair_reads_out_max[p] != 8)
+      fail($sformatf("pair %0d had at most %0d manager reads outstanding, its credits are 8", p,
+                     u_mem.pair_reads_out_max[p]));
+  end
+endtask
