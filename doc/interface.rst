@@ -1144,7 +1144,8 @@ A read against its own line allocated, not flushed  The line adds nothing to the
 Commit and mismatch in the same cycle               The commit takes effect. The rollback restores the new checkpoint.
 Commit and flush of a line of that epoch            The commit waits for the flush write.
 Discard and allocation of one pair in one cycle     The new line is discarded too.
-Discard and a flush of that pair in flight          The flush is cancelled and never writes the bank.
+Discard and a flush of that pair in flight          The flush is cancelled. A bank write of it in the cycle of the discard
+                                                    reaches only a discarded line, which is written whole before any read.
 Refused allocation while the predecessor closes     The write waits for the predecessor's commit, then the close.
 Two refused pairs in one set                        Each closes in front of its write. The set rule keeps a way free
                                                     or committed for every active pair with no open line there.
@@ -1214,6 +1215,14 @@ hit         the pair's own open line of the beat's epoch is in the set
 allocate    a free way exists, the set rule holds and quota permits
 refuse      set full, set rule or quota (the epoch closes in front)
 ==========  ==============================================================
+
+The store buffer takes a commit or a discard into its line state in the cycle
+after the epoch unit signals it, and the rules of this section that name a
+commit or a discard refer to that cycle. No beat that needs a lookup or a held
+result is accepted in it. A line allocated in the cycle of its pair's discard
+is discarded with it. Reads see a committed line from the cycle after its
+commit, and the drain is offered it five cycles after the commit at the
+earliest.
 
 A lookup whose set sees an allocation, a free, a commit or a discard while it
 is in flight is repeated.

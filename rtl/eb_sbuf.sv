@@ -95,16 +95,40 @@ module eb_sbuf
   line_idx_t free_line;
   span_upd_t [NumPairs-1:0] span;
   span_upd_t [NumPairs-1:0] span_q;
+  logic free_next_valid;
+  set_t free_next_set;
+
+  // Commit and discard reach thousands of registers across the die, so the line state, gather
+  // registers, banks, lookup and fwd take them from these registers, a cycle after the ports.
+  // The per-pair counts, reservations and refusals still take them from the ports.
+  logic [NumPairs-1:0] commit_q;
+  epoch_t [NumPairs-1:0] commit_epoch_q;
+  batch_t [NumPairs-1:0] commit_batch_q;
+  logic [NumPairs-1:0] discard_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= '0;
+      commit_epoch_q <= '0;
+      commit_batch_q <= '0;
+      discard_q <= '0;
+    end else begin
+      commit_q <= commit_i;
+      commit_epoch_q <= commit_epoch_i;
+      commit_batch_q <= commit_batch;
+      discard_q <= discard_i;
+    end
+  end
 
   // line state
   eb_sbuf_lines u_lines (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .alloc_i            (alloc_req),
-      .commit_i           (commit_i),
-      .commit_epoch_i     (commit_epoch_i),
-      .commit_batch_i     (commit_batch),
-      .discard_i          (discard_i),
+      .commit_i           (commit_q),
+      .commit_epoch_i     (commit_epoch_q),
+      .commit_batch_i     (commit_batch_q),
+      .discard_i          (discard_q),
       .pick_valid_i       (pick_valid),
       .pick_line_i        (pick_line),
       .drain_free_valid_i (drain_free_valid_i),
@@ -149,6 +173,9 @@ module eb_sbuf
       .alloc_i       (alloc_req),
       .commit_i      (commit_i),
       .commit_epoch_i(commit_epoch_i),
+      .late_commit_i (commit_q),
+      .late_epoch_i  (commit_epoch_q),
+      .late_discard_i(discard_q),
       .commit_defer_o(lock_defer_o)
   );
 
@@ -174,7 +201,7 @@ module eb_sbuf
         .room_o        (room[p]),
         .ready_i       (new_line_ready[p]),
         .flush_i       (flush_i[p]),
-        .discard_i     (discard_i[p]),
+        .discard_i     (discard_q[p]),
         .inflight_i    (inflight[p]),
         .swap_i        (swap[p]),
         .gather_o      (gather[p]),
@@ -200,10 +227,14 @@ module eb_sbuf
       .lines_i        (lines),
       .commit_i       (commit_i),
       .discard_i      (discard_i),
+      .late_commit_i  (commit_q),
+      .late_discard_i (discard_q),
       .active_i       (active_i),
       .may_alloc_i    (may_alloc_i),
       .free_pend_i    (free_pend),
       .free_pend_set_i(free_pend_set),
+      .free_next_i    (free_next_valid),
+      .free_next_set_i(free_next_set),
       .alloc_req_o    (alloc_req),
       .alloc_o        (alloc_o),
       .front_o        (front),
@@ -221,7 +252,7 @@ module eb_sbuf
       .alloc_i         (alloc_o),
       .commit_i        (commit_i),
       .commit_epoch_i  (commit_epoch_i),
-      .discard_i       (discard_i),
+      .discard_i       (discard_q),
       .commit_batch_o  (commit_batch),
       .pick_valid_o    (pick_valid),
       .pick_line_o     (pick_line),
@@ -238,6 +269,8 @@ module eb_sbuf
       .free_o          (free_o),
       .free_pend_o     (free_pend),
       .free_pend_set_o (free_pend_set),
+      .free_next_o     (free_next_valid),
+      .free_next_set_o (free_next_set),
       .undrained_o     (undrained_o)
   );
 
@@ -261,6 +294,9 @@ module eb_sbuf
       .fwd_unpin_valid_i  (fwd_unpin_valid_i),
       .fwd_unpin_i        (fwd_unpin_i),
       .lines_i            (lines),
+      .commit_i           (commit_q),
+      .commit_epoch_i     (commit_epoch_q),
+      .discard_i          (discard_q),
       .gather_i           (gather),
       .queue_i            (queue),
       .bank_req_o         (fwd_req),
@@ -396,7 +432,7 @@ module eb_sbuf
         .flush_ent_i (flush_head),
         .flush_pop_o (bank_pop[b]),
         .flush_busy_o(bank_busy[b]),
-        .discard_i   (discard_i),
+        .discard_i   (discard_q),
         .drain_req_i (drain_req[b]),
         .drain_set_i (drain_set),
         .drain_tag_i (drain_tag),
@@ -573,6 +609,9 @@ module eb_sbuf
   end
 
   `EB_ASSERT(DrainNotStarved, drain_wait_q < 3'(DrainWaitMax))
+  // the per-pair counts take a commit at the port and a discard a cycle late, so a commit may
+  // not follow its pair's discard in the next cycle
+  `EB_ASSERT(NoCommitAfterDiscard, (discard_q & commit_i) == '0)
   `EB_ASSERT(PickQueueBound, pick_cnt_q <= ($clog2(PickDepth + 1))'(PickDepth))
   `EB_ASSERT(OutQueueBound, out_cnt_q <= OutCntW'(OutDepth))
   `EB_ASSERT(

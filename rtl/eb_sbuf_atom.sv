@@ -26,6 +26,11 @@ module eb_sbuf_atom
     input logic       [NumPairs-1:0] commit_i,
     input epoch_t     [NumPairs-1:0] commit_epoch_i,
 
+    // commits and discards as the line state takes them, a cycle after the ports
+    input logic   [NumPairs-1:0] late_commit_i,
+    input epoch_t [NumPairs-1:0] late_epoch_i,
+    input logic   [NumPairs-1:0] late_discard_i,
+
     // commits held back by another pair's lock
     output logic [NumPairs-1:0] commit_defer_o
 );
@@ -209,18 +214,23 @@ module eb_sbuf_atom
         logic [$bits(line_state_e)-1:0] state;
         pair_t owner;
         tag_t tag;
+        epoch_t epoch;
         state = '0;
         owner = '0;
         tag   = '0;
+        epoch = '0;
         for (int set = 0; set < NumSets; set++) begin
           state = state |
               ({$bits(line_state_e) {lock_hot_q[p][set]}} & lines_i[set*NumWays+w].state);
           owner = owner | ({PairW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].owner);
           tag = tag | ({TagW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].tag);
+          epoch = epoch | ({EpochW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].epoch);
         end
+        // an open copy that its late commit or discard is taking this cycle no longer defers
         for (int q = 0; q < NumPairs; q++) begin
           if ((p != q) && held_q[p] && (state == LnOpen) && (owner == pair_t'(q)) &&
-              (tag == line_q[p][LineAddrW-1:SetW])) begin
+              (tag == line_q[p][LineAddrW-1:SetW]) && !late_discard_i[q] &&
+              !(late_commit_i[q] && (late_epoch_i[q] == epoch))) begin
             defer_d[q] = 1'b1;
           end
         end

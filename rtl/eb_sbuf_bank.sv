@@ -12,6 +12,8 @@ module eb_sbuf_bank
     input  gather_t [NumPairs-1:0] flush_ent_i,
     output logic    [NumPairs-1:0] flush_pop_o,
     output logic    [NumPairs-1:0] flush_busy_o,
+    // A discard arrives a cycle after the port, so a flush of the pair may still be written in
+    // the port cycle. It writes a line that is freed next and is written whole before any read.
     input  logic    [NumPairs-1:0] discard_i,
 
     // line reads

@@ -16,6 +16,9 @@ module eb_sbuf_fwd
     input  trk_t         fwd_unpin_i,
 
     input line_t   [NumLines-1:0]                 lines_i,
+    input logic    [NumPairs-1:0]                 commit_i,
+    input epoch_t  [NumPairs-1:0]                 commit_epoch_i,
+    input logic    [NumPairs-1:0]                 discard_i,
     input gather_t [NumPairs-1:0]                 gather_i,
     input gather_t [NumPairs-1:0][FlushDepth-1:0] queue_i,
 
@@ -117,6 +120,28 @@ module eb_sbuf_fwd
     return (diff != '0) && !diff[EpochW-1];
   endfunction
 
+  // The line state takes a commit or a discard a cycle after the ports, in the cycle the set is
+  // read here, so the view applies it: such a line counts as committed, newer than every copy
+  // committed before and ordered by pair against the other lines of that commit, or as gone.
+  way_mask_t committing;
+  way_mask_t dropped;
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      line_state_e state;
+      pair_t owner;
+      epoch_t epoch;
+      state = lines_i[line_index(f1_q.set, way_t'(w))].state;
+      owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
+      epoch = '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (pair_t'(p) == owner) epoch = commit_epoch_i[p];
+      end
+      committing[w] = (state == LnOpen) && pair_bit(commit_i, owner) &&
+          (epoch == lines_i[line_index(f1_q.set, way_t'(w))].epoch);
+      dropped[w] = (state == LnOpen) && pair_bit(discard_i, owner) && !committing[w];
+    end
+  end
+
   // set view and layer order
   always_comb begin
     f2_d = '0;
@@ -137,16 +162,23 @@ module eb_sbuf_fwd
       state = lines_i[line_index(f1_q.set, way_t'(w))].state;
       owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
       f2_d.owner[w] = owner;
-      f2_d.settled[w] = state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
+      f2_d.settled[w] = (state inside {LnCommitted, LnDrain, LnReleased, LnFreeing}) ||
+          committing[w];
       contrib[w] = (lines_i[line_index(f1_q.set, way_t'(w))].tag == f1_q.tag) &&
-          (f2_d.settled[w] || ((state == LnOpen) && (owner == f1_q.pair)));
+          (f2_d.settled[w] || ((state == LnOpen) && (owner == f1_q.pair) && !dropped[w]));
     end
     // a new line has no bank image before its first flush
     f2_d.rd = contrib;
     if (f2_d.gather_hit && !f1_gather_rmw) f2_d.rd[f1_gather_way] = 1'b0;
     for (int i = 0; i < NumWays; i++) begin
       for (int j = 0; j < NumWays; j++) begin
-        if (f2_d.settled[i] && f2_d.settled[j]) begin
+        if (committing[i] && committing[j]) begin
+          f2_d.newer[i][j] = f2_d.owner[j] < f2_d.owner[i];
+        end else if (committing[i]) begin
+          f2_d.newer[i][j] = f2_d.settled[j];
+        end else if (committing[j]) begin
+          f2_d.newer[i][j] = !f2_d.settled[i];
+        end else if (f2_d.settled[i] && f2_d.settled[j]) begin
           f2_d.newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
         end else if (!f2_d.settled[i] && !f2_d.settled[j]) begin
           f2_d.newer[i][j] = epoch_newer(

@@ -17,6 +17,7 @@ module eb_sbuf_gather
     input logic ready_i,
 
     input logic flush_i,
+    // discard of the pair, a cycle after the port
     input logic discard_i,
     input logic inflight_i,
 
@@ -55,7 +56,9 @@ module eb_sbuf_gather
   assign beat_line = wr_i.addr[AddrW-1:LineOffW];
   assign beat_idx = wr_i.addr[LineOffW-1:BeatOffW];
   // ready does not wait for valid, so that the core's w ready never depends on its w valid
-  assign line_hit = gather_q.valid && ({gather_q.tag, gather_q.set} == beat_line) &&
+  // the register is dropped at the end of a discard cycle, so a beat of the renumbered epoch
+  // must not merge into it then
+  assign line_hit = gather_q.valid && !discard_i && ({gather_q.tag, gather_q.set} == beat_line) &&
                     (gather_q.epoch == wr_i.epoch);
   assign hit = wr_valid_i && line_hit;
   assign wr_ready_o = line_hit || ready_i;
@@ -145,7 +148,7 @@ module eb_sbuf_gather
 
   assign gather_o = gather_q;
   assign queue_o = queue_q;
-  assign gather_valid_o = gather_q.valid || (count_q != '0);
+  assign gather_valid_o = (gather_q.valid || (count_q != '0)) && !discard_i;
   assign gather_epoch_o = (count_q != '0) ? queue_q[0].epoch : gather_q.epoch;
 
   `EB_ASSERT(QueueNoOverflow, push |-> (count_q - QueueCntW'(pop_i) < QueueCntW'(FlushDepth)))
@@ -153,5 +156,6 @@ module eb_sbuf_gather
   `EB_ASSERT(SwapOnlyPresented, swap_i.valid |-> wr_valid_i && !hit)
   `EB_ASSERT(AcceptedBeatTaken, wr_valid_i && wr_ready_o |-> hit || swap_i.valid)
   `EB_ASSERT(HeadValid, (count_q != '0) |-> queue_q[0].valid)
+  `EB_ASSERT(NoSwapOnDiscard, discard_i |-> !swap_i.valid && !pop_i)
 
 endmodule

@@ -65,7 +65,8 @@ module eb_sbuf_lines
     return state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
   endfunction
 
-  // a discard of the pair in the write cycle drops the new line with the rest of its lines
+  // the discard arrives a cycle late, so it drops a line allocated in the cycle of the discard
+  // at the port
   assign alloc_dropped = pair_sel(discard_i, alloc_q.pair);
 
   always_comb begin
@@ -147,7 +148,7 @@ module eb_sbuf_lines
           nxt.front = 1'b1;
         end
 
-        // flash commit and discard come last because they arrive late in the cycle
+        // flash commit and discard
         // copies committed in one cycle are ordered by pair, lower first
         older_src = '0;
         for (int v = 0; v < NumWays; v++) begin

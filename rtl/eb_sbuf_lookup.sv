@@ -18,10 +18,14 @@ module eb_sbuf_lookup
     input line_t [NumLines-1:0] lines_i,
     input logic  [NumPairs-1:0] commit_i,
     input logic  [NumPairs-1:0] discard_i,
+    input logic  [NumPairs-1:0] late_commit_i,
+    input logic  [NumPairs-1:0] late_discard_i,
     input logic  [NumPairs-1:0] active_i,
     input logic  [NumPairs-1:0] may_alloc_i,
     input logic                 free_pend_i,
     input set_t                 free_pend_set_i,
+    input logic                 free_next_i,
+    input set_t                 free_next_set_i,
 
     output alloc_req_t                alloc_req_o,
     output alloc_evt_t                alloc_o,
@@ -136,7 +140,16 @@ module eb_sbuf_lookup
   logic alloc_late_q;
   set_t alloc_late_set_q;
 
-  assign any_epoch_event = (|commit_i) || (|discard_i);
+  // A free in the set of the deciding lookup or of a held result is compared a cycle early,
+  // from the free picker's search, to keep the picker's set register off alloc_o.
+  logic l3_free_q;
+  logic [NumPairs-1:0] hold_free_q;
+
+  // The line state takes commits and discards a cycle after the ports, so the lookup goes by the
+  // late copies. Refusals alone are also cleared at the port, so that refuse_o falls as before.
+  logic port_epoch_event;
+  assign any_epoch_event = (|late_commit_i) || (|late_discard_i);
+  assign port_epoch_event = (|commit_i) || (|discard_i);
   assign active_change = active_i != active_q;
   assign global_change = any_epoch_event || active_change;
   assign free_set = free_pend_set_i;
@@ -173,7 +186,7 @@ module eb_sbuf_lookup
   line_addr_t demand_line;
   epoch_t demand_epoch;
 
-  assign l0_req   = need_i & ~inflight_q & ~refused_q & ~discard_i;
+  assign l0_req   = need_i & ~inflight_q & ~refused_q & ~late_discard_i;
   assign l0_ahead = hold_match | ahead_match;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_demand
@@ -357,8 +370,7 @@ module eb_sbuf_lookup
   logic [NumPairs-1:0] l3_ready;
   logic [NumPairs-1:0] l3_take;
 
-  assign l3_settled = l3_q.valid && !l3_q.ahead && !l3_q.dirty && l3_q.present &&
-                      !(free_pend_i && (free_set == l3_q.set));
+  assign l3_settled = l3_q.valid && !l3_q.ahead && !l3_q.dirty && l3_q.present && !l3_free_q;
   assign l3_live_early = l3_settled && l3_wr_valid && (l3_wr_epoch == l3_q.epoch);
   assign l3_live = l3_live_early && !any_epoch_event;
 
@@ -390,7 +402,7 @@ module eb_sbuf_lookup
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
     assign take_ready[p] = hold_hit[p] && room_i[p] && !inflight_q[p] && !refused_q[p] &&
-                           !global_change && !(free_pend_i && (free_set == hold_q[p].set)) &&
+                           !global_change && !hold_free_q[p] &&
                            !(l3_alloc_maybe && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
                            !(l3_front_maybe && (l3_q.set == hold_q[p].set)) &&
                            (!hold_q[p].alloc || (turn_q == pair_t'(p)));
@@ -521,7 +533,7 @@ module eb_sbuf_lookup
         ahead_target[p] = hold_q[p].next;
         ahead_target_epoch[p] = hold_q[p].epoch;
       end
-      if (discard_i[p]) ahead_cand[p] = 1'b0;
+      if (late_discard_i[p]) ahead_cand[p] = 1'b0;
     end
   end
 
@@ -600,12 +612,24 @@ module eb_sbuf_lookup
         ahead_pend_d[p] = 1'b0;
         ahead_fly_d[p]  = 1'b1;
       end
-      if ((demand_valid && (demand_pair == pair_t'(p))) || discard_i[p]) begin
+      if ((demand_valid && (demand_pair == pair_t'(p))) || late_discard_i[p]) begin
         ahead_pend_d[p] = 1'b0;
       end
-      if (discard_i[p]) begin
+      if (late_discard_i[p]) begin
         ahead_fly_d[p]  = 1'b0;
         hold_d[p].valid = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l3_free_q   <= 1'b0;
+      hold_free_q <= '0;
+    end else begin
+      l3_free_q <= free_next_i && (free_next_set_i == l2_q.set);
+      for (int p = 0; p < NumPairs; p++) begin
+        hold_free_q[p] <= free_next_i && (free_next_set_i == hold_d[p].set);
       end
     end
   end
@@ -617,12 +641,13 @@ module eb_sbuf_lookup
     for (int p = 0; p < NumPairs; p++) begin
       if (demand_valid && (demand_pair == pair_t'(p))) inflight_d[p] = 1'b1;
       if (l3_q.valid && !l3_q.ahead && (l3_q.pair == pair_t'(p))) inflight_d[p] = 1'b0;
-      if (!presented_match[p] || any_epoch_event || (may_alloc_i[p] != may_alloc_q[p]) ||
-          active_change || (free_pend_i && (free_set == ref_set_q[p]))) begin
+      if (!presented_match[p] || port_epoch_event || any_epoch_event ||
+          (may_alloc_i[p] != may_alloc_q[p]) || active_change ||
+          (free_pend_i && (free_set == ref_set_q[p]))) begin
         refused_d[p] = 1'b0;
       end
-      if (l3_live && (l3_q.dec == DecRefuse) && (l3_may_alloc == l3_may_alloc_q) &&
-          !active_change && (l3_q.pair == pair_t'(p))) begin
+      if (l3_live && !port_epoch_event && (l3_q.dec == DecRefuse) &&
+          (l3_may_alloc == l3_may_alloc_q) && !active_change && (l3_q.pair == pair_t'(p))) begin
         refused_d[p] = 1'b1;
       end
     end
@@ -687,7 +712,8 @@ module eb_sbuf_lookup
       inflight_q <= inflight_d;
       refused_q <= refused_d;
       for (int p = 0; p < NumPairs; p++) begin
-        if (l3_live && (l3_q.dec == DecRefuse) && (l3_q.pair == pair_t'(p))) begin
+        if (l3_live && !port_epoch_event && (l3_q.dec == DecRefuse) && (l3_q.pair == pair_t'(p)))
+        begin
           reason_q[p] <= l3_q.reason;
           ref_set_q[p] <= l3_q.set;
           ref_line_q[p] <= {l3_q.tag, l3_q.set};
@@ -719,10 +745,13 @@ module eb_sbuf_lookup
   `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_alloc))
   `EB_ASSERT(HeldWayFree, take_alloc |-> lines_i[line_index(take_req.set, take_req.way
                           )].state == LnFree)
+  `EB_ASSERT(FreeSeenEarly, l3_free_q == (free_pend_i && (free_set == l3_q.set)))
+  `EB_ASSERT(NoSwapOnLateEvent, any_epoch_event |-> (swap_o == '0) && !alloc_req_o.valid)
   `EB_COVER(HeldTaken, take_valid)
   `EB_COVER(HeldTakenTogether, $countones(take_sel) > 1)
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take_check
+    `EB_ASSERT(HeldFreeSeenEarly, hold_free_q[p] == (free_pend_i && (free_set == hold_q[p].set)))
     `EB_ASSERT(HeldAllocOnTurn,
                take_sel[p] && hold_q[p].alloc |-> take_alloc && (turn_q == pair_t'(p)))
     `EB_ASSERT(HeldHitOpen,

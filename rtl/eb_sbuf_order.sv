@@ -11,6 +11,7 @@ module eb_sbuf_order
     input  alloc_evt_t                alloc_i,
     input  logic       [NumPairs-1:0] commit_i,
     input  epoch_t     [NumPairs-1:0] commit_epoch_i,
+    // a cycle after the port, like the line state
     input  logic       [NumPairs-1:0] discard_i,
     output batch_t     [NumPairs-1:0] commit_batch_o,
 
@@ -34,6 +35,8 @@ module eb_sbuf_order
     output free_evt_t                free_o,
     output logic                     free_pend_o,
     output set_t                     free_pend_set_o,
+    output logic                     free_next_o,
+    output set_t                     free_next_set_o,
     output line_cnt_t [NumPairs-1:0] undrained_o
 );
 
@@ -48,6 +51,7 @@ module eb_sbuf_order
 
   // counted a cycle late, like the line itself; its epoch cannot commit in that cycle, because
   // the line's first beat still sits in the gather register
+  // the late discard also drops a line allocated in the cycle of the discard at the port
   alloc_evt_t alloc_q;
 
   always_comb begin
@@ -143,8 +147,10 @@ module eb_sbuf_order
             end
           end
         end
-        // the set in the second stage has not been marked yet
-        if (s2_q.valid && (s2_q.pair == pair_t'(p)) && (s2_q.set == set_t'(s))) begin
+        // the sets in the second and third stages have not been marked yet
+        if ((s2_q.valid && (s2_q.pair == pair_t'(p)) && (s2_q.set == set_t'(s))) ||
+            (s3_q.valid && (s3_q.pair == pair_t'(p)) && (s3_q.line[LineIdxW-1:WayW] == set_t'(s))))
+        begin
           front_vec[p][s] = 1'b0;
           batch_vec[p][s] = 1'b0;
         end
@@ -238,13 +244,15 @@ module eb_sbuf_order
       end
     end
   end
-  assign pick_valid_o = pick_valid;
-  assign pick_line_o  = pick_line;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s3_q <= '0;
     else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line, batch: pick_batch};
   end
+
+  // The pick marks the line from the third stage, to keep the set read of the second stage off
+  // the line registers. A committed line changes only by this pick, so it stays ready until then.
+  assign pick_valid_o = s3_q.valid;
+  assign pick_line_o  = s3_q.line;
 
   // third stage reads the picked line, which no longer changes
   drain_cand_t s3_cand;
@@ -387,6 +395,8 @@ module eb_sbuf_order
   end
   assign free_pend_o = fs2_valid_q;
   assign free_pend_set_o = fs2_set_q;
+  assign free_next_o = freeing_any;
+  assign free_next_set_o = freeing_set;
 
   // committed lines not yet freed
   line_cnt_t [NumPairs-1:0] undrained_q;

@@ -119,7 +119,8 @@ module eb_drain_once_sva
           end
         end
       end
-      if (alloc_valid) begin
+      // a line allocated in the cycle of its pair's discard is discarded with it
+      if (alloc_valid && !discard_i[32'(alloc_pair)%NumPairs]) begin
         open_n[alloc_line] = 1'b1;
         epoch_lines_q[32'(alloc_pair)%NumPairs][alloc_epoch][alloc_line] <= 1'b1;
       end

@@ -41,6 +41,10 @@ module tb_sbuf_atom;
       .alloc_i       (alloc),
       .commit_i      (commit),
       .commit_epoch_i(commit_epoch),
+      // the line model here takes each commit in its own cycle, so nothing is left late
+      .late_commit_i ('0),
+      .late_epoch_i  ('0),
+      .late_discard_i('0),
       .commit_defer_o(defer)
   );
 
