@@ -102,7 +102,9 @@ module eb_sbuf_atom
 
   assign lock_held_o = held_q;
 
-  // open copies of each reserved line, read a cycle ahead from the next reserved line
+  // Open copies of each reserved line are read from the registered line, not from the port,
+  // to keep the reservation ports off the set reads. The line state takes commits and discards a
+  // cycle late, so it shows what the view of the cycle before showed when they were taken at once.
   typedef struct packed {
     logic   open;
     pair_t  owner;
@@ -110,20 +112,19 @@ module eb_sbuf_atom
   } copy_t;
 
   line_addr_t [NumPairs-1:0] res_line_d;
-  copy_t [NumPairs-1:0][NumWays-1:0] copy_d;
-  copy_t [NumPairs-1:0][NumWays-1:0] copy_q;
+  copy_t [NumPairs-1:0][NumWays-1:0] copy;
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
       set_t set;
       tag_t tag;
       res_line_d[p] = res_set_i[p] ? res_line_i[p] : res_line_q[p];
-      set = res_line_d[p][SetW-1:0];
-      tag = res_line_d[p][LineAddrW-1:SetW];
+      set = res_line_q[p][SetW-1:0];
+      tag = res_line_q[p][LineAddrW-1:SetW];
       for (int w = 0; w < NumWays; w++) begin
         line_idx_t idx;
         idx = line_index(set, way_t'(w));
-        copy_d[p][w] = '{
+        copy[p][w] = '{
             open: (lines_i[idx].state == LnOpen) && (lines_i[idx].tag == tag),
             owner: lines_i[idx].owner,
             epoch: lines_i[idx].epoch
@@ -146,9 +147,7 @@ module eb_sbuf_atom
     if (!rst_ni) begin
       res_q      <= '0;
       res_line_q <= '0;
-      copy_q     <= '0;
     end else begin
-      copy_q <= copy_d;
       for (int p = 0; p < NumPairs; p++) begin
         logic clear;
         clear = res_clear_i[p];
@@ -162,8 +161,8 @@ module eb_sbuf_atom
           holds = alloc_hit(alloc_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
               alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
           for (int w = 0; w < NumWays; w++) begin
-            if (copy_q[p][w].open && (copy_q[p][w].owner == pair_t'(q)) &&
-                (copy_q[p][w].epoch == commit_epoch_i[q])) begin
+            if (copy[p][w].open && (copy[p][w].owner == pair_t'(q)) &&
+                (copy[p][w].epoch == commit_epoch_i[q])) begin
               holds = 1'b1;
             end
           end

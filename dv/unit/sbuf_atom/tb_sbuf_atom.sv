@@ -79,7 +79,7 @@ module tb_sbuf_atom;
   int model_ptr;
   int waited[NumPairs];
 
-  // the state of the cycle before, which the registered deferral and reservation views hold
+  // the state of the cycle before, which the registered deferral view holds
   line_t [NumLines-1:0] prev_lines;
   bit prev_held[NumPairs];
   line_addr_t prev_line[NumPairs];
@@ -179,10 +179,11 @@ module tb_sbuf_atom;
           if (model_res[p] && !res_set[p]) res_clears_by_lock++;
           clear[p] = 1'b1;
         end
-        // open copies as of the cycle before, and lines allocated in the two cycles before
+        // open copies in the line state of this cycle, and lines allocated in the two cycles
+        // before
         for (int q = 0; q < NumPairs; q++) begin
           bit holds;
-          holds = open_copy(prev_lines, model_res_line[p], q, 1'b0, commit_epoch[q]);
+          holds = open_copy(lines, model_res_line[p], q, 1'b0, commit_epoch[q]);
           for (int k = 0; k < 2; k++) begin
             if (alloc_hist[k].valid && {alloc_hist[k].tag, alloc_hist[k].set} == model_res_line[p] &&
                 int'(alloc_hist[k].pair) == q && alloc_hist[k].epoch == commit_epoch[q])
