@@ -183,6 +183,11 @@ module tb_sbuf;
 
   // fwd engine
   bit fwd_busy;
+  // a lookup may be presented in the cycle of a commit; its overlay is then expected from the
+  // state after that commit, which is what the set read of the next cycle sees
+  bit fwd_near_commit;
+  bit fwd_expect_late;
+  int n_fwd_at_commit;
   int fwd_pair;
   longint fwd_laddr;
   int fwd_tag;
@@ -624,6 +629,11 @@ module tb_sbuf;
       end
     end
 
+    if (fwd_expect_late) begin
+      fwd_expect_late = 0;
+      expect_overlay(fwd_pair, fwd_laddr, fwd_tag);
+    end
+
     // frees reported to quota
     if (free.valid) begin
       int p;
@@ -805,8 +815,8 @@ module tb_sbuf;
     fwd_lk_valid <= fwd_lk_valid && !fwd_lk_ready;
     if (fwd_enable && !fwd_busy && !fwd_lk_valid && ($urandom_range(
             0, 3
-        ) == 0) && (freeable_total() == 0) && (commit_n == '0) && (discard_n == '0) &&
-            (flush_n == '0) && (commit == '0) && (discard == '0)) begin
+        ) == 0) && (freeable_total() == 0) && (fwd_near_commit || (commit_n == '0)) &&
+            (discard_n == '0) && (flush_n == '0) && (commit == '0) && (discard == '0)) begin
       int p;
       longint laddr;
       int tag;
@@ -831,6 +841,18 @@ module tb_sbuf;
         if ((ml[open_list[i]].laddr == laddr) && ($urandom_range(0, 1) == 0))
           p = ml[open_list[i]].pair;
       end
+      // in the cycle of a commit, mostly another pair reads a line of the committing epoch
+      if (fwd_near_commit && (commit_n != '0) && (NumPairs > 1)) begin
+        foreach (open_list[i]) begin
+          int id;
+          id = open_list[i];
+          if (commit_n[ml[id].pair] && (ml[id].epoch == int'(commit_epoch_n[ml[id].pair])) &&
+              ($urandom_range(0, 1) == 0)) begin
+            laddr = ml[id].laddr;
+            p = (ml[id].pair + 1 + $urandom_range(0, NumPairs - 2)) % NumPairs;
+          end
+        end
+      end
       tag = $urandom_range(0, NumPins - 1);
       ok  = !tag_busy[tag];
       if (wr_valid_n[p] && (longint'(wr_n[p].addr[AddrW-1:LineOffW]) == laddr)) ok = 0;
@@ -848,7 +870,11 @@ module tb_sbuf;
         fwd_laddr = laddr;
         fwd_tag = tag;
         tag_busy[tag] = 1;
-        expect_overlay(p, laddr, tag);
+        if (commit_n != '0) begin
+          fwd_expect_late = 1;
+          n_fwd_at_commit++;
+        end
+        else expect_overlay(p, laddr, tag);
       end
     end
     fwd_unpin_valid <= 1'b0;
@@ -1620,6 +1646,33 @@ module tb_sbuf;
     end
   endtask
 
+  // a beat of the renumbered epoch for the line still in the gather register, in the cycle
+  // after the discard, must wait for a lookup and land in a new line
+  task automatic late_discard_directed();
+    int waited;
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int round = 0; round < 6; round++) begin
+      longint la;
+      la = (longint'(round + 60) << SetW) | longint'(round + 40);
+      beat_q[0].push_back(random_beat(0, la, 0));
+      wait_accept(0, waited);
+      wait_cycles(round);
+      req_discard[0] = 1;
+      @(posedge clk_i);
+      @(negedge clk_i);
+      if (discard[0] !== 1'b1) fail("directed discard not presented");
+      beat_q[0].push_back(random_beat(0, la, 1));
+      wait_accept(0, waited);
+      if (open_cnt[0] != 1) fail($sformatf("%0d open lines after the beat behind a discard", open_cnt[0]));
+      req_marker[0] = 1;
+      quiesce(20000);
+      if (line_cnt[0] != 0) fail("lines left after the beat behind a discard");
+    end
+  endtask
+
   task automatic random_phase(int cycles, bit hot, int rate);
     gen_random = 1;
     hot_sets = hot;
@@ -1705,12 +1758,21 @@ module tb_sbuf;
     random_phase(4000, 1, 70);
     quiesce(40000);
 
+    // reads presented in the cycle of a commit, then a discard followed by a beat
+    fwd_near_commit = 1;
+    random_phase(3000, 1, 70);
+    quiesce(40000);
+    fwd_near_commit = 0;
+    if (n_fwd_at_commit == 0) fail("no read presented in the cycle of a commit");
+    late_discard_directed();
+
     $display(
         "beats %0d allocs %0d drained %0d freed %0d fwd %0d (%0d bytes) refusals rule %0d full %0d quota %0d",
         n_beats, n_allocs, n_drained, n_freed, n_fwd, n_fwd_bytes, n_refuse[1], n_refuse[2],
         n_refuse[3]);
     $display("ecc corrected %0d open %0d fatal %0d, %0d reports of several errors, frees held by pins %0d",
              n_corrected, n_uncorr_open, n_uncorr_fatal, ecc_multi_events, n_pinned_frees);
+    $display("reads presented in the cycle of a commit %0d", n_fwd_at_commit);
     if (n_drained == 0 || n_fwd == 0 || n_freed == 0) fail("traffic did not reach every port");
     for (int p = 0; p < NumPairs; p++) begin
       if (undrained[p] != '0) fail($sformatf("pair %0d still holds committed lines", p));
