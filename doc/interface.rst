@@ -1144,8 +1144,8 @@ A read against its own line allocated, not flushed  The line adds nothing to the
 Commit and mismatch in the same cycle               The commit takes effect. The rollback restores the new checkpoint.
 Commit and flush of a line of that epoch            The commit waits for the flush write.
 Discard and allocation of one pair in one cycle     The new line is discarded too.
-Discard and a flush of that pair in flight          The flush is cancelled. A bank write of it in the cycle of the discard
-                                                    reaches only a discarded line, which is written whole before any read.
+Discard and a flush of that pair in flight          The flush is cancelled. A bank write of it in the discard cycle
+                                                    reaches only a discarded line, which is written whole before a read.
 Refused allocation while the predecessor closes     The write waits for the predecessor's commit, then the close.
 Two refused pairs in one set                        Each closes in front of its write. The set rule keeps a way free
                                                     or committed for every active pair with no open line there.
