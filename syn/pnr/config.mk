@@ -56,6 +56,13 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
   M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 
 # floorplan
+# The store buffer's first placement, at 45 % and 0.60 on a 515 um die, wanted more than the
+# tracks give over 63 % of the die, up to 206 % in its tightest spot. Its cells are spread over
+# a larger die at a lower density.
+ifeq ($(BLOCK),eb_sbuf)
+export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY ?= 0.40
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
