@@ -49,8 +49,8 @@ module eb_drain_once_props
 
   assign live = rst_ni && started_q;
 
-  // the lines unit writes a new line one cycle after its allocation, and a discard of the pair in
-  // that cycle drops it
+  // the lines unit writes a new line one cycle after its allocation and takes commits and
+  // discards a cycle after the ports, so a discard in the cycle of an allocation drops it
   line_idx_t alloc_line;
   logic      alloc_late_q;
   line_idx_t alloc_late_line_q;
@@ -116,14 +116,14 @@ module eb_drain_once_props
       handed_q <= '0;
     end else begin
       for (int l = 0; l < NumLines; l++) begin
-        if ((shadow_q[l] == ShOpen) && pair_bit(commit_i, owner_q[l]) &&
-            (commit_epoch_i[32'(owner_q[l]) % NumPairs] == epoch_q[l])) begin
+        if ((shadow_q[l] == ShOpen) && pair_bit(eb_sbuf.commit_q, owner_q[l]) &&
+            (eb_sbuf.commit_epoch_q[32'(owner_q[l]) % NumPairs] == epoch_q[l])) begin
           shadow_q[l] <= ShCommitted;
-        end else if ((shadow_q[l] == ShOpen) && pair_bit(discard_i, owner_q[l])) begin
+        end else if ((shadow_q[l] == ShOpen) && pair_bit(eb_sbuf.discard_q, owner_q[l])) begin
           shadow_q[l] <= ShFree;
         end
       end
-      if (alloc_late_q && !pair_bit(discard_i, alloc_late_pair_q)) begin
+      if (alloc_late_q && !pair_bit(eb_sbuf.discard_q, alloc_late_pair_q)) begin
         shadow_q[alloc_late_line_q] <= ShOpen;
         owner_q[alloc_late_line_q]  <= alloc_late_pair_q;
         epoch_q[alloc_late_line_q]  <= alloc_late_epoch_q;
@@ -140,11 +140,13 @@ module eb_drain_once_props
   // induction aids: each line's state agrees with its shadow, and a line between its pick and
   // its hand-over sits in exactly one place of the drain pipeline
   logic [NumLines-1:0][3:0] occ;
+  logic [NumLines-1:0] picked;
   logic lines_ok;
 
   always_comb begin
     for (int l = 0; l < NumLines; l++) begin
-      occ[l] = 4'(eb_sbuf.u_order.s3_q.valid && (eb_sbuf.u_order.s3_q.line == line_idx_t'(l)));
+      picked[l] = eb_sbuf.u_order.s3_q.valid && (eb_sbuf.u_order.s3_q.line == line_idx_t'(l));
+      occ[l] = 4'(picked[l]);
       for (int p = 0; p < NumPairs; p++) begin
         for (int i = 0; i < CandDepth; i++) begin
           if ((i < 32'(eb_sbuf.u_order.cq_cnt_q[p])) &&
@@ -186,7 +188,10 @@ module eb_drain_once_props
           end
         end
         ShCommitted: begin
-          if (!(((state == LnCommitted) && (occ[l] == '0)) || ((state == LnDrain) && (occ[l] == 4'd1)))) begin
+          // a line in the third search stage is marked in that cycle
+          if (!(((state == LnCommitted) && (occ[l] == '0)) ||
+                ((state == LnCommitted) && (occ[l] == 4'd1) && picked[l]) ||
+                ((state == LnDrain) && (occ[l] == 4'd1) && !picked[l]))) begin
             lines_ok = 1'b0;
           end
         end
