@@ -26,6 +26,11 @@ module eb_sbuf_atom
     input logic       [NumPairs-1:0] commit_i,
     input epoch_t     [NumPairs-1:0] commit_epoch_i,
 
+    // commits and discards as the line state takes them, a cycle after the ports
+    input logic   [NumPairs-1:0] late_commit_i,
+    input epoch_t [NumPairs-1:0] late_epoch_i,
+    input logic   [NumPairs-1:0] late_discard_i,
+
     // commits held back by another pair's lock
     output logic [NumPairs-1:0] commit_defer_o
 );
@@ -97,7 +102,9 @@ module eb_sbuf_atom
 
   assign lock_held_o = held_q;
 
-  // open copies of each reserved line, read a cycle ahead from the next reserved line
+  // Open copies of each reserved line are read from the registered line, not from the port,
+  // to keep the reservation ports off the set reads. The line state takes commits and discards a
+  // cycle late, so it shows what the view of the cycle before showed when they were taken at once.
   typedef struct packed {
     logic   open;
     pair_t  owner;
@@ -105,20 +112,19 @@ module eb_sbuf_atom
   } copy_t;
 
   line_addr_t [NumPairs-1:0] res_line_d;
-  copy_t [NumPairs-1:0][NumWays-1:0] copy_d;
-  copy_t [NumPairs-1:0][NumWays-1:0] copy_q;
+  copy_t [NumPairs-1:0][NumWays-1:0] copy;
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
       set_t set;
       tag_t tag;
       res_line_d[p] = res_set_i[p] ? res_line_i[p] : res_line_q[p];
-      set = res_line_d[p][SetW-1:0];
-      tag = res_line_d[p][LineAddrW-1:SetW];
+      set = res_line_q[p][SetW-1:0];
+      tag = res_line_q[p][LineAddrW-1:SetW];
       for (int w = 0; w < NumWays; w++) begin
         line_idx_t idx;
         idx = line_index(set, way_t'(w));
-        copy_d[p][w] = '{
+        copy[p][w] = '{
             open: (lines_i[idx].state == LnOpen) && (lines_i[idx].tag == tag),
             owner: lines_i[idx].owner,
             epoch: lines_i[idx].epoch
@@ -141,9 +147,7 @@ module eb_sbuf_atom
     if (!rst_ni) begin
       res_q      <= '0;
       res_line_q <= '0;
-      copy_q     <= '0;
     end else begin
-      copy_q <= copy_d;
       for (int p = 0; p < NumPairs; p++) begin
         logic clear;
         clear = res_clear_i[p];
@@ -157,8 +161,8 @@ module eb_sbuf_atom
           holds = alloc_hit(alloc_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
               alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
           for (int w = 0; w < NumWays; w++) begin
-            if (copy_q[p][w].open && (copy_q[p][w].owner == pair_t'(q)) &&
-                (copy_q[p][w].epoch == commit_epoch_i[q])) begin
+            if (copy[p][w].open && (copy[p][w].owner == pair_t'(q)) &&
+                (copy[p][w].epoch == commit_epoch_i[q])) begin
               holds = 1'b1;
             end
           end
@@ -209,18 +213,23 @@ module eb_sbuf_atom
         logic [$bits(line_state_e)-1:0] state;
         pair_t owner;
         tag_t tag;
+        epoch_t epoch;
         state = '0;
         owner = '0;
         tag   = '0;
+        epoch = '0;
         for (int set = 0; set < NumSets; set++) begin
           state = state |
               ({$bits(line_state_e) {lock_hot_q[p][set]}} & lines_i[set*NumWays+w].state);
           owner = owner | ({PairW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].owner);
           tag = tag | ({TagW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].tag);
+          epoch = epoch | ({EpochW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].epoch);
         end
+        // an open copy that its late commit or discard is taking this cycle no longer defers
         for (int q = 0; q < NumPairs; q++) begin
           if ((p != q) && held_q[p] && (state == LnOpen) && (owner == pair_t'(q)) &&
-              (tag == line_q[p][LineAddrW-1:SetW])) begin
+              (tag == line_q[p][LineAddrW-1:SetW]) && !late_discard_i[q] &&
+              !(late_commit_i[q] && (late_epoch_i[q] == epoch))) begin
             defer_d[q] = 1'b1;
           end
         end
