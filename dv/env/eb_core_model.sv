@@ -757,6 +757,7 @@ module eb_core_model
 
       if (state == StOpen || state == StEnded) begin
         bit stalled;
+        bit early;
 
         // checker stalls
         if (IsChecker && stall_left == 0 && stall_next < stall_at[CoreIdx].size() &&
@@ -920,8 +921,17 @@ module eb_core_model
         end
 
         // epoch end at the limit, or in wfi under a close request
+        early = marker_armed[CoreIdx] && marker_gap[CoreIdx] != 0 && pos > 0 &&
+            count + marker_gap[CoreIdx] == ctrl_i.limit;
         if (state == StOpen && !ck_active && !hung[CoreIdx] &&
-            (count == ctrl_i.limit || (wfi_end && count >= trace.n && ctrl_i.close_req))) begin
+            (count == ctrl_i.limit || early ||
+             (wfi_end && count >= trace.n && ctrl_i.close_req))) begin
+          if (early) begin
+            marker_armed[CoreIdx] = 0;
+            ref_model.injected(pos - 1);
+            $display("[%0d] core %0d: marker upset at count %0d, limit %0d", cycle, CoreIdx, count,
+                     ctrl_i.limit);
+          end
           ctl.marker = 1'b1;
           snapshot(ck_words);
           ended_at = count;

@@ -604,6 +604,11 @@ package eb_env_pkg;
   bit fault_every[NumCores];
   bit fault_armed[NumCores];
 
+  // upset of a core's epoch control, which once armed ends the epoch marker_gap instructions
+  // below the limit, sends that checkpoint and then runs on to the limit
+  int unsigned marker_gap[NumCores];
+  bit marker_armed[NumCores];
+
   // interrupts taken by each core, cut back to the restored checkpoint
   irq_rec_t irq_taken[NumCores][$];
 
@@ -1146,6 +1151,8 @@ package eb_env_pkg;
       fault_kind[c] = FaultNone;
       fault_armed[c] = 0;
       fault_every[c] = 0;
+      marker_gap[c] = 0;
+      marker_armed[c] = 0;
     end
     for (int p = 0; p < NumPairs; p++) begin
       budget[p] = 1024;
