@@ -993,3 +993,241 @@ task automatic cover_discard_atomic_test();
   io_check_shared_amo(0);
   if (refs[0].rollbacks == 0) fail("no forced mismatch rolled the pair back");
 endtask
+
+// an upset in the epoch control of one core (+core=main or checker) ends its epoch +gap=N
+// instructions below its limit; the pair records a marker mismatch, or an epoch mismatch when
+// the main core ended early and a store lies between, and rolls back once
+task automatic cover_marker_upset_test();
+  int unsigned pair, core, gap;
+  string which;
+  longint unsigned shot_count, shot_limit, shot_cycle, first_write, stamped;
+  bit fired, write_between;
+  logic [31:0] commits;
+  ras_rec_t rec;
+  pair = first_pair_arg();
+  if (!$value$plusargs("core=%s", which)) which = "checker";
+  core = 2 * pair + ((which == "main") ? 0 : 1);
+  if (!$value$plusargs("gap=%d", gap)) gap = 1;
+  select_pairs("basic", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  start_run();
+  set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
+  clear_marks();
+  start_cores();
+
+  do begin
+    repeat (64) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffCommits), commits);
+  end while (commits < 2 && !programs_done());
+  marker_gap[core] = gap;
+  marker_armed[core] = 1;
+  fired = 0;
+  while (!fired && !programs_done()) begin
+    @(posedge clk);
+    if (ctrl_in[core].marker && ctrl_in[core].retired < ctrl_out[core].limit) begin
+      fired = 1;
+      shot_count = ctrl_in[core].retired;
+      shot_limit = ctrl_out[core].limit;
+      shot_cycle = cycle;
+    end
+  end
+  if (!fired) begin
+    fail($sformatf("test setup: core %0d never ended an epoch %0d below its limit", core, gap));
+    return;
+  end
+
+  // the program takes no interrupt, so a count is a trace position
+  write_between = 0;
+  first_write   = 0;
+  for (longint unsigned i = shot_count; i < shot_limit && i < traces[pair].n; i++) begin
+    if (traces[pair].recs[i].kind inside {KindStore, KindAmo, KindSc}) begin
+      write_between = 1;
+      first_write   = i;
+      break;
+    end
+  end
+  $display("[%0d] core %0d ended its epoch at %0d below limit %0d, %s between", shot_cycle, core,
+           shot_count, shot_limit, write_between ? "a store" : "no store");
+
+  wait_done();
+  check_memory();
+  read_counters();
+  if (refs[pair].rollbacks != 1)
+    fail($sformatf("pair %0d rolled back %0d times for one upset", pair, refs[pair].rollbacks));
+  if (halt_rise[pair] < shot_cycle)
+    fail($sformatf(
+         "pair %0d last halted at %0d, before the upset at %0d", pair, halt_rise[pair], shot_cycle
+         ));
+  for (int unsigned source = 7 * pair + SrcTimeout; source <= 7 * pair + SrcMgr; source++) begin
+    read_record(source, rec);
+    if (rec.status[0])
+      fail($sformatf(
+           "record %0d holds kind %s, the upset was a marker", source, kind_name(rec.status[8:4])));
+  end
+  read_record(7 * pair + SrcMismatch, rec);
+  if (write_between && which == "main") begin
+    expect_record(rec, 7 * pair + SrcMismatch, ErrMmEpoch, SevUncorrected);
+    if (rec.addr != traces[pair].recs[first_write].addr)
+      fail($sformatf(
+           "epoch mismatch record address 0x%0h, the first store after the upset is at 0x%0h",
+           rec.addr,
+           traces[pair].recs[first_write].addr
+           ));
+  end else if (!write_between) begin
+    expect_record(rec, 7 * pair + SrcMismatch, ErrMmMarker, SevUncorrected);
+    if (rec.addr != 0)
+      fail($sformatf("marker mismatch record address 0x%0h, expected 0", rec.addr));
+  end else if (!(rec.status[8:4] inside {ErrMmEpoch, ErrMmMarker}) || !rec.status[0]) begin
+    fail($sformatf(
+         "record %0d status 0x%03h, expected an epoch or marker mismatch",
+         7 * pair + SrcMismatch,
+         rec.status
+         ));
+  end
+  stamped = stamp_cycle(rec.stamp);
+  if (rec.status[0] && (stamped < shot_cycle || stamped > halt_rise[pair]))
+    fail($sformatf(
+         "mismatch record stamped at cycle %0d, outside the upset at %0d and the halt at %0d",
+         stamped,
+         shot_cycle,
+         halt_rise[pair]
+         ));
+endtask
+
+// reads accepted and not yet answered in full, and answers after a fence_clear, per core
+longint signed cover_reads_open  [NumCores];
+bit            cover_answer_watch[NumCores];
+int unsigned   cover_late_answers[NumCores];
+
+always @(posedge clk) begin
+  for (int c = 0; c < NumCores; c++) begin
+    if (!rst_n) begin
+      cover_reads_open[c]   = 0;
+      cover_late_answers[c] = 0;
+    end else begin
+      if (core_req[c].ar_valid && core_rsp[c].ar_ready) cover_reads_open[c]++;
+      if (core_rsp[c].r_valid && core_req[c].r_ready && core_rsp[c].r.last) cover_reads_open[c]--;
+      if (cover_answer_watch[c] && (core_rsp[c].r_valid || core_rsp[c].b_valid))
+        cover_late_answers[c]++;
+    end
+  end
+end
+
+// four forced mismatches under a stream of line fills fence a pair while the block still
+// answers the reads of its halt; the cores are reset and fence_clear is written before the
+// last answer, so the pair starts as after reset and owes nothing
+task automatic cover_fence_reads_test();
+  int unsigned pair, shots;
+  logic [31:0] status;
+  longint unsigned start, fence_halt, cleared;
+  longint signed open_at_clear;
+  bit restored;
+  ras_rec_t rec;
+  pair = first_pair_arg();
+  select_pairs("loads", NumPairs);
+  use_l1();
+  mgr_lat_max = 60;
+  start_run();
+  set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
+  for (int c = 0; c < NumCores; c++) cover_answer_watch[c] = 0;
+  clear_marks();
+  start_cores();
+
+  // each shot goes in while the main core has fills out and before the replay can commit
+  status = '0;
+  shots = 0;
+  fence_halt = 0;
+  while (!status[1] && shots < 8 && !programs_done()) begin
+    int unsigned halts;
+    halts = halts_seen[pair];
+    start = cycle;
+    while (fills_out[2*pair] < 6 && cycle - start < 4000) @(posedge clk);
+    u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
+    shots++;
+    start = cycle;
+    while (halts_seen[pair] == halts && cycle - start < 2000) @(posedge clk);
+    if (halts_seen[pair] == halts) begin
+      fail($sformatf("forced mismatch %0d of pair %0d not taken", shots, pair));
+      return;
+    end
+    fence_halt = halt_rise[pair];
+    u_apb.read(pair_reg(pair, OffStatus), status);
+    if (!status[1]) while (ctrl_out[2*pair].halt) @(posedge clk);
+  end
+  if (!status[1]) begin
+    fail($sformatf("pair %0d not fenced after %0d forced mismatches", pair, shots));
+    return;
+  end
+  $display("[%0d] pair %0d fenced at its halt of cycle %0d after %0d shots, %0d main reads open",
+           cycle, pair, fence_halt, shots, cover_reads_open[2*pair]);
+  if (shots < MaxRetries + 1)
+    fail($sformatf(
+         "pair %0d fenced after %0d forced mismatches, expected at least %0d",
+         pair,
+         shots,
+         MaxRetries + 1
+         ));
+
+  // reset the cores and clear the fence at once; the specification gives no cycle for the
+  // clear to take effect, so the core models stay in reset for 4 cycles after the write and
+  // sink what the block sends until then
+  for (int c = 2 * pair; c < 2 * pair + 2; c++) begin
+    core_run[c]   = 0;
+    core_reset[c] = 1;
+  end
+  @(posedge clk);
+  u_apb.write(pair_reg(pair, OffCtrl), 32'h3 | (32'(pair) << 4));
+  cleared = cycle;
+  open_at_clear = cover_reads_open[2*pair];
+  $display("[%0d] fence_clear written %0d cycles after the halt, %0d main reads open", cleared,
+           cleared - fence_halt, open_at_clear);
+  if (open_at_clear <= 0)
+    fail($sformatf("test setup: pair %0d had no read open at fence_clear", pair));
+  repeat (4) @(posedge clk);
+  for (int c = 2 * pair; c < 2 * pair + 2; c++) begin
+    core_reset[c] = 0;
+    cover_answer_watch[c] = 1;
+  end
+
+  restored = 0;
+  start = cycle;
+  while (cycle - start < 400) begin
+    @(posedge clk);
+    restored |= ctrl_out[2*pair].restore_valid || ctrl_out[2*pair+1].restore_valid;
+  end
+  for (int c = 2 * pair; c < 2 * pair + 2; c++) begin
+    cover_answer_watch[c] = 0;
+    if (cover_late_answers[c] != 0)
+      fail($sformatf(
+           "core %0d got %0d answers after fence_clear restarted its pair", c, cover_late_answers[c]
+           ));
+  end
+  u_apb.read(pair_reg(pair, OffStatus), status);
+  if (status[3:0] != 4'b0001 || status[9:8] != 0)
+    fail($sformatf("pair %0d status 0x%08h after fence_clear, expected enabled only", pair, status
+         ));
+  if (restored) fail($sformatf("pair %0d got restore words after fence_clear", pair));
+  if (ctrl_out[2*pair].halt || ctrl_out[2*pair+1].halt || ctrl_out[2*pair].limit != 0 ||
+      ctrl_out[2*pair+1].limit != 0)
+    fail($sformatf(
+         "pair %0d after fence_clear: halt %0b/%0b limit %0d/%0d, expected 0",
+         pair,
+         ctrl_out[2*pair].halt,
+         ctrl_out[2*pair+1].halt,
+         ctrl_out[2*pair].limit,
+         ctrl_out[2*pair+1].limit
+         ));
+  read_record(7 * pair + SrcFence, rec);
+  expect_record(rec, 7 * pair + SrcFence, ErrFence, SevFatal);
+  read_record(7 * pair + SrcMismatch, rec);
+  expect_record(rec, 7 * pair + SrcMismatch, ErrForced, SevUncorrected);
+
+  pair_on[pair] = 0;
+  wait_done();
+  for (int p = 0; p < NumPairs; p++) begin
+    if (!pair_on[p]) continue;
+    void'(refs[p].compare_image(memory));
+    cover_expect_running(p);
+  end
+  pair_on[pair] = 1;
+endtask
