@@ -1115,7 +1115,8 @@ end
 
 // four forced mismatches under a stream of line fills fence a pair while the block still
 // answers the reads of its halt; the cores are reset and fence_clear is written before the
-// last answer, so the pair starts as after reset and owes nothing
+// last answer, so the pair starts as after reset and owes nothing (+settle writes it after the
+// last answer instead, and +rerun then runs the pair's program again)
 task automatic cover_fence_reads_test();
   int unsigned pair, shots;
   logic [31:0] status;
@@ -1168,6 +1169,11 @@ task automatic cover_fence_reads_test();
          MaxRetries + 1
          ));
 
+  if ($test$plusargs("settle")) begin
+    start = cycle;
+    while (cover_reads_open[2*pair] != 0 && cycle - start < 200) @(posedge clk);
+  end
+
   // reset the cores and clear the fence at once; the specification gives no cycle for the
   // clear to take effect, so the core models stay in reset for 4 cycles after the write and
   // sink what the block sends until then
@@ -1181,8 +1187,8 @@ task automatic cover_fence_reads_test();
   open_at_clear = cover_reads_open[2*pair];
   $display("[%0d] fence_clear written %0d cycles after the halt, %0d main reads open", cleared,
            cleared - fence_halt, open_at_clear);
-  if (open_at_clear <= 0)
-    fail($sformatf("test setup: pair %0d had no read open at fence_clear", pair));
+  if ($test$plusargs("settle") ? (open_at_clear != 0) : (open_at_clear <= 0))
+    fail($sformatf("test setup: pair %0d had %0d reads open at fence_clear", pair, open_at_clear));
   repeat (4) @(posedge clk);
   for (int c = 2 * pair; c < 2 * pair + 2; c++) begin
     core_reset[c] = 0;
@@ -1222,12 +1228,34 @@ task automatic cover_fence_reads_test();
   read_record(7 * pair + SrcMismatch, rec);
   expect_record(rec, 7 * pair + SrcMismatch, ErrForced, SevUncorrected);
 
-  pair_on[pair] = 0;
+  if (!$test$plusargs("rerun")) begin
+    pair_on[pair] = 0;
+    wait_done();
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      void'(refs[p].compare_image(memory));
+      cover_expect_running(p);
+    end
+    pair_on[pair] = 1;
+    return;
+  end
+
+  // with +rerun the pair runs its program again from reset on a fresh copy of its window, so
+  // an answer left over from before the clear shows as a wrong or unexpected R beat
+  cover_wait_lines_empty(pair, 20000);
+  while (u_mem.writes_out != 0) @(posedge clk);
+  begin
+    longint unsigned stale[$];
+    foreach (memory.beats[k]) if (pair_of(k << 4) == int'(pair)) stale.push_back(k);
+    foreach (stale[k]) memory.beats.delete(stale[k]);
+  end
+  memory.load($sformatf("%s/%s_p%0d.mem", case_dir, program_of[pair], pair));
+  refs[pair] = new(pair, traces[pair], WindowBase + WindowSize * pair, WindowSize);
+  core_run[2*pair] = 1;
+  core_run[2*pair+1] = 1;
   wait_done();
   for (int p = 0; p < NumPairs; p++) begin
-    if (!pair_on[p]) continue;
     void'(refs[p].compare_image(memory));
     cover_expect_running(p);
   end
-  pair_on[pair] = 1;
 endtask
