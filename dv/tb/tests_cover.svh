@@ -995,8 +995,8 @@ task automatic cover_discard_atomic_test();
 endtask
 
 // an upset in the epoch control of one core (+core=main or checker) ends its epoch +gap=N
-// instructions below its limit; the pair records a marker mismatch, or an epoch mismatch when
-// the main core ended early and a store lies between, and rolls back once
+// instructions below its limit. The pair records a marker mismatch, or an epoch mismatch when
+// the main core ended early with a store before its limit, and rolls back once
 task automatic cover_marker_upset_test();
   int unsigned pair, core, gap;
   string which;
@@ -1114,9 +1114,9 @@ always @(posedge clk) begin
 end
 
 // four forced mismatches under a stream of line fills fence a pair while the block still
-// answers the reads of its halt; the cores are reset and fence_clear is written before the
-// last answer, so the pair starts as after reset and owes nothing (+settle writes it after the
-// last answer instead, and +rerun then runs the pair's program again)
+// answers the reads of its halt. The cores are reset and fence_clear is written before the
+// last answer, so the pair starts as after reset and owes nothing. With +settle the clear
+// waits for the last answer, and +rerun runs the pair's program again after the clear
 task automatic cover_fence_reads_test();
   int unsigned pair, shots;
   logic [31:0] status;
@@ -1174,7 +1174,7 @@ task automatic cover_fence_reads_test();
     while (cover_reads_open[2*pair] != 0 && cycle - start < 200) @(posedge clk);
   end
 
-  // reset the cores and clear the fence at once; the specification gives no cycle for the
+  // reset the cores and clear the fence at once. The specification gives no cycle for the
   // clear to take effect, so the core models stay in reset for 4 cycles after the write and
   // sink what the block sends until then
   for (int c = 2 * pair; c < 2 * pair + 2; c++) begin
