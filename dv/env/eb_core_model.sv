@@ -26,14 +26,16 @@ module eb_core_model
     OpStore,
     OpAmo,
     OpSc,
-    OpIrq
+    OpIrq,
+    OpShape
   } op_e;
 
   typedef enum int {
     BStore,
     BAmo,
     BAmoStore,
-    BSc
+    BSc,
+    BShape
   } b_kind_e;
 
   // a read request in flight, by its id: a line fill or a single beat
@@ -101,6 +103,11 @@ module eb_core_model
   bit                          sc_done;
   axi_resp_e                   sc_resp;
 
+  // shaped write bursts: beats still to present, answers owed, entries presented in this pass
+  axi_w_t                      shape_beats    [       $];
+  axi_resp_e                   shape_resp     [       $];
+  bit                          shape_used     [int unsigned];
+
   // delivered interrupt not yet taken
   bit                          irq_pend;
   int unsigned                 irq_pend_id;
@@ -161,6 +168,7 @@ module eb_core_model
     loads_done = 0;
     irq_pend = 0;
     irq_taken[CoreIdx].delete();
+    shape_used.delete();
   endfunction
 
   function automatic void clear_port(ref core_req_t req, ref ctrl_in_t ctl);
@@ -209,6 +217,18 @@ module eb_core_model
   // a value another pair can change, so the commit log does not decide it
   function automatic bit value_free(rec_t rec);
     return is_shared(rec.addr) || is_io_addr(rec.addr) || (is_device(rec.addr) && dev_values_free);
+  endfunction
+
+  function automatic int shape_find(longint unsigned at);
+    for (int k = 0; k < shaped_writes[PairIdx].size(); k++)
+    if (shaped_writes[PairIdx][k].index == at && !shape_used.exists(k)) return k;
+    return -1;
+  endfunction
+
+  // a rollback to position at presents the shaped writes from there on again
+  function automatic void shape_rewind(longint unsigned at);
+    for (int k = 0; k < shaped_writes[PairIdx].size(); k++)
+    if (shaped_writes[PairIdx][k].index >= at && shape_used.exists(k)) shape_used.delete(k);
   endfunction
 
   function automatic bit slots_idle();
@@ -444,6 +464,9 @@ module eb_core_model
       sink_b = 0;
       owed_b.delete();
       owed_b_pos.delete();
+      shape_beats.delete();
+      shape_resp.delete();
+      shape_used.delete();
       op_active = 0;
       irq_pend  = 0;
       marker_at[CoreIdx].delete();
@@ -472,8 +495,12 @@ module eb_core_model
         op_aw_done   = 1;
       end
       if (req.w_valid && core_rsp_i.w_ready) begin
-        req.w_valid = 1'b0;
-        op_w_done   = 1;
+        if (shape_beats.size() > 0) begin
+          req.w = shape_beats.pop_front();
+        end else begin
+          req.w_valid = 1'b0;
+          op_w_done   = 1;
+        end
         if (!IsChecker && state != StHalted && !ctrl_i.halt && count >= ctrl_i.limit)
           fail($sformatf(
                "core %0d write beat accepted at count %0d with limit %0d",
@@ -557,6 +584,26 @@ module eb_core_model
           longint unsigned at;
           kind = owed_b.pop_front();
           at   = owed_b_pos.pop_front();
+          if (kind == BShape) begin
+            axi_resp_e want;
+            want = shape_resp.pop_front();
+
+            // the block takes every beat of a write, refused or not, before its B
+            if (owed_b.size() == 0 && op_active && !op_w_done)
+              fail($sformatf(
+                   "core %0d got B of the shaped write at position %0d before its last W beat",
+                   CoreIdx,
+                   at
+                   ));
+            if (core_rsp_i.b.resp != want && !ref_model.fault_pending)
+              fail($sformatf(
+                   "core %0d shaped write at position %0d got %s, expected %s",
+                   CoreIdx,
+                   at,
+                   core_rsp_i.b.resp.name(),
+                   want.name()
+                   ));
+          end
           if (kind == BAmoStore && op_active && op_kind == OpAmo) begin
             slots[op_slot].done = 1;
             slots[op_slot].resp = core_rsp_i.b.resp;
@@ -571,7 +618,7 @@ module eb_core_model
               fail($sformatf(
                    "core %0d store-conditional got response %s", CoreIdx, core_rsp_i.b.resp.name()
                    ));
-          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending && !error_expected(
+          end else if (kind != BShape && core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending && !error_expected(
                   at, core_rsp_i.b.resp
               )) begin
             fail($sformatf(
@@ -615,6 +662,8 @@ module eb_core_model
         sink_b += owed_b.size();
         owed_b.delete();
         owed_b_pos.delete();
+        shape_resp.delete();
+        shape_beats.delete();
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
         if (!IsChecker) begin
@@ -652,6 +701,8 @@ module eb_core_model
             restored_at[CoreIdx] = count;
             stores_done = rs_words[CkptStoresWord];
             loads_done = rs_words[CkptLoadsWord];
+
+            shape_rewind(pos);
 
             // taken interrupts after the checkpoint are undone
             while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord])
@@ -790,6 +841,7 @@ module eb_core_model
               retired   = op_retire;
               op_active = 0;
             end
+            OpShape: op_active = 0;
             OpIrq: begin
               irq_rec_t taken;
               taken.id = irq_pend_id;
@@ -971,7 +1023,22 @@ module eb_core_model
                      trace.recs[pos].kind inside {KindStore, KindAmo, KindSc}) begin
           rec_t rec;
           rec = trace.recs[pos];
-          if (rec.kind == KindStore) begin
+          if (rec.kind == KindStore && shape_find(pos) >= 0) begin
+            int k;
+            k = shape_find(pos);
+            shape_used[k] = 1;
+            req.aw = shaped_writes[PairIdx][k].aw;
+            req.w = shaped_writes[PairIdx][k].w[0];
+            for (int b = 1; b < shaped_writes[PairIdx][k].beats; b++)
+            shape_beats.push_back(shaped_writes[PairIdx][k].w[b]);
+            l1_drop(longint'(req.aw.addr));
+            l1_drop(longint'(req.aw.addr) + LineBytes);
+            start_op(shaped_writes[PairIdx][k].replace ? OpStore : OpShape,
+                     shaped_writes[PairIdx][k].replace ? 1 : 0);
+            owed_b.push_back(BShape);
+            owed_b_pos.push_back(pos);
+            shape_resp.push_back(shaped_writes[PairIdx][k].resp);
+          end else if (rec.kind == KindStore) begin
             bit merge;
             merge = merge_stores && pos + 1 < trace.n && count + 1 < ctrl_i.limit &&
                     trace.recs[pos+1].kind == KindStore && !is_device(rec.addr) &&
@@ -1014,7 +1081,7 @@ module eb_core_model
           req.w_valid = 1'b1;
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;
-          op_strb = req.w.strb;
+          op_strb = shape_beats.size() > 0 || op_kind == OpShape ? '0 : req.w.strb;
         end
 
         // reads ahead of retirement within the limit, never past a write or

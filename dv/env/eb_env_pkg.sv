@@ -151,6 +151,21 @@ package eb_env_pkg;
   // trace indices of a pair whose access is expected to be answered SLVERR
   longint unsigned expect_slverr_index[NumPairs][$];
 
+  // a write burst that both cores of a pair present at a store of the program, in place of the
+  // store's own beat (replace) or ahead of it without retiring, answered with resp
+  localparam int unsigned ShapeBeats = 8;
+
+  typedef struct {
+    longint unsigned index;
+    bit              replace;
+    core_aw_t        aw;
+    int unsigned     beats;
+    axi_w_t          w[ShapeBeats];
+    axi_resp_e       resp;
+  } shaped_write_t;
+
+  shaped_write_t shaped_writes[NumPairs][$];
+
   typedef class eb_io_ref;
   typedef class eb_irq_ref;
 
@@ -1150,6 +1165,7 @@ package eb_env_pkg;
     for (int p = 0; p < NumPairs; p++) begin
       budget[p] = 1024;
       shared_window[p] = 0;
+      shaped_writes[p].delete();
     end
   endfunction
 
