@@ -13,6 +13,9 @@ module eb_apb_driver
   apb_req_t req_q;
   int unsigned last_wait;
 
+  // byte strobes of the next access, back to all four after it
+  logic [3:0] pstrb_next = 4'hf;
+
   assign apb_req_o = req_q;
 
   initial req_q = '0;
@@ -31,7 +34,8 @@ module eb_apb_driver
     req_q.paddr <= addr;
     req_q.pwrite <= write;
     req_q.pwdata <= wdata;
-    req_q.pstrb <= 4'hf;
+    req_q.pstrb <= pstrb_next;
+    pstrb_next = 4'hf;
     req_q.pprot <= 3'b000;
     req_q.psel <= 1'b1;
     req_q.penable <= 1'b0;
