@@ -700,6 +700,7 @@ module tb_top;
   `include "tests_first.svh"
   `include "tests_cover.svh"
   `include "tests_fw.svh"
+  `include "tests_rules.svh"
 
   // records of the traced pair at each of its halts
   initial begin
@@ -847,6 +848,14 @@ module tb_top;
   `EB_TEST("fw_domain_change", fw_domain_change_test())
   `EB_TEST("soak", soak_test())
   `EB_TEST("soak_reset", soak_reset_test())
+  `EB_TEST("rules_mgr_order", rules_mgr_order_test())
+  `EB_TEST("rules_disable", rules_disable_test())
+  `EB_TEST("rules_burst", rules_burst_test())
+  `EB_TEST("rules_escalation", rules_escalation_test())
+  `EB_TEST("rules_upset_order", rules_upset_order_test())
+  `EB_TEST("rules_regs", rules_regs_test())
+  `EB_TEST("rules_irq_inputs", rules_irq_inputs_test())
+  `EB_TEST("rules_mgr_stall", rules_mgr_stall_test())
 
   `undef EB_TEST
 
