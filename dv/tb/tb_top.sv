@@ -856,6 +856,8 @@ module tb_top;
   `EB_TEST("rules_regs", rules_regs_test())
   `EB_TEST("rules_irq_inputs", rules_irq_inputs_test())
   `EB_TEST("rules_mgr_stall", rules_mgr_stall_test())
+  `EB_TEST("rules_quota", rules_quota_test())
+  `EB_TEST("rules_budget", rules_budget_test())
 
   `undef EB_TEST
 

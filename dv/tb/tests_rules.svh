@@ -1040,3 +1040,234 @@ task automatic rules_mgr_stall_test();
   rules_end_checks();
   rules_expect_no_rollback();
 endtask
+
+// core port answers: reads and writes answered in the order they were accepted with their own
+// ids and beat counts, at most 64 R beats owed to a main core, and the checker given exactly
+// the R beats and B responses of its main core, in order; answers while halted are not looked at
+typedef struct {
+  core_id_t    id;
+  int unsigned beats;
+} rules_read_t;
+
+rules_read_t rules_core_reads [NumCores] [$];
+core_id_t    rules_core_writes[NumCores] [$];
+core_r_t     rules_main_r     [NumPairs] [$];
+core_b_t     rules_main_b     [NumPairs] [$];
+int unsigned rules_owed_beats [NumCores];
+
+always @(posedge clk) begin
+  for (int c = 0; c < NumCores; c++) begin
+    int unsigned p;
+    p = c / 2;
+    if (!rst_n || !rules_watch || ctrl_out[c].halt) begin
+      rules_core_reads[c].delete();
+      rules_core_writes[c].delete();
+      rules_owed_beats[c] = 0;
+      if (c % 2 == 0) begin
+        rules_main_r[p].delete();
+        rules_main_b[p].delete();
+      end
+      continue;
+    end
+    if (core_req[c].ar_valid && core_rsp[c].ar_ready) begin
+      rules_read_t entry;
+      entry.id = core_req[c].ar.id;
+      entry.beats = int'(core_req[c].ar.len) + 1;
+      rules_core_reads[c].push_back(entry);
+      rules_owed_beats[c] += entry.beats;
+      if (c % 2 == 0 && rules_owed_beats[c] > 64)
+        fail($sformatf("core %0d read accepted with %0d R beats owed", c, rules_owed_beats[c]));
+    end
+    if (core_req[c].aw_valid && core_rsp[c].aw_ready)
+      rules_core_writes[c].push_back(core_req[c].aw.id);
+    if (core_rsp[c].r_valid && core_req[c].r_ready) begin
+      if (rules_core_reads[c].size() == 0) begin
+        fail($sformatf("core %0d R beat id %0d with no read owed", c, core_rsp[c].r.id));
+      end else begin
+        if (core_rsp[c].r.id != rules_core_reads[c][0].id)
+          fail($sformatf(
+               "core %0d R beat id %0d, the oldest read owed has id %0d",
+               c,
+               core_rsp[c].r.id,
+               rules_core_reads[c][0].id
+               ));
+        rules_core_reads[c][0].beats--;
+        if (rules_owed_beats[c] > 0) rules_owed_beats[c]--;
+        if (core_rsp[c].r.last != (rules_core_reads[c][0].beats == 0))
+          fail($sformatf(
+               "core %0d R beat of id %0d has last %0b with %0d beats to come",
+               c,
+               core_rsp[c].r.id,
+               core_rsp[c].r.last,
+               rules_core_reads[c][0].beats
+               ));
+        if (rules_core_reads[c][0].beats == 0 || core_rsp[c].r.last)
+          void'(rules_core_reads[c].pop_front());
+      end
+      if (c % 2 == 0) begin
+        rules_main_r[p].push_back(core_rsp[c].r);
+      end else if (rules_main_r[p].size() == 0) begin
+        fail($sformatf("checker %0d got an R beat its main core has not got", c));
+      end else begin
+        core_r_t main_r;
+        main_r = rules_main_r[p].pop_front();
+        if (core_rsp[c].r != main_r)
+          fail($sformatf(
+               "checker %0d R beat id %0d %s last %0b data 0x%0h, its main core got id %0d %s last %0b data 0x%0h",
+               c,
+               core_rsp[c].r.id,
+               core_rsp[c].r.resp.name(),
+               core_rsp[c].r.last,
+               core_rsp[c].r.data,
+               main_r.id,
+               main_r.resp.name(),
+               main_r.last,
+               main_r.data
+               ));
+      end
+    end
+    if (core_rsp[c].b_valid && core_req[c].b_ready) begin
+      if (rules_core_writes[c].size() == 0) begin
+        fail($sformatf("core %0d B id %0d with no write owed", c, core_rsp[c].b.id));
+      end else begin
+        core_id_t oldest;
+        oldest = rules_core_writes[c].pop_front();
+        if (core_rsp[c].b.id != oldest)
+          fail($sformatf(
+               "core %0d B id %0d, the oldest write owed has id %0d", c, core_rsp[c].b.id, oldest));
+      end
+      if (c % 2 == 0) begin
+        rules_main_b[p].push_back(core_rsp[c].b);
+      end else if (rules_main_b[p].size() == 0) begin
+        fail($sformatf("checker %0d got a B its main core has not got", c));
+      end else begin
+        core_b_t main_b;
+        main_b = rules_main_b[p].pop_front();
+        if (core_rsp[c].b != main_b)
+          fail($sformatf(
+               "checker %0d B id %0d %s, its main core got id %0d %s",
+               c,
+               core_rsp[c].b.id,
+               core_rsp[c].b.resp.name(),
+               main_b.id,
+               main_b.resp.name()
+               ));
+      end
+    end
+  end
+end
+
+// quota without borrowing: late B responses keep lines held while every pair streams stores,
+// one pair with a pool limit above its reservation; no pair holds more than the larger of its
+// reservation and PAIR_LINE_LIMIT, and the active reservations counted in full never take
+// the buffer past its size (+limit)
+task automatic rules_quota_test();
+  int unsigned limit, most[NumPairs], cap[NumPairs];
+  if (!$value$plusargs("limit=%d", limit)) limit = NumPairs > 1 ? 384 : 200;
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) begin
+    budget[p] = 4096;
+    line_limit_of[p] = p == 0 ? limit : 0;
+    cap[p] = (p == 0 && limit > ResvLines) ? limit : ResvLines;
+    most[p] = 0;
+  end
+  bp_pct = 10;
+  mgr_b_lat_min = 300;
+  rules_begin();
+  clear_marks();
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  while (!programs_done()) begin
+    int unsigned held, counted;
+    counted = 0;
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [31:0] status;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      held = status[26:16];
+      if (held > most[p]) most[p] = held;
+      if (held > cap[p])
+        fail($sformatf("pair %0d holds %0d lines, its cap is %0d", p, held, cap[p]));
+      counted += held > ResvLines ? held : ResvLines;
+    end
+    if (counted > NumLines)
+      fail($sformatf(
+           "%0d lines held with every reservation counted in full, the buffer has %0d",
+           counted,
+           NumLines
+           ));
+    repeat (20) @(posedge clk);
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  rules_expect_no_rollback();
+  for (int p = 0; p < NumPairs; p++) $display("pair %0d held at most %0d lines", p, most[p]);
+  if (most[0] <= ResvLines)
+    fail($sformatf("test setup: pair 0 never held more than its %0d reserved lines", ResvLines));
+endtask
+
+// PAIR_BUDGET ends each epoch at its start count plus the budget, also after the budget is
+// written under traffic: no epoch of either core is longer than the budget in force when it
+// opened, and nearly every epoch of a program with no other close trigger is exactly as long
+task automatic rules_budget_test();
+  int unsigned first_budget, second_budget, switch_at[NumCores];
+  select_pairs("loads", NumPairs);
+  first_budget  = 300;
+  second_budget = 170;
+  for (int p = 0; p < NumPairs; p++) budget[p] = first_budget;
+  rules_begin();
+  clear_marks();
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  repeat (6000) @(posedge clk);
+  for (int p = 0; p < NumPairs; p++) begin
+    u_apb.write(pair_reg(p, OffBudget), second_budget);
+    budget[p] = second_budget;
+  end
+  for (int c = 0; c < NumCores; c++) switch_at[c] = marker_at[c].size();
+  wait_done();
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  rules_expect_no_rollback();
+  for (int c = 0; c < NumCores; c++) begin
+    int unsigned exact, total;
+    longint unsigned last;
+    exact = 0;
+    total = 0;
+    last  = 0;
+    foreach (marker_at[c][k]) begin
+      longint unsigned length, allowed;
+      if (marker_at[c][k] == 0) continue;
+      length  = marker_at[c][k] - last;
+      last    = marker_at[c][k];
+
+      // the epoch open at the write may still end at the first budget
+      allowed = (k <= switch_at[c]) ? first_budget : second_budget;
+      if (length > allowed || length == 0)
+        fail($sformatf(
+             "core %0d epoch %0d ends at %0d, %0d after the previous end, budget %0d",
+             c,
+             k,
+             marker_at[c][k],
+             length,
+             allowed
+             ));
+      if (k > switch_at[c] + 1 || k + 1 < switch_at[c]) begin
+        total++;
+        if (length == allowed) exact++;
+      end
+    end
+    $display("core %0d: %0d of %0d epochs exactly one budget long", c, exact, total);
+    if (total < 20 || exact * 10 < total * 9)
+      fail($sformatf(
+           "core %0d: only %0d of %0d epochs were exactly one budget long", c, exact, total));
+  end
+endtask
