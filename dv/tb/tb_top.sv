@@ -858,6 +858,7 @@ module tb_top;
   `EB_TEST("rules_mgr_stall", rules_mgr_stall_test())
   `EB_TEST("rules_quota", rules_quota_test())
   `EB_TEST("rules_budget", rules_budget_test())
+  `EB_TEST("rules_fence_drain", rules_fence_drain_test())
 
   `undef EB_TEST
 

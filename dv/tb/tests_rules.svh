@@ -1271,3 +1271,105 @@ task automatic rules_budget_test();
            "core %0d: only %0d of %0d epochs were exactly one budget long", c, exact, total));
   end
 endtask
+
+// a pair fenced while its committed lines wait behind a held manager port: once the port runs
+// again those lines drain, each byte once, so the pair's memory ends at the image of its last
+// committed checkpoint, and its uncommitted lines never drain; the other pairs run to their
+// own images (+pair)
+task automatic rules_fence_drain_test();
+  int unsigned pair;
+  logic [31:0] status;
+  longint unsigned start, restored, checked;
+  int unsigned bad;
+  pair = first_pair_arg();
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  rules_begin();
+  clear_marks();
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
+  start_cores();
+  repeat (4000) @(posedge clk);
+
+  // committed lines pile up, then every checkpoint of the main core is flipped
+  mgr_hold_aw = 1;
+  repeat (600) @(posedge clk);
+  u_apb.read(pair_reg(pair, OffStatus), status);
+  $display("[%0d] pair %0d holds %0d lines behind the held port", cycle, pair, status[26:16]);
+  fault_kind[2*pair] = FaultCkpt;
+  fault_point[2*pair] = ctrl_in[2*pair].retired + 1;
+  fault_bit[2*pair] = 9;
+  fault_every[2*pair] = 1;
+  start = cycle;
+  status = '0;
+  while (!status[1] && cycle - start < 20000) begin
+    repeat (50) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffStatus), status);
+  end
+  if (!status[1]) begin
+    fail($sformatf(
+         "pair %0d not fenced %0d cycles after its checkpoints began to fail", pair, cycle - start
+         ));
+    mgr_hold_aw = 0;
+    return;
+  end
+  restored = restored_at[2*pair];
+  $display("[%0d] pair %0d fenced with %0d lines, last restored count %0d", cycle, pair,
+           status[26:16], restored);
+  if (status[26:16] == 0) fail("test setup: the fenced pair held no line behind the held port");
+  if (restored == 0) fail("test setup: the pair was never restored before its fence");
+  mgr_hold_aw = 0;
+
+  // the fenced pair's lines drain or are dropped
+  start = cycle;
+  do begin
+    repeat (100) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffStatus), status);
+  end while (status[26:16] != 0 && cycle - start < 20000);
+  if (status[26:16] != 0)
+    fail($sformatf("fenced pair %0d still holds %0d lines", pair, status[26:16]));
+  pair_on[pair] = 0;
+  wait_done();
+  for (int p = 0; p < NumPairs; p++) if (pair_on[p]) void'(refs[p].compare_image(memory));
+  pair_on[pair] = 1;
+
+  // memory of the fenced pair against its stores before the restored count
+  bad = 0;
+  checked = 0;
+  foreach (refs[pair].hist[a]) begin
+    longint signed newest;
+    byte unsigned  value;
+    newest = -1;
+    for (int k = 0; k < refs[pair].hist[a].size(); k++)
+    if ((refs[pair].hist[a][k] >> 8) < restored) begin
+      newest = longint'(refs[pair].hist[a][k] >> 8);
+      value  = refs[pair].hist[a][k] & 8'hff;
+    end
+    if (newest < 0) continue;
+    checked++;
+    if (memory.read_byte(a) != value) begin
+      if (bad < 8)
+        fail($sformatf(
+             "fenced pair %0d byte 0x%0h = 0x%02h, its store at position %0d committed 0x%02h",
+             pair,
+             a,
+             memory.read_byte(
+                 a
+             ),
+             newest,
+             value
+             ));
+      bad++;
+    end
+  end
+  $display("fenced pair %0d: %0d committed bytes checked, %0d differ", pair, checked, bad);
+  if (checked == 0) fail("test setup: no committed byte to check");
+
+  // the fence halts the pair once more than it rolls back, so only the others are counted
+  pair_on[pair] = 0;
+  read_counters();
+  pair_on[pair] = 1;
+endtask
