@@ -859,6 +859,7 @@ module tb_top;
   `EB_TEST("rules_quota", rules_quota_test())
   `EB_TEST("rules_budget", rules_budget_test())
   `EB_TEST("rules_fence_drain", rules_fence_drain_test())
+  `EB_TEST("rules_fence_clear_running", rules_fence_clear_running_test())
 
   `undef EB_TEST
 

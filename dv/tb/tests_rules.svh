@@ -1373,3 +1373,35 @@ task automatic rules_fence_drain_test();
   read_counters();
   pair_on[pair] = 1;
 endtask
+
+// PAIR_CTRL written with fence_clear set while the pair runs and is not fenced: the pulse
+// restarts only a fenced pair, so no pair halts and every image holds
+task automatic rules_fence_clear_running_test();
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+  bp_pct = 10;
+  rules_begin();
+  clear_marks();
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+  for (int r = 0; r < 8 && !programs_done(); r++) begin
+    int unsigned p;
+    logic [31:0] status;
+    p = r % NumPairs;
+    repeat ($urandom_range(2500, 700)) @(posedge clk);
+    u_apb.write(pair_reg(p, OffCtrl), 32'h3 | (32'(p) << 4));
+    u_apb.read(pair_reg(p, OffCtrl), status);
+    if (status[1]) fail($sformatf("PAIR_CTRL[%0d].fence_clear reads 1", p));
+    u_apb.read(pair_reg(p, OffStatus), status);
+    if (!status[0] || status[1] || status[2])
+      fail($sformatf("pair %0d status 0x%08h after fence_clear while running", p, status));
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  rules_expect_no_rollback();
+endtask
