@@ -983,6 +983,40 @@ task automatic rules_irq_inputs_test();
   repeat (3000) @(posedge clk);
   rules_expect_taken(p, held, 1, "pair enabled again");
 
+  // two edges in one cycle, the lower input first
+  begin
+    int unsigned low, high, first_low, first_high;
+    logic [NumIrqs-1:0] edges;
+    low  = p + NumPairs * 6;
+    high = p + NumPairs * 9;
+    refs[p].irq.raised(low);
+    refs[p].irq.raised(high);
+    edges = '0;
+    edges[low] = 1'b1;
+    edges[high] = 1'b1;
+    irq <= irq | edges;
+    repeat (2) @(posedge clk);
+    irq <= '0;
+    repeat (4000) @(posedge clk);
+    rules_expect_taken(p, low, 1, "two edges in one cycle");
+    rules_expect_taken(p, high, 1, "two edges in one cycle");
+    first_low  = 0;
+    first_high = 0;
+    foreach (refs[p].irq.log_id[k]) begin
+      if (refs[p].irq.log_id[k] == low) first_low = k + 1;
+      if (refs[p].irq.log_id[k] == high) first_high = k + 1;
+    end
+    if (first_low == 0 || first_high == 0 || first_low > first_high)
+      fail($sformatf(
+           "pair %0d delivered input %0d as number %0d and input %0d as number %0d",
+           p,
+           low,
+           first_low,
+           high,
+           first_high
+           ));
+  end
+
   io_finish();
   irq_finish(1);
 endtask
