@@ -1023,7 +1023,7 @@ module eb_core_model
                      trace.recs[pos].kind inside {KindStore, KindAmo, KindSc}) begin
           rec_t rec;
           rec = trace.recs[pos];
-          if (rec.kind == KindStore && shape_find(pos) >= 0) begin
+          if (rec.kind inside {KindStore, KindSc} && shape_find(pos) >= 0) begin
             int k;
             k = shape_find(pos);
             shape_used[k] = 1;

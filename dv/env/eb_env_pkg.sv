@@ -152,7 +152,8 @@ package eb_env_pkg;
   longint unsigned expect_slverr_index[NumPairs][$];
 
   // a write burst that both cores of a pair present at a store of the program, in place of the
-  // store's own beat (replace) or ahead of it without retiring, answered with resp
+  // store's own beat (replace) or ahead of it without retiring, answered with resp; ahead of a
+  // store-conditional only
   localparam int unsigned ShapeBeats = 8;
 
   typedef struct {
