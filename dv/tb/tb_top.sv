@@ -860,6 +860,7 @@ module tb_top;
   `EB_TEST("rules_budget", rules_budget_test())
   `EB_TEST("rules_fence_drain", rules_fence_drain_test())
   `EB_TEST("rules_fence_clear_running", rules_fence_clear_running_test())
+  `EB_TEST("rules_burst_sc", rules_burst_sc_test())
 
   `undef EB_TEST
 

@@ -1083,11 +1083,12 @@ typedef struct {
   int unsigned beats;
 } rules_read_t;
 
-rules_read_t rules_core_reads [NumCores] [$];
-core_id_t    rules_core_writes[NumCores] [$];
-core_r_t     rules_main_r     [NumPairs] [$];
-core_b_t     rules_main_b     [NumPairs] [$];
-int unsigned rules_owed_beats [NumCores];
+rules_read_t rules_core_reads  [NumCores] [$];
+core_id_t    rules_core_writes [NumCores] [$];
+core_id_t    rules_core_atomics[NumCores] [$];
+core_r_t     rules_main_r      [NumPairs] [$];
+core_b_t     rules_main_b      [NumPairs] [$];
+int unsigned rules_owed_beats  [NumCores];
 
 always @(posedge clk) begin
   for (int c = 0; c < NumCores; c++) begin
@@ -1096,6 +1097,7 @@ always @(posedge clk) begin
     if (!rst_n || !rules_watch || ctrl_out[c].halt) begin
       rules_core_reads[c].delete();
       rules_core_writes[c].delete();
+      rules_core_atomics[c].delete();
       rules_owed_beats[c] = 0;
       if (c % 2 == 0) begin
         rules_main_r[p].delete();
@@ -1112,10 +1114,20 @@ always @(posedge clk) begin
       if (c % 2 == 0 && rules_owed_beats[c] > 64)
         fail($sformatf("core %0d read accepted with %0d R beats owed", c, rules_owed_beats[c]));
     end
-    if (core_req[c].aw_valid && core_rsp[c].aw_ready)
+    if (core_req[c].aw_valid && core_rsp[c].aw_ready) begin
       rules_core_writes[c].push_back(core_req[c].aw.id);
+
+      // AtomicLoad, AtomicSwap and AtomicCompare also answer one R beat with the id of the AW
+      if (core_req[c].aw.user[5:4] == 2'b10 || core_req[c].aw.user[5:1] == 5'b11000)
+        rules_core_atomics[c].push_back(core_req[c].aw.id);
+    end
     if (core_rsp[c].r_valid && core_req[c].r_ready) begin
-      if (rules_core_reads[c].size() == 0) begin
+      if (rules_core_atomics[c].size() > 0 && core_rsp[c].r.id == rules_core_atomics[c][0] &&
+          (rules_core_reads[c].size() == 0 || rules_core_reads[c][0].id != core_rsp[c].r.id)) begin
+        void'(rules_core_atomics[c].pop_front());
+        if (!core_rsp[c].r.last)
+          fail($sformatf("core %0d atomic R beat of id %0d without last", c, core_rsp[c].r.id));
+      end else if (rules_core_reads[c].size() == 0) begin
         fail($sformatf("core %0d R beat id %0d with no read owed", c, core_rsp[c].r.id));
       end else begin
         if (core_rsp[c].r.id != rules_core_reads[c][0].id)
@@ -1437,5 +1449,46 @@ task automatic rules_fence_clear_running_test();
   check_memory();
   read_counters();
   rules_end_checks();
+  rules_expect_no_rollback();
+endtask
+
+// a two-beat write with lock set ahead of every store-conditional of an LR/SC program (+prog):
+// the burst is refused with SLVERR and enters nothing, so the reservation that the LR set
+// still holds and every SC ends as the ISA simulator's did
+task automatic rules_burst_sc_test();
+  string prog;
+  int unsigned refused[NumPairs];
+  ras_rec_t rec;
+  if (!$value$plusargs("prog=%s", prog)) prog = "io_lrsc";
+  select_pairs(prog, NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 128;
+  io_prepare();
+  for (int p = 0; p < NumPairs; p++) begin
+    refused[p] = 0;
+    for (int unsigned i = 0; i < traces[p].n; i++) begin
+      if (traces[p].recs[i].kind != KindSc) continue;
+      shaped_writes[p].push_back(rules_shape(ShapeExclusive, i, traces[p].recs[i]));
+      refused[p]++;
+    end
+    if (refused[p] == 0) fail($sformatf("test setup: pair %0d program has no SC", p));
+  end
+  rules_begin();
+  clear_marks();
+  io_start();
+  for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
+  io_finish();
+  for (int p = 0; p < NumPairs; p++) begin
+    io_check_lrsc(p);
+    for (int c = 2 * p; c < 2 * p + 2; c++)
+    if (rules_refused_b[c] != refused[p])
+      fail($sformatf(
+           "core %0d got %0d refusals, %0d refused writes were presented",
+           c,
+           rules_refused_b[c],
+           refused[p]
+           ));
+    read_record(7 * p + SrcFirewall, rec);
+    expect_record(rec, 7 * p + SrcFirewall, ErrBurst, SevUncorrected);
+  end
   rules_expect_no_rollback();
 endtask
