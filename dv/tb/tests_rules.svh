@@ -256,16 +256,18 @@ function automatic void rules_expect_no_rollback();
 endfunction
 
 // manager port order under late and reordered B responses: two writes to one line never
-// overlap, every byte drains once, reads stay within credits (+prog, +blat, +budget)
+// overlap, every byte drains once, reads stay within credits (+prog, +pairs, +blat, +budget,
+// +free_values for programs whose pairs share a word)
 task automatic rules_mgr_order_test();
   string prog;
-  int unsigned blat, epoch_budget;
+  int unsigned blat, epoch_budget, pairs;
   bit io;
   if (!$value$plusargs("prog=%s", prog)) prog = "sameline";
+  if (!$value$plusargs("pairs=%d", pairs) || pairs > NumPairs) pairs = NumPairs;
   if (!$value$plusargs("blat=%d", blat)) blat = 400;
   if (!$value$plusargs("budget=%d", epoch_budget)) epoch_budget = 32;
   io = prog.substr(0, 2) == "io_";
-  select_pairs(prog, NumPairs);
+  select_pairs(prog, pairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = epoch_budget;
   bp_pct = 20;
   mgr_lat_max = 8;
@@ -274,6 +276,10 @@ task automatic rules_mgr_order_test();
   clear_marks();
   if (io) begin
     io_prepare();
+
+    // pairs that share a word see each other's values, which the ISA simulator did not
+    if ($test$plusargs("free_values"))
+      for (int p = 0; p < NumPairs; p++) if (refs[p] != null) refs[p].io.spike_values = 0;
     io_start();
     io_finish();
   end else begin
