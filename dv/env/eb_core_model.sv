@@ -102,6 +102,8 @@ module eb_core_model
   logic            [StrbW-1:0] op_strb;
   bit                          sc_done;
   axi_resp_e                   sc_resp;
+  int unsigned                 aw_wait;
+  int unsigned                 w_wait;
 
   // shaped write bursts: beats still to present, answers owed, entries presented in this pass
   axi_w_t                      shape_beats    [       $];
@@ -467,6 +469,8 @@ module eb_core_model
       shape_beats.delete();
       shape_resp.delete();
       shape_used.delete();
+      aw_wait = 0;
+      w_wait = 0;
       op_active = 0;
       irq_pend  = 0;
       marker_at[CoreIdx].delete();
@@ -509,6 +513,16 @@ module eb_core_model
                ctrl_i.limit
                ));
       end
+      // a write's AW or first W beat presented late
+      if (aw_wait > 0 && op_active) begin
+        aw_wait--;
+        if (aw_wait == 0) req.aw_valid = 1'b1;
+      end
+      if (w_wait > 0 && op_active) begin
+        w_wait--;
+        if (w_wait == 0) req.w_valid = 1'b1;
+      end
+
       if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
         ctl.ckpt_valid = 1'b0;
         ck_ptr++;
@@ -1077,8 +1091,10 @@ module eb_core_model
             owed_b.push_back(BSc);
             owed_b_pos.push_back(pos);
           end
-          req.aw_valid = 1'b1;
-          req.w_valid = 1'b1;
+          req.aw_valid = aw_lag == 0;
+          req.w_valid = w_lag == 0;
+          aw_wait = aw_lag;
+          w_wait = w_lag;
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;
           op_strb = shape_beats.size() > 0 || op_kind == OpShape ? '0 : req.w.strb;

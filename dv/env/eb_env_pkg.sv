@@ -583,6 +583,10 @@ package eb_env_pkg;
   // a store may be presented with the count at the limit, ahead of the marker
   bit writes_at_limit;
 
+  // cycles by which a write's AW or its first W beat follows the other
+  int unsigned aw_lag;
+  int unsigned w_lag;
+
   // device reads answered with other values than the commit log's
   bit dev_values_free;
   int unsigned fills_at_halt_max[NumCores];
@@ -1139,6 +1143,8 @@ package eb_env_pkg;
     lookahead = Lookahead;
     l1_on = 0;
     writes_at_limit = 0;
+    aw_lag = 0;
+    w_lag = 0;
     dev_values_free = 0;
     wfi_end = 0;
     stall_len = 0;
