@@ -861,6 +861,7 @@ module tb_top;
   `EB_TEST("rules_fence_drain", rules_fence_drain_test())
   `EB_TEST("rules_fence_clear_running", rules_fence_clear_running_test())
   `EB_TEST("rules_burst_sc", rules_burst_sc_test())
+  `EB_TEST("rules_write_lag", rules_write_lag_test())
 
   `undef EB_TEST
 

@@ -1498,3 +1498,28 @@ task automatic rules_burst_sc_test();
   end
   rules_expect_no_rollback();
 endtask
+
+// the cores present a write's AW and its first W beat in different cycles (+aw_lag or +w_lag
+// cycles after the other channel), as AXI allows: every store, device write and atomic is
+// still taken once and every image holds (+prog)
+task automatic rules_write_lag_test();
+  string prog;
+  if (!$value$plusargs("prog=%s", prog)) prog = "basic";
+  if (!$value$plusargs("aw_lag=%d", aw_lag)) aw_lag = 0;
+  if (!$value$plusargs("w_lag=%d", w_lag)) w_lag = 0;
+  if (aw_lag == 0 && w_lag == 0) fail("test setup: neither +aw_lag nor +w_lag given");
+  select_pairs(prog, NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  bp_pct = 20;
+  rules_begin();
+  clear_marks();
+  if (prog.substr(0, 2) == "io_") begin
+    io_prepare();
+    io_start();
+    io_finish();
+  end else begin
+    run_programs();
+  end
+  rules_end_checks();
+  rules_expect_no_rollback();
+endtask
