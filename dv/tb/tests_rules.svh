@@ -835,6 +835,7 @@ task automatic rules_regs_test();
   borrow = pair_reg(0, OffBorrow);
   budget_reg = pair_reg(0, OffBudget);
   headroom = pair_reg(0, OffPairHeadroom);
+  rules_begin();
   do_reset(5);
   repeat (2) @(posedge clk);
 
@@ -1523,3 +1524,29 @@ task automatic rules_write_lag_test();
   rules_end_checks();
   rules_expect_no_rollback();
 endtask
+
+// the release of reset is synchronized and takes effect at the second rising edge after
+// rst_ni rises, so the outputs sampled at the first two edges are still those of reset
+int unsigned rules_since_release;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    rules_since_release = 0;
+  end else if (rules_since_release < 2) begin
+    rules_since_release++;
+    if (rules_watch) begin
+      for (int c = 0; c < NumCores; c++)
+      if ({core_rsp[c].aw_ready, core_rsp[c].w_ready, core_rsp[c].ar_ready, core_rsp[c].r_valid,
+           core_rsp[c].b_valid, ctrl_out[c].ckpt_ready, ctrl_out[c].restore_valid,
+           ctrl_out[c].restart, ctrl_out[c].irq_valid, ctrl_out[c].close_req} !== '0)
+        fail($sformatf("core %0d port active at edge %0d after rst_ni rose", c, rules_since_release
+             ));
+      if ({mgr_req.aw_valid, mgr_req.w_valid, mgr_req.ar_valid, apb_rsp.pready, nmi} !== '0 ||
+          fault_n !== 1'b1)
+        fail(
+            $sformatf(
+            "manager, APB, NMI or fault_n active at edge %0d after rst_ni rose", rules_since_release
+            ));
+    end
+  end
+end
