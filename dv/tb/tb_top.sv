@@ -862,6 +862,7 @@ module tb_top;
   `EB_TEST("rules_fence_clear_running", rules_fence_clear_running_test())
   `EB_TEST("rules_burst_sc", rules_burst_sc_test())
   `EB_TEST("rules_write_lag", rules_write_lag_test())
+  `EB_TEST("rules_inject_replace", rules_inject_replace_test())
 
   `undef EB_TEST
 

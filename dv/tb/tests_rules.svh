@@ -1550,3 +1550,38 @@ always @(posedge clk) begin
     end
   end
 end
+
+// an ERR_INJECT write while armed replaces the pending injection: a checkpoint flip armed
+// first and a forced mismatch written over it give the forced mismatch alone (+pair)
+task automatic rules_inject_replace_test();
+  int unsigned pair;
+  bit done;
+  ras_rec_t rec;
+  logic [31:0] status;
+  pair = first_pair_arg();
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+  rules_begin();
+  start_run();
+  for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
+  clear_marks();
+  inject(InjCkpt, pair, 1'b0, 1'b0, 5);
+  inject(InjMismatch, pair, 1'b0, 1'b0, 0);
+  start_cores();
+  wait_injected(20000, done);
+  wait_done();
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  read_record(7 * pair + SrcMismatch, rec);
+  expect_record(rec, 7 * pair + SrcMismatch, ErrForced, SevUncorrected);
+  u_apb.read(rec_reg(7 * pair + SrcCkpt, OffErrStatus), status);
+  if (status[0])
+    fail($sformatf(
+         "checkpoint record of pair %0d holds kind %0d, the replaced injection took place",
+         pair,
+         status[8:4]
+         ));
+  if (halts_seen[pair] != 1)
+    fail($sformatf("pair %0d halted %0d times for one forced mismatch", pair, halts_seen[pair]));
+endtask
