@@ -51,6 +51,8 @@ module eb_core_model
     longint unsigned  line;
     logic [LineW-1:0] data;
     axi_resp_e        resp;
+    bit               shaped;
+    axi_resp_e        expect_resp;
   } slot_t;
 
   // a read instruction executed ahead of retirement; port marks one whose own request went to
@@ -109,6 +111,7 @@ module eb_core_model
   axi_w_t                      shape_beats    [       $];
   axi_resp_e                   shape_resp     [       $];
   bit                          shape_used     [int unsigned];
+  bit                          read_shape_used[int unsigned];
 
   // delivered interrupt not yet taken
   bit                          irq_pend;
@@ -171,6 +174,7 @@ module eb_core_model
     irq_pend = 0;
     irq_taken[CoreIdx].delete();
     shape_used.delete();
+    read_shape_used.delete();
   endfunction
 
   function automatic void clear_port(ref core_req_t req, ref ctrl_in_t ctl);
@@ -227,10 +231,19 @@ module eb_core_model
     return -1;
   endfunction
 
-  // a rollback to position at presents the shaped writes from there on again
+  function automatic int read_shape_find(longint unsigned at);
+    for (int k = 0; k < shaped_reads[PairIdx].size(); k++)
+    if (shaped_reads[PairIdx][k].index == at && !read_shape_used.exists(k)) return k;
+    return -1;
+  endfunction
+
+  // a rollback to position at presents the shaped writes and reads from there on again
   function automatic void shape_rewind(longint unsigned at);
     for (int k = 0; k < shaped_writes[PairIdx].size(); k++)
     if (shaped_writes[PairIdx][k].index >= at && shape_used.exists(k)) shape_used.delete(k);
+    for (int k = 0; k < shaped_reads[PairIdx].size(); k++)
+    if (shaped_reads[PairIdx][k].index >= at && read_shape_used.exists(k))
+      read_shape_used.delete(k);
   endfunction
 
   function automatic bit slots_idle();
@@ -256,6 +269,7 @@ module eb_core_model
     slots[s].line  = addr >> LineOffW;
     slots[s].resp  = RespOkay;
     slots[s].data  = '0;
+    slots[s].shaped = 0;
     next_slot      = (s + 1) % ((read_slots < MaxSlots) ? read_slots : MaxSlots);
 
     // a wrap fill starts at the beat of the load, an incr fill at the line start
@@ -469,6 +483,7 @@ module eb_core_model
       shape_beats.delete();
       shape_resp.delete();
       shape_used.delete();
+      read_shape_used.delete();
       aw_wait = 0;
       w_wait = 0;
       op_active = 0;
@@ -551,6 +566,16 @@ module eb_core_model
         if (s >= MaxSlots || !slots[s].busy) begin
           fail($sformatf("core %0d got R for idle id %0d", CoreIdx, core_rsp_i.r.id));
         end else begin
+          if (slots[s].shaped && !slots[s].sink && core_rsp_i.r.resp != slots[s].expect_resp &&
+              !ref_model.fault_pending)
+            fail($sformatf(
+                 "core %0d shaped read id %0d beat %0d got %s, expected %s",
+                 CoreIdx,
+                 s,
+                 slots[s].beats,
+                 core_rsp_i.r.resp.name(),
+                 slots[s].expect_resp.name()
+                 ));
           if (!slots[s].sink) begin
             int unsigned beat;
             beat = (slots[s].first + slots[s].beats) % BeatsPerLine;
@@ -1159,6 +1184,24 @@ module eb_core_model
               read_t entry;
               s = free_slot();
               if (s < 0 || (in_order(rec) && !(issue_next == pos && slots_idle()))) break;
+
+              // a shaped read ahead of the load keeps the slot until its last beat and is not
+              // retired
+              if (!in_order(rec) && read_shape_find(issue_next) >= 0 &&
+                  !shaped_reads[PairIdx][read_shape_find(issue_next)].replace) begin
+                int k;
+                k = read_shape_find(issue_next);
+                read_shape_used[k] = 1;
+                take_slot(s, 0, rec.addr);
+                slots[s].users = 0;
+                slots[s].shaped = 1;
+                slots[s].expect_resp = shaped_reads[PairIdx][k].resp;
+                slots[s].len = int'(shaped_reads[PairIdx][k].ar.len) + 1;
+                put_read(req, s, rec, 1'b0);
+                req.ar = shaped_reads[PairIdx][k].ar;
+                req.ar.id = core_id_t'(s);
+                break;
+              end
               take_slot(s, 0, rec.addr);
               if (rec.kind == KindLr) l1_drop(rec.addr);
               entry.index = issue_next;
@@ -1166,6 +1209,17 @@ module eb_core_model
               entry.port  = 1;
               reads.push_back(entry);
               put_read(req, s, rec, 1'b0);
+              if (!in_order(rec) && read_shape_find(issue_next) >= 0) begin
+                int k;
+                k = read_shape_find(issue_next);
+                read_shape_used[k] = 1;
+                req.ar = shaped_reads[PairIdx][k].ar;
+                req.ar.id = core_id_t'(s);
+                slots[s].shaped = 1;
+                slots[s].expect_resp = shaped_reads[PairIdx][k].resp;
+                slots[s].len = int'(req.ar.len) + 1;
+                slots[s].first = int'((longint'(req.ar.addr) >> 4) % BeatsPerLine);
+              end
               if (fault_kind[CoreIdx] == FaultRead && fault_armed[CoreIdx] &&
                   issue_next >= fault_point[CoreIdx]) begin
                 req.ar.addr[fault_bit[CoreIdx]%24] ^= 1'b1;

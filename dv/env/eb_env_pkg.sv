@@ -167,6 +167,17 @@ package eb_env_pkg;
 
   shaped_write_t shaped_writes[NumPairs][$];
 
+  // a read burst that both cores present for a load of the program, in place of its own AR
+  // (replace) or ahead of it (answered resp on every beat, its data unused)
+  typedef struct {
+    longint unsigned index;
+    bit              replace;
+    core_ar_t        ar;
+    axi_resp_e       resp;
+  } shaped_read_t;
+
+  shaped_read_t shaped_reads[NumPairs][$];
+
   typedef class eb_io_ref;
   typedef class eb_irq_ref;
 
@@ -1173,6 +1184,7 @@ package eb_env_pkg;
       budget[p] = 1024;
       shared_window[p] = 0;
       shaped_writes[p].delete();
+      shaped_reads[p].delete();
     end
   endfunction
 
