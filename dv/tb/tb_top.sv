@@ -863,6 +863,7 @@ module tb_top;
   `EB_TEST("rules_burst_sc", rules_burst_sc_test())
   `EB_TEST("rules_write_lag", rules_write_lag_test())
   `EB_TEST("rules_inject_replace", rules_inject_replace_test())
+  `EB_TEST("rules_read_shapes", rules_read_shapes_test())
 
   `undef EB_TEST
 

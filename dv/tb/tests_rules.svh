@@ -34,6 +34,7 @@ longint unsigned rules_line_writes;
 longint unsigned rules_gap_min;
 longint unsigned rules_repeats;
 longint unsigned rules_refused_b    [NumCores];
+longint unsigned rules_refused_r    [NumCores];
 longint unsigned rules_main_w       [NumPairs];
 
 initial begin
@@ -198,6 +199,10 @@ end
 // refused answers and main-core write beats at the core ports
 always @(posedge clk) begin
   for (int c = 0; c < NumCores; c++) begin
+    if (!rst_n) rules_refused_r[c] = 0;
+    else if (core_rsp[c].r_valid && core_req[c].r_ready && core_rsp[c].r.last &&
+             core_rsp[c].r.resp inside {RespSlvErr, RespDecErr})
+      rules_refused_r[c]++;
     if (!rst_n) rules_refused_b[c] = 0;
     else if (core_rsp[c].b_valid && core_req[c].b_ready && core_rsp[c].b.resp inside {RespSlvErr, RespDecErr})
       rules_refused_b[c]++;
@@ -1584,4 +1589,118 @@ task automatic rules_inject_replace_test();
          ));
   if (halts_seen[pair] != 1)
     fail($sformatf("pair %0d halted %0d times for one forced mismatch", pair, halts_seen[pair]));
+endtask
+
+// core_ar_t fields of a shape
+function automatic shaped_read_t rules_read_shape(shape_e kind, longint unsigned index, rec_t rec);
+  shaped_write_t write;
+  shaped_read_t  read;
+  write = rules_shape(kind, index, rec);
+  read.index = index;
+  read.replace = write.replace;
+  read.resp = write.resp;
+  read.ar = '0;
+  read.ar.addr = write.aw.addr;
+  read.ar.len = write.aw.len;
+  read.ar.size = write.aw.size;
+  read.ar.burst = write.aw.burst;
+  read.ar.lock = write.aw.lock;
+  read.ar.cache = write.aw.cache;
+  read.ar.prot = write.aw.prot;
+
+  // the store's narrow beat becomes the load's own size at its address
+  if (kind == ShapeNarrow) read.ar.size = 3'(rec.size);
+  return read;
+endfunction
+
+// the shapes of the write test on loads spread over the program (+prog, +every, +exclusive
+// adds the exclusive burst): accepted
+// shapes return the load's bytes as the ISA simulator read them, refused ones come ahead of
+// the load and get SLVERR or DECERR on every beat with a record, and no pair rolls back
+task automatic rules_read_shapes_test();
+  string prog;
+  int unsigned every;
+  int unsigned refused[NumPairs];
+  shape_e first_refused[NumPairs];
+  longint unsigned first_addr[NumPairs];
+  bit exclusive;
+  if (!$value$plusargs("prog=%s", prog)) prog = "basic";
+  if (!$value$plusargs("every=%d", every)) every = 5;
+  exclusive = $test$plusargs("exclusive");
+  select_pairs(prog, NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  bp_pct = 20;
+  load_programs();
+  for (int p = 0; p < NumPairs; p++) begin
+    int unsigned loads, next_kind;
+    loads = 0;
+    next_kind = p;
+    refused[p] = 0;
+    for (int unsigned i = 0; i < traces[p].n; i++) begin
+      rec_t rec;
+      shape_e kind;
+      int unsigned beat;
+      rec = traces[p].recs[i];
+      if (!(rec.kind inside {KindLoad, KindLoadU}) || is_device(rec.addr)) continue;
+      loads++;
+      if (loads % every != 0) continue;
+      kind = shape_e'(next_kind % ShapeKinds);
+      next_kind++;
+      if (kind == ShapeExclusive && !exclusive) begin
+        kind = shape_e'(next_kind % ShapeKinds);
+        next_kind++;
+      end
+      beat = int'((rec.addr >> 4) & 3);
+
+      // a two-beat wrap from an odd beat returns the load's beat at an offset the core's line
+      // buffer does not follow, so a four-beat wrap stands in for it
+      if (kind == ShapeWrap2 && beat % 2 == 0) kind = ShapeWrap4;
+      if (int'(kind) >= ShapeAccepted) begin
+        if (refused[p] == 0) begin
+          first_refused[p] = kind;
+          first_addr[p] = longint'(rules_read_shape(kind, i, rec).ar.addr);
+        end
+        refused[p]++;
+        shaped_reads[p].push_back(rules_read_shape(kind, i, rec));
+        kind = shape_e'((next_kind + 3) % ShapeAccepted);
+        if (kind == ShapeWrap2 && beat % 2 == 0) kind = ShapeWrap4;
+      end
+      shaped_reads[p].push_back(rules_read_shape(kind, i, rec));
+    end
+    $display("pair %0d: %0d shaped reads, %0d of them refused, over %0d loads", p,
+             shaped_reads[p].size(), refused[p], loads);
+    if (refused[p] == 0 || shaped_reads[p].size() == refused[p])
+      fail($sformatf("test setup: pair %0d program has too few loads", p));
+  end
+  rules_begin();
+  clear_marks();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  io_region_write(RulesDeniedRegion, RulesDenied, RulesDenied + 64'hfff, 16'h0, 3'b001);
+  for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
+  start_cores();
+  wait_done();
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  rules_expect_no_rollback();
+  for (int p = 0; p < NumPairs; p++) begin
+    ras_rec_t rec;
+    for (int c = 2 * p; c < 2 * p + 2; c++)
+    if (rules_refused_r[c] != refused[p])
+      fail($sformatf(
+           "core %0d got %0d refused reads, %0d were presented", c, rules_refused_r[c], refused[p]
+           ));
+    read_record(7 * p + SrcFirewall, rec);
+    expect_record(rec, 7 * p + SrcFirewall, rules_shape_error(first_refused[p]), SevUncorrected);
+    if (rec.addr != first_addr[p])
+      fail($sformatf(
+           "pair %0d record address 0x%0h, the first refused read was at 0x%0h (%s)",
+           p,
+           rec.addr,
+           first_addr[p],
+           first_refused[p].name()
+           ));
+  end
 endtask
