@@ -528,12 +528,13 @@ module eb_core_model
                ctrl_i.limit
                ));
       end
-      // a write's AW or first W beat presented late
-      if (aw_wait > 0 && op_active) begin
+      // a write's AW or first W beat presented late, also after a halt, because AXI lets no
+      // manager abandon a write whose other channel was presented
+      if (aw_wait > 0) begin
         aw_wait--;
         if (aw_wait == 0) req.aw_valid = 1'b1;
       end
-      if (w_wait > 0 && op_active) begin
+      if (w_wait > 0) begin
         w_wait--;
         if (w_wait == 0) req.w_valid = 1'b1;
       end
@@ -679,7 +680,8 @@ module eb_core_model
         $display("[%0d] core %0d halt: presented ar %0b aw %0b w %0b", cycle, CoreIdx,
                  req.ar_valid, req.aw_valid, req.w_valid);
 
-        // a presented request stays presented until it is accepted (K6)
+        // a presented request stays presented until it is accepted (K6), and the remaining
+        // beats of a shaped burst whose AW was presented still follow
         ctl.ckpt_valid = 1'b0;
         op_active = 0;
         ck_active = 0;
@@ -702,7 +704,6 @@ module eb_core_model
         owed_b.delete();
         owed_b_pos.delete();
         shape_resp.delete();
-        shape_beats.delete();
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
         if (!IsChecker) begin
@@ -751,7 +752,8 @@ module eb_core_model
           // a delivered interrupt not yet taken is dropped (K7)
           irq_pend = 0;
           ctl.halt_ack = 1'b0;
-          if (req.ar_valid || req.aw_valid || req.w_valid)
+          if (req.ar_valid || req.aw_valid || req.w_valid || aw_wait > 0 || w_wait > 0 ||
+              shape_beats.size() > 0)
             fail($sformatf(
                  "core %0d restarted with a request presented at halt not accepted", CoreIdx));
 
