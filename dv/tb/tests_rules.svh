@@ -528,8 +528,8 @@ function automatic err_kind_e rules_shape_error(shape_e kind);
   return ErrBurst;
 endfunction
 
-// every shape at stores spread over the program (+prog, +every, +exclusive adds the exclusive
-// burst): accepted shapes leave memory
+// every shape at stores spread over the program (+prog, +every, +points upsets, +exclusive adds
+// the exclusive burst): accepted shapes leave memory
 // as the ISA simulator did, refused ones are answered SLVERR or DECERR on both cores, enter
 // nothing and write a record, and no pair rolls back
 task automatic rules_burst_test();
@@ -539,9 +539,11 @@ task automatic rules_burst_test();
   shape_e first_refused[NumPairs];
   longint unsigned first_addr[NumPairs];
   bit exclusive;
+  int unsigned points;
   if (!$value$plusargs("prog=%s", prog)) prog = "basic";
   if (!$value$plusargs("every=%d", every)) every = 7;
   exclusive = $test$plusargs("exclusive");
+  if (!$value$plusargs("points=%d", points)) points = 0;
   select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
   bp_pct = 20;
@@ -593,15 +595,16 @@ task automatic rules_burst_test();
   io_region_write(RulesDeniedRegion, RulesDenied, RulesDenied + 64'hfff, 16'h0, 3'b001);
   for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
   start_cores();
+  if (points > 0) inject_faults(points);
   wait_done();
   check_memory();
   read_counters();
   rules_end_checks();
-  rules_expect_no_rollback();
+  if (points == 0) rules_expect_no_rollback();
   for (int p = 0; p < NumPairs; p++) begin
     ras_rec_t rec;
     for (int c = 2 * p; c < 2 * p + 2; c++)
-    if (rules_refused_b[c] != refused[p])
+    if (rules_refused_b[c] != refused[p] && (points == 0 || rules_refused_b[c] < refused[p]))
       fail($sformatf(
            "core %0d got %0d refusals, %0d refused writes were presented",
            c,
@@ -1507,10 +1510,12 @@ endtask
 
 // the cores present a write's AW and its first W beat in different cycles (+aw_lag or +w_lag
 // cycles after the other channel), as AXI allows: every store, device write and atomic is
-// still taken once and every image holds (+prog)
+// still taken once and every image holds (+prog, +points upsets outside the i/o programs)
 task automatic rules_write_lag_test();
   string prog;
+  int unsigned points;
   if (!$value$plusargs("prog=%s", prog)) prog = "basic";
+  if (!$value$plusargs("points=%d", points)) points = 0;
   if (!$value$plusargs("aw_lag=%d", aw_lag)) aw_lag = 0;
   if (!$value$plusargs("w_lag=%d", w_lag)) w_lag = 0;
   if (aw_lag == 0 && w_lag == 0) fail("test setup: neither +aw_lag nor +w_lag given");
@@ -1524,10 +1529,18 @@ task automatic rules_write_lag_test();
     io_start();
     io_finish();
   end else begin
-    run_programs();
+    load_programs();
+    do_reset(5);
+    @(posedge clk);
+    configure();
+    start_cores();
+    if (points > 0) inject_faults(points);
+    wait_done();
+    check_memory();
+    read_counters();
   end
   rules_end_checks();
-  rules_expect_no_rollback();
+  if (points == 0) rules_expect_no_rollback();
 endtask
 
 // the release of reset is synchronized and takes effect at the second rising edge after
@@ -1613,8 +1626,8 @@ function automatic shaped_read_t rules_read_shape(shape_e kind, longint unsigned
   return read;
 endfunction
 
-// the shapes of the write test on loads spread over the program (+prog, +every, +exclusive
-// adds the exclusive burst): accepted
+// the shapes of the write test on loads spread over the program (+prog, +every, +points upsets,
+// +exclusive adds the exclusive burst): accepted
 // shapes return the load's bytes as the ISA simulator read them, refused ones come ahead of
 // the load and get SLVERR or DECERR on every beat with a record, and no pair rolls back
 task automatic rules_read_shapes_test();
@@ -1624,9 +1637,11 @@ task automatic rules_read_shapes_test();
   shape_e first_refused[NumPairs];
   longint unsigned first_addr[NumPairs];
   bit exclusive;
+  int unsigned points;
   if (!$value$plusargs("prog=%s", prog)) prog = "basic";
   if (!$value$plusargs("every=%d", every)) every = 5;
   exclusive = $test$plusargs("exclusive");
+  if (!$value$plusargs("points=%d", points)) points = 0;
   select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
   bp_pct = 20;
@@ -1680,15 +1695,16 @@ task automatic rules_read_shapes_test();
   io_region_write(RulesDeniedRegion, RulesDenied, RulesDenied + 64'hfff, 16'h0, 3'b001);
   for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
   start_cores();
+  if (points > 0) inject_faults(points);
   wait_done();
   check_memory();
   read_counters();
   rules_end_checks();
-  rules_expect_no_rollback();
+  if (points == 0) rules_expect_no_rollback();
   for (int p = 0; p < NumPairs; p++) begin
     ras_rec_t rec;
     for (int c = 2 * p; c < 2 * p + 2; c++)
-    if (rules_refused_r[c] != refused[p])
+    if (rules_refused_r[c] != refused[p] && (points == 0 || rules_refused_r[c] < refused[p]))
       fail($sformatf(
            "core %0d got %0d refused reads, %0d were presented", c, rules_refused_r[c], refused[p]
            ));
