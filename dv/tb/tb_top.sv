@@ -864,6 +864,7 @@ module tb_top;
   `EB_TEST("rules_write_lag", rules_write_lag_test())
   `EB_TEST("rules_inject_replace", rules_inject_replace_test())
   `EB_TEST("rules_read_shapes", rules_read_shapes_test())
+  `EB_TEST("rules_fw_regions", rules_fw_regions_test())
 
   `undef EB_TEST
 

@@ -1720,3 +1720,98 @@ task automatic rules_read_shapes_test();
            ));
   end
 endtask
+
+// region table at the core port, probed by reads ahead of the program's loads: the lowest
+// enabled region that holds a page decides, base and limit pages are inclusive, a disabled
+// region holds nothing, and the allow mask is taken by the pair's domain
+localparam longint unsigned RulesProbePage = 64'h9000_0;
+
+function automatic longint unsigned rules_probe_addr(int unsigned k);
+  case (k)
+    0: return (RulesProbePage << 12) + 64'h10;
+    1: return (RulesProbePage << 12) + 64'hff0;
+    2: return (RulesProbePage + 1) << 12;
+    3: return (RulesProbePage + 2) << 12;
+    4: return (RulesProbePage + 3) << 12;
+    5: return (RulesProbePage + 4) << 12;
+    default: return (RulesProbePage + 6) << 12;
+  endcase
+endfunction
+
+function automatic axi_resp_e rules_probe_resp(int unsigned k, int unsigned pair);
+  case (k)
+    2: return RespSlvErr;
+    3, 4: return RespDecErr;
+    5: return pair == 0 ? RespOkay : RespSlvErr;
+    default: return RespOkay;
+  endcase
+endfunction
+
+task automatic rules_fw_regions_test();
+  int unsigned probes[NumPairs], refused[NumPairs];
+  logic [15:0] all;
+  select_pairs("basic", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 256;
+  load_programs();
+  for (int p = 0; p < NumPairs; p++) begin
+    int unsigned loads;
+    loads = 0;
+    probes[p] = 0;
+    refused[p] = 0;
+    for (int unsigned i = 0; i < traces[p].n; i++) begin
+      rec_t rec;
+      shaped_read_t probe;
+      rec = traces[p].recs[i];
+      if (!(rec.kind inside {KindLoad, KindLoadU}) || is_device(rec.addr)) continue;
+      loads++;
+      if (loads % 6 != 0) continue;
+      probe.index = i;
+      probe.replace = 0;
+      probe.ar = '0;
+      probe.ar.addr = addr_t'(rules_probe_addr(probes[p] % 7));
+      probe.ar.size = 3'd3;
+      probe.ar.burst = BurstIncr;
+      probe.ar.cache = 4'b0011;
+      probe.resp = rules_probe_resp(probes[p] % 7, p);
+      if (probe.resp != RespOkay) refused[p]++;
+      shaped_reads[p].push_back(probe);
+      probes[p]++;
+    end
+    if (probes[p] < 14) fail($sformatf("test setup: pair %0d has %0d probes", p, probes[p]));
+  end
+  all = '0;
+  for (int p = 0; p < NumPairs; p++) all[p] = 1'b1;
+  rules_begin();
+  clear_marks();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  io_region_write(9, (RulesProbePage + 6) << 12, ((RulesProbePage + 6) << 12) + 64'hfff, all,
+                  3'b001);
+  io_region_write(10, (RulesProbePage + 1) << 12, ((RulesProbePage + 1) << 12) + 64'hfff, 16'h0,
+                  3'b001);
+  io_region_write(11, RulesProbePage << 12, ((RulesProbePage + 1) << 12) + 64'hfff, all, 3'b001);
+  io_region_write(12, (RulesProbePage + 3) << 12, ((RulesProbePage + 3) << 12) + 64'hfff, all,
+                  3'b000);
+  io_region_write(13, (RulesProbePage + 4) << 12, ((RulesProbePage + 4) << 12) + 64'hfff, 16'h1,
+                  3'b001);
+  io_region_write(14, (RulesProbePage + 6) << 12, ((RulesProbePage + 6) << 12) + 64'hfff, 16'h0,
+                  3'b001);
+  for (int p = 0; p < NumPairs; p++) set_ras_policy(p, 1'b0, 16'hffff, 16'hffff);
+  start_cores();
+  wait_done();
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  rules_expect_no_rollback();
+  for (int p = 0; p < NumPairs; p++)
+    for (int c = 2 * p; c < 2 * p + 2; c++)
+      if (rules_refused_r[c] != refused[p])
+        fail($sformatf(
+             "core %0d got %0d refused probes, %0d of its %0d probes should be refused",
+             c,
+             rules_refused_r[c],
+             refused[p],
+             probes[p]
+             ));
+endtask
