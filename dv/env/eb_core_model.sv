@@ -26,14 +26,16 @@ module eb_core_model
     OpStore,
     OpAmo,
     OpSc,
-    OpIrq
+    OpIrq,
+    OpShape
   } op_e;
 
   typedef enum int {
     BStore,
     BAmo,
     BAmoStore,
-    BSc
+    BSc,
+    BShape
   } b_kind_e;
 
   // a read request in flight, by its id: a line fill or a single beat
@@ -49,6 +51,8 @@ module eb_core_model
     longint unsigned  line;
     logic [LineW-1:0] data;
     axi_resp_e        resp;
+    bit               shaped;
+    axi_resp_e        expect_resp;
   } slot_t;
 
   // a read instruction executed ahead of retirement; port marks one whose own request went to
@@ -100,6 +104,14 @@ module eb_core_model
   logic            [StrbW-1:0] op_strb;
   bit                          sc_done;
   axi_resp_e                   sc_resp;
+  int unsigned                 aw_wait;
+  int unsigned                 w_wait;
+
+  // shaped write bursts: beats still to present, answers owed, entries presented in this pass
+  axi_w_t                      shape_beats    [       $];
+  axi_resp_e                   shape_resp     [       $];
+  bit                          shape_used     [int unsigned];
+  bit                          read_shape_used[int unsigned];
 
   // delivered interrupt not yet taken
   bit                          irq_pend;
@@ -161,6 +173,8 @@ module eb_core_model
     loads_done = 0;
     irq_pend = 0;
     irq_taken[CoreIdx].delete();
+    shape_used.delete();
+    read_shape_used.delete();
   endfunction
 
   function automatic void clear_port(ref core_req_t req, ref ctrl_in_t ctl);
@@ -211,6 +225,27 @@ module eb_core_model
     return is_shared(rec.addr) || is_io_addr(rec.addr) || (is_device(rec.addr) && dev_values_free);
   endfunction
 
+  function automatic int shape_find(longint unsigned at);
+    for (int k = 0; k < shaped_writes[PairIdx].size(); k++)
+    if (shaped_writes[PairIdx][k].index == at && !shape_used.exists(k)) return k;
+    return -1;
+  endfunction
+
+  function automatic int read_shape_find(longint unsigned at);
+    for (int k = 0; k < shaped_reads[PairIdx].size(); k++)
+    if (shaped_reads[PairIdx][k].index == at && !read_shape_used.exists(k)) return k;
+    return -1;
+  endfunction
+
+  // a rollback to position at presents the shaped writes and reads from there on again
+  function automatic void shape_rewind(longint unsigned at);
+    for (int k = 0; k < shaped_writes[PairIdx].size(); k++)
+    if (shaped_writes[PairIdx][k].index >= at && shape_used.exists(k)) shape_used.delete(k);
+    for (int k = 0; k < shaped_reads[PairIdx].size(); k++)
+    if (shaped_reads[PairIdx][k].index >= at && read_shape_used.exists(k))
+      read_shape_used.delete(k);
+  endfunction
+
   function automatic bit slots_idle();
     for (int s = 0; s < MaxSlots; s++) if (slots[s].busy) return 0;
     return 1;
@@ -234,6 +269,7 @@ module eb_core_model
     slots[s].line  = addr >> LineOffW;
     slots[s].resp  = RespOkay;
     slots[s].data  = '0;
+    slots[s].shaped = 0;
     next_slot      = (s + 1) % ((read_slots < MaxSlots) ? read_slots : MaxSlots);
 
     // a wrap fill starts at the beat of the load, an incr fill at the line start
@@ -444,6 +480,12 @@ module eb_core_model
       sink_b = 0;
       owed_b.delete();
       owed_b_pos.delete();
+      shape_beats.delete();
+      shape_resp.delete();
+      shape_used.delete();
+      read_shape_used.delete();
+      aw_wait = 0;
+      w_wait = 0;
       op_active = 0;
       irq_pend  = 0;
       marker_at[CoreIdx].delete();
@@ -472,8 +514,12 @@ module eb_core_model
         op_aw_done   = 1;
       end
       if (req.w_valid && core_rsp_i.w_ready) begin
-        req.w_valid = 1'b0;
-        op_w_done   = 1;
+        if (shape_beats.size() > 0) begin
+          req.w = shape_beats.pop_front();
+        end else begin
+          req.w_valid = 1'b0;
+          op_w_done   = 1;
+        end
         if (!IsChecker && state != StHalted && !ctrl_i.halt && count >= ctrl_i.limit)
           fail($sformatf(
                "core %0d write beat accepted at count %0d with limit %0d",
@@ -482,6 +528,17 @@ module eb_core_model
                ctrl_i.limit
                ));
       end
+      // a write's AW or first W beat presented late, also after a halt, because AXI lets no
+      // manager abandon a write whose other channel was presented
+      if (aw_wait > 0) begin
+        aw_wait--;
+        if (aw_wait == 0) req.aw_valid = 1'b1;
+      end
+      if (w_wait > 0) begin
+        w_wait--;
+        if (w_wait == 0) req.w_valid = 1'b1;
+      end
+
       if (ctl.ckpt_valid && ctrl_i.ckpt_ready) begin
         ctl.ckpt_valid = 1'b0;
         ck_ptr++;
@@ -510,6 +567,16 @@ module eb_core_model
         if (s >= MaxSlots || !slots[s].busy) begin
           fail($sformatf("core %0d got R for idle id %0d", CoreIdx, core_rsp_i.r.id));
         end else begin
+          if (slots[s].shaped && !slots[s].sink && core_rsp_i.r.resp != slots[s].expect_resp &&
+              !ref_model.fault_pending)
+            fail($sformatf(
+                 "core %0d shaped read id %0d beat %0d got %s, expected %s",
+                 CoreIdx,
+                 s,
+                 slots[s].beats,
+                 core_rsp_i.r.resp.name(),
+                 slots[s].expect_resp.name()
+                 ));
           if (!slots[s].sink) begin
             int unsigned beat;
             beat = (slots[s].first + slots[s].beats) % BeatsPerLine;
@@ -557,6 +624,26 @@ module eb_core_model
           longint unsigned at;
           kind = owed_b.pop_front();
           at   = owed_b_pos.pop_front();
+          if (kind == BShape) begin
+            axi_resp_e want;
+            want = shape_resp.pop_front();
+
+            // the block takes every beat of a write, refused or not, before its B
+            if (owed_b.size() == 0 && op_active && !op_w_done)
+              fail($sformatf(
+                   "core %0d got B of the shaped write at position %0d before its last W beat",
+                   CoreIdx,
+                   at
+                   ));
+            if (core_rsp_i.b.resp != want && !ref_model.fault_pending)
+              fail($sformatf(
+                   "core %0d shaped write at position %0d got %s, expected %s",
+                   CoreIdx,
+                   at,
+                   core_rsp_i.b.resp.name(),
+                   want.name()
+                   ));
+          end
           if (kind == BAmoStore && op_active && op_kind == OpAmo) begin
             slots[op_slot].done = 1;
             slots[op_slot].resp = core_rsp_i.b.resp;
@@ -571,7 +658,7 @@ module eb_core_model
               fail($sformatf(
                    "core %0d store-conditional got response %s", CoreIdx, core_rsp_i.b.resp.name()
                    ));
-          end else if (core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending && !error_expected(
+          end else if (kind != BShape && core_rsp_i.b.resp != RespOkay && !ref_model.fault_pending && !error_expected(
                   at, core_rsp_i.b.resp
               )) begin
             fail($sformatf(
@@ -593,7 +680,8 @@ module eb_core_model
         $display("[%0d] core %0d halt: presented ar %0b aw %0b w %0b", cycle, CoreIdx,
                  req.ar_valid, req.aw_valid, req.w_valid);
 
-        // a presented request stays presented until it is accepted (K6)
+        // a presented request stays presented until it is accepted (K6), and the remaining
+        // beats of a shaped burst whose AW was presented still follow
         ctl.ckpt_valid = 1'b0;
         op_active = 0;
         ck_active = 0;
@@ -615,6 +703,7 @@ module eb_core_model
         sink_b += owed_b.size();
         owed_b.delete();
         owed_b_pos.delete();
+        shape_resp.delete();
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
         if (!IsChecker) begin
@@ -653,6 +742,8 @@ module eb_core_model
             stores_done = rs_words[CkptStoresWord];
             loads_done = rs_words[CkptLoadsWord];
 
+            shape_rewind(pos);
+
             // taken interrupts after the checkpoint are undone
             while (irq_taken[CoreIdx].size() > rs_words[CkptIrqWord])
             void'(irq_taken[CoreIdx].pop_back());
@@ -661,7 +752,8 @@ module eb_core_model
           // a delivered interrupt not yet taken is dropped (K7)
           irq_pend = 0;
           ctl.halt_ack = 1'b0;
-          if (req.ar_valid || req.aw_valid || req.w_valid)
+          if (req.ar_valid || req.aw_valid || req.w_valid || aw_wait > 0 || w_wait > 0 ||
+              shape_beats.size() > 0)
             fail($sformatf(
                  "core %0d restarted with a request presented at halt not accepted", CoreIdx));
 
@@ -791,6 +883,7 @@ module eb_core_model
               retired   = op_retire;
               op_active = 0;
             end
+            OpShape: op_active = 0;
             OpIrq: begin
               irq_rec_t taken;
               taken.id = irq_pend_id;
@@ -981,7 +1074,22 @@ module eb_core_model
                      trace.recs[pos].kind inside {KindStore, KindAmo, KindSc}) begin
           rec_t rec;
           rec = trace.recs[pos];
-          if (rec.kind == KindStore) begin
+          if (rec.kind inside {KindStore, KindSc} && shape_find(pos) >= 0) begin
+            int k;
+            k = shape_find(pos);
+            shape_used[k] = 1;
+            req.aw = shaped_writes[PairIdx][k].aw;
+            req.w = shaped_writes[PairIdx][k].w[0];
+            for (int b = 1; b < shaped_writes[PairIdx][k].beats; b++)
+            shape_beats.push_back(shaped_writes[PairIdx][k].w[b]);
+            l1_drop(longint'(req.aw.addr));
+            l1_drop(longint'(req.aw.addr) + LineBytes);
+            start_op(shaped_writes[PairIdx][k].replace ? OpStore : OpShape,
+                     shaped_writes[PairIdx][k].replace ? 1 : 0);
+            owed_b.push_back(BShape);
+            owed_b_pos.push_back(pos);
+            shape_resp.push_back(shaped_writes[PairIdx][k].resp);
+          end else if (rec.kind == KindStore) begin
             bit merge;
             merge = merge_stores && pos + 1 < trace.n && count + 1 < ctrl_i.limit &&
                     trace.recs[pos+1].kind == KindStore && !is_device(rec.addr) &&
@@ -1020,11 +1128,13 @@ module eb_core_model
             owed_b.push_back(BSc);
             owed_b_pos.push_back(pos);
           end
-          req.aw_valid = 1'b1;
-          req.w_valid = 1'b1;
+          req.aw_valid = aw_lag == 0;
+          req.w_valid = w_lag == 0;
+          aw_wait = aw_lag;
+          w_wait = w_lag;
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;
-          op_strb = req.w.strb;
+          op_strb = shape_beats.size() > 0 || op_kind == OpShape ? '0 : req.w.strb;
         end
 
         // reads ahead of retirement within the limit, never past a write or
@@ -1086,6 +1196,24 @@ module eb_core_model
               read_t entry;
               s = free_slot();
               if (s < 0 || (in_order(rec) && !(issue_next == pos && slots_idle()))) break;
+
+              // a shaped read ahead of the load keeps the slot until its last beat and is not
+              // retired
+              if (!in_order(rec) && read_shape_find(issue_next) >= 0 &&
+                  !shaped_reads[PairIdx][read_shape_find(issue_next)].replace) begin
+                int k;
+                k = read_shape_find(issue_next);
+                read_shape_used[k] = 1;
+                take_slot(s, 0, rec.addr);
+                slots[s].users = 0;
+                slots[s].shaped = 1;
+                slots[s].expect_resp = shaped_reads[PairIdx][k].resp;
+                slots[s].len = int'(shaped_reads[PairIdx][k].ar.len) + 1;
+                put_read(req, s, rec, 1'b0);
+                req.ar = shaped_reads[PairIdx][k].ar;
+                req.ar.id = core_id_t'(s);
+                break;
+              end
               take_slot(s, 0, rec.addr);
               if (rec.kind == KindLr) l1_drop(rec.addr);
               entry.index = issue_next;
@@ -1093,6 +1221,17 @@ module eb_core_model
               entry.port  = 1;
               reads.push_back(entry);
               put_read(req, s, rec, 1'b0);
+              if (!in_order(rec) && read_shape_find(issue_next) >= 0) begin
+                int k;
+                k = read_shape_find(issue_next);
+                read_shape_used[k] = 1;
+                req.ar = shaped_reads[PairIdx][k].ar;
+                req.ar.id = core_id_t'(s);
+                slots[s].shaped = 1;
+                slots[s].expect_resp = shaped_reads[PairIdx][k].resp;
+                slots[s].len = int'(req.ar.len) + 1;
+                slots[s].first = int'((longint'(req.ar.addr) >> 4) % BeatsPerLine);
+              end
               if (fault_kind[CoreIdx] == FaultRead && fault_armed[CoreIdx] &&
                   issue_next >= fault_point[CoreIdx]) begin
                 req.ar.addr[fault_bit[CoreIdx]%24] ^= 1'b1;

@@ -151,6 +151,33 @@ package eb_env_pkg;
   // trace indices of a pair whose access is expected to be answered SLVERR
   longint unsigned expect_slverr_index[NumPairs][$];
 
+  // a write burst that both cores of a pair present at a store of the program, in place of the
+  // store's own beat (replace) or ahead of it without retiring, answered with resp; ahead of a
+  // store-conditional only
+  localparam int unsigned ShapeBeats = 8;
+
+  typedef struct {
+    longint unsigned index;
+    bit              replace;
+    core_aw_t        aw;
+    int unsigned     beats;
+    axi_w_t          w[ShapeBeats];
+    axi_resp_e       resp;
+  } shaped_write_t;
+
+  shaped_write_t shaped_writes[NumPairs][$];
+
+  // a read burst that both cores present for a load of the program, in place of its own AR
+  // (replace) or ahead of it (answered resp on every beat, its data unused)
+  typedef struct {
+    longint unsigned index;
+    bit              replace;
+    core_ar_t        ar;
+    axi_resp_e       resp;
+  } shaped_read_t;
+
+  shaped_read_t shaped_reads[NumPairs][$];
+
   typedef class eb_io_ref;
   typedef class eb_irq_ref;
 
@@ -566,6 +593,10 @@ package eb_env_pkg;
 
   // a store may be presented with the count at the limit, ahead of the marker
   bit writes_at_limit;
+
+  // cycles by which a write's AW or its first W beat follows the other
+  int unsigned aw_lag;
+  int unsigned w_lag;
 
   // device reads answered with other values than the commit log's
   bit dev_values_free;
@@ -1128,6 +1159,8 @@ package eb_env_pkg;
     lookahead = Lookahead;
     l1_on = 0;
     writes_at_limit = 0;
+    aw_lag = 0;
+    w_lag = 0;
     dev_values_free = 0;
     wfi_end = 0;
     stall_len = 0;
@@ -1157,6 +1190,8 @@ package eb_env_pkg;
     for (int p = 0; p < NumPairs; p++) begin
       budget[p] = 1024;
       shared_window[p] = 0;
+      shaped_writes[p].delete();
+      shaped_reads[p].delete();
     end
   endfunction
 

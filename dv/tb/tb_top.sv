@@ -701,6 +701,7 @@ module tb_top;
   `include "tests_first.svh"
   `include "tests_cover.svh"
   `include "tests_fw.svh"
+  `include "tests_rules.svh"
 
   // records of the traced pair at each of its halts
   initial begin
@@ -851,6 +852,23 @@ module tb_top;
   `EB_TEST("fw_domain_change", fw_domain_change_test())
   `EB_TEST("soak", soak_test())
   `EB_TEST("soak_reset", soak_reset_test())
+  `EB_TEST("rules_mgr_order", rules_mgr_order_test())
+  `EB_TEST("rules_disable", rules_disable_test())
+  `EB_TEST("rules_burst", rules_burst_test())
+  `EB_TEST("rules_escalation", rules_escalation_test())
+  `EB_TEST("rules_upset_order", rules_upset_order_test())
+  `EB_TEST("rules_regs", rules_regs_test())
+  `EB_TEST("rules_irq_inputs", rules_irq_inputs_test())
+  `EB_TEST("rules_mgr_stall", rules_mgr_stall_test())
+  `EB_TEST("rules_quota", rules_quota_test())
+  `EB_TEST("rules_budget", rules_budget_test())
+  `EB_TEST("rules_fence_drain", rules_fence_drain_test())
+  `EB_TEST("rules_fence_clear_running", rules_fence_clear_running_test())
+  `EB_TEST("rules_burst_sc", rules_burst_sc_test())
+  `EB_TEST("rules_write_lag", rules_write_lag_test())
+  `EB_TEST("rules_inject_replace", rules_inject_replace_test())
+  `EB_TEST("rules_read_shapes", rules_read_shapes_test())
+  `EB_TEST("rules_fw_regions", rules_fw_regions_test())
 
   `undef EB_TEST
 
