@@ -52,12 +52,13 @@ module eb_capture_class
   assign any_hit = |hit;
   assign burst_ok_o = burst_ok;
 
-  // bursts of up to four full beats inside one line, or one narrow beat
+  // bursts of up to four full beats inside one line, or one narrow beat; an exclusive access or
+  // atomic has one beat
   always_comb begin
     logic [2:0] end_beat;
     end_beat = 3'(addr_i[LineOffW-1:BeatOffW]) + 3'(len_i[1:0]);
     burst_ok = (len_i < 8'(MaxCoreBeats)) && (size_i <= FullSize) &&
-               ((len_i == '0) || (size_i == FullSize));
+               ((len_i == '0) || (size_i == FullSize)) && (!atomic_i || (len_i == '0));
     case (burst_i)
       BurstIncr: burst_ok = burst_ok && (end_beat < 3'(BeatsPerLine));
       BurstWrap: begin

@@ -145,6 +145,7 @@ module tb_capture_env
             (len == 0 || size == 4);
     if (burst == BurstIncr) legal &= (int'(addr[5:4]) + int'(len)) <= 3;
     if (burst == BurstWrap) legal &= (len == 1 || len == 3) && addr[3:0] == 0;
+    legal &= !atomic || len == 0;
     v.cls  = ClsCache;
     v.resp = RespOkay;
     v.err  = ErrNone;
@@ -273,6 +274,11 @@ module tb_capture_env
     axi_burst_e burst;
     a = pick_addr(device_ok);
     shape(a, len, size, burst, legal_only);
+    // an atomic of a legal stream has one beat
+    if (atomic && legal_only) begin
+      len   = '0;
+      burst = BurstIncr;
+    end
     q.aw = '0;
     q.aw.id = core_id_t'(rnd(0, 3));
     q.aw.addr = a;
