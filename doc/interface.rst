@@ -1122,7 +1122,9 @@ domain, so there is no partial reset. A pair that is fenced is restarted by
 fence_clear, which acts on that pair alone as a reset of its state.
 
 After reset every pair is disabled. A disabled pair accepts no write, device
-access or atomic, and its cores see a limit of 0.
+access or atomic, and is given no new limit, so after reset its cores see a
+limit of 0. A pair disabled while it runs keeps the limit it was given and
+is given the next one once it is enabled again.
 
 Requests that meet
 ==================

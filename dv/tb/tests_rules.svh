@@ -298,13 +298,13 @@ task automatic rules_mgr_order_test();
 endtask
 
 // PAIR_CTRL.enable cleared and set again under traffic: while clear the pair's main core has
-// no write beat accepted (and with +limit_zero both cores see a limit of 0), the other pairs run
-// on, and once set again the pair ends at its own image
+// no write beat accepted (and with +limit_held neither core is given a higher limit), the other
+// pairs run on, and once set again the pair ends at its own image
 task automatic rules_disable_test();
   int unsigned rounds;
-  bit limit_zero;
+  bit limit_held;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
-  limit_zero = $test$plusargs("limit_zero");
+  limit_held = $test$plusargs("limit_held");
   select_pairs("stream", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 512;
   bp_pct = 10;
@@ -319,6 +319,7 @@ task automatic rules_disable_test();
   for (int r = 0; r < rounds && !programs_done(); r++) begin
     int unsigned p, hold;
     longint unsigned writes_before, other_before, limit_bad;
+    count_t limit_main, limit_chk;
     logic [31:0] status;
     count_t count_before;
     p = r % NumPairs;
@@ -332,9 +333,11 @@ task automatic rules_disable_test();
     if (status[0]) fail($sformatf("pair %0d PAIR_STATUS.enabled still set after the clear", p));
     writes_before = rules_main_w[p];
     limit_bad = 0;
+    limit_main = ctrl_out[2*p].limit;
+    limit_chk = ctrl_out[2*p+1].limit;
     repeat (hold) begin
       @(posedge clk);
-      if (ctrl_out[2*p].limit != 0 || ctrl_out[2*p+1].limit != 0) limit_bad++;
+      if (ctrl_out[2*p].limit > limit_main || ctrl_out[2*p+1].limit > limit_chk) limit_bad++;
     end
     if (rules_main_w[p] != writes_before)
       fail($sformatf(
@@ -342,9 +345,9 @@ task automatic rules_disable_test();
            p,
            rules_main_w[p] - writes_before
            ));
-    if (limit_bad != 0 && limit_zero)
+    if (limit_bad != 0 && limit_held)
       fail($sformatf(
-           "disabled pair %0d: the cores saw a limit other than 0 in %0d of %0d cycles",
+           "disabled pair %0d: the cores saw a raised limit in %0d of %0d cycles",
            p,
            limit_bad,
            hold
