@@ -530,3 +530,22 @@ same way, by cases taken from the known-issues list and from the new rules.
        K10 check counts only reads whose request reached the block, not L1
        hits.
      - soak and soak_reset on both builds, passed
+   * - DR-51
+     - A write or read with lock set and two beats was accepted. The write
+       was answered OKAY with no record, and the read was answered one
+       EXOKAY beat without last, so the core waited for a second beat
+       that never came.
+     - pair hangs, refusal not recorded
+     - The burst check refuses an exclusive access or atomic of more than
+       one beat with SLVERR and an ErrBurst record, as the core port
+       requires.
+     - rules_burst and rules_read_shapes with +exclusive on the small
+       build, passed
+   * - DR-52
+     - PAIR_CTRL.enable was cleared under traffic. The specification said
+       that the cores of a disabled pair see a limit of 0, which a core
+       already past 0 could not follow.
+     - specification unclear
+     - A disabled pair is given no new limit. After reset its cores see 0,
+       and a pair disabled while it runs keeps the limit it has.
+     - rules_disable with +limit_held on both builds, passed
