@@ -10,4 +10,10 @@ if [ "${1:-}" = "--random-start" ]; then
   start=(--two-state="random:$seed" --two-state-module "$2")
   shift 2
 fi
-exec poppy sim -f "$files" --top "$top" --seed "$seed" +seed="$seed" "${start[@]}" "$@"
+
+# thread limit for runs that share the cores
+threads=()
+if [ -n "${EB_SIM_THREADS:-}" ]; then
+  threads=(--threads "$EB_SIM_THREADS" --build-threads "$EB_SIM_THREADS")
+fi
+exec poppy sim -f "$files" --top "$top" --seed "$seed" +seed="$seed" "${threads[@]}" "${start[@]}" "$@"
