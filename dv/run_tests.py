@@ -76,6 +76,10 @@ def main():
     parser.add_argument("--logdir", default=os.path.join(ROOT, "build", "test"))
     opts = parser.parse_args()
     os.makedirs(opts.logdir, exist_ok=True)
+
+    # a simulator thread per core of each job, so that parallel runs do not crowd the cores
+    if "EB_SIM_THREADS" not in os.environ:
+        os.environ["EB_SIM_THREADS"] = str(max(1, (os.cpu_count() or 2) // max(1, opts.jobs)))
     known = {row[0]: " ".join(row[1:]) for row in read_table(os.path.join(ROOT, "dv", "tests", "known_failing.txt"))}
     skips = [word for word in opts.skip.split(",") if word]
     tests = [t for t in collect() if opts.filter in t[0] and not any(w in t[0] for w in skips)]
