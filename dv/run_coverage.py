@@ -289,6 +289,8 @@ def main():
     parser.add_argument("--filter", default="",
                         help="only runs whose name holds one of these comma-separated words")
     parser.add_argument("--no-build", action="store_true", help="reuse the built models")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the models and stop, for a later run with --no-build")
     parser.add_argument("--redundant", action="store_true",
                         help="list the top-level runs that add no point to the others")
     opts = parser.parse_args()
@@ -318,6 +320,13 @@ def main():
                 print(f"BUILT {name}  {secs[name]:.0f} s", flush=True)
         print(f"models built in {time.time() - start:.0f} s, {child_cpu() - cpu:.0f} s of CPU",
               flush=True)
+    else:
+        for name, _, _ in builds:
+            if not os.path.exists(os.path.join(opts.outdir, "obj", name, "sim")):
+                failed.append(f"build {name}")
+                print(f"FAIL  build {name}  no model to reuse", flush=True)
+    if opts.build_only:
+        return 1 if failed or opts.no_build else 0
     broken = {name.split()[1] for name in failed}
     runs = [run for run in runs if run[1] not in broken]
 
