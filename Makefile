@@ -5,6 +5,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 RUMUR ?= rumur
 COVER_JOBS ?= 3
+COVER_BUILD_JOBS ?= $(shell nproc)
 BUILDS := large small
 
 include tools/flow.mk
@@ -12,7 +13,7 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab ports coverage model synth synth-unit mutants formal planted pnr pnr-gates clean
+.PHONY: all ci lint test elab ports coverage coverage-models coverage-runs model synth synth-unit mutants formal planted pnr pnr-gates clean
 
 all: lint test elab
 
@@ -31,7 +32,14 @@ test: cases
 
 # coverage: unit tests and chosen top-level runs in Verilator, line, branch and cover points
 coverage: cases
-	$(PYTHON) dv/run_coverage.py --jobs $(COVER_JOBS)
+	$(PYTHON) dv/run_coverage.py --jobs $(COVER_JOBS) --build-jobs $(COVER_BUILD_JOBS)
+
+# the same in two steps, so that the models can build while other stages run
+coverage-models:
+	$(PYTHON) dv/run_coverage.py --build-only --build-jobs $(COVER_BUILD_JOBS)
+
+coverage-runs: cases
+	$(PYTHON) dv/run_coverage.py --no-build --jobs $(COVER_JOBS)
 
 # elab: synthesis reads the whole design, refusing latches, loops, undriven and multiply driven nets
 elab: $(BUILDS:%=elab-%)
