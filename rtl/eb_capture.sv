@@ -24,6 +24,7 @@ module eb_capture
     input  logic   retire_ok_i,
     input  logic   retire_any_i,
     input  logic   halt_i,
+    input  logic   fence_clear_i,
     input  logic   front_clear_i,
     input  logic   store_close_i,
     output logic   idle_o,
@@ -191,7 +192,7 @@ module eb_capture
   aw_entry_t aw_fifo_head;
   logic w_head_valid;
 
-  assign aw_room = aw_push_ready && !err_hold_q.valid && (retire_ok || halt_i);
+  assign aw_room = aw_push_ready && !err_hold_q.valid && (retire_ok || halt_i) && !fence_clear_i;
   assign axi_rsp_o.aw_ready = rst_ni && aw_room;
   assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
   assign aw_head_valid = aw_fifo_valid || aw_fire;
@@ -212,6 +213,7 @@ module eb_capture
   ) u_aw_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (fence_clear_i),
       .push_i      (aw_fire && !(!aw_fifo_valid && aw_pop)),
       .push_data_i (aw_entry_t'{aw: axi_req_i.aw, cls: aw_cls, err: aw_err, resp: aw_resp}),
       .full_o      (aw_full),
@@ -250,7 +252,7 @@ module eb_capture
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign ar_push_ready = rst_ni && !ar_full;
+  assign ar_push_ready = rst_ni && !ar_full && !fence_clear_i;
   assign axi_rsp_o.ar_ready = ar_push_ready && !err_hold_q.valid;
   assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
 
@@ -259,6 +261,7 @@ module eb_capture
   ) u_ar_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (fence_clear_i),
       .push_i      (ar_fire),
       .push_data_i (ar_entry_t'{ar: axi_req_i.ar, cls: ar_cls, err: ar_err, resp: ar_resp}),
       .full_o      (ar_full),
@@ -377,7 +380,7 @@ module eb_capture
 
   always_comb begin
     axi_rsp_o.w_ready = 1'b0;
-    if (w_head_valid && w_room) begin
+    if (w_head_valid && w_room && !fence_clear_i) begin
       if (halt_i) begin
         axi_rsp_o.w_ready = 1'b1;
       end else if (w_err_known) begin
@@ -407,6 +410,8 @@ module eb_capture
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (fence_clear_i) begin
       beat_q <= '0;
     end else if (w_fire) begin
       beat_q <= w_last ? '0 : beat_q + 1'b1;
@@ -706,6 +711,7 @@ module eb_capture
       .rst_ni             (rst_ni),
       .halt_i             (halt_i),
       .gen_i              (gen_q),
+      .clear_i            (fence_clear_i),
       .rd_alloc_i         (rd_alloc),
       .rd_alloc_id_i      (rd_alloc_id),
       .rd_alloc_dest_i    (rd_alloc_dest),

@@ -5,6 +5,7 @@ module eb_capture_queue #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i,
 
     input  logic             push_i,
     input  logic [Width-1:0] push_data_i,
@@ -27,6 +28,9 @@ module eb_capture_queue #(
       head_q       <= '0;
       tail_valid_q <= 1'b0;
       tail_q       <= '0;
+    end else if (flush_i) begin
+      head_valid_q <= 1'b0;
+      tail_valid_q <= 1'b0;
     end else if (pop_i) begin
       head_valid_q <= tail_valid_q || push_i;
       head_q       <= tail_valid_q ? tail_q : push_data_i;
@@ -49,8 +53,8 @@ module eb_capture_queue #(
   assign head_valid_o = head_valid_q;
   assign head_o       = head_q;
 
-  `EB_ASSERT(PushRoom_A, push_i |-> !tail_valid_q)
-  `EB_ASSERT(PopValid_A, pop_i |-> head_valid_q)
+  `EB_ASSERT(PushRoom_A, push_i && !flush_i |-> !tail_valid_q)
+  `EB_ASSERT(PopValid_A, pop_i && !flush_i |-> head_valid_q)
   `EB_ASSERT(TailBehindHead_A, tail_valid_q |-> head_valid_q)
 
 endmodule

@@ -13,6 +13,7 @@ module eb_capture_rsp
 
     input logic halt_i,
     input logic gen_i,
+    input logic clear_i,
 
     // reads and writes waiting for a response, in acceptance order
     input  logic                  rd_alloc_i,
@@ -113,6 +114,7 @@ module eb_capture_rsp
   ) u_rd_track (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .flush_i         (clear_i),
       .alloc_i         (rd_alloc_i),
       .alloc_id_i      (rd_alloc_id_i),
       .alloc_dest_i    (rd_alloc_dest_i),
@@ -147,6 +149,7 @@ module eb_capture_rsp
   ) u_wr_track (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .flush_i         (clear_i),
       .alloc_i         (wr_alloc_i),
       .alloc_id_i      (wr_alloc_id_i),
       .alloc_dest_i    (wr_alloc_dest_i),
@@ -197,6 +200,7 @@ module eb_capture_rsp
   ) u_io_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (clear_i),
       .push_i      (io_rsp_valid_i && io_rsp_ready_o),
       .push_data_i (io_rsp_i),
       .full_o      (io_queue_full),
@@ -267,6 +271,9 @@ module eb_capture_rsp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_repl_q  <= 1'b0;
+    end else if (clear_i) begin
       r_valid_q <= 1'b0;
       r_repl_q  <= 1'b0;
     end else if (r_load) begin
@@ -377,6 +384,9 @@ module eb_capture_rsp
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_repl_q  <= 1'b0;
+    end else if (clear_i) begin
+      b_valid_q <= 1'b0;
+      b_repl_q  <= 1'b0;
     end else if (b_load) begin
       b_valid_q <= 1'b1;
       b_repl_q  <= !Checker && ((b_src == BSrcIo) ||
@@ -431,8 +441,9 @@ module eb_capture_rsp
   assign last_unused = {chk_r_i.last, fwd_rsp_i.last, io_rsp.last};
 
   // response handshakes
-  `EB_ASSERT(a_r_hold, r_valid_o && !r_ready_i |=> r_valid_o && $stable(r_o))
-  `EB_ASSERT(a_b_hold, b_valid_o && !b_ready_i |=> b_valid_o && $stable(b_o))
+  `EB_ASSERT(a_r_hold, r_valid_o && !r_ready_i && !clear_i |=> r_valid_o && $stable(r_o))
+  `EB_ASSERT(a_b_hold, b_valid_o && !b_ready_i && !clear_i |=> b_valid_o && $stable(b_o))
+  `EB_ASSERT(a_clear_owes_nothing, clear_i |=> idle_o)
 
   // responses only for outstanding requests
   `EB_ASSERT(a_fwd_rsp_owed, fwd_rsp_valid_i && !fwd_stale && !halt_i |-> rd_exists[RdPortFwd])

@@ -12,6 +12,7 @@ module eb_capture_track
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i,
 
     // allocation in request order
     input  logic                  alloc_i,
@@ -143,6 +144,11 @@ module eb_capture_track
       head_q  <= '0;
       tail_q  <= '0;
       used_q  <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      used_q  <= '0;
     end else begin
       if (consume_i && consume_last) begin
         valid_q[consume_idx] <= 1'b0;
@@ -179,9 +185,10 @@ module eb_capture_track
   end
 
   `EB_ASSERT_INIT(a_pow2, (1 << IdxW) == Entries)
-  `EB_ASSERT(a_alloc_room, alloc_i |-> room_o)
+  `EB_ASSERT(a_alloc_room, alloc_i && !flush_i |-> room_o)
   `EB_ASSERT(a_consume_found,
-             consume_i |-> (int'(consume_port_i) < Ports) && found_o[consume_port_i])
-  `EB_ASSERT(a_alloc_slot_free, alloc_i |-> !valid_q[tail_q])
+             consume_i && !flush_i |-> (int'(consume_port_i) < Ports) && found_o[consume_port_i])
+  `EB_ASSERT(a_alloc_slot_free, alloc_i && !flush_i |-> !valid_q[tail_q])
+  `EB_ASSERT(a_flush_empties, flush_i |=> empty_o && room_o)
 
 endmodule

@@ -194,6 +194,12 @@ module eb_pair
   core_b_t chk_b;
   logic chk_b_ready;
 
+  // the cores are in reset when fence_clear is written, so the answers that the capture units still
+  // owe them are dropped with their trackers
+  logic pair_clear;
+
+  assign pair_clear = fence_clear_i && fenced_o;
+
   // main core
   // verilator lint_off PINCONNECTEMPTY
   // checker responses only reach the checker core
@@ -211,6 +217,7 @@ module eb_pair
       .retire_ok_i    (retire_ok_main),
       .retire_any_i   (retire_any_main),
       .halt_i         (halt_o),
+      .fence_clear_i  (pair_clear),
       .front_clear_i  (front_clear),
       .store_close_i  (store_close),
       .idle_o         (main_idle),
@@ -270,6 +277,7 @@ module eb_pair
       .retire_ok_i    (retire_ok_chk),
       .retire_any_i   (retire_any_chk),
       .halt_i         (halt_o),
+      .fence_clear_i  (pair_clear),
       .front_clear_i  (1'b1),
       .store_close_i  (1'b0),
       .idle_o         (chk_idle),

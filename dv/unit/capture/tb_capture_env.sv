@@ -21,6 +21,7 @@ module tb_capture_env
   bit        held_model;
   bit        margin_exp;
   logic      halt;
+  logic      fence_clear;
   logic      front_clear;
   logic      store_close;
   logic      idle;
@@ -73,6 +74,7 @@ module tb_capture_env
       .retire_ok_i    (retire_ok),
       .retire_any_i   (retire_any),
       .halt_i         (halt),
+      .fence_clear_i  (fence_clear),
       .front_clear_i  (front_clear),
       .store_close_i  (store_close),
       .idle_o         (idle),
@@ -1031,6 +1033,86 @@ module tb_capture_env
     repeat (4) cycle();
   endtask
 
+  // fence_clear while the halt still owes answers, with the core in reset. Nothing owed before the
+  // clear reaches the core afterwards, and fwd and i/o data of the old generation arrives among
+  // the answers to reads presented from the first cycle after the clear
+  task automatic test_fence_clear(int round);
+    int halt_cycles;
+    int reads_sent;
+    random_firewall(0);
+    for (int r = 0; r < NumRegions; r++) fw[r].allow[domain] = 1'b1;
+    for (int i = 0; i < 6; i++) add_read(1, 0);
+    for (int i = 0; i < 4; i++) add_write(1, 0, 0);
+    fwd_pause = 1;
+    set_policy(100, 100, 100, 100, 0, 100, 100, 0, 100, 100, 100);
+    for (int n = 0; n < 200 && (ar_idx < ar_list.size() || w_burst < aw_list.size()); n++) cycle();
+    repeat (2) cycle();
+    reads_sent = ar_idx;
+
+    // halt, and answer a few beats at most before the clear
+    gen = !gen;
+    @(negedge clk);
+    halt = 1;
+    retire_ok = 0;
+    retire_any = 0;
+    #1;
+    observe();
+    halt_cycles = (round == 0) ? 0 : rnd(1, 8);
+    set_policy(0, 100, 100, 100, 100, rnd(0, 100), rnd(0, 100), 0, 100, 100, 100);
+    repeat (halt_cycles) cycle();
+    if (!owed()) fail("fence_clear: nothing was owed at the clear");
+
+    @(negedge clk);
+    drive();
+    if (req.aw_valid || req.w_valid || req.ar_valid)
+      fail($sformatf("fence_clear: still presented aw %0b w %0b ar %0b (aw %0d w %0d of %0d)",
+                     req.aw_valid, req.w_valid, req.ar_valid, aw_idx, w_burst, aw_list.size()));
+    req.r_ready = chance(50);
+    req.b_ready = chance(50);
+    fence_clear = 1;
+    #1;
+    if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("fence_clear: a ready is high in the clear");
+    observe();
+
+    // the core was reset, so it forgets its requests and is owed nothing
+    aw_list.delete();
+    ar_list.delete();
+    aw_idx  = 0;
+    w_burst = 0;
+    w_beat  = 0;
+    ar_idx  = 0;
+    foreach (b_exp[i]) b_exp[i].delete();
+    foreach (r_exp[i]) r_exp[i].delete();
+    beat_exp.delete();
+    w_done.delete();
+    chk_r_jobs.delete();
+    chk_r_beat = 0;
+    chk_b_jobs.delete();
+    wr_epoch_start = 0;
+    rd_seq = 0;
+
+    @(negedge clk);
+    fence_clear = 0;
+    halt = 0;
+    if (!idle) fail("fence_clear: not idle after the clear");
+    if (rsp.r_valid || rsp.b_valid) fail("fence_clear: an answer survived the clear");
+    for (int i = 0; i < 16; i++) begin
+      add_read(1, 0);
+      add_write(1, 0, 0);
+    end
+    fwd_pause = 0;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    drive();
+    #1;
+    observe();
+    if (ar_idx == 0 && !rsp.ar_ready) fail("fence_clear: no read accepted in the first cycle");
+    set_policy(rnd(50, 100), rnd(50, 100), rnd(50, 100), rnd(50, 100), rnd(50, 100), rnd(50, 100),
+               rnd(50, 100), 0, 80, 80, 80);
+    drain("after fence_clear", 20000);
+    if (reads_sent < 6) fail($sformatf("fence_clear: only %0d reads were outstanding", reads_sent));
+    if (fwd_jobs.size() != 0 || io_jobs.size() != 0) fail("fence_clear: old data left undelivered");
+  endtask
+
   // device accesses towards io, in one acceptance with compare
   task automatic test_io();
     int seq_before;
@@ -1310,6 +1392,7 @@ module tb_capture_env
     gen = 0;
     rst_n = 0;
     halt = 0;
+    fence_clear = 0;
     front_clear = 1;
     held_model = 0;
     margin_exp = 0;
@@ -1343,6 +1426,9 @@ module tb_capture_env
     epoch = epoch + 1;
     test_halt();
     test_random(40, "random after halt");
+    test_fence_clear(0);
+    test_fence_clear(1);
+    test_random(40, "random after fence_clear");
     test_io();
     test_front();
     test_stream();
