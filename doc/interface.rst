@@ -496,6 +496,15 @@ raises a fence record. It counts as inactive for the set rule and for quota.
 Writing PAIR_CTRL.fence_clear after the cores are reset starts the pair as
 after reset.
 
+fence_clear acts on a fenced pair only, in the cycle after the access phase of
+its write. Neither core port of the pair accepts a transfer in that cycle, and
+every answer still owed to either core is dropped there, together with the
+requests that the halt accepted and had not yet answered. A core therefore
+never gets an R or B beat for a request that it presented before the clear.
+The cores must be held in reset when fence_clear is written, because the
+answers of the halt stop at the clear. A core may present a request in the
+first cycle after it.
+
 Device accesses, atomics and interrupts
 =======================================
 
@@ -1146,6 +1155,11 @@ Commit and flush of a line of that epoch            The commit waits for the flu
 Discard and allocation of one pair in one cycle     The new line is discarded too.
 Discard and a flush of that pair in flight          The flush is cancelled. A bank write of it in the discard cycle
                                                     reaches only a discarded line, which is written whole before a read.
+Discard or fence_clear with the pair's fwd reads    Each read that has its AR issued completes at the manager port at
+outstanding at the manager port                     whatever latency, and its data is dropped. It keeps its fwd tracker,
+                                                    manager ID and read credit until its last beat, so none is reused
+                                                    before then. The restarted pair has that many fewer credits
+                                                    meanwhile, and other pairs are not held up.
 Refused allocation while the predecessor closes     The write waits for the predecessor's commit, then the close.
 Two refused pairs in one set                        Each closes in front of its write. The set rule keeps a way free
                                                     or committed for every active pair with no open line there.
