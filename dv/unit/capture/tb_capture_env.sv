@@ -1034,8 +1034,8 @@ module tb_capture_env
   endtask
 
   // fence_clear while the halt still owes answers, with the core in reset. Nothing owed before the
-  // clear reaches the core afterwards, and fwd and i/o data of the old generation arrives among
-  // the answers to reads presented from the first cycle after the clear
+  // clear reaches the core afterwards, and fwd data of the old generation arrives among the
+  // answers to reads presented from the first cycle after the clear
   task automatic test_fence_clear(int round);
     int halt_cycles;
     int reads_sent;
@@ -1065,13 +1065,21 @@ module tb_capture_env
     @(negedge clk);
     drive();
     if (req.aw_valid || req.w_valid || req.ar_valid)
-      fail($sformatf("fence_clear: still presented aw %0b w %0b ar %0b (aw %0d w %0d of %0d)",
-                     req.aw_valid, req.w_valid, req.ar_valid, aw_idx, w_burst, aw_list.size()));
+      fail($sformatf(
+           "fence_clear: still presented aw %0b w %0b ar %0b (aw %0d w %0d of %0d)",
+           req.aw_valid,
+           req.w_valid,
+           req.ar_valid,
+           aw_idx,
+           w_burst,
+           aw_list.size()
+           ));
     req.r_ready = chance(50);
     req.b_ready = chance(50);
     fence_clear = 1;
     #1;
-    if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("fence_clear: a ready is high in the clear");
+    if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready)
+      fail("fence_clear: a ready is high in the clear");
     observe();
 
     // the core was reset, so it forgets its requests and is owed nothing
