@@ -183,7 +183,9 @@ for (genvar p = 0; p < NumPairs; p++) begin : g_io_watch
         io_core_req_t entry;
         entry.index = io_position(p, ctrl_in[2*p].retired);
         entry.addr  = longint'(core_req[2*p].aw.addr);
-        entry.size  = (core_req[2*p].aw.lock && core_req[2*p].aw.user == '0) ? 32'h100 : 0;
+        // a lock write of more than one beat is refused, so it is not a store-conditional
+        entry.size  = (core_req[2*p].aw.lock && core_req[2*p].aw.user == '0 &&
+                       core_req[2*p].aw.len == '0) ? 32'h100 : 0;
         if (is_denied(entry.addr)) entry.size |= 32'h200;
         entry.id = core_req[2*p].aw.id;
         io_wr_order[p].push_back(entry);
