@@ -370,6 +370,7 @@ module tb_capture_env
   typedef struct {io_req_t req;} io_job_t;
   io_req_t  io_jobs         [$];
   int       io_beat;
+  int       io_writes;
 
   err_evt_t err_exp         [$];
   logic     gen;
@@ -504,6 +505,7 @@ module tb_capture_env
     bit cr_f;
     bit fq_f;
     bit io_f;
+    bit io_wr_f;
     aw_f = req.aw_valid && rsp.aw_ready;
     w_f = req.w_valid && rsp.w_ready;
     held_now = (req.aw_valid || req.w_valid || aw_idx > w_burst) && !(w_f && req.w.last);
@@ -513,6 +515,7 @@ module tb_capture_env
     cr_f = cmp_rd_valid && cmp_rd_ready;
     fq_f = fwd_req_valid && fwd_req_ready;
     io_f = io_req_valid && io_req_ready;
+    io_wr_f = io_f && (io_req.kind inside {IoDevWrite, IoExclWrite, IoAtomShared, IoAtomPriv});
     aw_fired = aw_f;
     w_fired = w_f;
     ar_fired = ar_f;
@@ -637,8 +640,8 @@ module tb_capture_env
           chk_b_jobs.push_back(q.aw.id);
           if (q.aw.user[AtopW-1]) chk_r_jobs.push_back('{id: q.aw.id, beats: 1, gen: 0});
         end
-      end else if (sb_f || cw_f) begin
-        fail("a dropped or failing write beat reached sbuf or compare");
+      end else if (sb_f || cw_f || io_wr_f) begin
+        fail("a dropped or failing write beat reached sbuf, compare or io");
       end
       if (e_last(w_burst, w_beat) && q.aw.user[AtopW-1]) begin
         rexp_t e;
@@ -660,9 +663,10 @@ module tb_capture_env
         w_burst++;
         w_beat = 0;
       end
-    end else if (sb_f || cw_f) begin
-      fail("sbuf or compare beat without a w acceptance");
+    end else if (sb_f || cw_f || io_wr_f) begin
+      fail("sbuf, compare or io write beat without a w acceptance");
     end
+    if (io_wr_f) io_writes++;
 
     // read address and dispatch
     if (ar_f) begin
@@ -1218,6 +1222,61 @@ module tb_capture_env
     drain("atomics that return a value", 1000);
   endtask
 
+  // a two-beat write with lock set ahead of a one-beat exclusive write at the same address, each
+  // aw presented with its first beat: the burst is refused with SLVERR, none of its beats
+  // leaves, and the exclusive write behind it goes to io alone
+  task automatic test_exclusive_burst();
+    int io_before;
+    int exclusive;
+    addr_t a;
+    for (int shared = 0; shared < 2; shared++) begin
+      single_region(0, shared != 0);
+      exclusive = 0;
+      for (int i = 0; i < 8; i++) begin
+        // most pairs stay in the page of the last aw, so both writes can take the page's result
+        if (i == 0 || chance(30)) a = {$urandom, $urandom};
+        a[11:0] = {6'($urandom), 2'(rnd(0, 2)), 4'h0};
+        for (int beats = 2; beats > 0; beats--) begin
+          wreq_t q;
+          q.aw = '0;
+          q.aw.id = core_id_t'(i % 2);
+          q.aw.addr = a;
+          q.aw.len = 8'(beats - 1);
+          q.aw.size = 3'd4;
+          q.aw.burst = BurstIncr;
+          q.aw.lock = 1'b1;
+          q.aw.cache = 4'b0011;
+          for (int b = 0; b < beats; b++) begin
+            axi_w_t w;
+            w.data = {$urandom, $urandom, $urandom, $urandom};
+            w.strb = '1;
+            w.last = (b == beats - 1);
+            q.w.push_back(w);
+          end
+          q.v = classify(q.aw.addr, q.aw.len, q.aw.size, q.aw.burst, 1);
+          q.ordinal = -1;
+          if ((beats == 1) != (q.v.err == ErrNone))
+            fail($sformatf("exclusive bursts: verdict %s for %0d beats", q.v.err.name(), beats));
+          if (beats == 1) exclusive++;
+          aw_list.push_back(q);
+        end
+      end
+      in_order  = 1;
+      io_before = io_writes;
+      set_policy(100, 100, 100, 100, 80, 100, 100, 70, 100, 100, 100);
+      front_pct = 60;
+      drain("exclusive bursts", 2000);
+      in_order  = 0;
+      front_pct = 100;
+      if (io_writes - io_before != (Checker ? 0 : exclusive))
+        fail($sformatf(
+             "exclusive bursts: %0d io write requests for %0d exclusive writes",
+             io_writes - io_before,
+             exclusive
+             ));
+    end
+  endtask
+
   // cacheable reads go on while retire_ok is low, writes wait
   // every single bit of cache and prot flipped from the core model's values
   task automatic test_attr_bits();
@@ -1336,6 +1395,7 @@ module tb_capture_env
     io_rsp_valid = 0;
     wr_epoch_start = 0;
     wr_beats_checked = 0;
+    io_writes = 0;
     rd_recs_checked = 0;
     clear_model();
     w_done.delete();
@@ -1353,6 +1413,7 @@ module tb_capture_env
     test_front();
     test_stream();
     test_atomic_return();
+    test_exclusive_burst();
     test_attr_bits();
     test_loads_ungated();
     test_reset();
