@@ -173,6 +173,10 @@ store-conditional an AW with ``lock`` set. An atomic or exclusive access
 serializes its pair: the main core's later requests wait until its write is in
 the buffer (for a shared atomic, until its committed line is written).
 
+A write with ``lock`` set and more than one beat is refused with SLVERR (see
+Bursts and response codes). It is not a store-conditional, never reaches the
+I/O unit and leaves the reservation as it was.
+
 Acceptance
 ----------
 
