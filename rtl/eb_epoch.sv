@@ -72,13 +72,14 @@ module eb_epoch
     input  logic restore_err_i,
 
     // state
-    output logic           active_o,
-    output logic           fenced_o,
-    output logic           restoring_o,
-    output logic     [1:0] retries_o,
-    output logic           front_clear_o,
-    output epoch_view_t    view_o,
-    output err_evt_t       err_o
+    output logic              active_o,
+    output logic              fenced_o,
+    output logic              restoring_o,
+    output logic        [1:0] retries_o,
+    output logic              front_clear_o,
+    output epoch_view_t       view_o,
+    output err_evt_t          err_o,
+    output err_evt_t          mismatch_o
 );
 
   localparam int unsigned NumRoles = 2;
@@ -161,6 +162,10 @@ module eb_epoch
   logic [1:0] retries_q, retries_d;
   err_evt_t err_q, err_d;
   logic fence_rec_q, fence_rec_d;
+  err_evt_t mismatch_q, mismatch_d;
+  logic                  close_seen_q;
+  logic                  restart_prev_q;
+  logic   [NumRoles-1:0] over_q;
 
   // next limit pipeline
   logic   [ BudgetW-1:0] budget_q;
@@ -186,6 +191,7 @@ module eb_epoch
   logic                  sig_now_ok;
   logic                  sig_bad;
   logic                  marker_bad;
+  logic                  over_bad;
   logic                  detect;
   logic                  commit_now;
   logic                  halt_timeout;
@@ -224,8 +230,11 @@ module eb_epoch
       && !commit_defer_i
       && lim_b_avail;
 
+  // a core above its limit in its oldest open epoch can no longer end that epoch there
+  assign over_bad = running && !restart_q && (|over_q);
+
   // detection and fence
-  assign detect = running && (mismatch_i.valid || uncorr_i || sig_bad || marker_bad);
+  assign detect = running && (mismatch_i.valid || uncorr_i || sig_bad || marker_bad || over_bad);
   assign retries_eff = commit_now ? 2'd0 : retries_q;
   assign has_ckpt_eff = has_ckpt_q || commit_now;
   assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit - 1))
@@ -268,6 +277,8 @@ module eb_epoch
   // only selects among their results
   logic   [NumRoles-1:0] off_lim_a;
   logic   [NumRoles-1:0] off_lim_b;
+  logic   [NumRoles-1:0] below_lim_a;
+  logic   [NumRoles-1:0] below_lim_b;
   logic   [NumRoles-1:0] at_mark_a;
   logic   [NumRoles-1:0] at_mark_b;
   logic                  counts_equal;
@@ -276,10 +287,12 @@ module eb_epoch
 
   always_comb begin
     for (int r = 0; r < NumRoles; r++) begin
-      off_lim_a[r] = count[r] != lim_a_q;
-      off_lim_b[r] = count[r] != lim_b_eff;
-      at_mark_a[r] = count[r] == mark_cnt_q[0];
-      at_mark_b[r] = count[r] == mark_cnt_q[1];
+      off_lim_a[r]   = count[r] != lim_a_q;
+      off_lim_b[r]   = count[r] != lim_b_eff;
+      below_lim_a[r] = count[r] < lim_a_q;
+      below_lim_b[r] = count[r] < lim_b_eff;
+      at_mark_a[r]   = count[r] == mark_cnt_q[0];
+      at_mark_b[r]   = count[r] == mark_cnt_q[1];
     end
     counts_equal = count[Main] == count[Chk];
     chk_le_main  = count[Chk] <= count[Main];
@@ -297,7 +310,8 @@ module eb_epoch
     seen_m = seen_s;
     mark_cnt_m = mark_cnt_s;
     cnt_ok_m = cnt_ok_s;
-    marker_bad = 1'b0;
+    // a second marker before a new limit can only come from an upset core
+    marker_bad = |(marker_run & ~issued_q);
     early_we = 1'b0;
     early_partner = 1'b0;
     early_role = 1'b0;
@@ -309,6 +323,7 @@ module eb_epoch
       count_t                mark_count;
       logic                  mark_equal;
       logic                  mark_off_limit;
+      logic                  mark_below_limit;
       logic                  partner_behind;
       for (int r = 0; r < NumRoles; r++) begin
         hit[r] = marker_run[r] && (ahead_s[r] == 2'(s));
@@ -317,6 +332,7 @@ module eb_epoch
       mark_count = count[role];
       mark_equal = (commit_now || (s == 1)) ? at_mark_b[role] : at_mark_a[role];
       mark_off_limit = commit_now ? off_lim_b[role] : off_lim_a[role];
+      mark_below_limit = commit_now ? below_lim_b[role] : below_lim_a[role];
       partner_behind = role ? main_le_chk : chk_le_main;
 
       if (&hit) begin
@@ -334,9 +350,11 @@ module eb_epoch
         end
       end
 
-      // an early end at wfi becomes the limit of the partner; a partner already past that
-      // count cannot follow, so the limit is kept and the marker counts will differ
-      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && ((&hit) || partner_behind)) begin
+      // an early end at wfi becomes the limit of the partner. Without a close request, above
+      // the limit or with the partner past that count the end is an upset, so the limit is kept
+      // and the marker counts or the epochs of the writes in between will differ.
+      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && mark_below_limit && close_seen_q
+          && ((&hit) || partner_behind)) begin
         early_we = 1'b1;
         early_role = role;
         early_count = mark_count;
@@ -377,6 +395,7 @@ module eb_epoch
     retries_d = retries_q;
     err_d = '0;
     fence_rec_d = 1'b0;
+    mismatch_d = '0;
     lim_a_we = 1'b0;
     limit_we = '0;
 
@@ -483,7 +502,7 @@ module eb_epoch
           restart_d = 1'b1;
           halt_d = 1'b0;
           state_d = StRun;
-          limit_d  = {NumRoles{lim_a_q}};
+          limit_d = {NumRoles{lim_a_q}};
           limit_we = '1;
         end
       end
@@ -532,6 +551,14 @@ module eb_epoch
     if (rollback_now) begin
       state_d   = StHalt;
       retries_d = retries_eff + 1'b1;
+    end
+
+    // own detections; a signature mismatch is normally reported by the compare unit itself
+    if (marker_bad || over_bad || (sig_bad && !mismatch_i.valid)) begin
+      mismatch_d.valid = 1'b1;
+      mismatch_d.kind  = (marker_bad || over_bad) ? ErrMmMarker : ErrMmSig;
+      mismatch_d.pair  = Pair;
+      mismatch_d.multi = (marker_bad || over_bad) && sig_bad && !mismatch_i.valid;
     end
 
     if (fence_now) begin
@@ -585,6 +612,7 @@ module eb_epoch
       retries_q <= '0;
       err_q <= '0;
       fence_rec_q <= 1'b0;
+      mismatch_q <= '0;
     end else begin
       state_q <= state_d;
       ep_a_q <= ep_a_d;
@@ -617,6 +645,7 @@ module eb_epoch
       retries_q <= retries_d;
       err_q <= err_d;
       fence_rec_q <= fence_rec_d;
+      mismatch_q <= mismatch_d;
     end
   end
 
@@ -692,6 +721,22 @@ module eb_epoch
     return (carry_in == {carry_out[CountW-2:0], 1'b0}) && !carry_out[CountW-1];
   endfunction
 
+  // the core decides an early end on the close request of the cycle before its marker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_seen_q <= 1'b0;
+      restart_prev_q <= 1'b0;
+      over_q <= '0;
+    end else begin
+      close_seen_q   <= close_req_o;
+      restart_prev_q <= restart_q;
+      for (int r = 0; r < NumRoles; r++) begin
+        over_q[r] <= running && !restart_q && !restart_prev_q && !detect && (ahead_q[r] == 2'd0)
+            && issued_q[r] && !marker[r] && (count[r] > limit_q[r]);
+      end
+    end
+  end
+
   logic [NumRoles-1:0] below_held_q;
   logic [NumRoles-1:0] below_any_q;
   logic [NumRoles-1:0] settled_q;
@@ -708,8 +753,11 @@ module eb_epoch
     end else begin
       for (int r = 0; r < NumRoles; r++) begin
         below_held_q[r] <= count[r] < limit_q[r];
-        below_any_q[r] <= (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r])
-            && !sum_equal(count[r], count_t'(2), limit_q[r]);
+        below_any_q[r] <= (count[r] < limit_q[r]) && !sum_equal(
+            count[r], count_t'(1), limit_q[r]
+        ) && !sum_equal(
+            count[r], count_t'(2), limit_q[r]
+        );
         settled_q[r] <= !limit_we[r] && !restart_q;
       end
       front_q <= ((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
@@ -740,6 +788,7 @@ module eb_epoch
   assign restoring_o = state_q == StRestore;
   assign retries_o = retries_q;
   assign err_o = err_q;
+  assign mismatch_o = mismatch_q;
 
   // the main core stands at the first instruction of its epoch
   assign front_clear_o = retire_ok_main_o && front_settled_q && front_q;
@@ -783,10 +832,13 @@ module eb_epoch
              (state_q == StHalt || state_q == StRestore) |-> age_q <= AgeW'(RestartLimit))
   `EB_ASSERT(AtMostTwoMain, (ahead_q[Main] <= 2'd2) && ((ahead_q[Main] != 2'd2) || !issued_q[Main]))
   `EB_ASSERT(AtMostTwoChk, (ahead_q[Chk] <= 2'd2) && ((ahead_q[Chk] != 2'd2) || !issued_q[Chk]))
-  `EB_ASSERT(LimitNotBelowMain, (running && !restart_q && !$past(restart_q)
-                                ) |-> limit_q[Main] >= count[Main])
-  `EB_ASSERT(LimitNotBelowChk, (running && !restart_q && !$past(restart_q)
-                               ) |-> (limit_q[Chk] >= count[Chk]) || (limit_q[Chk] == count[Main]))
+  // a core may pass its limit after an upset, but the block never lowers a limit below a count
+  `EB_ASSERT(CloseNotBelowCount,
+             (front_ok || after_ok) |-> (lim_a_d >= count[Main]) && (lim_a_d >= count[Chk]))
+  `EB_ASSERT(EarlyNotBelowCount,
+             (early_we && early_partner && !detect) |-> early_count >= count[!early_role])
+  `EB_ASSERT(EarlyNotRaised, early_we |-> early_count < (commit_now ? lim_b_eff : lim_a_q))
+  `EB_ASSERT(MismatchReported, (marker_bad || over_bad) |=> mismatch_o.valid)
   `EB_ASSERT(NoCommitHalted, commit_o |-> !$past(halt_q))
   // a detection in the cycle a commit is decided replays from the new checkpoint
   `EB_ASSERT(
@@ -794,16 +846,11 @@ module eb_epoch
       (commit_o && discard_o) |-> halt_q && (ahead_q == '0) && (ep_a_q == commit_epoch_o + 1'b1))
   `EB_ASSERT(RestartDeadline, restart_o |-> age_q <= AgeW'(RestartLimit))
   `EB_ASSERT(CommitOrder, commit_o |-> ep_a_q == commit_epoch_o + 1'b1)
-  `EB_ASSERT(MarkerWhileIssued, (running && marker[Main]) |-> issued_q[Main])
-  `EB_ASSERT(ChkMarkerWhileIssued, (running && marker[Chk]) |-> issued_q[Chk])
   `EB_ASSERT(RestartPulse, restart_o |=> !restart_o)
   `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
   `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
-  `EB_ASSERT(CountStep, (running && !halt_q && !restart_q && !$past(restart_q))
-                        |-> (count[Main] - $past(count[Main]) <= count_t'(2))
-                            && (count[Chk] - $past(count[Chk]) <= count_t'(2)))
-  `EB_ASSERT(AnyWithinHeld, (!retire_any_main_o || retire_ok_main_o)
-                            && (!retire_any_chk_o || retire_ok_chk_o))
+  `EB_ASSERT(AnyWithinHeld,
+             (!retire_any_main_o || retire_ok_main_o) && (!retire_any_chk_o || retire_ok_chk_o))
   `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))
 `endif
 

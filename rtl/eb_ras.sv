@@ -16,6 +16,7 @@ module eb_ras
     input err_evt_t [NumPairs-1:0] mismatch_i,
     input err_evt_t [NumPairs-1:0] cmp_ecc_i,
     input err_evt_t [NumPairs-1:0] epoch_err_i,
+    input err_evt_t [NumPairs-1:0] epoch_mismatch_i,
     input err_evt_t [NumPairs-1:0] io_err_i,
     input err_evt_t                sbuf_ecc_i,
     input err_evt_t [NumPairs-1:0] ckpt_ecc_i,
@@ -37,7 +38,8 @@ module eb_ras
   localparam int unsigned DrainPort = CkptPort + NumPairs;
   localparam int unsigned FwdPort = DrainPort + 1;
   localparam int unsigned IrqPort = DrainPort + 2;
-  localparam int unsigned NumPorts = DrainPort + 3;
+  localparam int unsigned EpochPort = DrainPort + 3;
+  localparam int unsigned NumPorts = EpochPort + NumPairs;
   localparam int unsigned EvtCorrW = ErrCntW + 1;
   localparam int unsigned CorrW = $clog2(NumPorts * (2 ** ErrCntW) + 1);
   localparam int unsigned DelayW = 16;
@@ -129,6 +131,9 @@ module eb_ras
     raw[DrainPort] = drain_err_i;
     raw[FwdPort]   = fwd_err_i;
     raw[IrqPort]   = irq_ecc_i;
+    for (int p = 0; p < NumPairs; p++) begin
+      raw[EpochPort+p] = epoch_mismatch_i[p];
+    end
   end
 
   always_comb begin
@@ -190,7 +195,7 @@ module eb_ras
     end else if (sbuf_ecc_i.kind == ErrSbufEcc) begin
       ev[SbufPort].sev = SevFatal;
     end
-    ev_src[SbufPort] = src_hot(RasSrcSbuf);
+    ev_src[SbufPort]  = src_hot(RasSrcSbuf);
     ev_pair[SbufPort] = pair_hot(sbuf_ecc_i.pair);
 
     // checkpoint words, one port per pair
@@ -224,6 +229,12 @@ module eb_ras
       end
     end
 
+    // marker and signature mismatches found by epoch control, behind the compare unit's own
+    for (int p = 0; p < NumPairs; p++) begin
+      ev_src[EpochPort+p]  = src_hot(RasSrcPerPair * p + RasSrcMismatch);
+      ev_pair[EpochPort+p] = pair_hot(pair_t'(p));
+    end
+
     // a report stands for more than one error when its unit saw several, and every corrected
     // one among them is counted
     for (int i = 0; i < NumPorts; i++) begin
@@ -243,7 +254,8 @@ module eb_ras
                          chk_err_i[p].corrected, mismatch_i[p].pair, mismatch_i[p].corrected,
                          cmp_ecc_i[p].pair, cmp_ecc_i[p].kind, epoch_err_i[p].pair,
                          epoch_err_i[p].corrected, io_err_i[p].pair, ckpt_ecc_i[p].kind,
-                         ckpt_ecc_i[p].pair};
+                         ckpt_ecc_i[p].pair, epoch_mismatch_i[p].pair,
+                         epoch_mismatch_i[p].corrected};
     end
   end
 
@@ -636,7 +648,8 @@ module eb_ras
 
   for (genvar i = 0; i < NumPorts; i++) begin : g_port_chk
     `EB_ASSERT(OneSource, $onehot0(ev_src[i]))
-    `EB_ASSERT(RoutedWhenValid, ev_valid[i] |-> $onehot(ev_src[i]) || (i >= DrainPort))
+    `EB_ASSERT(RoutedWhenValid,
+               ev_valid[i] |-> $onehot(ev_src[i]) || ((i >= DrainPort) && (i < EpochPort)))
   end
 
 endmodule

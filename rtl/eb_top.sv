@@ -156,6 +156,7 @@ module eb_top
   err_evt_t [NumPairs-1:0] mismatch;
   err_evt_t [NumPairs-1:0] cmp_ecc;
   err_evt_t [NumPairs-1:0] epoch_err;
+  err_evt_t [NumPairs-1:0] epoch_mismatch;
   err_evt_t sbuf_ecc;
   err_evt_t [NumPairs-1:0] ckpt_ecc;
   err_evt_t drain_err;
@@ -303,6 +304,7 @@ module eb_top
         .mismatch_o          (mismatch[p]),
         .cmp_ecc_o           (cmp_ecc[p]),
         .epoch_err_o         (epoch_err[p]),
+        .epoch_mismatch_o    (epoch_mismatch[p]),
         .io_err_o            (io_err[p])
     );
 
@@ -522,26 +524,27 @@ module eb_top
 
   // error records and escalation
   eb_ras u_ras (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .req_i      (ras_req),
-      .rsp_o      (ras_rsp),
-      .main_err_i (main_err),
-      .chk_err_i  (chk_err),
-      .mismatch_i (mismatch),
-      .cmp_ecc_i  (cmp_ecc),
-      .epoch_err_i(epoch_err),
-      .io_err_i   (io_err),
-      .sbuf_ecc_i (sbuf_ecc),
-      .ckpt_ecc_i (ckpt_ecc),
-      .drain_err_i(drain_err),
-      .fwd_err_i  (fwd_err),
-      .irq_ecc_i  (irq_ecc),
-      .fatal_i    (irq_fatal),
-      .nmi_o      (nmi_o),
-      .fault_no   (fault_no),
-      .ras_irq_o  (ras_irq),
-      .ras_pair_o (ras_pair)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .req_i           (ras_req),
+      .rsp_o           (ras_rsp),
+      .main_err_i      (main_err),
+      .chk_err_i       (chk_err),
+      .mismatch_i      (mismatch),
+      .cmp_ecc_i       (cmp_ecc),
+      .epoch_err_i     (epoch_err),
+      .epoch_mismatch_i(epoch_mismatch),
+      .io_err_i        (io_err),
+      .sbuf_ecc_i      (sbuf_ecc),
+      .ckpt_ecc_i      (ckpt_ecc),
+      .drain_err_i     (drain_err),
+      .fwd_err_i       (fwd_err),
+      .irq_ecc_i       (irq_ecc),
+      .fatal_i         (irq_fatal),
+      .nmi_o           (nmi_o),
+      .fault_no        (fault_no),
+      .ras_irq_o       (ras_irq),
+      .ras_pair_o      (ras_pair)
   );
 
   `EB_ASSERT_CLK(DrainPickAvailable_A, drain_pick_valid |-> drain_avail[drain_pick], clk_i, rst_n)

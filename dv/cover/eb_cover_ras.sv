@@ -11,6 +11,7 @@ module eb_cover_ras
     input err_evt_t [NumPairs-1:0] mismatch_i,
     input err_evt_t [NumPairs-1:0] cmp_ecc_i,
     input err_evt_t [NumPairs-1:0] epoch_err_i,
+    input err_evt_t [NumPairs-1:0] epoch_mismatch_i,
     input err_evt_t [NumPairs-1:0] io_err_i,
     input err_evt_t                sbuf_ecc_i,
     input err_evt_t [NumPairs-1:0] ckpt_ecc_i,
@@ -46,8 +47,12 @@ module eb_cover_ras
     `EB_COVER(ErrMmAttr_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmAttr))
     `EB_COVER(ErrMmEpoch_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmEpoch))
     `EB_COVER(ErrMmRead_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmRead))
-    `EB_COVER(ErrMmSig_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmSig))
-    `EB_COVER(ErrMmMarker_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmMarker))
+    `EB_COVER(ErrMmSig_C,
+              (mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmSig))
+              || (epoch_mismatch_i[p].valid && (epoch_mismatch_i[p].kind == ErrMmSig)))
+    `EB_COVER(ErrMmMarker_C,
+              (mismatch_i[p].valid && (mismatch_i[p].kind == ErrMmMarker))
+              || (epoch_mismatch_i[p].valid && (epoch_mismatch_i[p].kind == ErrMmMarker)))
     `EB_COVER(ErrTimeout_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrTimeout))
     `EB_COVER(ErrForced_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrForced))
     `EB_COVER(ErrFifoEccUncorrected_C, mismatch_i[p].valid && (mismatch_i[p].kind == ErrFifoEcc))
@@ -106,20 +111,21 @@ module eb_cover_ras
 endmodule
 
 bind eb_ras eb_cover_ras u_cover_ras (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .main_err_i (main_err_i),
-    .chk_err_i  (chk_err_i),
-    .mismatch_i (mismatch_i),
-    .cmp_ecc_i  (cmp_ecc_i),
-    .epoch_err_i(epoch_err_i),
-    .io_err_i   (io_err_i),
-    .sbuf_ecc_i (sbuf_ecc_i),
-    .ckpt_ecc_i (ckpt_ecc_i),
-    .drain_err_i(drain_err_i),
-    .fwd_err_i  (fwd_err_i),
-    .irq_ecc_i  (irq_ecc_i),
-    .nmi_i      (nmi_o),
-    .fault_no_i (fault_no),
-    .ras_irq_i  (ras_irq_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .main_err_i      (main_err_i),
+    .chk_err_i       (chk_err_i),
+    .mismatch_i      (mismatch_i),
+    .cmp_ecc_i       (cmp_ecc_i),
+    .epoch_err_i     (epoch_err_i),
+    .epoch_mismatch_i(epoch_mismatch_i),
+    .io_err_i        (io_err_i),
+    .sbuf_ecc_i      (sbuf_ecc_i),
+    .ckpt_ecc_i      (ckpt_ecc_i),
+    .drain_err_i     (drain_err_i),
+    .fwd_err_i       (fwd_err_i),
+    .irq_ecc_i       (irq_ecc_i),
+    .nmi_i           (nmi_o),
+    .fault_no_i      (fault_no),
+    .ras_irq_i       (ras_irq_o)
 );

@@ -68,63 +68,65 @@ module tb_epoch;
   logic        [1:0] retries;
   logic              front_clear;
   err_evt_t          err;
+  err_evt_t          own_mismatch;
 
   eb_epoch #(
       .Pair('0)
   ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .ctrl_main_i     (ctrl_main),
-      .ctrl_chk_i      (ctrl_chk),
-      .limit_main_o    (limit_main),
-      .limit_chk_o     (limit_chk),
-      .close_req_o     (close_req),
-      .halt_o          (halt),
-      .restart_o       (restart),
-      .epoch_main_o    (epoch_main),
-      .epoch_chk_o     (epoch_chk),
-      .retire_ok_main_o(retire_ok_main),
-      .retire_ok_chk_o (retire_ok_chk),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctrl_main_i      (ctrl_main),
+      .ctrl_chk_i       (ctrl_chk),
+      .limit_main_o     (limit_main),
+      .limit_chk_o      (limit_chk),
+      .close_req_o      (close_req),
+      .halt_o           (halt),
+      .restart_o        (restart),
+      .epoch_main_o     (epoch_main),
+      .epoch_chk_o      (epoch_chk),
+      .retire_ok_main_o (retire_ok_main),
+      .retire_ok_chk_o  (retire_ok_chk),
       .retire_any_main_o(retire_any_main),
       .retire_any_chk_o (retire_any_chk),
-      .main_idle_i     (main_idle),
-      .chk_idle_i      (chk_idle),
-      .cfg_i           (cfg),
-      .fence_clear_i   (fence_clear),
-      .refuse_i        (refuse),
-      .refuse_reason_i (refuse ? RefuseSetFull : RefuseNone),
-      .close_front_i   (close_front),
-      .close_after_i   (1'b0),
-      .after_count_i   ('0),
-      .close_margin_i  (close_margin),
-      .wm_close_i      (wm_close),
-      .reclaim_close_i (reclaim_close),
-      .irq_close_i     (irq_close),
-      .cmp_i           (cmp),
-      .mismatch_i      (mismatch),
-      .gather_valid_i  (gather_valid),
-      .gather_epoch_i  (gather_epoch),
-      .flush_o         (flush),
-      .ckpt_done_i     (ckpt_done),
-      .ckpt_free_main_i(ckpt_free_main),
-      .ckpt_free_chk_i (ckpt_free_chk),
-      .commit_defer_i  (commit_defer),
-      .front_hold_i    (1'b0),
-      .uncorr_i        (uncorr),
-      .fatal_i         (fatal),
-      .commit_o        (commit),
-      .commit_epoch_o  (commit_epoch),
-      .discard_o       (discard),
-      .restore_start_o (restore_start),
-      .restore_done_i  (restore_done),
-      .restore_err_i   (restore_err),
-      .active_o        (active),
-      .fenced_o        (fenced),
-      .restoring_o     (restoring),
-      .retries_o       (retries),
-      .front_clear_o   (front_clear),
-      .view_o          (),
-      .err_o           (err)
+      .main_idle_i      (main_idle),
+      .chk_idle_i       (chk_idle),
+      .cfg_i            (cfg),
+      .fence_clear_i    (fence_clear),
+      .refuse_i         (refuse),
+      .refuse_reason_i  (refuse ? RefuseSetFull : RefuseNone),
+      .close_front_i    (close_front),
+      .close_after_i    (1'b0),
+      .after_count_i    ('0),
+      .close_margin_i   (close_margin),
+      .wm_close_i       (wm_close),
+      .reclaim_close_i  (reclaim_close),
+      .irq_close_i      (irq_close),
+      .cmp_i            (cmp),
+      .mismatch_i       (mismatch),
+      .gather_valid_i   (gather_valid),
+      .gather_epoch_i   (gather_epoch),
+      .flush_o          (flush),
+      .ckpt_done_i      (ckpt_done),
+      .ckpt_free_main_i (ckpt_free_main),
+      .ckpt_free_chk_i  (ckpt_free_chk),
+      .commit_defer_i   (commit_defer),
+      .front_hold_i     (1'b0),
+      .uncorr_i         (uncorr),
+      .fatal_i          (fatal),
+      .commit_o         (commit),
+      .commit_epoch_o   (commit_epoch),
+      .discard_o        (discard),
+      .restore_start_o  (restore_start),
+      .restore_done_i   (restore_done),
+      .restore_err_i    (restore_err),
+      .active_o         (active),
+      .fenced_o         (fenced),
+      .restoring_o      (restoring),
+      .retries_o        (retries),
+      .front_clear_o    (front_clear),
+      .view_o           (),
+      .err_o            (err),
+      .mismatch_o       (own_mismatch)
   );
 
   initial begin
@@ -224,6 +226,15 @@ module tb_epoch;
   int          n_sig_bad;
   int          n_marker_bad;
   bit          fault_marker;
+  bit          fault_lead;
+  bit          fault_over;
+  bit          over_pending;
+  bit          fault_extra;
+  bit          extra_pending;
+  bit          over_seen;
+  longint      own_due;
+  err_kind_e   own_kind;
+  int          n_own;
   bit          marker_fault_seen;
   bit          fault_marker_pending;
   bit          same_cycle_armed;
@@ -374,8 +385,8 @@ module tb_epoch;
         fail($sformatf("retire_any of core %0d without retire_ok", r));
       if (cnt[r] == prev_cnt[r]) begin
         if (got === 1'b1 && !exp_ok)
-          fail($sformatf(
-               "retire_ok of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)));
+          fail($sformatf("retire_ok of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)
+               ));
         if (got !== 1'b1 && exp_ok) begin
           if (late_ok) n_late_ok++;
           else fail($sformatf("retire_ok of core %0d is %0b, expected 1", r, got));
@@ -385,8 +396,8 @@ module tb_epoch;
         bit at_front;
         at_front = (ep[Main] - int'(mk[Main]) == committed + 1
                     && cnt[Main] == ((committed < 0) ? 0 : end_cnt[Main][committed]))
-            || (ep[Main] - int'(mk[Main]) == committed + 2 && has_end(Main, committed + 1)
-                && cnt[Main] == end_cnt[Main][committed+1]);
+            || (ep[Main] - int'(mk[Main]) == committed + 2 && has_end(Main, committed + 1) &&
+            cnt[Main] == end_cnt[Main][committed+1]);
         if (cnt[Main] == prev_cnt[Main]) begin
           if (front_clear === 1'b1 && !(exp_ok && at_front))
             fail($sformatf("front clear at count %0d, epoch %0d", cnt[Main], ep[Main]));
@@ -395,12 +406,14 @@ module tb_epoch;
         end
       end
       prev_limit[r] = limit_of(r);
-      prev_cnt[r] = cnt[r];
+      prev_cnt[r]   = cnt[r];
       if (committed < 0 && !halt && limit_of(r) != 0)
         fail($sformatf("limit %0d of core %0d before the first commit", limit_of(r), r));
-      if (!halt && cst[r] != CoreHalt && limit_of(r) < cnt[r])
+      if (!halt && cst[r] != CoreHalt && limit_of(r) < cnt[r] && !over_pending)
         fail($sformatf("limit %0d of core %0d below its count %0d", limit_of(r), r, cnt[r]));
-      if (!halt && !restart && ((r == Main) ? epoch_main : epoch_chk) !== e16(ep[r] - int'(mk[r])))
+      if (!halt && !restart && !extra_pending && ((r == Main) ? epoch_main : epoch_chk) !== e16(
+              ep[r] - int'(mk[r])
+          ))
         fail($sformatf(
              "epoch of core %0d is %0d, expected %0d",
              r,
@@ -465,6 +478,9 @@ module tb_epoch;
   // rollback, fence and restart timing
   task automatic check_rollback();
     bit detect;
+    bit sig_fault;
+    bit over_fault;
+    bit extra_fault;
     for (int r = 0; r < 2; r++) begin
       bit both_ended;
       both_ended = has_end(r, ep[r] - 1) && has_end(1 - r, ep[r] - 1);
@@ -472,10 +488,24 @@ module tb_epoch;
         if (end_cnt[r][ep[r]-1] != end_cnt[1-r][ep[r]-1]) marker_fault_seen = 1;
       end
     end
+    sig_fault = cmp.sig_valid && !cmp.sig_equal && cmp.sig_epoch == e16(committed + 1) &&
+        has_end(Main, committed + 1) && has_end(Chk, committed + 1);
+    // a core above its limit is seen one cycle after its count
+    over_fault = over_seen;
+    over_seen = over_pending && (cnt[Main] > limit_of(Main) || cnt[Chk] > limit_of(Chk));
+    extra_fault = extra_pending && mk[Chk];
     detect = !halt && rst_n && rb == RbIdle
-        && (mismatch.valid || uncorr || marker_fault_seen || (cmp.sig_valid && !cmp.sig_equal
-            && cmp.sig_epoch == e16(committed + 1) && has_end(Main, committed + 1) &&
-        has_end(Chk, committed + 1)));
+        && (mismatch.valid || uncorr || marker_fault_seen || sig_fault || over_fault || extra_fault);
+
+    // marker, limit and signature faults that the compare unit does not report come with a
+    // mismatch report of epoch control one cycle after detection
+    if (cycle == own_due) begin
+      if (!own_mismatch.valid || own_mismatch.kind != own_kind)
+        fail($sformatf("own mismatch report %p, expected kind %s", own_mismatch, own_kind.name()));
+      else n_own++;
+    end else if (own_mismatch.valid) begin
+      fail($sformatf("own mismatch report %p with no detection", own_mismatch));
+    end
 
     case (rb)
       RbHalt: begin
@@ -549,6 +579,12 @@ module tb_epoch;
     endcase
 
     if (detect) begin
+      if (marker_fault_seen || over_fault || extra_fault || (sig_fault && !mismatch.valid)) begin
+        own_due  = cycle + 1;
+        own_kind = (marker_fault_seen || over_fault || extra_fault) ? ErrMmMarker : ErrMmSig;
+      end
+      if (over_fault) over_pending = 0;
+      if (extra_fault) extra_pending = 0;
       if (marker_fault_seen) n_marker_bad++;
       marker_fault_seen = 0;
       fault_marker_pending = 0;
@@ -581,9 +617,16 @@ module tb_epoch;
       if (ck_free_q[r]) free_seen[r] = 1;
       case (cst[r])
         CoreRun: begin
-          if (fault_marker && !halt && ep[r] == ep[1-r] && cst[1-r] == CoreRun && cnt[r] < cnt[1-r]
-              && cnt[r] < lim && !mk[r] && !mk[1-r]) begin
-            // a faulty core ends its epoch behind its partner
+          if (fault_over && r == Main && !halt && cnt[r] == lim && !mk[r] && !mk[1-r]
+              && ep[r] == committed + 1 && ep[1-r] == committed + 1 && cst[1-r] == CoreRun) begin
+            // a faulty core retires past its limit instead of ending its epoch
+            fault_over   = 0;
+            over_pending = 1;
+            cnt[r] <= cnt[r] + 1;
+          end else if (fault_marker && !halt && ep[r] == ep[1-r] && cst[1-r] == CoreRun
+                       && (fault_lead ? (cnt[r] > cnt[1-r] && !close_req) : cnt[r] < cnt[1-r])
+                       && cnt[r] < lim && !mk[r] && !mk[1-r]) begin
+            // a faulty core ends its epoch below its limit
             fault_marker = 0;
             fault_marker_pending = 1;
             end_marker(r);
@@ -614,7 +657,12 @@ module tb_epoch;
         end
         CoreWait: begin
           // the limit of the marker cycle is still that of the ended epoch (rule K4)
-          if (halt) begin
+          if (fault_extra && r == Chk && !halt && !mk[r] && lim == cnt[r]) begin
+            // a faulty checker sends a second marker before its new limit
+            fault_extra   = 0;
+            extra_pending = 1;
+            mk[r] <= 1'b1;
+          end else if (halt) begin
             cst[r] = CoreHalt;
             ack_wait[r] = 1 + (rnd() % ack_max);
           end else if (lim > cnt[r] && !mk[r]) begin
@@ -1094,6 +1142,15 @@ module tb_epoch;
     prev_cnt[Chk] = 0;
     prev_restart = 0;
     fault_marker = 0;
+    fault_lead = 0;
+    fault_over = 0;
+    over_pending = 0;
+    over_seen = 0;
+    fault_extra = 0;
+    extra_pending = 0;
+    own_due = -1;
+    own_kind = ErrNone;
+    n_own = 0;
     marker_fault_seen = 0;
     same_cycle_armed = 0;
     block_at = -1;
@@ -1222,6 +1279,59 @@ module tb_epoch;
     wait_rollback_end();
     wait_commits(2);
 
+    // an early end ahead of the partner with no close requested is an upset, not a wfi end
+    wait_running();
+    wait_commits(1);
+    fault_marker = 1;
+    fault_lead   = 1;
+    begin
+      int guard;
+      guard = 0;
+      while (!halt && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (!halt) fail("early end without a close request not detected");
+    end
+    wait_rollback_end();
+    fault_marker = 0;
+    fault_lead   = 0;
+    wait_commits(2);
+
+    // a core that retires past its limit
+    wait_running();
+    wait_commits(1);
+    fault_over = 1;
+    begin
+      int guard;
+      guard = 0;
+      while (!halt && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (!halt) fail("count above the limit not detected");
+    end
+    wait_rollback_end();
+    fault_over = 0;
+    wait_commits(2);
+
+    // a second marker before a new limit
+    wait_running();
+    wait_commits(1);
+    fault_extra = 1;
+    begin
+      int guard;
+      guard = 0;
+      while (!halt && guard < 5000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (!halt) fail("second marker before a new limit not detected");
+    end
+    wait_rollback_end();
+    fault_extra = 0;
+    wait_commits(2);
+
     // commit and mismatch in the same cycle
     for (int i = 0; i < 4; i++) begin
       wait_running();
@@ -1296,7 +1406,8 @@ module tb_epoch;
     wait_commits(3);
 
     if (n_same_cycle == 0 || n_wfi == 0 || n_front == 0 || n_margin == 0 || n_exact == 0
-        || n_fences < 5 || n_sig_bad < 2 || n_marker_bad == 0 || n_no_restore < 2) begin
+        || n_fences < 5 || n_sig_bad < 2 || n_marker_bad < 2 || n_no_restore < 2 || n_own < 5)
+        begin
       fail($sformatf(
            "coverage hole: same %0d wfi %0d front %0d margin %0d exact %0d fences %0d no restore %0d",
            n_same_cycle,

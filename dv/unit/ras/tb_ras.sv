@@ -4,12 +4,13 @@ module tb_ras;
   import eb_pkg::*;
 
   localparam int unsigned MaxCycles = 400000;
-  localparam int NumPorts = 7 * NumPairs + 4;
+  localparam int NumPorts = 8 * NumPairs + 4;
   localparam int SbufPort = 6 * NumPairs;
   localparam int CkptPort = SbufPort + 1;
   localparam int DrainPort = CkptPort + NumPairs;
   localparam int FwdPort = DrainPort + 1;
   localparam int IrqPort = DrainPort + 2;
+  localparam int EpochPort = DrainPort + 3;
   localparam int CtrlSlot = 30;
   localparam int Corrected = 0;
   localparam int Uncorrected = 1;
@@ -29,6 +30,7 @@ module tb_ras;
   err_evt_t    [NumPairs-1:0] mismatch;
   err_evt_t    [NumPairs-1:0] cmp_ecc;
   err_evt_t    [NumPairs-1:0] epoch_err;
+  err_evt_t    [NumPairs-1:0] epoch_mismatch;
   err_evt_t    [NumPairs-1:0] io_err;
   err_evt_t                   sbuf_ecc;
   err_evt_t    [NumPairs-1:0] ckpt_ecc;
@@ -42,26 +44,27 @@ module tb_ras;
   pair_t                      ras_pair;
 
   eb_ras dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .req_i      (req),
-      .rsp_o      (rsp),
-      .main_err_i (main_err),
-      .chk_err_i  (chk_err),
-      .mismatch_i (mismatch),
-      .cmp_ecc_i  (cmp_ecc),
-      .epoch_err_i(epoch_err),
-      .io_err_i   (io_err),
-      .sbuf_ecc_i (sbuf_ecc),
-      .ckpt_ecc_i (ckpt_ecc),
-      .drain_err_i(drain_err),
-      .fwd_err_i  (fwd_err),
-      .irq_ecc_i  (irq_ecc),
-      .fatal_i    (fatal_in),
-      .nmi_o      (nmi),
-      .fault_no   (fault_n),
-      .ras_irq_o  (ras_irq),
-      .ras_pair_o (ras_pair)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .req_i           (req),
+      .rsp_o           (rsp),
+      .main_err_i      (main_err),
+      .chk_err_i       (chk_err),
+      .mismatch_i      (mismatch),
+      .cmp_ecc_i       (cmp_ecc),
+      .epoch_err_i     (epoch_err),
+      .epoch_mismatch_i(epoch_mismatch),
+      .io_err_i        (io_err),
+      .sbuf_ecc_i      (sbuf_ecc),
+      .ckpt_ecc_i      (ckpt_ecc),
+      .drain_err_i     (drain_err),
+      .fwd_err_i       (fwd_err),
+      .irq_ecc_i       (irq_ecc),
+      .fatal_i         (fatal_in),
+      .nmi_o           (nmi),
+      .fault_no        (fault_n),
+      .ras_irq_o       (ras_irq),
+      .ras_pair_o      (ras_pair)
   );
 
   // model of one record
@@ -196,6 +199,9 @@ module tb_ras;
           end
         end
       endcase
+    end else if (port >= EpochPort) begin
+      h.pair = port - EpochPort;
+      h.src  = 7 * h.pair;
     end else if (is_ckpt(port)) begin
       // the port, not the report, names the pair
       h.pair = port - CkptPort;
@@ -233,6 +239,7 @@ module tb_ras;
       endcase
     end
     if (is_ckpt(port)) return ckpt_ecc[port-CkptPort];
+    if (port >= EpochPort) return epoch_mismatch[port-EpochPort];
     case (port)
       SbufPort:  return sbuf_ecc;
       DrainPort: return drain_err;
@@ -638,6 +645,11 @@ module tb_ras;
           e.corrected = (e.kind == ErrIoLogEcc) && (rnd(100) < corr_bias);
         end
       endcase
+    end else if (port >= EpochPort) begin
+      e.pair = pair_t'(port - EpochPort);
+      e.kind = (rnd(2) == 0) ? ErrMmMarker : ErrMmSig;
+      e.addr = '0;
+      e.syndrome = '0;
     end else if (is_ckpt(port)) begin
       e.pair = pair_t'(port - CkptPort);
       e.kind = ErrCkptEcc;
@@ -676,6 +688,7 @@ module tb_ras;
       cmp_ecc[p]   <= '0;
       epoch_err[p] <= '0;
       io_err[p]    <= '0;
+      epoch_mismatch[p] <= '0;
     end
     sbuf_ecc  <= '0;
     ckpt_ecc  <= '0;
@@ -701,6 +714,8 @@ module tb_ras;
             endcase
           end else if (is_ckpt(i)) begin
             ckpt_ecc[i-CkptPort] <= e;
+          end else if (i >= EpochPort) begin
+            epoch_mismatch[i-EpochPort] <= e;
           end else begin
             case (i)
               SbufPort:  sbuf_ecc <= e;
@@ -736,6 +751,8 @@ module tb_ras;
       endcase
     end else if (is_ckpt(port)) begin
       ckpt_ecc[port-CkptPort] = e;
+    end else if (port >= EpochPort) begin
+      epoch_mismatch[port-EpochPort] = e;
     end else begin
       case (port)
         SbufPort:  sbuf_ecc = e;
@@ -1278,6 +1295,56 @@ module tb_ras;
     end
   endtask
 
+  // marker mismatches of epoch control go to the mismatch record of their pair, behind a
+  // compare report of the same cycle
+  task automatic test_epoch_mismatch();
+    logic [31:0] data;
+    for (int n = 0; n < 12; n++) begin
+      int       p;
+      err_evt_t e_epoch;
+      err_evt_t e_cmp;
+      do_reset(2);
+      idle(rnd(20));
+      p = rnd(NumPairs);
+      e_epoch = evt(ErrMmMarker, p, 0);
+      e_epoch.addr = '0;
+      e_epoch.syndrome = '0;
+      case (n % 3)
+        0: e_cmp = '0;
+        1: e_cmp = evt(ErrMmData, p, 0);
+        default: e_cmp = evt(ErrTimeout, p, 0);
+      endcase
+      @(negedge clk);
+      #0.1;
+      epoch_mismatch[p] = e_epoch;
+      mismatch[p] = e_cmp;
+      @(negedge clk);
+      #0.1;
+      epoch_mismatch[p] = '0;
+      mismatch[p] = '0;
+      idle(2);
+      read(rec_addr(7 * p, 0), data);
+      if (n % 3 == 1) begin
+        if (data[1:0] != 2'b11 || data[3:2] != 2'(Uncorrected) || data[8:4] != 5'(ErrMmData))
+          fail($sformatf("mismatch record of pair %0d status %h, compare report first", p, data));
+        read(rec_addr(7 * p, 1), data);
+        if (data != e_cmp.addr[31:0])
+          fail($sformatf(
+               "mismatch record of pair %0d address %h, expected %h", p, data, e_cmp.addr[31:0]));
+      end else begin
+        if (data[1:0] != 2'b01 || data[3:2] != 2'(Uncorrected) || data[8:4] != 5'(ErrMmMarker))
+          fail($sformatf("mismatch record of pair %0d status %h, marker alone", p, data));
+        read(rec_addr(7 * p, 1), data);
+        if (data != '0) fail($sformatf("marker mismatch record address %h", data));
+      end
+      read(rec_addr(7 * p + 1, 0), data);
+      if (data[0] !== (n % 3 == 2) || (n % 3 == 2 && data[8:4] != 5'(ErrTimeout)))
+        fail($sformatf("timeout record of pair %0d status %h", p, data));
+      read(rec_addr(7 * p + 2, 0), data);
+      if (data[0] !== 1'b0) fail($sformatf("fence record of pair %0d status %h", p, data));
+    end
+  endtask
+
   // manager errors of reads through fwd go to the manager source of their pair
   task automatic test_fwd();
     logic [31:0] data;
@@ -1420,6 +1487,7 @@ module tb_ras;
     mismatch = '0;
     cmp_ecc = '0;
     epoch_err = '0;
+    epoch_mismatch = '0;
     io_err = '0;
     sbuf_ecc = '0;
     ckpt_ecc = '0;
@@ -1440,6 +1508,7 @@ module tb_ras;
     test_ckpt_pairs();
     test_fifo_shapes();
     test_fwd();
+    test_epoch_mismatch();
     test_fatal();
     test_escalation();
     do_reset(2);
