@@ -277,8 +277,10 @@ Core contract
 -------------
 
 A core attached to the block, and every core model of the testbench, keeps
-these rules. A violation is not detected by the block and can fence a healthy
-pair.
+these rules. A core that ends its epoch away from its limit without a close
+request or before a new limit (K4), or retires past its limit (K3), is
+detected as an upset (see Early ends). Any other violation is not detected by
+the block and can fence a healthy pair.
 
 ====  ===========================================================================================
 Rule  Requirement
@@ -458,6 +460,40 @@ lets the core retire again, and it becomes the first instruction of the new
 epoch. A request that already stands at the first instruction of its epoch
 requests no close.
 
+Early ends
+----------
+
+A marker below the limit is taken as an early end at WFI when all of these
+hold:
+
+* it is the first marker of the oldest open epoch,
+* ``close_req`` was high in the cycle before the marker,
+* the ``retired`` of the partner is not above the marker's count, or the
+  partner sends its marker in the same cycle.
+
+The marker's count then becomes the end of the epoch and the partner's limit,
+so both cores end the epoch at the same count (K11), and the epoch commits
+under the rules below.
+
+Any other marker away from the core's limit is the result of an upset. The
+limits are kept, so the partner ends the epoch at its own limit and the epoch
+never commits. The pair rolls back at the first of these detections:
+
+* a write of the core that ended early reaches the compare unit stamped with
+  the next epoch while the partner's copy carries the ended one
+  (``ErrMmEpoch``),
+* the second marker of the epoch arrives with another count
+  (``ErrMmMarker``).
+
+A core that has not sent the marker of the oldest open epoch and whose
+``retired`` is above its ``limit`` can no longer end that epoch. The block
+detects it in the cycle after the one in which the count is seen, and the pair
+rolls back with a marker mismatch (``ErrMmMarker``). The cycle of a
+``restart`` pulse and the cycle after it are not checked, because the count of
+the restored checkpoint is taken then. A marker from a core that has not been
+given a new limit since its previous marker is detected in its own cycle, also
+as a marker mismatch.
+
 Commit
 ------
 
@@ -481,9 +517,10 @@ cycle or later rolls back to the new checkpoint.
 Rollback, retries and fence
 ---------------------------
 
-A compare mismatch, a compare timeout, a checkpoint signature mismatch or an
-uncorrectable error in state that rollback discards starts a rollback. Every
-uncommitted epoch of the pair is discarded at once, closing or open: its
+A compare mismatch, a compare timeout, a checkpoint signature or marker
+mismatch, a count above the limit or an uncorrectable error in state that
+rollback discards starts a rollback. Every uncommitted epoch of the pair is
+discarded at once, closing or open: its
 lines, its held device writes, both compare FIFOs, its gather register and
 its flushes in flight. Its fwd reads in flight are marked stale and their data
 is dropped. Accesses already issued by the I/O unit complete and are logged.
@@ -960,9 +997,10 @@ A record keeps the first error until software clears valid, and a later error
 only sets overflow. When several errors reach one empty record in the same
 cycle, the record takes the first in this order of reports and sets overflow:
 for each pair in turn the main core port, the checker port, the compare unit,
-the compare FIFO words reported apart, epoch control and the I/O unit, then
-the store buffer, the checkpoint store, the drain, read forwarding and the
-interrupt unit. Every corrected error that reaches the RAS unit is counted,
+the compare FIFO words reported apart, the fence report of epoch control and
+the I/O unit, then the store buffer, the checkpoint store, the drain, read
+forwarding, the interrupt unit, and last the mismatch report of epoch control
+of each pair. Every corrected error that reaches the RAS unit is counted,
 also while the record is held. A cleared record keeps its last contents until
 the next error.
 
@@ -983,6 +1021,12 @@ uncorrectable FIFO word leads the report unless a forced, marker or signature
 mismatch of the same cycle does. In that case the FIFO words of the cycle are
 reported apart for source 29, the uncorrectable word first, and the mismatch
 report flags only the other detections of the cycle.
+
+Epoch control reports the marker mismatches and counts above the limit that
+it detects itself (see Early ends), and a signature mismatch that it acts on
+in a cycle in which the compare unit reports nothing. Its report reaches the
+RAS unit in the cycle after detection, which is the cycle in which ``halt`` is
+asserted.
 
 ==============================  =========================================================
 Source                          Address recorded (ERR_ADDR)
@@ -1182,6 +1226,7 @@ burst shape refused                SLVERR      firewall (ErrBurst)     continues
 compare mismatch of any field      none        mismatch (ErrMm*)       rolls back
 checkpoint signature mismatch      none        mismatch (ErrMmSig)     rolls back
 marker counts differ               none        mismatch (ErrMmMarker)  rolls back
+count above the limit              none        mismatch (ErrMmMarker)  rolls back
 compare stall over PAIR_TIMEOUT    none        timeout (ErrTimeout)    rolls back
 uncorrectable in open line, FIFO   none        ECC (ErrSbufEcc,        rolls back
                                                ErrFifoEcc)
