@@ -143,7 +143,7 @@ set rule to refuse a store of the main core while its checker was held back,
 so the replication FIFO never filled, and the core models took the lowest free
 read ID, which depends on response timing and broke K1. ``HeldTakenTogether``
 is hit by the store buffer unit test, and ``CloseMarginReclaim_C`` by the
-large build's ``cover_reclaim_close``. Four points stay unhit, each listed in
+large build's ``cover_reclaim_close``. Two points stay unhit, each listed in
 ``dv/cover/known_unhit.txt`` with its reason.
 
 The ``io`` unit test, built with the collector ``eb_cover_io``, passes in
@@ -227,10 +227,6 @@ Point                                          Reason
                                                presented in the halt cycle and then accepted and dropped. No
                                                fence tried for ``cover_fence_clear`` left a read outstanding,
                                                also not after 20 forced mismatches under a read stream.
-``eb_cover_ras.g_pair.ErrMmEpoch_C``           Needs a core that sends its marker below its limit, which K4
-                                               excludes. A core model that did so tripped the epoch unit
-                                               assertions ``LimitNotBelowMain`` and ``LimitNotBelowChk``.
-``eb_cover_ras.g_pair.ErrMmMarker_C``          As ``ErrMmEpoch_C``.
 ``eb_cover_sbuf.MeetDiscardAndAllocation_C``   No rollback of ``uc1_upset``, of ``cover_discard_alloc`` (60
                                                forced mismatches under scattered stores), of
                                                ``cover_discard_atomic`` (71 forced mismatches swept over the
@@ -490,10 +486,10 @@ Point                        Case                                               
 ``ErrMmData_C``              compare mismatch of the data                         ``io_rollback_read`` (small, halt_hold)
 ``ErrMmStrb_C``              compare mismatch of the strobes                      ``uc1_upset`` (small, points=40)
 ``ErrMmAttr_C``              compare mismatch of the attributes                   ``cover_fault_kind`` (small, kind=attr,bit=7)
-``ErrMmEpoch_C``             compare mismatch of the epoch                        none
+``ErrMmEpoch_C``             compare mismatch of the epoch                        ``cover_marker_upset`` (small, core=main,gap=40)
 ``ErrMmRead_C``              compare mismatch of a read                           ``cover_fault_kind`` (small, kind=read)
 ``ErrMmSig_C``               checkpoint signature mismatch                        ``model_irq_log_epoch_key`` (small, halt_hold)
-``ErrMmMarker_C``            marker counts differ                                 none
+``ErrMmMarker_C``            marker counts differ                                 ``cover_marker_upset`` (small, core=checker,gap=1)
 ``ErrTimeout_C``             compare stall over PAIR_TIMEOUT                      ``hang_fence`` (small)
 ``ErrForced_C``              forced mismatch                                      ``commit_mismatch`` (small)
 ``ErrFifoEccUncorrected_C``  uncorrectable compare FIFO word                      ``ras_escalation`` (small, stage=2)
