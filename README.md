@@ -213,10 +213,12 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Restart after detection | 100 cycles at most | 91 cycles worst over 290 upsets in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding | `make test` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | `make test` |
 | Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window (uc2_contain); pair 0 fenced with its record | `make test` |
-| Use case 3, device reads | once each, replays from the log | once each over 12 upsets per run, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
+| Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
 | Use case 4, drain port use while committed data waits | 90% of write beats | 99.9% (uc4_drain) | `make test` |
 | Use case 5, fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
 | Detection before the first commit | restart without restore, fence at the third | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence) | `make test` |
+| Compare skew | 32 writes | 32 writes of skew and 128 replicated read beats reached on every pair, memory equals Spike's (skew, both builds) | `make test` |
+| Manager port transactions outstanding | 32 reads and 32 writes at most, PAIR_CREDITS reads per pair | writes reach 32; each pair's reads reach its 8 credits, at most 29 at once with four pairs (mgr_outstanding, both builds); the memory model fails any run that passes 32 | `make test` |
 | Write acceptance within a line | 1 beat per cycle | 96 beats with no stall, and 32 consecutive lines with no stall for one pair (tb_sbuf) | `make test` |
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
 | Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain); drain turn proved by k-induction | `make test`, `make formal` |
