@@ -549,3 +549,34 @@ same way, by cases taken from the known-issues list and from the new rules.
      - A disabled pair is given no new limit. After reset its cores see 0,
        and a pair disabled while it runs keeps the limit it has.
      - rules_disable with +limit_held on both builds, passed
+   * - DR-53
+     - A core hit by an upset ended its epoch below its limit. Epoch
+       control took every marker below the limit as an early end at WFI,
+       so an early main core moved the checker's limit down, the epoch
+       committed and the core's later retirements passed its limit, which
+       only a simulation assertion noticed. An early checker was rolled
+       back, but the marker mismatch that epoch control found itself
+       reached no error record.
+     - upset epoch not rolled back, pair hangs, detection not recorded
+     - A marker below the limit is an early end only if ``close_req`` was
+       high in the cycle before it and the partner has not passed its
+       count. Any other early marker keeps both limits, so the epoch
+       cannot commit and the first mismatch rolls it back. A count above
+       the limit and a second marker before a new limit are detected as
+       marker mismatches. Epoch control reports its own detections on a
+       port of its own to the pair's mismatch record.
+     - cover_marker_upset, six rows on both builds, passed. tb_epoch and
+       tb_ras cases of the new detections, passed
+   * - DR-54
+     - PAIR_CTRL.fence_clear was written while the fenced halt was still
+       answering reads owed to the main core. The trackers kept six of
+       them, and the first read of the restarted pair was answered with
+       the data and ID of an old one.
+     - data given to a core that never asked for it
+     - fence_clear empties the capture units' trackers, queues and
+       response registers of the pair in the cycle it acts, and nothing
+       owed before it reaches a core. Manager reads still outstanding stay
+       marked stale and keep their tracker and credit until their last
+       beat.
+     - cover_fence_reads with +rerun on both builds and the fence_clear
+       case of tb_capture, passed
