@@ -315,9 +315,10 @@ K5    A checkpoint stream is not interrupted. The next marker is sent only after
 K6    On ``halt`` the core stops retiring and presents no new request, and raises
       ``halt_ack`` within 8 cycles without waiting for the responses it is owed. A request
       (AW, W beat or AR) that was already presented stays presented until it is accepted,
-      as AXI requires, and the block accepts and drops it. The core keeps ``r_ready`` and
-      ``b_ready`` high and sinks the owed responses as they arrive. Their data is undefined
-      and is never used.
+      as AXI requires, and the block accepts and drops it. The remaining W beats of a write
+      whose AW or first W beat was accepted are still sent, also after ``halt_ack``, and are
+      dropped in the same way. The core keeps ``r_ready`` and ``b_ready`` high and sinks
+      the owed responses as they arrive. Their data is undefined and is never used.
 K7    Before restart both cores invalidate their L1 data caches, drop every line fill that
       was outstanding at halt, and drop a delivered interrupt that they have not taken. This
       is done within the restore (at most 80 cycles after ``halt_ack``).
