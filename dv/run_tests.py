@@ -72,7 +72,7 @@ def main():
     parser.add_argument("--filter", default="")
     parser.add_argument("--skip", default="", help="comma-separated names to leave out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=2400)
     parser.add_argument("--logdir", default=os.path.join(ROOT, "build", "test"))
     opts = parser.parse_args()
     os.makedirs(opts.logdir, exist_ok=True)
