@@ -222,16 +222,14 @@ runs ``cover_*`` of ``dv/tb/tests_cover.svh``, ``first_ckpt_upset`` and
 =============================================  ==================================================================
 Point                                          Reason
 =============================================  ==================================================================
-``eb_cover_pair.FenceClearWithReads_C``        The block answers every outstanding read during the halt, so a
-                                               read is still outstanding at fence_clear only when it was
-                                               presented in the halt cycle and then accepted and dropped. No
-                                               fence tried for ``cover_fence_clear`` left a read outstanding,
-                                               also not after 20 forced mismatches under a read stream.
-``eb_cover_sbuf.MeetDiscardAndAllocation_C``   No rollback of ``uc1_upset``, of ``cover_discard_alloc`` (60
-                                               forced mismatches under scattered stores), of
-                                               ``cover_discard_atomic`` (71 forced mismatches swept over the
-                                               allocations of shared atomics) or of any other run came in a
-                                               cycle with an allocation of the same pair.
+``eb_cover_sbuf.MeetDiscardAndAllocation_C``   A core write beat cannot allocate in its pair's discard cycle: its
+                                               allocation accepts the beat at the end of the three-cycle lookup,
+                                               a beat is accepted only while the pair is not halted, and halt is
+                                               asserted in the cycle the uncommitted state is dropped. The write
+                                               with no byte enabled that a shared atomic sends first is not
+                                               ordered against a halt by the specification. No rollback of
+                                               ``uc1_upset``, ``cover_discard_alloc`` or
+                                               ``cover_discard_atomic`` met an allocation of its pair.
 =============================================  ==================================================================
 
 Directed runs
@@ -374,7 +372,7 @@ Point                            Case                                           
 ``FenceHaltTimeout_C``           halt not acknowledged in 64 cycles                 ``hang_fence`` (small)
 ``FenceRestoreError_C``          uncorrectable checkpoint word during the restore   ``uc5_escalation`` (small, pair=0)
 ``FenceClear_C``                 fence_clear of a fenced pair                       ``cover_fence_clear`` (small)
-``FenceClearWithReads_C``        fence_clear while main-core reads are outstanding  none
+``FenceClearWithReads_C``        fence_clear while main-core reads are outstanding  ``cover_fence_reads`` (small)
 ===============================  =================================================  ==================================
 
 Core contract

@@ -160,6 +160,7 @@ macros. The equivalence column gives the time of the check.
 | eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s |
 | eb_drain | 73,147 | 9,309 | 42.1 / 464.0 | 115.6 / 31.1 | 0 | 74,410 of 74,410 | proved, 47 s |
 | eb_sbuf (16 macros), clock tree, RTL 07a7436 | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked |
+| eb_sbuf (16 macros), global route, RTL adfdca0 | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked |
 
 Every unit that was laid out passes the layout checks and is proved equal to its RTL. Synthesis
 for layout assumes no power-up value for a register without reset (`PNR_SYNTH_ARGS`, see
@@ -168,26 +169,29 @@ assumed power-up values, the equivalence check had found eb_capture and eb_fwd d
 ended without an answer on eb_io and eb_drain, because synthesis had turned register bits that
 no reset sets into constants.
 
-eb_sbuf was laid out on RTL 07a7436 and did not reach routing. Synthesis gave 617,275 cells
-(72,903 registers, area 118,743 um^2) and estimated the clock met with 173 ps to spare. The die
-is 515 um square at 45 % utilization. Global placement took 47 minutes and 7.0 GB. It ended
-with the wiring estimate of the most crowded 1 % of the die at 1.76 times its target (the most
-crowded 5 % at 1.44 horizontally and 1.62 vertically). After the placement's resizing the cells
-cover 136,913 um^2 (52 %) and setup is missed by 1,126 ps at WC, with more than 40,000 ends late.
-Most of these paths start at `discard_i` (29,539 ends) and `commit_epoch_i` (5,162), which
-arrive 600 ps into the cycle and fan out to line registers all over the die. The worst end at a
-bank's write data (from `discard_i` through the ECC encoder to
-`g_bank[2].u_bank.u_ram.g_macros.g_rows[0].g_cols[1].g_m.u_macro`) and in `u_lines.lines_q`
-(from `u_order.s2_q`, 976 ps late). A trial global route of the placed design (without
-timing) found that it will not route. 63 % of the die asks for more than the detailed router
-fills with ease, 132,190 edges of the routing grid lack tracks, and the tightest spot asks for
-206 %. The clock tree has a latency of 487 to 501 ps with 13.7 ps of skew. After the tree
-57,434 ends missed hold, the worst by 452 ps at the input register `u_lookup.active_q[2]`. The
-two hold repairs after the tree added more than 85,000 hold buffers. They left hold met (2.3 ps
-at worst) and setup 602.3 ps short. The report between the two repairs counted 7,670 ends short
-of setup at WC, the worst from `u_order.fs2_set_q[5]` to `alloc_o[1]`, 5 slew violations of up
-to 42 ps and a period of 2,695 ps that would be met. The clock tree stage took 96 minutes and 10.8 GB,
-and the run was stopped at the start of global routing.
+eb_sbuf was laid out twice and routed neither time. The first attempt, on RTL 07a7436, took
+617,275 synthesized cells (72,903 registers) onto a die of 515 um square at 45 % utilization.
+Setup was missed by 1,126 ps after placement, mostly on paths from `discard_i` (29,539 ends)
+and `commit_epoch_i` (5,162 ends), which arrive 600 ps into the cycle and fan out to line
+registers all over the die. After the clock tree (latency 487 to 501 ps) 57,434 ends missed
+hold, and the two hold repairs added more than 85,000 buffers. They left hold met (2.3 ps at
+worst) and setup 602.3 ps short. A trial global route found 63 % of the die asking for more
+than the detailed router fills with ease, 206 % at the tightest spot, and the run was stopped.
+
+For the second attempt the store buffer takes commit and discard from registers at its boundary,
+a cycle after the ports, so `discard_i` now reaches 200 registers and `commit_epoch_i` 1,152.
+The block was given a die of 693.6 um square at 25 % utilization and a placement density of
+0.40 (RTL adfdca0). Synthesis gave 623,894 cells (72,832 registers, area 119,747 um^2) with
+207 ps to spare by its estimate. After placement setup was missed by 1,853 ps on the path from
+the reserved line register `u_atom.res_line_q` through a read of its set's line state to
+`u_atom.res_q`, which crosses the larger die. After the clock tree (latency 642 to 653 ps, skew
+10.4 ps, 1,101,255 cells with 108,420 hold buffers) setup was 706.3 ps short at WC and 118 ends
+still missed hold. Global routing then routed all 1,061,473 nets with an overflow of 337,166
+tracks: 22 % of the die asks for more than the detailed router fills with ease, 143 % at the
+tightest spot, but no edge of the routing grid is short of free tracks, so detailed routing
+might close. With setup still 706 ps short the run was stopped before detailed routing. The inputs `may_alloc_i`, `active_i`, `wr_valid_i` and
+`wr_i` still reach 8,000 to 9,400 registers each, and `drain_free_i` 3,072, all through the
+hold repair.
 
 On RTL 8084540 the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
 which estimates the clock missed by 364 ps) was stopped in the hold repair after the clock tree.
@@ -242,8 +246,9 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Item | Reason |
 |---|---|
 | Whole-block synthesis misses 480 MHz | `make synth` misses by 237 ps (617 ps before the retiming of every unit, 492 ps before the port timing change). Every unit meets the clock alone with 150 ps or more to spare. The worst paths end at a main core's W ready (`core_rsp_o`) and start at the main capture's AW queue head (387 ps late for pair 2, 295 to 380 ps for the others): the queue's valid bit selects the head whose line the store buffer compares, and its acceptance returns to W ready, which has about 750 ps after the edge under the output delay of 600 ps. Answering the store buffer's acceptance for the queued head's line and the incoming AW's line apart and selecting with the queue's valid at the last gate was measured at 217 ps and is not part of this design, because it changes the store buffer after its layout; the paths that remain then run through the I/O unit's store-conditional check, which looks up the firewall class on the request address instead of taking the class that the capture unit already holds. `make ports` shows no path outside the port timing table. |
-| Layout not closed | eb_sbuf's placement is too crowded to route and misses setup by 602 ps after its clock tree (1,126 ps at placement, mostly on paths from `discard_i` and `commit_epoch_i`, which arrive 600 ps into the cycle, to line registers all over the die; RTL 07a7436, one attempt, stopped at global routing). The small build stops in hold repair after its clock tree (about 57,000 ends short of hold, setup 542 ps short on the W ready path, RTL 8084540, two attempts). |
-| Coverage: four unhit cover points | FenceClearWithReads, ErrMmEpoch and ErrMmMarker (which need a core that breaks K4) and MeetDiscardAndAllocation are hit by no run, each with its reason in `dv/cover/known_unhit.txt`. |
+| Layout not closed | eb_sbuf was laid out twice and routed neither time. The better figure is that of the first attempt: setup 602.3 ps short at WC after the clock tree, with hold met, and too crowded to route (63 % of the die over what the detailed router fills with ease). The second attempt, with commit and discard registered and a larger die, reached global routing with every net routed but an overflow of 337,166 tracks, and setup 706.3 ps short after the clock tree on the path from the reserved line register to the reservation state (see Layout). The small build stopped in hold repair after its clock tree in both of its attempts (about 57,000 ends short of hold, setup 542 ps short on the W ready path). |
+| Store buffer inputs with wide fan-out | `may_alloc_i`, `active_i`, `wr_valid_i` and `wr_i` reach 8,000 to 9,400 registers of eb_sbuf and `drain_free_i` 3,072, each through the hold repair of its input. Registering them needs a registered beat stage in the gather registers and a cycle more for frees. |
+| Coverage: one unhit cover point | MeetDiscardAndAllocation is hit by no run. A core write cannot allocate in its pair's discard cycle. The first write of a shared atomic is not ordered against a halt by the specification, so the point stays a cover point and not an assertion (`dv/cover/known_unhit.txt`). |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
@@ -251,3 +256,4 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME, on the 8 cores of this machine with no other work of ours beside it, `.ci/run` passed in 81 min 50 s against the half hour aimed at: lint and elab, then test (254 runs, 253 passed and uc2_scatter failed as listed) about 45 minutes, mutants, and coverage 35 minutes (its two top-level Verilator models took 12 minutes each to build), with formal and ports beside them. |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
+| Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
