@@ -141,26 +141,28 @@ The small build's synthesized netlist also runs uc1_upset from unknown register 
 (`make pnr-gates`, after `make pnr-synth-small` or `make pnr-small`), with `+known_after_reset`
 checking that every control output is known through reset and the 16 cycles after it.
 
-The rows of eb_capture, eb_io and eb_drain were measured on RTL commit 813b543 and the others on
-07a7436, since which the RTL of those units has not changed. Cells count every placed cell but
+The rows of eb_capture, eb_epoch and eb_ras were measured on the RTL of this release. The others
+were measured on earlier RTL, and their units' files and the package have not changed since (the
+later changes are the store buffer's registered commit and discard and the fixes of design review
+DR-51 to DR-54). Cells count every placed cell but
 fillers (taps, ties, clock and repair buffers included), and area is that of the cells and
 macros. The equivalence column gives the time of the check.
 
 | Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|
-| eb_ras | 61,987 | 8,283 | 99.7 / 825.2 | 119.7 / 31.1 | 0 | 62,973 of 62,973 | proved, 52 s |
+| eb_ras | 62,872 | 8,367 | 268.3 / 907.2 | 117.5 / 30.4 | 0 | 64,099 of 64,099 | proved, 107 s |
 | eb_quota | 4,106 | 494 | 163.2 / 852.4 | 87.9 / 33.3 | 0 | 4,278 of 4,278 | proved, 9 s |
-| eb_epoch | 8,035 | 977 | 112.6 / 714.5 | 116.1 / 33.2 | 0 | 7,900 of 7,900 | proved, 9 s |
+| eb_epoch | 8,344 | 1,017 | 67.7 / 716.3 | 114.4 / 32.3 | 0 | 8,194 of 8,194 | proved, 11 s |
 | eb_csr | 17,457 | 2,200 | 235.2 / 546.5 | 118.4 / 32.6 | 0 | 16,927 of 16,927 | proved, 28 s |
 | eb_irq | 21,645 | 2,564 | 22.8 / 520.6 | 111.0 / 31.9 | 0 | 22,667 of 22,667 | proved, 29 s |
 | eb_ckpt (16 macros) | 21,333 | 10,415 | 265.8 / 571.9 | 111.5 / 23.9 | 0 | 17,141 of 17,141 | proved, 14 s |
 | eb_compare (11 macros) | 37,071 | 6,383 | 76.1 / 495.2 | 125.2 / 29.7 | 0 | 35,195 of 35,195 | proved, 23 s |
-| eb_capture | 15,682 | 1,843 | 32.5 / 486.8 | 50.0 / 31.4 | 0 | 16,789 of 16,789 | proved, 9 s |
+| eb_capture | 15,879 | 1,851 | 49.5 / 468.0 | 50.0 / 33.2 | 0 | 16,986 of 16,986 | proved, 43 s |
 | eb_fwd (16 macros) | 51,894 | 8,201 | 134.8 / 506.4 | 125.9 / 32.0 | 0 | 50,243 of 50,243 | proved, 80 s |
 | eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s |
 | eb_drain | 73,147 | 9,309 | 42.1 / 464.0 | 115.6 / 31.1 | 0 | 74,410 of 74,410 | proved, 47 s |
-| eb_sbuf (16 macros), clock tree, RTL 07a7436 | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked |
-| eb_sbuf (16 macros), global route, RTL adfdca0 | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked |
+| eb_sbuf (16 macros), first attempt, clock tree, earlier RTL | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked |
+| eb_sbuf (16 macros), second attempt, global route, RTL adfdca0 | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked |
 
 Every unit that was laid out passes the layout checks and is proved equal to its RTL. Synthesis
 for layout assumes no power-up value for a register without reset (`PNR_SYNTH_ARGS`, see
@@ -169,7 +171,7 @@ assumed power-up values, the equivalence check had found eb_capture and eb_fwd d
 ended without an answer on eb_io and eb_drain, because synthesis had turned register bits that
 no reset sets into constants.
 
-eb_sbuf was laid out twice and routed neither time. The first attempt, on RTL 07a7436, took
+eb_sbuf was laid out twice and routed neither time. The first attempt, on earlier RTL, took
 617,275 synthesized cells (72,903 registers) onto a die of 515 um square at 45 % utilization.
 Setup was missed by 1,126 ps after placement, mostly on paths from `discard_i` (29,539 ends)
 and `commit_epoch_i` (5,162 ends), which arrive 600 ps into the cycle and fan out to line
@@ -193,7 +195,7 @@ might close. With setup still 706 ps short the run was stopped before detailed r
 `wr_i` still reach 8,000 to 9,400 registers each, and `drain_free_i` 3,072, all through the
 hold repair.
 
-On RTL 8084540 the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
+On earlier RTL the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
 which estimates the clock missed by 364 ps) was stopped in the hold repair after the clock tree.
 Its tree has a latency of 436 to 458 ps (21.6 ps of skew, against 266 ps without the limit).
 Setup repair after the tree ended at -542 ps on one end, `core_rsp_o[144]`, the same path that
@@ -201,7 +203,8 @@ synthesis reports from the main capture's AW FIFO read pointer. After the tree, 
 missed hold. The flow's repair stopped at its cap of 65,792 buffers with 4,012 ends still
 missing, and the second repair had reached a worst hold slack of -395 ps (at
 `g_pair[0].u_pair.u_compare.u_ckpt.u_sig_main.count_q[48]`) when the run was stopped. The
-layout has not been run again. On RTL 813b543 the layout synthesis of the small build gives
+layout has not been run again. On later RTL, before the store buffer's registered commit and
+discard and the fixes of design review DR-51 to DR-54, the layout synthesis of the small build gives
 299,410 cells, 62,333 registers and 63 macros, and estimates the clock missed by 91 ps on the
 path from the main capture's AW queue head to `core_rsp_o[144]`.
 
@@ -232,14 +235,14 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.8% lines (2,513 of 2,519), 98.2% branches (1,589 of 1,618); small 97.9% lines (2,461 of 2,515), 92.2% branches (1,485 of 1,610); 161 runs with the unit tests, all passing; cover points 123 of 158 (large) and 133 of 156 (small) models, four points hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 164, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152 | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL 813b543): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
-| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (RTL 813b543): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
-| Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, RTL 813b543); small build 66,248 um^2 (RTL 813b543); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 158, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
+| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (same RTL): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
+| Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, same RTL); small build 66,248 um^2 (same RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
 | Paths from an input to an output in the same cycle | only those of the port timing table (interface specification, Port timing) | 36 groups, all W ready from the same core's AW, none outside the table | `make ports` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain on the RTL of this release; eb_sbuf placed on RTL 07a7436 but not routed (602 ps short of setup after its clock tree, and too crowded to route); the small build stopped in hold repair, see Layout | `make pnr-BLOCK` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,523 cycles with 20 rollbacks on RTL 813b543 (299,410 cells, 62,333 registers), no unknown control output | `make pnr-gates` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain, whose files are those of this release (eb_capture, eb_epoch and eb_ras laid out on it); missed by eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair), see Layout | `make pnr-BLOCK` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,523 cycles with 20 rollbacks on the same RTL (299,410 cells, 62,333 registers), no unknown control output | `make pnr-gates` |
 
 ## Known issues
 
