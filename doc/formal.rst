@@ -45,6 +45,9 @@ parallel on 8 cores at a load average of about 55 from other jobs. The time of
 a file with a cover run covers both of its tasks. On a machine at a load
 average of 30 to 70 the single-drain check has taken up to 877 s and the
 firewall proof up to 750 s, which is why the limit of each proof is 1,200 s.
+Since the store buffer takes commit and discard from registers, the
+single-drain proof has taken 396 s alone at a load average of about 25 and
+1,911 s at a load average of about 40.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression

@@ -29,6 +29,19 @@ written in SystemVerilog for ASAP7 at 480 MHz.
    eb_ckpt (checkpoints)        | AXI4 manager      eb_csr (APB4) + eb_ras --> nmi_o, fault_no
 ```
 
+## Release
+
+This is version 1.0. It has every feature of the requirements, and its tests show no data
+corruption and no hang. It misses four targets, each after two attempts or more, and the known
+issues below give the rest:
+
+| Target | Best figure | Make target |
+|---|---|---|
+| Whole large build at 480 MHz | missed by 237 ps in synthesis, on earlier RTL | `make synth` |
+| Layout of eb_sbuf | not routed, 602.3 ps short of setup after the clock tree | `make pnr-eb_sbuf` |
+| Layout of the small build | stopped in hold repair after the clock tree, 542 ps short of setup | `make pnr-small` |
+| `.ci/run` in about half an hour on 8 cores | CI_TIME | `.ci/run` |
+
 ## Builds
 
 | Build | Pairs | Store buffer | File list |
@@ -248,7 +261,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz | `make synth` misses by 237 ps (617 ps before the retiming of every unit, 492 ps before the port timing change). Every unit meets the clock alone with 150 ps or more to spare. The worst paths end at a main core's W ready (`core_rsp_o`) and start at the main capture's AW queue head (387 ps late for pair 2, 295 to 380 ps for the others): the queue's valid bit selects the head whose line the store buffer compares, and its acceptance returns to W ready, which has about 750 ps after the edge under the output delay of 600 ps. Answering the store buffer's acceptance for the queued head's line and the incoming AW's line apart and selecting with the queue's valid at the last gate was measured at 217 ps and is not part of this design, because it changes the store buffer after its layout; the paths that remain then run through the I/O unit's store-conditional check, which looks up the firewall class on the request address instead of taking the class that the capture unit already holds. `make ports` shows no path outside the port timing table. |
+| Whole-block synthesis misses 480 MHz | `make synth` misses by 237 ps on the RTL before the store buffer's registered commit and discard and the fixes of design review DR-51 to DR-54, and was not run since (617 ps before the retiming of every unit, 492 ps before the port timing change). Every unit meets the clock alone with 150 ps or more to spare. The worst paths end at a main core's W ready (`core_rsp_o`) and start at the main capture's AW queue head (387 ps late for pair 2, 295 to 380 ps for the others): the queue's valid bit selects the head whose line the store buffer compares, and its acceptance returns to W ready, which has about 750 ps after the edge under the output delay of 600 ps. Answering the store buffer's acceptance for the queued head's line and the incoming AW's line apart and selecting with the queue's valid at the last gate was measured at 217 ps and is not part of this design, because it changes the store buffer after its layout; the paths that remain then run through the I/O unit's store-conditional check, which looks up the firewall class on the request address instead of taking the class that the capture unit already holds. `make ports` shows no path outside the port timing table. |
 | Layout not closed | eb_sbuf was laid out twice and routed neither time. The better figure is that of the first attempt: setup 602.3 ps short at WC after the clock tree, with hold met, and too crowded to route (63 % of the die over what the detailed router fills with ease). The second attempt, with commit and discard registered and a larger die, reached global routing with every net routed but an overflow of 337,166 tracks, and setup 706.3 ps short after the clock tree on the path from the reserved line register to the reservation state (see Layout). The small build stopped in hold repair after its clock tree in both of its attempts (about 57,000 ends short of hold, setup 542 ps short on the W ready path). |
 | Store buffer inputs with wide fan-out | `may_alloc_i`, `active_i`, `wr_valid_i` and `wr_i` reach 8,000 to 9,400 registers of eb_sbuf and `drain_free_i` 3,072, each through the hold repair of its input. Registering them needs a registered beat stage in the gather registers and a cycle more for frees. |
 | Coverage: one unhit cover point | MeetDiscardAndAllocation is hit by no run. A core write cannot allocate in its pair's discard cycle. The first write of a shared atomic is not ordered against a halt by the specification, so the point stays a cover point and not an assertion (`dv/cover/known_unhit.txt`). |
