@@ -230,7 +230,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 290 upsets in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding | `make test` |
+| Restart after detection | 100 cycles at most | 91 cycles worst over 284 rollbacks in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding (both builds) | `make test` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | `make test` |
 | Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window (uc2_contain); pair 0 fenced with its record | `make test` |
 | Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
@@ -246,7 +246,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,027 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2) and 97 and 198 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
-| Line and branch coverage | 90% of each, per build | large 99.8% lines (2,513 of 2,519), 98.2% branches (1,589 of 1,618); small 97.9% lines (2,461 of 2,515), 92.2% branches (1,485 of 1,610); 161 runs with the unit tests, all passing; cover points 123 of 158 (large) and 133 of 156 (small) models, four points hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
+| Line and branch coverage | 90% of each, per build | large 99.8% lines (2,513 of 2,519), 98.2% branches (1,589 of 1,618); small 97.9% lines (2,461 of 2,515), 92.2% branches (1,485 of 1,610); 161 runs with the unit tests, all passing; cover points 123 of 158 (large) and 133 of 156 (small) models, four points hit by no run of either build. These figures are of the run before the tests cover_fence_reads and cover_marker_upset were added, which hit FenceClearWithReads, ErrMmEpoch and ErrMmMarker, so one point stays listed in `dv/cover/known_unhit.txt` | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 158, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
