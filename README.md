@@ -40,7 +40,7 @@ issues below give the rest:
 | Whole large build at 480 MHz | missed by 237 ps in synthesis, on earlier RTL | `make synth` |
 | Layout of eb_sbuf | not routed, 602.3 ps short of setup after the clock tree | `make pnr-eb_sbuf` |
 | Layout of the small build | stopped in hold repair after the clock tree, 542 ps short of setup | `make pnr-small` |
-| `.ci/run` in about half an hour on 8 cores | CI_TIME | `.ci/run` |
+| `.ci/run` in about half an hour on 8 cores | over an hour: its test stage alone took about 57 minutes (325 runs) | `.ci/run` |
 
 ## Builds
 
@@ -270,6 +270,6 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME, on the 8 cores of this machine with no other work of ours beside it, `.ci/run` passed in 81 min 50 s against the half hour aimed at: lint and elab, then test (254 runs, 253 passed and uc2_scatter failed as listed) about 45 minutes, mutants, and coverage 35 minutes (its two top-level Verilator models took 12 minutes each to build), with formal and ports beside them. |
+| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else of ours beside it, lint and elab passed, the test stage took about 57 minutes (325 runs, 324 passed and uc2_scatter failed as listed) while the coverage models built beside it (2,180 s), and mutants gave 36 killed, 3 proved equivalent and M28 waived. The run as a whole takes over an hour against the half hour aimed at. Each top-level run now uses one simulator thread, which is faster per core for most runs but slower for the longest ones (uc4_drain, uc2_scatter and cover_discard_alloc took 14 to 18 minutes each). |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
 | Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
