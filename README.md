@@ -40,7 +40,7 @@ issues below give the rest:
 | Whole large build at 480 MHz | missed by 237 ps in synthesis, on earlier RTL | `make synth` |
 | Layout of eb_sbuf | not routed, 602.3 ps short of setup after the clock tree | `make pnr-eb_sbuf` |
 | Layout of the small build | stopped in hold repair after the clock tree, 542 ps short of setup | `make pnr-small` |
-| `.ci/run` in about half an hour on 8 cores | over an hour: its test stage alone took about 57 minutes (325 runs) | `.ci/run` |
+| `.ci/run` in about half an hour on 8 cores | about 73 minutes, passed (test stage about 57 minutes, 325 runs) | `.ci/run` |
 
 ## Builds
 
@@ -246,7 +246,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,027 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2) and 97 and 198 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
-| Line and branch coverage | 90% of each, per build | large 99.8% lines (2,513 of 2,519), 98.2% branches (1,589 of 1,618); small 97.9% lines (2,461 of 2,515), 92.2% branches (1,485 of 1,610); 161 runs with the unit tests, all passing; cover points 123 of 158 (large) and 133 of 156 (small) models, four points hit by no run of either build. These figures are of the run before the tests cover_fence_reads and cover_marker_upset were added, which hit FenceClearWithReads, ErrMmEpoch and ErrMmMarker, so one point stays listed in `dv/cover/known_unhit.txt` | `make coverage` |
+| Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 158, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
@@ -270,6 +270,6 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else of ours beside it, lint and elab passed, the test stage took about 57 minutes (325 runs, 324 passed and uc2_scatter failed as listed) while the coverage models built beside it (2,180 s), and mutants gave 36 killed, 3 proved equivalent and M28 waived. The run as a whole takes over an hour against the half hour aimed at. Each top-level run now uses one simulator thread, which is faster per core for most runs but slower for the longest ones (uc4_drain, uc2_scatter and cover_discard_alloc took 14 to 18 minutes each). |
+| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else of ours beside it, lint and elab passed, the test stage took about 57 minutes (325 runs, 324 passed and uc2_scatter failed as listed) while the coverage models built beside it (2,180 s), mutants gave 36 killed, 3 proved equivalent and M28 waived, and the coverage runs (561 s), formal (5 of 5) and ports passed. The run passed in about 73 minutes against the half hour aimed at. Each top-level run now uses one simulator thread, which is faster per core for most runs but slower for the longest ones (uc4_drain, uc2_scatter and cover_discard_alloc took 14 to 18 minutes each). |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
 | Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
