@@ -1075,17 +1075,22 @@ module tb_epoch;
 
   // unequal reset checkpoints, then a mismatch and an uncorrectable error while the commit of
   // the reset checkpoint is held back
-  task automatic first_epoch_failures();
+  // a detection halts the pair within 5,000 cycles
+  task automatic expect_halt(string what);
     int guard;
-    if (committed >= 0) fail("first epoch case after a commit");
-    sig_bad_next = 1;
     guard = 0;
     while (!halt && guard < 5000) begin
       @(negedge clk);
       guard++;
     end
-    if (!halt) fail("unequal reset checkpoints not detected");
-    else n_sig_bad++;
+    if (!halt) fail(what);
+  endtask
+
+  task automatic first_epoch_failures();
+    if (committed >= 0) fail("first epoch case after a commit");
+    sig_bad_next = 1;
+    expect_halt("unequal reset checkpoints not detected");
+    if (halt) n_sig_bad++;
     wait_rollback_end();
     sig_bad_next = 0;
     if (fenced || retries != 2'd1) fail($sformatf("first failure left retries %0d", retries));
@@ -1248,16 +1253,8 @@ module tb_epoch;
     // bad signatures
     wait_running();
     sig_bad_next = 1;
-    begin
-      int guard;
-      guard = 0;
-      while (!halt && guard < 5000) begin
-        @(negedge clk);
-        guard++;
-      end
-      if (!halt) fail("unequal signatures not detected");
-      else n_sig_bad++;
-    end
+    expect_halt("unequal signatures not detected");
+    if (halt) n_sig_bad++;
     wait_rollback_end();
     while (rb != RbIdle || halt) @(negedge clk);
     sig_bad_next = 0;
@@ -1267,15 +1264,7 @@ module tb_epoch;
     wait_running();
     wait_commits(1);
     fault_marker = 1;
-    begin
-      int guard;
-      guard = 0;
-      while (!halt && guard < 5000) begin
-        @(negedge clk);
-        guard++;
-      end
-      if (!halt) fail("unequal marker counts not detected");
-    end
+    expect_halt("unequal marker counts not detected");
     wait_rollback_end();
     wait_commits(2);
 
@@ -1284,15 +1273,7 @@ module tb_epoch;
     wait_commits(1);
     fault_marker = 1;
     fault_lead   = 1;
-    begin
-      int guard;
-      guard = 0;
-      while (!halt && guard < 5000) begin
-        @(negedge clk);
-        guard++;
-      end
-      if (!halt) fail("early end without a close request not detected");
-    end
+    expect_halt("early end without a close request not detected");
     wait_rollback_end();
     fault_marker = 0;
     fault_lead   = 0;
@@ -1302,15 +1283,7 @@ module tb_epoch;
     wait_running();
     wait_commits(1);
     fault_over = 1;
-    begin
-      int guard;
-      guard = 0;
-      while (!halt && guard < 5000) begin
-        @(negedge clk);
-        guard++;
-      end
-      if (!halt) fail("count above the limit not detected");
-    end
+    expect_halt("count above the limit not detected");
     wait_rollback_end();
     fault_over = 0;
     wait_commits(2);
@@ -1319,15 +1292,7 @@ module tb_epoch;
     wait_running();
     wait_commits(1);
     fault_extra = 1;
-    begin
-      int guard;
-      guard = 0;
-      while (!halt && guard < 5000) begin
-        @(negedge clk);
-        guard++;
-      end
-      if (!halt) fail("second marker before a new limit not detected");
-    end
+    expect_halt("second marker before a new limit not detected");
     wait_rollback_end();
     fault_extra = 0;
     wait_commits(2);
