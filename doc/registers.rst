@@ -144,8 +144,9 @@ Error injection
 
 ERR_INJECT at 0xA00 arms a one-shot fault. The flip goes into the next write
 into the target array of the chosen pair and core after the arming write, and
-the arm bit clears when it has happened. The store buffer serves every pair
-and core and ignores both fields. A write while armed replaces the pending
+the arm bit clears when it has happened. The store buffer and its two tag RAMs
+serve every pair and core and ignore both fields. Target values 10 to 15 arm
+nothing. A write while armed replaces the pending
 injection. A forced mismatch is raised by the compare unit of the chosen pair
 once per arming. The error that follows is recorded by the RAS unit like any
 other.
@@ -154,7 +155,7 @@ other.
 Offset  Register    Bits   Field       Type  Reset  Lock  Description
 ======  ==========  =====  ==========  ====  =====  ====  ===========================================
 0xA00   ERR_INJECT  0      arm         RWC   0            injection armed
-0xA00   ERR_INJECT  6:4    target      RW    0            target array, see below
+0xA00   ERR_INJECT  7:4    target      RW    0            target array, see below
 0xA00   ERR_INJECT  9:8    pair        RW    0            target pair
 0xA00   ERR_INJECT  12     core        RW    0            0 main core, 1 checker
 0xA00   ERR_INJECT  13     double_bit  RW    0            flip two bits instead of one
@@ -172,6 +173,8 @@ Value  Target
 5      I/O log
 6      forced compare mismatch
 7      interrupt log
+8      store buffer tag RAM of the write lookup
+9      store buffer tag RAM of fwd
 =====  ===============================
 
 RAS window

@@ -626,6 +626,7 @@ module eb_capture
       io_req_o.size  = aw_fifo_head.aw.size;
       io_req_o.burst = aw_fifo_head.aw.burst;
       io_req_o.atop  = aw_fifo_head.aw.user;
+      io_req_o.shared = (aw_fifo_head.cls == ClsAtomShared);
       io_req_o.data  = axi_req_i.w.data;
       io_req_o.strb  = axi_req_i.w.strb;
       io_req_o.last  = w_io_last;
@@ -637,6 +638,7 @@ module eb_capture
       io_req_o.len   = ar_head.ar.len;
       io_req_o.size  = ar_head.ar.size;
       io_req_o.burst = ar_head.ar.burst;
+      io_req_o.shared = (ar_head.cls == ClsAtomShared);
       io_req_o.last  = 1'b1;
     end
   end

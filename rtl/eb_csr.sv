@@ -233,7 +233,7 @@ module eb_csr
   logic unused_pprot;
 
   assign unused_pprot = ^{apb_req_i.pprot, sel_stat.commit, sel_stat.rollback, sel_stat.drained,
-                          wr_inject[31:23], wr_inject[15:14], wr_inject[11:10], wr_inject[7],
+                          wr_inject[31:23], wr_inject[15:14], wr_inject[11:10],
                           wr_inject[3:1], wr_inject[9]};
 
   assign pair_idx = pair_t'(index);
@@ -371,7 +371,7 @@ module eb_csr
       end
       RegInject: begin
         cur[0]        = inj_q.arm;
-        cur[6:4]      = inj_q.target;
+        cur[7:4]      = inj_q.target;
         cur[8+:PairW] = inj_q.pair;
         cur[12]       = inj_q.core;
         cur[13]       = inj_q.double_bit;
@@ -714,7 +714,7 @@ module eb_csr
       inj_q <= '0;
     end else if (write_en && kind == RegInject) begin
       inj_q.arm        <= wr_inject[0];
-      inj_q.target     <= inj_target_e'(wr_inject[6:4]);
+      inj_q.target     <= inj_target_e'(wr_inject[7:4]);
       inj_q.pair       <= wr_inject[8+:PairW];
       inj_q.core       <= wr_inject[12];
       inj_q.double_bit <= wr_inject[13];

@@ -26,8 +26,6 @@ module eb_io
     input logic        halt_i,
     input logic        discard_i,
     input logic        fenced_i,
-    input fw_table_t   fw_i,
-    input domain_t     domain_i,
     input line_cnt_t   undrained_i,
 
     // closes and commit deferral
@@ -90,31 +88,8 @@ module eb_io
   // request decode
   logic req_dw;
   logic req_head;
-  logic excl_shared;
-  req_class_e excl_cls;
-  err_kind_e excl_err_unused;
-  axi_resp_e excl_resp_unused;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // only the class of an exclusive access is needed, capture has already checked its shape
-  eb_capture_class u_excl_class (
-      .addr_i    (io_req_i.addr),
-      .len_i     (io_req_i.len),
-      .size_i    (io_req_i.size),
-      .burst_i   (io_req_i.burst),
-      .atomic_i  (1'b1),
-      .fw_i      (fw_i),
-      .domain_i  (domain_i),
-      .cls_o     (excl_cls),
-      .err_o     (excl_err_unused),
-      .resp_o    (excl_resp_unused),
-      .burst_ok_o(),
-      .device_o  (),
-      .shared_o  ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
 
-  assign excl_shared = (excl_cls == ClsAtomShared);
   assign req_dw = io_req_valid_i && (io_req_i.kind == IoDevWrite);
   assign req_head = io_req_valid_i && (io_req_i.kind != IoDevWrite);
 
@@ -253,7 +228,6 @@ module eb_io
       .rst_ni         (rst_ni),
       .req_head_i     (req_head),
       .io_req_i       (io_req_i),
-      .excl_shared_i  (excl_shared),
       .head_ready_o   (head_ready),
       .retired_i      (retired_i),
       .epoch_i        (epoch_i),
@@ -354,11 +328,6 @@ module eb_io
   end
 
   assign err_o = err_q;
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused = ^{excl_err_unused, excl_resp_unused};
 
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)
   `EB_ASSERT(ErrHoldNotLost, log_err.valid |-> !err_hold_q.valid)

@@ -11,7 +11,6 @@ module eb_io_head
     // request from capture, decoded
     input  logic    req_head_i,
     input  io_req_t io_req_i,
-    input  logic    excl_shared_i,
     output logic    head_ready_o,
 
     // state of the pair
@@ -190,7 +189,7 @@ module eb_io_head
   logic head_take;
   logic sc_holds;
 
-  assign sc_holds = res_valid_q && (res_line_q == io_req_i.addr[AddrW-1:LineOffW]) && !excl_shared_i;
+  assign sc_holds = res_valid_q && (res_line_q == io_req_i.addr[AddrW-1:LineOffW]) && !io_req_i.shared;
 
   always_comb begin
     head_ready = 1'b0;
@@ -249,7 +248,7 @@ module eb_io_head
 
   assign shared_req = (io_req_i.kind == IoAtomShared) ||
                       (((io_req_i.kind == IoExclRead) || (io_req_i.kind == IoExclWrite)) &&
-                       excl_shared_i);
+                       io_req_i.shared);
 
   always_comb begin
     state_d = state_q;

@@ -448,8 +448,6 @@ module eb_pair
       .halt_i         (halt_o),
       .discard_i      (discard_o),
       .fenced_i       (fenced_o),
-      .fw_i           (fw_i),
-      .domain_i       (cfg_i.domain),
       .undrained_i    (undrained_i),
       .store_close_o  (store_close),
       .close_front_o  (io_close_front),

@@ -412,6 +412,7 @@ package eb_pkg;
     logic             last;
     epoch_t           epoch;
     logic             gen;
+    logic             shared;
   } io_req_t;
 
   typedef struct packed {
@@ -593,15 +594,17 @@ package eb_pkg;
   } ras_reg_e;
 
   // error injection targets
-  typedef enum logic [2:0] {
-    InjNone     = 3'd0,
-    InjSbuf     = 3'd1,
-    InjCkpt     = 3'd2,
-    InjSkew     = 3'd3,
-    InjRepl     = 3'd4,
-    InjIoLog    = 3'd5,
-    InjMismatch = 3'd6,
-    InjIrqLog   = 3'd7
+  typedef enum logic [3:0] {
+    InjNone     = 4'd0,
+    InjSbuf     = 4'd1,
+    InjCkpt     = 4'd2,
+    InjSkew     = 4'd3,
+    InjRepl     = 4'd4,
+    InjIoLog    = 4'd5,
+    InjMismatch = 4'd6,
+    InjIrqLog   = 4'd7,
+    InjTagWr    = 4'd8,
+    InjTagFwd   = 4'd9
   } inj_target_e;
 
   typedef struct packed {

@@ -101,7 +101,7 @@
 #define EB_ERR_INJECT                 0xa00u
 #define EB_ERR_INJECT_ARM             0x00000001u
 #define EB_ERR_INJECT_TARGET_SHIFT    4u
-#define EB_ERR_INJECT_TARGET_MASK     0x00000070u
+#define EB_ERR_INJECT_TARGET_MASK     0x000000f0u
 #define EB_ERR_INJECT_PAIR_SHIFT      8u
 #define EB_ERR_INJECT_PAIR_MASK       0x00000300u
 #define EB_ERR_INJECT_CHECKER         0x00001000u
@@ -118,6 +118,8 @@
 #define EB_INJ_IOLOG                  5u
 #define EB_INJ_MISMATCH               6u
 #define EB_INJ_IRQLOG                 7u
+#define EB_INJ_TAG_WR                 8u
+#define EB_INJ_TAG_FWD                9u
 
 /* ras window */
 #define EB_RAS_WINDOW                 0xc00u

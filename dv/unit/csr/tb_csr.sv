@@ -137,7 +137,7 @@ module tb_csr;
       add_reg('h40c + 'h10 * r, KindRw, 0, '0, 32'h0000_0007, 32'h0000_0007);
     end
     for (int i = 0; i < NumIrqs; i++) add_reg('h800 + 4 * i, KindRw, 0, '0, 32'h0000_0301, '0);
-    add_reg('ha00, KindRw, 0, '0, 32'h007f_3371, '0);
+    add_reg('ha00, KindRw, 0, '0, 32'h007f_33f1, '0);
   endfunction
 
   function automatic void model_reset();
@@ -248,7 +248,7 @@ module tb_csr;
       if (irq_route[i].en != value['h800+4*i][0] || 32'(irq_route[i].pair) != 32'(value['h800+4*i][9:8]))
         fail($sformatf("interrupt %0d route output", i));
     end
-    if (inj.arm != value['ha00][0] || inj.target != inj_target_e'(value['ha00][6:4]) ||
+    if (inj.arm != value['ha00][0] || inj.target != inj_target_e'(value['ha00][7:4]) ||
         32'(inj.pair) != 32'(value['ha00][9:8]) || inj.core != value['ha00][12] ||
         inj.double_bit != value['ha00][13] || inj.bit_pos != value['ha00][22:16])
       fail("injection output");

@@ -147,8 +147,6 @@ module tb_io;
       .halt_i         (halt),
       .discard_i      (discard),
       .fenced_i       (fenced),
-      .fw_i           (fw),
-      .domain_i       ('0),
       .undrained_i    (undrained),
       .store_close_o  (store_close),
       .close_front_o  (close_front),
@@ -1010,6 +1008,7 @@ module tb_io;
         req.kind = (op.kind == OpAmo) ? IoAtomPriv : (op.kind == OpLr) ? IoExclRead :
                    (op.kind == OpSc) ? IoExclWrite : IoAtomShared;
         req.atop = (op.kind == OpAmo || op.kind == OpShared) ? op.atop : '0;
+        req.shared = (op.kind == OpShared);
         req.data = op.wdata[0];
         req.strb = StrbW'(((1 << (1 << op.size)) - 1) << off);
         if (op.kind == OpShared) begin
