@@ -580,3 +580,76 @@ same way, by cases taken from the known-issues list and from the new rules.
        beat.
      - cover_fence_reads with +rerun on both builds and the fence_clear
        case of tb_capture, passed
+
+Review of the store buffer state split and port timing
+======================================================
+
+The first store buffer layout kept about 51 bits of every line in flops and
+could not be routed at 480 MHz, and the block's outputs were formed through
+logic after their registers. The plan was changed to keep about 21 bits a line
+in flops, move the tags to RAM, register the store buffer's wide inputs and
+every top-level output, and time the ports against the clock tree's latency.
+One reviewer worked cases through the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - A write-through L1 presents store k+1 together with its AW only
+       after store k retires. With W ready fully registered, each AW
+       reaches an empty queue and every store takes two cycles.
+     - store rate halved
+     - W ready is a registered bit per core ANDed with a compare of the
+       arriving or queued AW's line against the gather line. That compare
+       is the one input-to-output path, listed in the port timing table.
+     - store_rate on both builds and ``make ports``, not yet run
+   * - SR-2
+     - A 104-bit tag row is two SECDED words and a way's tag straddles
+       them. A double-bit upset in one word makes the next allocation in
+       the set rewrite another pair's tag with good check bits, so a
+       committed line is missed by fwd and a second open copy is made
+       without order.
+     - data corruption
+     - One SECDED code word and write enable per way's tag. An allocation
+       writes only its way, and a bad tag follows its own line's rule.
+     - tag RAM injection cases of tb_sbuf and the top-level tag injection
+       test, not yet run
+   * - SR-3
+     - A write enters the boundary register in the cycle before a
+       detection, and the lookup allocates its way in the cycle of the
+       flash discard. The way stays open without a flush and commits with
+       a later epoch of the same number, so the drain writes the previous
+       occupant's bank word. The marker's flush can overtake the last beat,
+       and registered permission lets several pairs take the one spare pool
+       line.
+     - data corruption
+     - Every boundary and pipeline entry carries its pair's discard count
+       and is dropped when stale. The marker's flush goes through the
+       beats' boundary register. Quota counts allocations in flight.
+     - detection sweep, marker flush and pool race cases of tb_sbuf and
+       the top level, not yet run
+   * - SR-4
+     - In the cycle of an allocation fwd reads the old tag row, matches
+       the freed line's tag and layers the previous occupant's bytes into
+       a load. A shared atomic's committed line can be picked by the drain
+       before its write.
+     - data corruption
+     - fwd takes the lookup's bypass of in-flight allocations. A per-line
+       written bit, set by the first flush or the atomic's write, gates fwd
+       and the drain pick.
+     - fwd-in-allocation and shared atomic drain cases of tb_sbuf and the
+       top level, not yet run
+   * - SR-5
+     - One stated latency for the virtual clock cannot match the slow and
+       fast corners' trees, so the report fails at one corner or overstates
+       hold slack at the fast corner.
+     - sign-off missed
+     - Late and early latencies per block, each checked against its own
+       corner's median tree latency by the layout report check.
+     - layout report check of ``make pnr``, not yet run

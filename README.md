@@ -31,9 +31,10 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 
 ## Release
 
-This is version 1.0. It has every feature of the requirements, and its tests show no data
-corruption and no hang. It misses four targets, each after two attempts or more, and the known
-issues below give the rest:
+This is not a release. A release needs every block through `make pnr` (layout, equivalence of
+the routed netlist and the netlist test) on the RTL of this repository, and the store buffer and
+the small build have not passed it. The features of the requirements are all built, and the tests
+show no known data corruption and no hang. The misses are:
 
 | Target | Best figure | Make target |
 |---|---|---|
