@@ -756,8 +756,9 @@ input whose IRQ_ROUTE.en is set makes it pending for the pair in
 IRQ_ROUTE.pair at that edge. A later write of the routing register neither
 moves nor cancels an interrupt that is already pending. A further rising edge
 while the input is pending is merged into it and is not counted, and the
-level of an input has no effect. An edge in the cycle in which the pending
-interrupt is delivered makes the input pending again.
+level of an input has no effect. An edge in the cycle in which a pending
+interrupt is chosen for delivery, or in any later cycle, makes the input
+pending again, and it is delivered once more at a later boundary.
 
 The RAS interrupt is a one-cycle request of the RAS unit for the pair in
 RAS_CTRL.irq_pair. It is pending like an input and is delivered with
@@ -880,8 +881,12 @@ Reads
 Reads are issued for fwd (main-core reads not covered by the buffer) and for
 device reads and shared atomics. They go in round robin among pairs that hold a
 read credit. A pair has PAIR_CREDITS outstanding reads (8 by default, 32 in
-all). A read has the shape of the core read that caused it, INCR or WRAP, at
-most 4 beats, inside one line.
+all). A fwd read is an INCR burst of full 16-byte beats (size 4) from the
+first to the last beat of the bytes that the core read covers, in address
+order. For a WRAP read these are the beats of its whole wrap window, and a
+narrow read takes the one beat that holds it. A device read or a shared
+atomic's read has the shape of the core request that caused it, INCR or WRAP,
+at most 4 beats, inside one line.
 
 A read is checked against the firewall with its pair's domain, as the region
 registers and the domain stood two cycles before the cycle in which its AR is
