@@ -15,6 +15,7 @@ module eb_axi_mem
     bit               error;
     longint unsigned  due;
     logic [DataW-1:0] dev_data;
+    int unsigned      generation;
   } burst_t;
 
   typedef struct {
@@ -160,6 +161,8 @@ module eb_axi_mem
                  mgr_req_i.ar.len + 1
                  ));
           entry.dev_data = devices.read(longint'(mgr_req_i.ar.addr), mgr_req_i.ar.size);
+          entry.generation = devices.generation_of(longint'(mgr_req_i.ar.addr));
+          if (devices.read_latency != 0) entry.due = cycle + devices.read_latency;
         end
         ar_q.push_back(entry);
         reads_out++;
@@ -254,7 +257,8 @@ module eb_axi_mem
           longint unsigned addr;
           addr = beat_addr(ar_q[r_cur].ax, ar_q[r_cur].beat);
           rsp.r.id = ar_q[r_cur].ax.id;
-          if (is_device(addr)) rsp.r.data = ar_q[r_cur].dev_data;
+          if (is_device(addr))
+            rsp.r.data = devices.answer(addr, ar_q[r_cur].generation, ar_q[r_cur].dev_data);
           else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
           rsp.r.resp = RespOkay;
           if (slverr_beat(addr)) begin

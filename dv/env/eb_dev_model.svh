@@ -6,11 +6,50 @@ class eb_dev_model;
   int unsigned writes_done[NumPairs];
   dev_rec_t    writes_seen[NumPairs][$];
 
+  // read latency in cycles from +dev_read_lat (0 keeps the memory's latency), and the start
+  // of each pair since reset, bumped when a test runs a pair again after fence_clear
+  int unsigned read_latency;
+  int unsigned generation[NumPairs];
+  int unsigned stale_answers[NumPairs];
+  longint unsigned stale_cycle[NumPairs];
+
+  localparam logic [DataW-1:0] StaleAnswer = {StrbW{8'he7}};
+
   function new();
+    if (!$value$plusargs("dev_read_lat=%d", read_latency)) read_latency = 0;
     for (int p = 0; p < NumPairs; p++) begin
       reads_done[p]  = 0;
       writes_done[p] = 0;
+      generation[p] = 0;
+      stale_answers[p] = 0;
+      stale_cycle[p] = 0;
     end
+  endfunction
+
+  // the pair runs its program again from reset
+  function void restart(int unsigned p);
+    reads_done[p]  = 0;
+    writes_done[p] = 0;
+    writes_seen[p].delete();
+    generation[p]++;
+  endfunction
+
+  // an answer to a read issued before the pair's restart carries StaleAnswer, which no program
+  // reads, so a core that receives it shows the stale answer
+  function logic [DataW-1:0] answer(longint unsigned addr, int unsigned issued_in,
+                                    logic [DataW-1:0] data);
+    int p;
+    p = pair_of(addr);
+    if (p < 0 || issued_in == generation[p]) return data;
+    stale_answers[p]++;
+    stale_cycle[p] = cycle;
+    return StaleAnswer;
+  endfunction
+
+  function int unsigned generation_of(longint unsigned addr);
+    int p;
+    p = pair_of(addr);
+    return (p < 0) ? 0 : generation[p];
   endfunction
 
   function logic [DataW-1:0] read(longint unsigned addr, int unsigned size);
