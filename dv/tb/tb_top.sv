@@ -716,6 +716,7 @@ module tb_top;
       end
   end
   `include "tests_soak.svh"
+  `include "tests_release.svh"
 
   initial begin
     init_env();
@@ -869,6 +870,12 @@ module tb_top;
   `EB_TEST("rules_inject_replace", rules_inject_replace_test())
   `EB_TEST("rules_read_shapes", rules_read_shapes_test())
   `EB_TEST("rules_fw_regions", rules_fw_regions_test())
+  `EB_TEST("release_read_shapes", release_read_shapes_test())
+  `EB_TEST("release_stale_io", release_stale_io_test())
+  `EB_TEST("release_irq_ras_order", release_irq_ras_order_test())
+  `EB_TEST("release_irq_edge_delivery", release_irq_edge_delivery_test())
+  `EB_TEST("release_drain_bound", release_drain_bound_test())
+  `EB_TEST("release_store_rate", release_store_rate_test())
 
   `undef EB_TEST
 

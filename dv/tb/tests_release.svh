@@ -1,0 +1,705 @@
+// manager reads against the main-core requests that caused them (Manager port, Reads)
+typedef struct {
+  longint unsigned addr;
+  logic [7:0]      len;
+  logic [2:0]      size;
+  axi_burst_e      burst;
+  bit              atomic;
+} release_cause_t;
+
+localparam int unsigned ReleaseCauseDepth = 256;
+localparam int unsigned ReleaseLineBeats = 4;
+
+release_cause_t  release_causes[NumPairs][$];
+longint unsigned release_ars;
+longint unsigned release_ars_atomic;
+longint unsigned release_ars_widened;
+longint unsigned release_ars_reshaped;
+longint unsigned release_ars_wrap_incr;
+bit              release_strict_shapes;
+int unsigned     release_ar_faults;
+
+initial release_strict_shapes = 0;
+
+function automatic string release_ar_text(mgr_ax_t ar);
+  return $sformatf("id 0x%0h addr 0x%0h len %0d size %0d burst %0d", ar.id, ar.addr, ar.len,
+                   ar.size, ar.burst);
+endfunction
+
+function automatic void release_ar_fail(string why, mgr_ax_t ar);
+  release_ar_faults++;
+  if (release_ar_faults <= 8) fail($sformatf("manager read %s: %s", release_ar_text(ar), why));
+endfunction
+
+function automatic void release_check_ar(mgr_ax_t ar);
+  int unsigned pair, size_bytes;
+  longint unsigned first, last;
+  int found;
+  int unsigned kind;
+  release_ars++;
+  pair = int'(ar.id >> MgrTrkW);
+  if (pair >= NumPairs) begin
+    release_ar_fail("the ID names no pair of the build", ar);
+    return;
+  end
+  if (!(ar.burst inside {BurstIncr, BurstWrap})) release_ar_fail("burst neither INCR nor WRAP", ar);
+  if (ar.len > 3) release_ar_fail("more than 4 beats", ar);
+  if (ar.len != 0 && ar.size != 3'd4) release_ar_fail("a burst of beats narrower than 16 bytes", ar);
+
+  // one line, and a wrap of 2 or 4 beats aligned to its size
+  size_bytes = 1 << ar.size;
+  first = longint'(ar.addr) & ~longint'(size_bytes - 1);
+  last  = first + longint'(size_bytes) * (longint'(ar.len) + 1) - 1;
+  if (ar.burst == BurstWrap) begin
+    if (!(ar.len inside {8'd1, 8'd3}) || (longint'(ar.addr) & longint'(size_bytes - 1)) != 0)
+      release_ar_fail("a wrap burst of other than 2 or 4 aligned beats", ar);
+    first = longint'(ar.addr) & ~(longint'(size_bytes) * (longint'(ar.len) + 1) - 1);
+    last  = first + longint'(size_bytes) * (longint'(ar.len) + 1) - 1;
+  end
+  if ((first >> LineOffW) != (longint'(ar.addr) >> LineOffW) ||
+      (last >> LineOffW) != (longint'(ar.addr) >> LineOffW))
+    release_ar_fail("bytes outside one line", ar);
+
+  // a main-core request of the same pair on the same line. A cacheable beat widened to 16
+  // bytes and an atomic read as its whole beat are taken as the same shape, and any other
+  // change of shape fails only under release_strict_shapes
+  found = -1;
+  kind  = 0;
+  for (int pass = 0; pass < 2 && found < 0; pass++) begin
+    for (int k = 0; k < release_causes[pair].size() && found < 0; k++) begin
+      release_cause_t cause;
+      bit same_beat, same_line;
+      cause = release_causes[pair][k];
+      same_beat = (longint'(ar.addr) >> 4) == (cause.addr >> 4);
+      same_line = (longint'(ar.addr) >> LineOffW) == (cause.addr >> LineOffW);
+      if (pass == 0) begin
+        if (cause.atomic ? (ar.len == 0 && same_beat) :
+            (longint'(ar.addr) == cause.addr && ar.len == cause.len && ar.size == cause.size &&
+             ar.burst == cause.burst))
+          found = k;
+        else if (!cause.atomic && !is_device(cause.addr) && same_beat && ar.len == 0 &&
+                 cause.len == 0 && ar.size == 3'd4 && (longint'(ar.addr) & 15) == 0) begin
+          found = k;
+          kind  = 1;
+        end
+      end else if (!cause.atomic && !is_device(cause.addr) && same_line) begin
+        found = k;
+        kind  = 2;
+      end
+    end
+  end
+  if (found < 0) begin
+    release_ar_fail($sformatf("no request of pair %0d's main core on its line", pair), ar);
+    return;
+  end
+  if (release_causes[pair][found].atomic) release_ars_atomic++;
+  if (kind == 1) release_ars_widened++;
+  if (kind == 2) begin
+    release_cause_t cause;
+    bit same_bytes;
+    cause = release_causes[pair][found];
+    release_ars_reshaped++;
+
+    // a wrap that starts at its boundary reads the same beats in the same order as an INCR
+    same_bytes = cause.burst == BurstWrap && ar.burst == BurstIncr &&
+        longint'(ar.addr) == cause.addr && ar.len == cause.len && ar.size == cause.size &&
+        (cause.addr & (16 * (longint'(cause.len) + 1) - 1)) == 0;
+    if (same_bytes) release_ars_wrap_incr++;
+    if (release_strict_shapes)
+      release_ar_fail($sformatf(
+                      "the core read was addr 0x%0h len %0d size %0d burst %0d%s",
+                      cause.addr,
+                      cause.len,
+                      cause.size,
+                      cause.burst,
+                      same_bytes ? " (the same beats)" : ""
+                      ), ar);
+  end
+  release_causes[pair].delete(found);
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int p = 0; p < NumPairs; p++) release_causes[p].delete();
+  end else begin
+    for (int p = 0; p < NumPairs; p++) begin
+      release_cause_t cause;
+      if (core_req[2*p].ar_valid && core_rsp[2*p].ar_ready) begin
+        cause.addr = longint'(core_req[2*p].ar.addr);
+        cause.len = core_req[2*p].ar.len;
+        cause.size = core_req[2*p].ar.size;
+        cause.burst = core_req[2*p].ar.burst;
+        cause.atomic = 0;
+        release_causes[p].push_back(cause);
+      end
+      if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready &&
+          (core_req[2*p].aw.user != '0 || core_req[2*p].aw.lock)) begin
+        cause.addr = longint'(core_req[2*p].aw.addr);
+        cause.len = core_req[2*p].aw.len;
+        cause.size = core_req[2*p].aw.size;
+        cause.burst = core_req[2*p].aw.burst;
+        cause.atomic = 1;
+        release_causes[p].push_back(cause);
+      end
+
+      // reads that fwd answers from the buffer leave no manager read behind
+      while (release_causes[p].size() > ReleaseCauseDepth) void'(release_causes[p].pop_front());
+    end
+    if (mgr_req.ar_valid && mgr_rsp.ar_ready) release_check_ar(mgr_req.ar);
+  end
+end
+
+final
+  if (release_ars != 0)
+    $display("manager reads checked for shape: %0d, %0d for atomics, %0d widened to 16-byte beats, %0d in another shape (%0d of them a wrap as INCR), %0d faults",
+             release_ars, release_ars_atomic, release_ars_widened, release_ars_reshaped,
+             release_ars_wrap_incr, release_ar_faults);
+
+// existing traffic with every AR checked (+prog, +l1)
+task automatic release_read_shapes_test();
+  string prog;
+  if (!$value$plusargs("prog=%s", prog)) prog = "io_mix";
+  select_pairs(prog, NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+  if ($test$plusargs("l1")) use_l1();
+  release_strict_shapes = 1;
+  bp_pct = 10;
+  mgr_lat_max = 12;
+  io_prepare();
+  io_start();
+  io_finish();
+  $display("%0d manager reads checked, %0d for atomics, %0d widened to 16-byte beats", release_ars,
+           release_ars_atomic, release_ars_widened);
+  release_strict_shapes = 0;
+  if (release_ars == 0) fail("no manager read was issued, so no shape was checked");
+endtask
+
+// stale answer to a device read across rollbacks, a fence and fence_clear (I3, Rollback,
+// retries and fence)
+bit release_stale_watch;
+
+initial release_stale_watch = 0;
+
+always @(posedge clk)
+  if (release_stale_watch)
+    for (int c = 0; c < NumCores; c++)
+      if (core_rsp[c].r_valid && core_req[c].r_ready &&
+          core_rsp[c].r.data == eb_dev_model::StaleAnswer)
+        fail($sformatf(
+             "core %0d got the answer of a device read issued before fence_clear (R id %0d)",
+             c,
+             core_rsp[c].r.id
+             ));
+
+task automatic release_stale_io_test();
+  int unsigned pair, target, shots, reads_before;
+  longint unsigned issued, fenced, cleared, start, rerun_read, rerun_answer;
+  logic [31:0] status;
+  pair = first_pair_arg();
+  for (int p = 0; p < NumPairs; p++) begin
+    pair_on[p] = p == pair;
+    program_of[p] = "io_dev";
+  end
+  budget[pair] = 512;
+  io_prepare();
+  if (devices.read_latency < 600) begin
+    fail($sformatf("test setup: device read latency %0d, give +dev_read_lat of several hundred",
+                   devices.read_latency));
+    return;
+  end
+  io_start();
+  set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
+  clear_marks();
+  release_stale_watch = 1;
+
+  // the third device read of the program is issued, then held by the device
+  target = 2;
+  start  = cycle;
+  while (io_dev_reads_seen[pair] <= target && cycle - start < 100000) @(posedge clk);
+  if (io_dev_reads_seen[pair] <= target) begin
+    fail($sformatf("pair %0d issued %0d device reads in %0d cycles", pair,
+                   io_dev_reads_seen[pair], cycle - start));
+    return;
+  end
+  issued = cycle;
+  reads_before = io_dev_reads_seen[pair];
+  $display("[%0d] pair %0d device read %0d issued, answered after %0d cycles", cycle, pair, target,
+           devices.read_latency);
+
+  // forced mismatches until the pair is fenced, each after the previous restart
+  status = '0;
+  shots  = 0;
+  while (!status[1] && shots < 8) begin
+    int unsigned halts;
+    halts = halts_seen[pair];
+    u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
+    shots++;
+    start = cycle;
+    while (halts_seen[pair] == halts && cycle - start < 400) @(posedge clk);
+    if (halts_seen[pair] == halts) begin
+      fail($sformatf("forced mismatch %0d of pair %0d raised no halt in 400 cycles", shots, pair));
+      dump_ports();
+      return;
+    end
+    u_apb.read(pair_reg(pair, OffStatus), status);
+    if (!status[1]) while (ctrl_out[2*pair].halt) @(posedge clk);
+  end
+  fenced = cycle;
+  $display("[%0d] pair %0d fenced after %0d halts, %0d cycles after the device read issued",
+           cycle, pair, halts_seen[pair], fenced - issued);
+  if (!status[1]) begin
+    fail($sformatf("pair %0d not fenced after %0d forced mismatches", pair, shots));
+    return;
+  end
+  if (io_dev_reads_seen[pair] != reads_before)
+    fail($sformatf("pair %0d issued %0d device reads while the read at %0d was pending (I3)",
+                   pair, io_dev_reads_seen[pair] - reads_before, issued));
+
+  // the cores are held in reset across fence_clear (Rollback, retries and fence)
+  for (int c = 2 * pair; c < 2 * pair + 2; c++) begin
+    core_run[c]   = 0;
+    core_reset[c] = 1;
+  end
+  @(posedge clk);
+  u_apb.write(pair_reg(pair, OffCtrl), 32'h3 | (32'(pair) << 4));
+  cleared = cycle;
+  repeat (4) @(posedge clk);
+  for (int c = 2 * pair; c < 2 * pair + 2; c++) core_reset[c] = 0;
+  if (devices.stale_answers[pair] != 0)
+    fail($sformatf("test setup: the held device read was answered at %0d, before fence_clear at %0d",
+                   devices.stale_cycle[pair], cleared));
+
+  // the program runs again from reset on a fresh copy of the window
+  cover_wait_lines_empty(pair, 20000);
+  while (u_mem.writes_out != 0) @(posedge clk);
+  begin
+    longint unsigned old_beats[$];
+    foreach (memory.beats[k]) if (pair_of(k << 4) == int'(pair)) old_beats.push_back(k);
+    foreach (old_beats[k]) memory.beats.delete(old_beats[k]);
+  end
+  memory.load($sformatf("%s/%s_p%0d.mem", case_dir, program_of[pair], pair));
+  refs[pair] = new(pair, traces[pair], WindowBase + WindowSize * pair, WindowSize);
+  refs[pair].io = new(refs[pair]);
+  refs[pair].irq = new(refs[pair]);
+  devices.restart(pair);
+  io_dev_reads_seen[pair] = 0;
+  core_run[2*pair] = 1;
+  core_run[2*pair+1] = 1;
+  $display("[%0d] pair %0d runs again, fence_clear at %0d", cycle, pair, cleared);
+
+  start = cycle;
+  while (io_dev_reads_seen[pair] == 0 && cycle - start < 20000) @(posedge clk);
+  rerun_read = cycle;
+  while (refs[pair].io.returns == 0 && cycle - start < 40000) @(posedge clk);
+  rerun_answer = cycle;
+  start = cycle;
+  while (devices.stale_answers[pair] == 0 && cycle - start < 4 * devices.read_latency)
+    @(posedge clk);
+  $display("stale answer at %0d (issued %0d, fence at %0d, clear at %0d), first read of the new run issued at %0d and answered at %0d",
+           devices.stale_cycle[pair], issued, fenced, cleared, rerun_read, rerun_answer);
+
+  // the rest of the program runs at the memory's latency
+  devices.read_latency = 0;
+  if (devices.stale_answers[pair] != 1)
+    fail($sformatf("the device read held over fence_clear was answered %0d times at the port",
+                   devices.stale_answers[pair]));
+  else if (devices.stale_cycle[pair] <= rerun_read)
+    $display("note: the stale answer came before the new run issued its first device read");
+
+  wait_done();
+  check_memory();
+  refs[pair].io.final_check();
+  release_stale_watch = 0;
+  if (devices.stale_answers[pair] != 1)
+    fail($sformatf("the held device read was answered %0d times", devices.stale_answers[pair]));
+endtask
+
+// interrupt order and edges at delivery (Interrupts, Inputs)
+task automatic release_irq_start(int unsigned pair);
+  select_pairs("irq_traffic", NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+  io_prepare();
+  irq_prepare();
+  io_start();
+  irq_configure_all();
+endtask
+
+// count of first deliveries of an input to a pair
+function automatic int unsigned release_taken(int unsigned pair, int unsigned id);
+  int unsigned taken;
+  taken = 0;
+  foreach (refs[pair].irq.log_id[k]) if (refs[pair].irq.log_id[k] == id) taken++;
+  return taken;
+endfunction
+
+// the RAS interrupt, input 63 and a lower input all pending while the pair restores: the RAS
+// interrupt first, then the lowest input, each with its own delivery
+task automatic release_irq_ras_order_test();
+  int unsigned pair, low, first, owed_63, seen;
+  longint unsigned halt_at, restart_at, start;
+  ras_rec_t rec;
+  int unsigned order[$];
+  pair = first_pair_arg();
+  low  = pair;
+  release_irq_start(pair);
+  irq_pair_of[63] = pair;
+  u_apb.write(RegIrqRoute + ApbAddrW'(4 * 63), 32'h1 | (32'(pair) << 8));
+  set_ras_policy(pair, 1'b1, 16'hffff, 16'hffff);
+  repeat (2000) @(posedge clk);
+  clear_marks();
+  first = refs[pair].irq.log_id.size();
+
+  // a forced mismatch raises the RAS interrupt, and both edges come during the halt
+  u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
+  start = cycle;
+  while (halts_seen[pair] == 0 && cycle - start < 2000) @(posedge clk);
+  if (halts_seen[pair] == 0) begin
+    fail($sformatf("forced mismatch of pair %0d raised no halt", pair));
+    return;
+  end
+  halt_at = cycle;
+  refs[pair].irq.raised(63);
+  refs[pair].irq.raised(low);
+  irq[63]  <= 1'b1;
+  irq[low] <= 1'b1;
+  repeat (2) @(posedge clk);
+  irq[63]  <= 1'b0;
+  irq[low] <= 1'b0;
+  while (restarts_seen[pair] == 0 && cycle - start < 2000) @(posedge clk);
+  restart_at = cycle;
+  read_record(7 * pair + SrcMismatch, rec);
+  expect_record(rec, 7 * pair + SrcMismatch, ErrForced, SevUncorrected);
+
+  // the RAS pulse comes two cycles after the report (Interrupts, NMI and fault_n)
+  if (stamp_cycle(rec.stamp) + RasOutputDelay >= restart_at)
+    fail($sformatf("test setup: RAS interrupt raised at %0d, not before the restart at %0d",
+                   stamp_cycle(rec.stamp) + RasOutputDelay, restart_at));
+  $display("[%0d] halt at %0d, edges of inputs 63 and %0d at %0d, RAS interrupt at %0d, restart at %0d",
+           cycle, halt_at, low, halt_at + 1, stamp_cycle(rec.stamp) + RasOutputDelay, restart_at);
+
+  // both interrupts with ID 63 are owed, one after the other
+  owed_63 = 2;
+  seen = first;
+  start = cycle;
+  while (refs[pair].irq.log_id.size() < first + 3 && cycle - start < 40000) begin
+    @(negedge clk);
+    while (seen < refs[pair].irq.log_id.size()) begin
+      order.push_back(refs[pair].irq.log_id[seen]);
+      if (refs[pair].irq.log_id[seen] == 63) begin
+        owed_63--;
+        if (owed_63 != 0) refs[pair].irq.raised(63);
+        u_apb.write(RegRasAck, 32'(1) << pair);
+      end
+      seen++;
+    end
+  end
+  $display("pair %0d deliveries after the restart: %p", pair, order);
+  if (order.size() != 3 || order[0] != 63 || order[1] != low || order[2] != 63)
+    fail($sformatf(
+         "pair %0d delivered %p, expected 63 (RAS), %0d, 63 (input)", pair, order, low));
+  io_finish();
+  irq_finish(1);
+endtask
+
+// an edge of an input in the cycle of its own irq_valid makes it pending again
+task automatic release_irq_edge_delivery_test();
+  int unsigned pair, trials;
+  longint unsigned start;
+  pair = first_pair_arg();
+  if (!$value$plusargs("trials=%d", trials)) trials = 3;
+  release_irq_start(pair);
+  repeat (1000) @(posedge clk);
+  for (int k = 0; k < trials; k++) begin
+    int unsigned id, earlier;
+    longint unsigned delivered_at;
+    id = pair + NumPairs * (k + 1);
+    earlier = release_taken(pair, id);
+    irq_raise(id);
+    start = cycle;
+    do @(negedge clk);
+    while (!(ctrl_out[2*pair].irq_valid && !ctrl_out[2*pair].restart &&
+             ctrl_out[2*pair].irq_id == irq_id_t'(id)) && cycle - start < 20000);
+    if (cycle - start >= 20000) begin
+      fail($sformatf("pair %0d input %0d not delivered", pair, id));
+      return;
+    end
+
+    // the edge is sampled at the end of the delivery cycle
+    delivered_at = cycle;
+    irq[id] <= 1'b1;
+    @(negedge clk);
+    refs[pair].irq.raised(id);
+    @(negedge clk);
+    irq[id] <= 1'b0;
+    start = cycle;
+    while (release_taken(pair, id) < earlier + 2 && cycle - start < 20000) @(posedge clk);
+    $display("pair %0d input %0d: irq_valid in cycle %0d, edge in the same cycle, delivered %0d times",
+             pair, id, delivered_at, release_taken(pair, id) - earlier);
+    if (release_taken(pair, id) != earlier + 2)
+      fail($sformatf(
+           "pair %0d input %0d: an edge in the cycle of its delivery was not delivered again",
+           pair,
+           id
+           ));
+  end
+  io_finish();
+  irq_finish(1);
+endtask
+
+// drain pick bound at the manager port (Manager port, Writes)
+task automatic release_drain_bound_test();
+  int unsigned held_lines[NumPairs];
+  int unsigned bound[NumPairs];
+  int unsigned gap_max[NumPairs];
+  int unsigned issued[NumPairs];
+  int unsigned gap[NumPairs];
+  int unsigned lines_total;
+  longint unsigned released, excluded;
+  logic [31:0] status;
+  select_pairs("stream_long", NumPairs);
+  for (int p = 0; p < NumPairs; p++) weight_of[p] = (p == 0) ? 4 : (p == 1 ? 2 : 1);
+  merge_stores = 1;
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  mgr_hold_writes = 1;
+  start_cores();
+  repeat (8000) @(posedge clk);
+
+  // every pair holds committed lines when the port opens
+  lines_total = 0;
+  for (int p = 0; p < NumPairs; p++) begin
+    u_apb.read(pair_reg(p, OffStatus), status);
+    held_lines[p] = status[26:16];
+    lines_total += held_lines[p];
+    bound[p] = 12 * ReleaseLineBeats + 16;
+    for (int q = 0; q < NumPairs; q++)
+      if (q != p) bound[p] += 4 * (weight_of[q] == 0 ? 1 : weight_of[q]) + ReleaseLineBeats - 1;
+    gap_max[p] = 0;
+    issued[p] = 0;
+    gap[p] = 0;
+    $display("pair %0d: weight %0d, %0d lines held at the release, bound %0d cycles", p,
+             weight_of[p], held_lines[p], bound[p]);
+    if (held_lines[p] < 48)
+      fail($sformatf("test setup: pair %0d holds %0d lines with the manager held", p, held_lines[p]));
+  end
+  mgr_hold_writes = 0;
+  released = cycle;
+  excluded = 0;
+
+  // a pair's clock runs while it still holds a committed line that no AW of it can have
+  // taken, because 12 lines wait in the drain's buffer and three more bursts are in flight
+  while (1) begin
+    bit any;
+    bit stalled;
+    @(posedge clk);
+    stalled = (mgr_req.aw_valid && !mgr_rsp.aw_ready) || (mgr_req.w_valid && !mgr_rsp.w_ready) ||
+        u_mem.writes_out >= MgrWrites;
+    if (stalled) excluded++;
+    any = 0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (issued[p] + 16 >= held_lines[p]) continue;
+      any = 1;
+      if (mgr_req.aw_valid && mgr_rsp.aw_ready && int'(mgr_req.aw.id >> MgrTrkW) == p) begin
+        issued[p]++;
+        if (gap[p] > gap_max[p]) gap_max[p] = gap[p];
+        gap[p] = 0;
+      end else if (!stalled) begin
+        gap[p]++;
+      end
+    end
+    if (!any) break;
+  end
+  $display("drain from the release at %0d to %0d, %0d cycles stalled by the manager", released,
+           cycle, excluded);
+  for (int p = 0; p < NumPairs; p++) begin
+    if (gap[p] > gap_max[p]) gap_max[p] = gap[p];
+    $display("pair %0d: %0d AWs measured, longest wait for a pick %0d cycles, bound %0d", p,
+             issued[p], gap_max[p], bound[p]);
+    if (gap_max[p] > bound[p])
+      fail($sformatf("pair %0d waited %0d cycles for the drain with committed lines, bound %0d",
+                     p, gap_max[p], bound[p]));
+  end
+  wait_done();
+  check_memory();
+endtask
+
+// store acceptance of one main core, by the line of each store against the previous one
+typedef enum int {
+  RateSame = 0,
+  RateNext = 1,
+  RatePage = 2,
+  RateOther = 3
+} release_rate_e;
+
+localparam int unsigned RateWaits = 4;
+
+int              rate_core;
+bit              rate_waiting;
+bit              rate_has_prev;
+bit              rate_excluded;
+longint unsigned rate_present;
+longint unsigned rate_line;
+longint unsigned rate_prev_line;
+longint unsigned rate_limit_change;
+count_t          rate_limit_q;
+longint unsigned rate_first;
+longint unsigned rate_last;
+longint unsigned rate_beats;
+int unsigned     rate_hist[4][RateWaits];
+int unsigned     rate_skipped[4];
+longint unsigned rate_commits[$];
+longint unsigned rate_slow[4][$];
+
+initial rate_core = -1;
+
+function automatic release_rate_e rate_class(longint unsigned line, longint unsigned prev);
+  if (line == prev) return RateSame;
+  if (line != prev + 1) return RateOther;
+  return ((line << LineOffW) >> 12) == ((prev << LineOffW) >> 12) ? RateNext : RatePage;
+endfunction
+
+// a commit within a few cycles of a new-line store drops its held lookup (Store buffer lookup)
+function automatic bit rate_near_commit(longint unsigned at);
+  foreach (rate_commits[k]) if (rate_commits[k] + 8 >= at && rate_commits[k] <= at + 8) return 1;
+  return 0;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && rate_core >= 0) begin
+    int c;
+    c = rate_core;
+    if (ctrl_out[c].limit != rate_limit_q) begin
+      rate_limit_q = ctrl_out[c].limit;
+      rate_limit_change = cycle;
+    end
+    if (!rate_waiting && core_req[c].aw_valid && core_req[c].w_valid) begin
+      rate_waiting = 1;
+      rate_present = cycle;
+      rate_line = longint'(core_req[c].aw.addr) >> LineOffW;
+      if (rate_first == 0) rate_first = cycle;
+
+      // the last two counts of an epoch and the first cycle after a new limit wait a cycle
+      // (Acceptance)
+      rate_excluded = ctrl_in[c].retired + 3 > ctrl_out[c].limit ||
+          cycle < rate_limit_change + 2 || ctrl_out[c].halt;
+    end
+    if (rate_waiting && core_req[c].w_valid && core_rsp[c].w_ready) begin
+      longint unsigned waited;
+      release_rate_e kind;
+      waited = cycle - rate_present;
+      rate_beats++;
+      rate_last = cycle;
+      if (rate_has_prev) begin
+        kind = rate_class(rate_line, rate_prev_line);
+        if (rate_excluded) rate_skipped[kind]++;
+        else begin
+          rate_hist[kind][waited < RateWaits ? waited : RateWaits-1]++;
+          if (waited > (kind == RatePage ? 1 : 0)) rate_slow[kind].push_back(rate_present);
+        end
+      end
+      rate_prev_line = rate_line;
+      rate_has_prev = 1;
+      rate_waiting = 0;
+    end
+  end
+end
+
+function automatic void release_build_rate(int unsigned pair, int unsigned same_line,
+                                           int unsigned walk);
+  longint unsigned base;
+  base = window_of(pair) + 64'h10_0000;
+  traces[pair].recs = new[same_line + walk];
+  traces[pair].n = same_line + walk;
+  for (int unsigned i = 0; i < same_line + walk; i++) begin
+    rec_t rec;
+    rec = '{default: 0};
+    rec.pc = traces[pair].entry_pc + 4 * i;
+    rec.kind = KindStore;
+    rec.size = 3;
+    rec.addr = (i < same_line) ? base + 8 * (i % 8) : base + 64'h4_0000 - 64'h800 + 8 * (i - same_line);
+    rec.data = 64'h5100_0000_0000_0000 | i;
+    traces[pair].recs[i] = rec;
+  end
+  traces[pair].end_pc = traces[pair].entry_pc + 4 * (same_line + walk);
+  refs[pair] = new(pair, traces[pair], WindowBase + WindowSize * pair, WindowSize);
+endfunction
+
+// one store per cycle from a write-through L1 core: to one line, then to consecutive lines
+// across 4 KB pages (Acceptance, Performance)
+task automatic release_store_rate_test();
+  int unsigned pair;
+  logic [31:0] commits, last_commits;
+  string names[4];
+  names = '{"same line", "next line", "next page", "other"};
+  pair = first_pair_arg();
+  for (int p = 0; p < NumPairs; p++) begin
+    pair_on[p] = p == pair;
+    program_of[p] = "stream";
+  end
+  budget[pair] = 512;
+  load_programs();
+  release_build_rate(pair, 2048, 4096);
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  rate_waiting = 0;
+  rate_has_prev = 0;
+  rate_first = 0;
+  rate_beats = 0;
+  rate_limit_q = '0;
+  rate_limit_change = 0;
+  rate_commits.delete();
+  for (int k = 0; k < 4; k++) begin
+    rate_skipped[k] = 0;
+    rate_slow[k].delete();
+    for (int w = 0; w < RateWaits; w++) rate_hist[k][w] = 0;
+  end
+  rate_core = 2 * pair;
+  start_cores();
+
+  // commits seen on the register port, each within the few cycles of a read
+  u_apb.read(pair_reg(pair, OffCommits), last_commits);
+  while (!programs_done()) begin
+    u_apb.read(pair_reg(pair, OffCommits), commits);
+    if (commits != last_commits) rate_commits.push_back(cycle);
+    last_commits = commits;
+  end
+  rate_core = -1;
+  wait_done();
+  check_memory();
+
+  $display("pair %0d stores: %0d beats in %0d cycles (%.3f beats per cycle, epoch ends included)",
+           pair, rate_beats, rate_last - rate_first + 1,
+           real'(rate_beats) / real'(rate_last - rate_first + 1));
+  for (int k = 0; k < 3; k++) begin
+    int unsigned stores, cycles;
+    stores = 0;
+    cycles = 0;
+    for (int w = 0; w < RateWaits; w++) begin
+      stores += rate_hist[k][w];
+      cycles += rate_hist[k][w] * (w + 1);
+    end
+    $display("%s: %0d stores, %.3f beats per cycle, waits 0/1/2/3+ cycles %0d/%0d/%0d/%0d, %0d at an epoch end",
+             names[k], stores, cycles == 0 ? 0.0 : real'(stores) / real'(cycles), rate_hist[k][0],
+             rate_hist[k][1], rate_hist[k][2], rate_hist[k][3], rate_skipped[k]);
+    if (stores == 0) fail($sformatf("test setup: no %s store was measured", names[k]));
+  end
+
+  // one beat per cycle within a line, and across lines from a held lookup; a new page costs
+  // one cycle
+  if (rate_slow[RateSame].size() != 0)
+    fail($sformatf("%0d stores to the gather line waited, first presented at %0d",
+                   rate_slow[RateSame].size(), rate_slow[RateSame][0]));
+  for (int k = RateNext; k <= RatePage; k++) begin
+    int unsigned late;
+    late = 0;
+    foreach (rate_slow[k][s]) if (!rate_near_commit(rate_slow[k][s])) late++;
+    $display("%s: %0d slow stores, %0d of them away from a commit", names[k], rate_slow[k].size(),
+             late);
+    if (late != 0)
+      fail($sformatf("%0d %s stores away from a commit waited longer than %0d cycles", late,
+                     names[k], k == RatePage ? 1 : 0));
+  end
+endtask
