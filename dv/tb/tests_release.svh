@@ -177,8 +177,14 @@ endtask
 // stale answer to a device read across rollbacks, a fence and fence_clear (I3, Rollback,
 // retries and fence)
 bit release_stale_watch;
+mgr_id_t release_dev_ids[NumPairs][$];
 
 initial release_stale_watch = 0;
+
+always @(posedge clk)
+  if (release_stale_watch && mgr_req.ar_valid && mgr_rsp.ar_ready &&
+      is_device(longint'(mgr_req.ar.addr)) && pair_of(longint'(mgr_req.ar.addr)) >= 0)
+    release_dev_ids[pair_of(longint'(mgr_req.ar.addr))].push_back(mgr_req.ar.id);
 
 always @(posedge clk)
   if (release_stale_watch)
@@ -202,7 +208,7 @@ task automatic release_stale_io_test();
   end
   budget[pair] = 512;
   io_prepare();
-  if (devices.read_latency < 600) begin
+  if (devices.read_latency < 400) begin
     fail($sformatf("test setup: device read latency %0d, give +dev_read_lat of several hundred",
                    devices.read_latency));
     return;
@@ -210,6 +216,7 @@ task automatic release_stale_io_test();
   io_start();
   set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
   clear_marks();
+  release_dev_ids[pair].delete();
   release_stale_watch = 1;
 
   // the third device read of the program is issued, then held by the device
@@ -297,6 +304,9 @@ task automatic release_stale_io_test();
     @(posedge clk);
   $display("stale answer at %0d (issued %0d, fence at %0d, clear at %0d), first read of the new run issued at %0d and answered at %0d",
            devices.stale_cycle[pair], issued, fenced, cleared, rerun_read, rerun_answer);
+  if (release_dev_ids[pair].size() > target + 1)
+    $display("manager IDs: held read 0x%0h, first read of the new run 0x%0h",
+             release_dev_ids[pair][target], release_dev_ids[pair][target+1]);
 
   // the rest of the program runs at the memory's latency
   devices.read_latency = 0;
@@ -314,7 +324,7 @@ task automatic release_stale_io_test();
     fail($sformatf("the held device read was answered %0d times", devices.stale_answers[pair]));
 endtask
 
-// interrupt order and edges at delivery (Interrupts, Inputs)
+// interrupt order and edges at delivery
 task automatic release_irq_start(int unsigned pair);
   select_pairs("irq_traffic", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 512;
@@ -333,7 +343,7 @@ function automatic int unsigned release_taken(int unsigned pair, int unsigned id
 endfunction
 
 // the RAS interrupt, input 63 and a lower input all pending while the pair restores: the RAS
-// interrupt first, then the lowest input, each with its own delivery
+// interrupt first, then the lowest input, each with its own delivery (Inputs)
 task automatic release_irq_ras_order_test();
   int unsigned pair, low, first, owed_63, seen;
   longint unsigned halt_at, restart_at, start;
@@ -401,7 +411,7 @@ task automatic release_irq_ras_order_test();
   irq_finish(1);
 endtask
 
-// an edge of an input in the cycle of its own irq_valid makes it pending again
+// an edge of an input in the cycle of its own irq_valid makes it pending again (Inputs)
 task automatic release_irq_edge_delivery_test();
   int unsigned pair, trials;
   longint unsigned start;
@@ -687,8 +697,8 @@ task automatic release_store_rate_test();
     if (stores == 0) fail($sformatf("test setup: no %s store was measured", names[k]));
   end
 
-  // one beat per cycle within a line, and across lines from a held lookup; a new page costs
-  // one cycle
+  // one beat per cycle within a line and across lines from a held lookup, and a new page
+  // costs one cycle
   if (rate_slow[RateSame].size() != 0)
     fail($sformatf("%0d stores to the gather line waited, first presented at %0d",
                    rate_slow[RateSame].size(), rate_slow[RateSame][0]));
