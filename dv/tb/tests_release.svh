@@ -452,6 +452,50 @@ task automatic release_irq_edge_delivery_test();
            id
            ));
   end
+
+  // The section does not say whether an edge in the cycle that decides the delivery, the one
+  // before irq_valid, is merged or pending again. The edge goes where the boundary rule of
+  // Delivery predicts the decision, and the outcome is only reported.
+  for (int k = 0; k < trials; k++) begin
+    int unsigned id, earlier;
+    bit placed, hit;
+    id = pair + NumPairs * (k + 1 + trials);
+    earlier = release_taken(pair, id);
+    irq_raise(id);
+    placed = 0;
+    hit = 0;
+    start = cycle;
+    while (!placed && cycle - start < 20000) begin
+      count_t main_count, chk_count, bound;
+      @(negedge clk);
+      if (ctrl_out[2*pair].irq_valid && !ctrl_out[2*pair].restart &&
+          ctrl_out[2*pair].irq_id == irq_id_t'(id))
+        break;
+      if (ctrl_out[2*pair].irq_valid || ctrl_out[2*pair].halt) continue;
+      main_count = ctrl_in[2*pair].retired;
+      chk_count = ctrl_in[2*pair+1].retired;
+      bound = ctrl_out[2*pair].limit;
+      if (ctrl_out[2*pair+1].limit == bound && (main_count == bound || chk_count == bound) &&
+          main_count <= bound && chk_count <= bound) begin
+        irq[id] <= 1'b1;
+        placed = 1;
+      end
+    end
+    if (placed) begin
+      @(negedge clk);
+      hit = ctrl_out[2*pair].irq_valid && !ctrl_out[2*pair].restart &&
+          ctrl_out[2*pair].irq_id == irq_id_t'(id);
+      @(negedge clk);
+      if (hit) refs[pair].irq.raised(id);
+      irq[id] <= 1'b0;
+    end
+    start = cycle;
+    while (release_taken(pair, id) < earlier + 2 && cycle - start < 6000) @(posedge clk);
+    if (release_taken(pair, id) < earlier + 2) refs[pair].irq.pending.delete(id);
+    $display("pair %0d input %0d: edge %s the decision cycle, delivered %0d times", pair, id,
+             hit ? "in" : (placed ? "before" : "not placed before"),
+             release_taken(pair, id) - earlier);
+  end
   io_finish();
   irq_finish(1);
 endtask
