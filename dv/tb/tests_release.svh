@@ -539,6 +539,7 @@ task automatic release_drain_bound_test();
       fail($sformatf("test setup: pair %0d holds %0d lines with the manager held", p, held_lines[p]));
   end
   mgr_hold_writes = 0;
+  if (!$value$plusargs("bp=%d", bp_pct)) bp_pct = 0;
   released = cycle;
   excluded = 0;
 
@@ -565,6 +566,7 @@ task automatic release_drain_bound_test();
     end
     if (!any) break;
   end
+  bp_pct = 0;
   $display("drain from the release at %0d to %0d, %0d cycles stalled by the manager", released,
            cycle, excluded);
   for (int p = 0; p < NumPairs; p++) begin
