@@ -31,6 +31,22 @@ function automatic void release_ar_fail(string why, mgr_ax_t ar);
   if (release_ar_faults <= 8) fail($sformatf("manager read %s: %s", release_ar_text(ar), why));
 endfunction
 
+// full beats from the first to the last byte of a cacheable core read (Manager port, Reads)
+function automatic void release_fwd_shape(release_cause_t cause, output longint unsigned addr,
+                                          output int unsigned len);
+  longint unsigned span, lo, hi;
+  span = (longint'(cause.len) + 1) << cause.size;
+  if (cause.burst == BurstWrap) begin
+    lo = cause.addr & ~(span - 1);
+  end else begin
+    lo = cause.addr;
+  end
+  hi = (cause.burst == BurstWrap) ? lo + span - 1 :
+       (cause.addr & ~((longint'(1) << cause.size) - 1)) + span - 1;
+  addr = lo & ~longint'(15);
+  len = int'((hi >> 4) - (lo >> 4));
+endfunction
+
 function automatic void release_check_ar(mgr_ax_t ar);
   int unsigned pair, size_bytes;
   longint unsigned first, last;
@@ -60,9 +76,9 @@ function automatic void release_check_ar(mgr_ax_t ar);
       (last >> LineOffW) != (longint'(ar.addr) >> LineOffW))
     release_ar_fail("bytes outside one line", ar);
 
-  // a main-core request of the same pair on the same line. A cacheable beat widened to 16
-  // bytes and an atomic read as its whole beat are taken as the same shape, and any other
-  // change of shape fails only under release_strict_shapes
+  // a main-core request of the same pair on the same line. A device read keeps the core's
+  // shape, an atomic reads its whole beat, and a fwd read is an INCR of full beats over the
+  // bytes that the core read covers; any other shape fails only under release_strict_shapes
   found = -1;
   kind  = 0;
   for (int pass = 0; pass < 2 && found < 0; pass++) begin
@@ -73,14 +89,23 @@ function automatic void release_check_ar(mgr_ax_t ar);
       same_beat = (longint'(ar.addr) >> 4) == (cause.addr >> 4);
       same_line = (longint'(ar.addr) >> LineOffW) == (cause.addr >> LineOffW);
       if (pass == 0) begin
-        if (cause.atomic ? (ar.len == 0 && same_beat) :
-            (longint'(ar.addr) == cause.addr && ar.len == cause.len && ar.size == cause.size &&
-             ar.burst == cause.burst))
-          found = k;
-        else if (!cause.atomic && !is_device(cause.addr) && same_beat && ar.len == 0 &&
-                 cause.len == 0 && ar.size == 3'd4 && (longint'(ar.addr) & 15) == 0) begin
-          found = k;
-          kind  = 1;
+        if (cause.atomic) begin
+          if (ar.len == 0 && same_beat) found = k;
+        end else if (is_device(cause.addr)) begin
+          if (longint'(ar.addr) == cause.addr && ar.len == cause.len && ar.size == cause.size &&
+              ar.burst == cause.burst)
+            found = k;
+        end else begin
+          longint unsigned want_addr;
+          int unsigned want_len;
+          release_fwd_shape(cause, want_addr, want_len);
+          if (longint'(ar.addr) == want_addr && int'(ar.len) == want_len && ar.size == 3'd4 &&
+              ar.burst == BurstIncr) begin
+            found = k;
+            if (!(ar.len == cause.len && ar.size == cause.size && ar.burst == cause.burst &&
+                  longint'(ar.addr) == cause.addr))
+              kind = 1;
+          end
         end
       end else if (!cause.atomic && !is_device(cause.addr) && same_line) begin
         found = k;
@@ -93,26 +118,21 @@ function automatic void release_check_ar(mgr_ax_t ar);
     return;
   end
   if (release_causes[pair][found].atomic) release_ars_atomic++;
-  if (kind == 1) release_ars_widened++;
+  if (kind == 1) begin
+    release_ars_widened++;
+    if (release_causes[pair][found].burst == BurstWrap) release_ars_wrap_incr++;
+  end
   if (kind == 2) begin
     release_cause_t cause;
-    bit same_bytes;
     cause = release_causes[pair][found];
     release_ars_reshaped++;
-
-    // a wrap that starts at its boundary reads the same beats in the same order as an INCR
-    same_bytes = cause.burst == BurstWrap && ar.burst == BurstIncr &&
-        longint'(ar.addr) == cause.addr && ar.len == cause.len && ar.size == cause.size &&
-        (cause.addr & (16 * (longint'(cause.len) + 1) - 1)) == 0;
-    if (same_bytes) release_ars_wrap_incr++;
     if (release_strict_shapes)
       release_ar_fail($sformatf(
-                      "the core read was addr 0x%0h len %0d size %0d burst %0d%s",
+                      "the core read was addr 0x%0h len %0d size %0d burst %0d",
                       cause.addr,
                       cause.len,
                       cause.size,
-                      cause.burst,
-                      same_bytes ? " (the same beats)" : ""
+                      cause.burst
                       ), ar);
   end
   release_causes[pair].delete(found);
@@ -151,9 +171,9 @@ end
 
 final
   if (release_ars != 0)
-    $display("manager reads checked for shape: %0d, %0d for atomics, %0d widened to 16-byte beats, %0d in another shape (%0d of them a wrap as INCR), %0d faults",
-             release_ars, release_ars_atomic, release_ars_widened, release_ars_reshaped,
-             release_ars_wrap_incr, release_ar_faults);
+    $display("manager reads checked for shape: %0d, %0d for atomics, %0d fwd reads widened to full beats (%0d of them from a wrap), %0d in another shape, %0d faults",
+             release_ars, release_ars_atomic, release_ars_widened, release_ars_wrap_incr,
+             release_ars_reshaped, release_ar_faults);
 
 // existing traffic with every AR checked (+prog, +l1)
 task automatic release_read_shapes_test();
@@ -413,7 +433,7 @@ endtask
 
 // an edge of an input in the cycle of its own irq_valid makes it pending again (Inputs)
 task automatic release_irq_edge_delivery_test();
-  int unsigned pair, trials;
+  int unsigned pair, trials, decision_hits;
   longint unsigned start;
   pair = first_pair_arg();
   if (!$value$plusargs("trials=%d", trials)) trials = 3;
@@ -453,9 +473,10 @@ task automatic release_irq_edge_delivery_test();
            ));
   end
 
-  // The section does not say whether an edge in the cycle that decides the delivery, the one
-  // before irq_valid, is merged or pending again. The edge goes where the boundary rule of
-  // Delivery predicts the decision, and the outcome is only reported.
+  // an edge in the cycle that chooses the delivery, the one before irq_valid, makes the input
+  // pending again (Inputs). The edge goes where the boundary rule of Delivery predicts the
+  // decision, and only the trials that hit that cycle are checked.
+  decision_hits = 0;
   for (int k = 0; k < trials; k++) begin
     int unsigned id, earlier;
     bit placed, hit;
@@ -495,7 +516,14 @@ task automatic release_irq_edge_delivery_test();
     $display("pair %0d input %0d: edge %s the decision cycle, delivered %0d times", pair, id,
              hit ? "in" : (placed ? "before" : "not placed before"),
              release_taken(pair, id) - earlier);
+    if (hit) begin
+      decision_hits++;
+      if (release_taken(pair, id) != earlier + 2)
+        fail($sformatf("pair %0d input %0d: an edge in the decision cycle was not delivered again",
+                       pair, id));
+    end
   end
+  if (decision_hits == 0) fail("test setup: no edge landed in a decision cycle");
   io_finish();
   irq_finish(1);
 endtask
