@@ -105,6 +105,9 @@ low word and latches the high word of the same value, which a later read of
 PAIR_DRAINED_HI returns. Software reads LO first. Every byte written with its
 strobe set on the manager port counts once, for lines and device writes alike.
 
+The commit, rollback and drained byte counters count from reset. A
+fence_clear restarts the pair's epochs but leaves its counters as they are.
+
 Firewall registers
 ------------------
 
