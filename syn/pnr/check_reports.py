@@ -12,6 +12,9 @@ HEADER = re.compile(r"^corner (\S+) (setup|hold)$")
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
 GRID = re.compile(r"^grid (VDD|VSS) (connected|faults: .*)$")
 COUNT = re.compile(r"^(max slew|max fanout|max cap|setup|hold) violation count (\d+)$")
+LATENCY = re.compile(r"^latency (\S+) stated (-?\d+(?:\.\d+)?) median (-?\d+(?:\.\d+)?) sinks (\d+)$")
+# a stated tree latency may differ from the measured median by the clock uncertainty of the SDC
+LATENCY_TOLERANCE = 50.0
 
 
 class Check:
@@ -61,6 +64,22 @@ def corner_checks(check, path):
                 check.fail(f"{connected - routed} of {connected} nets are not routed")
             section = None
             continue
+        if line.startswith("latency "):
+            latency = LATENCY.match(line)
+            if not latency:
+                check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+                continue
+            corner = latency.group(1)
+            stated, median = float(latency.group(2)), float(latency.group(3))
+            sinks = int(latency.group(4))
+            check.figures[f"latency {corner}"] = f"stated {stated} median {median} of {sinks} sinks"
+            if not sinks:
+                check.fail(f"no clock sink measured at corner {corner}")
+            elif abs(stated - median) > LATENCY_TOLERANCE:
+                check.fail(f"stated latency {stated} ps is {median - stated:+.1f} ps from the median "
+                           f"tree latency at corner {corner}")
+            section = None
+            continue
         if line.startswith("grid "):
             grid = GRID.match(line)
             if not grid:
@@ -80,6 +99,9 @@ def corner_checks(check, path):
             check.figures[f"{kind} {corner}"] = worst
             if worst < 0:
                 check.fail(f"{kind} slack {worst} ps at corner {corner}")
+    for corner in CORNERS:
+        if f"latency {corner}" not in check.figures:
+            check.fail(f"{path.name} has no tree latency at corner {corner}")
     for name in ("nets", "grid VDD", "grid VSS"):
         if name not in check.figures and not any(name in fault for fault in check.faults):
             check.fail(f"{path.name} has no '{name}' line")

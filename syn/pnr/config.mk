@@ -48,12 +48,36 @@ ifeq ($(BLOCK),eb_sbuf)
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/sbuf_macros.tcl
 endif
 
-# The hold buffers HB1xp67 to HB4xp67 stay usable, unlike the platform's other xp cells. Every
-# input path needs about the clock tree's latency of hold delay (above 200 ps), because the
-# input minimum delay of 50 ps counts from the ideal edge, and BUFx2 alone takes five or more
-# cells an input.
+# The hold buffers HB1xp67 to HB4xp67 stay usable, unlike the platform's other xp cells. Hold
+# repair still pads most short paths between registers, because the hold check carries the 50 ps
+# clock uncertainty and the margin below.
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
   M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+
+# Clock tree latency of each block in picoseconds, the median at WC and then at BC, for the port
+# timing of the SDC. The report check fails when one differs from the measured median by more
+# than the clock uncertainty. eb_fwd has its own measured medians. For the other blocks WC is the
+# tree latency after the clock tree in their last layouts, and BC is 0.53 of WC, the ratio
+# measured on eb_fwd.
+CLOCK_LATENCY_small = 450 238
+CLOCK_LATENCY_eb_capture = 105 56
+CLOCK_LATENCY_eb_compare = 170 90
+CLOCK_LATENCY_eb_sbuf = 648 343
+CLOCK_LATENCY_eb_quota = 88 47
+CLOCK_LATENCY_eb_fwd = 195 104
+CLOCK_LATENCY_eb_epoch = 100 53
+CLOCK_LATENCY_eb_ckpt = 175 93
+CLOCK_LATENCY_eb_io = 172 91
+CLOCK_LATENCY_eb_irq = 126 67
+CLOCK_LATENCY_eb_drain = 208 110
+CLOCK_LATENCY_eb_ras = 201 107
+CLOCK_LATENCY_eb_csr = 137 73
+
+ifneq ($(words $(CLOCK_LATENCY_$(BLOCK))),2)
+$(error no clock latency stated for block $(BLOCK))
+endif
+export CLOCK_LATENCY_LATE = $(word 1,$(CLOCK_LATENCY_$(BLOCK)))
+export CLOCK_LATENCY_EARLY = $(word 2,$(CLOCK_LATENCY_$(BLOCK)))
 
 # floorplan
 # The store buffer's first placement, at 45 % and 0.60 on a 515 um die, wanted more than the
