@@ -45,9 +45,19 @@ PNR_CONFIG := $(abspath syn/pnr/config.mk)
 # laypnr's own options and commands: a skew limit for the tree (its default is a tenth of the
 # period) and timing repair on extracted wires after detailed routing
 PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 30
+# The macro placer keeps a macro's halo on its pin side only, unless told otherwise, and
+# macro_snap.tcl then turns every macro to R0. A macro turned round had its pins 0.26 um from
+# its neighbour's edge (201 router violations on eb_fwd), so the halo is asked for on all sides.
+# The other arguments are the flow's own settings, which RTLMP_ARGS replaces.
+PNR_RTLMP_ARGS := -max_num_level $$(RTLMP_MAX_LEVEL) -halo_width $$(word 1,$$(MACRO_PLACE_HALO)) \
+  -halo_height $$(word 2,$$(MACRO_PLACE_HALO)) -min_ar $$(RTLMP_MIN_AR) -area_weight $$(RTLMP_AREA_WT) \
+  -wirelength_weight $$(RTLMP_WIRELENGTH_WT) -outline_weight $$(RTLMP_OUTLINE_WT) \
+  -boundary_weight $$(RTLMP_BOUNDARY_WT) -notch_weight $$(RTLMP_NOTCH_WT) \
+  -report_directory $$(OBJECTS_DIR)/rtlmp -target_util $$(PLACE_DENSITY) -use_full_halo
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-  'CTS_ARGS=$(PNR_CTS_ARGS)' POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_route.tcl)
+  'CTS_ARGS=$(PNR_CTS_ARGS)' 'RTLMP_ARGS=$(PNR_RTLMP_ARGS)' \
+  POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_route.tcl)
 
 # no power-up value for an unreset register, so the netlist behaves as silicon that starts unknown
 PNR_SYNTH_ARGS ?= --keep-power-up
