@@ -56,22 +56,22 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
 
 # Clock tree latency of each block in picoseconds, the median at WC and then at BC, for the port
 # timing of the SDC. The report check fails when one differs from the measured median by more
-# than the clock uncertainty. eb_fwd has its own measured medians. For the other blocks WC is the
-# tree latency after the clock tree in their last layouts, and BC is 0.53 of WC, the ratio
-# measured on eb_fwd.
-CLOCK_LATENCY_small = 450 238
-CLOCK_LATENCY_eb_capture = 105 56
-CLOCK_LATENCY_eb_compare = 170 90
-CLOCK_LATENCY_eb_sbuf = 648 343
-CLOCK_LATENCY_eb_quota = 88 47
+# than the clock uncertainty. eb_fwd and eb_csr state their measured medians. For the other blocks
+# WC is 1.09 times the tree latency after the clock tree in their last layouts and BC is 0.52 of
+# WC, the ratios measured on eb_fwd and eb_csr with this SDC.
+CLOCK_LATENCY_small = 487 253
+CLOCK_LATENCY_eb_capture = 114 59
+CLOCK_LATENCY_eb_compare = 185 96
+CLOCK_LATENCY_eb_sbuf = 706 367
+CLOCK_LATENCY_eb_quota = 96 50
 CLOCK_LATENCY_eb_fwd = 195 104
-CLOCK_LATENCY_eb_epoch = 100 53
-CLOCK_LATENCY_eb_ckpt = 175 93
-CLOCK_LATENCY_eb_io = 172 91
-CLOCK_LATENCY_eb_irq = 126 67
-CLOCK_LATENCY_eb_drain = 208 110
-CLOCK_LATENCY_eb_ras = 201 107
-CLOCK_LATENCY_eb_csr = 137 73
+CLOCK_LATENCY_eb_epoch = 109 57
+CLOCK_LATENCY_eb_ckpt = 191 99
+CLOCK_LATENCY_eb_io = 188 98
+CLOCK_LATENCY_eb_irq = 137 71
+CLOCK_LATENCY_eb_drain = 227 118
+CLOCK_LATENCY_eb_ras = 219 114
+CLOCK_LATENCY_eb_csr = 151 76
 
 ifneq ($(words $(CLOCK_LATENCY_$(BLOCK))),2)
 $(error no clock latency stated for block $(BLOCK))
