@@ -124,7 +124,8 @@ synthesis. The tool of each step and its own options are listed in `tools/README
 
 The SRAM macros have their pins on M4 along one edge. They are placed with a halo of 4 um at
 the sides and 2 um above and below, and `syn/pnr/macro_snap.tcl` then puts each macro in R0
-with its origin on the common grid of the M3, M4 and M5 tracks. The macros are joined to the
+with its origin on the common grid of the M3, M4 and M5 tracks. The halo is kept on every side,
+because turning a macro to R0 can bring its pin edge next to a neighbour. The macros are joined to the
 M5 straps of the power grid through their M4 pins. The platform's register file views
 (fakeregfile) leave M4 open in a 0.1 um strip along the pin edge, and the router placed wires
 there against the power pins, so eb_compare and eb_fwd ended with hundreds of violations. The
@@ -141,18 +142,39 @@ the slew and load repair on the global routes (`syn/pnr/grt_repair.tcl`), and on
 wires after detailed routing. The margin is 35 ps up to global routing and 5 ps on the routed
 wires. Without the last two repairs, eb_csr ended 6.0 ps short of hold at BC.
 
-Every input needs hold delay of about the clock tree's latency, because the input minimum delay
-of 50 ps counts from the ideal clock edge. The flow therefore keeps the hold buffers (HB1xp67
-to HB4xp67) usable.
+The ports are timed against a virtual clock whose source latency is the block's own clock tree
+latency, because the registers beyond each port sit behind a tree of about the same latency.
+Inputs and outputs have 600 ps of maximum and 50 ps of minimum delay from that clock, with the
+50 ps of clock uncertainty of the real clock. The configuration states two latencies for each
+block in `CLOCK_LATENCY_<block>`, the median tree latency at WC (late) and at BC (early). Before
+the clock tree the real clock has the late value as ideal latency. During repair the virtual
+clock carries both values, and a check takes the late one where it launches and the early one
+where it captures (the reverse for hold). Output setup at WC, output hold at BC and input hold
+at WC are therefore pessimistic by the difference of the two values. The final report times
+each corner with its own value. eb_fwd and eb_csr state their measured medians. For the other
+blocks the WC value is 1.09 times the tree latency after the clock tree in their last layouts,
+and the BC value is 0.52 of it, as measured on eb_fwd and eb_csr. The trees of both grew by
+about 10 % when the virtual clock was given its latency.
+
+Hold repair still pads most short paths between registers, because the hold check carries the
+clock uncertainty and the margin. After the tree of eb_fwd, 6,921 ends between registers were
+within the margin at BC. The hold buffers (HB1xp67 to HB4xp67) therefore stay usable, unlike the
+platform's other xp cells.
 
 After routing, `syn/pnr/final_checks.tcl` reports the worst setup and hold path of each corner,
-the routed signal nets and the connection of both supply nets, and `syn/pnr/check_reports.py`
-fails on any negative slack, slew, capacitance or fanout violation, router DRC or antenna
-violation, unrouted net, supply fault, missing report or line it cannot read. Each routed
-netlist is then proved equal to the RTL from reset, and an undecided proof counts as a failure.
+the median clock arrival at the register clock pins of each corner, the routed signal nets and
+the connection of both supply nets, and `syn/pnr/check_reports.py` fails on any negative slack,
+slew, capacitance or fanout violation, router DRC or antenna violation, unrouted net, supply
+fault, stated latency further from its corner's median than the clock uncertainty, missing
+report or line it cannot read. Each routed netlist is then proved equal to the RTL from reset,
+and an undecided proof counts as a failure.
 The small build's synthesized netlist also runs uc1_upset from unknown register values
 (`make pnr-gates`, after `make pnr-synth-small` or `make pnr-small`), with `+known_after_reset`
 checking that every control output is known through reset and the 16 cycles after it.
+
+Every row of the table was measured with the earlier SDC, which timed the ports against the
+ideal clock edge. With the present one, eb_fwd and eb_csr pass the layout checks and the
+equivalence check on the RTL of this release (`tools/pnr_excerpts.txt`).
 
 The rows of eb_capture, eb_epoch and eb_ras were measured on the RTL of this release. The others
 were measured on earlier RTL, and their units' files and the package have not changed since (the
@@ -271,5 +293,5 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else of ours beside it, lint and elab passed, the test stage took about 57 minutes (325 runs, 324 passed and uc2_scatter failed as listed) while the coverage models built beside it (2,180 s), mutants gave 36 killed, 3 proved equivalent and M28 waived, and the coverage runs (561 s), formal (5 of 5) and ports passed. The run passed in about 73 minutes against the half hour aimed at. Each top-level run now uses one simulator thread, which is faster per core for most runs but slower for the longest ones (uc4_drain, uc2_scatter and cover_discard_alloc took 14 to 18 minutes each). |
-| Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
+| Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 234 ps for the small build). The final report times each corner with its own value. A timing mode for each corner would remove the difference, and the flow sets up none. |
 | Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
