@@ -27,7 +27,8 @@ set_clock_uncertainty $clock_uncertainty [get_clocks {clk clk_io}]
 # Source latency, because the flow marks every clock propagated after the tree and a virtual
 # clock then loses its network latency. The two values bound the port checks. A launch at an
 # input is late for setup and early for hold, and a capture at an output the reverse, so output
-# setup at WC and output hold at BC are pessimistic by the difference of the two.
+# setup at WC, output hold at BC, input hold at WC and the W ready path are pessimistic by the
+# difference of the two.
 set_clock_latency -source -late $latency_late [get_clocks clk_io]
 set_clock_latency -source -early $latency_early [get_clocks clk_io]
 
