@@ -56,9 +56,9 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
 
 # Clock tree latency of each block in picoseconds, the median at WC and then at BC, for the port
 # timing of the SDC. The report check fails when one differs from the measured median by more
-# than the clock uncertainty. eb_fwd and eb_csr state their measured medians. For the other blocks
-# WC is 1.09 times the tree latency after the clock tree in their last layouts and BC is 0.52 of
-# WC, the ratios measured on eb_fwd and eb_csr with this SDC.
+# than the clock uncertainty. eb_fwd and eb_csr state the medians of their first layouts with this
+# SDC. For the other blocks WC is 1.09 times the tree latency after the clock tree in their last
+# layouts and BC is 0.52 of WC, the ratios measured on eb_fwd and eb_csr.
 CLOCK_LATENCY_small = 487 253
 CLOCK_LATENCY_eb_capture = 114 59
 CLOCK_LATENCY_eb_compare = 185 96

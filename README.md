@@ -151,10 +151,11 @@ the clock tree the real clock has the late value as ideal latency. During repair
 clock carries both values, and a check takes the late one where it launches and the early one
 where it captures (the reverse for hold). Output setup at WC, output hold at BC and input hold
 at WC are therefore pessimistic by the difference of the two values. The final report times
-each corner with its own value. eb_fwd and eb_csr state their measured medians. For the other
-blocks the WC value is 1.09 times the tree latency after the clock tree in their last layouts,
-and the BC value is 0.52 of it, as measured on eb_fwd and eb_csr. The trees of both grew by
-about 10 % when the virtual clock was given its latency.
+each corner with its own value. eb_fwd and eb_csr state the medians of their first layouts with
+this SDC. For the other blocks the WC value is 1.09 times the tree latency after the clock tree
+in their last layouts, and the BC value is 0.52 of it, the ratios measured on eb_fwd and eb_csr.
+The clock tree step can delay a tree towards the virtual clock's latency (see
+`tools/README.rst`).
 
 Hold repair still pads most short paths between registers, because the hold check carries the
 clock uncertainty and the margin. After the tree of eb_fwd, 6,921 ends between registers were
