@@ -9,33 +9,30 @@ set output_min 50
 # The ports are timed against a virtual clock that arrives as late as this block's own clock tree,
 # because the registers on the far side of every port sit behind a tree of about the same
 # latency. The layout configuration states the median tree latency of each block at the slow
-# corner (late) and at the fast corner (early). Synthesis has no tree and gives both clocks the
-# same latency, so it runs with 0.
-set latency_late 0
-set latency_early 0
-if { [info exists ::env(CLOCK_LATENCY_LATE)] } {
-  set latency_late $::env(CLOCK_LATENCY_LATE)
-}
-if { [info exists ::env(CLOCK_LATENCY_EARLY)] } {
-  set latency_early $::env(CLOCK_LATENCY_EARLY)
-}
-
+# corner (late) and at the fast corner (early).
 create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_io -period $clock_period
 set_clock_uncertainty $clock_uncertainty [get_clocks {clk clk_io}]
 
-# Source latency, because the flow marks every clock propagated after the tree and a virtual
-# clock then loses its network latency. The two values bound the port checks. A launch at an
-# input is late for setup and early for hold, and a capture at an output the reverse, so output
-# setup at WC, output hold at BC, input hold at WC and the W ready path are pessimistic by the
-# difference of the two.
-set_clock_latency -source -late $latency_late [get_clocks clk_io]
-set_clock_latency -source -early $latency_early [get_clocks clk_io]
+# Synthesis gets no latency at all, because any latency ends its own estimate of the tree, and it
+# then counts the delays on the virtual clock from the registers' clock edge.
+if { [info exists ::env(CLOCK_LATENCY_LATE)] } {
+  set latency_late $::env(CLOCK_LATENCY_LATE)
+  set latency_early $::env(CLOCK_LATENCY_EARLY)
 
-# Before the tree is built the real clock takes the late value as ideal latency, which the tree
-# then replaces. An early value on it as well would count the difference as skew between every
-# pair of registers.
-set_clock_latency $latency_late [get_clocks clk]
+  # Source latency, because the flow marks every clock propagated after the tree and a virtual
+  # clock then loses its network latency. The two values bound the port checks. A launch at an
+  # input is late for setup and early for hold, and a capture at an output the reverse, so output
+  # setup at WC, output hold at BC, input hold at WC and the W ready path are pessimistic by the
+  # difference of the two.
+  set_clock_latency -source -late $latency_late [get_clocks clk_io]
+  set_clock_latency -source -early $latency_early [get_clocks clk_io]
+
+  # Before the tree is built the real clock takes the late value as ideal latency, which the tree
+  # then replaces. An early value on it as well would count the difference as skew between every
+  # pair of registers.
+  set_clock_latency $latency_late [get_clocks clk]
+}
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
