@@ -125,8 +125,8 @@ synthesis. The tool of each step and its own options are listed in `tools/README
 The SRAM macros have their pins on M4 along one edge. They are placed with a halo of 4 um at
 the sides and 2 um above and below, and `syn/pnr/macro_snap.tcl` then puts each macro in R0
 with its origin on the common grid of the M3, M4 and M5 tracks. The halo is kept on every side,
-because turning a macro to R0 can bring its pin edge next to a neighbour. The macros are joined to the
-M5 straps of the power grid through their M4 pins. The platform's register file views
+because turning a macro to R0 can bring its pin edge next to a neighbour. The macros are joined
+to the M5 straps of the power grid through their M4 pins. The platform's register file views
 (fakeregfile) leave M4 open in a 0.1 um strip along the pin edge, and the router placed wires
 there against the power pins, so eb_compare and eb_fwd ended with hundreds of violations. The
 flow reads copies of these views, made in the build folder, in which M4 is blocked over the
@@ -147,10 +147,11 @@ latency, because the registers beyond each port sit behind a tree of about the s
 Inputs and outputs have 600 ps of maximum and 50 ps of minimum delay from that clock, with the
 50 ps of clock uncertainty of the real clock. The configuration states two latencies for each
 block in `CLOCK_LATENCY_<block>`, the median tree latency at WC (late) and at BC (early). Before
-the clock tree the real clock has the late value as ideal latency. During repair the virtual
+the clock tree the real clock has the late value as ideal latency, and synthesis states no
+latency and counts the port delays from the registers' clock edge. During repair the virtual
 clock carries both values, and a check takes the late one where it launches and the early one
-where it captures (the reverse for hold). Output setup at WC, output hold at BC and input hold
-at WC are therefore pessimistic by the difference of the two values. The final report times
+where it captures (the reverse for hold). Output setup at WC, output hold at BC, input hold at
+WC and the W ready path are therefore pessimistic by the difference of the two values. The final report times
 each corner with its own value. eb_fwd and eb_csr state the medians of their first layouts with
 this SDC. For the other blocks the WC value is 1.09 times the tree latency after the clock tree
 in their last layouts, and the BC value is 0.52 of it, the ratios measured on eb_fwd and eb_csr.
