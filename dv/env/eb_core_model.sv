@@ -131,6 +131,7 @@ module eb_core_model
   int unsigned                 stall_left;
   int unsigned                 stall_next;
   longint unsigned             ended_at;
+  int unsigned                 marker_wait;
 
   core_req_t                   req_q;
   ctrl_in_t                    ctl_q;
@@ -490,6 +491,7 @@ module eb_core_model
       irq_pend  = 0;
       marker_at[CoreIdx].delete();
       hung[CoreIdx] = 0;
+      marker_wait   = 0;
       irq_taken[CoreIdx].delete();
       ck_active  = 0;
       next_slot  = 0;
@@ -706,6 +708,7 @@ module eb_core_model
         shape_resp.delete();
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
+        marker_wait = 0;
         if (!IsChecker) begin
           $display("[%0d] pair %0d halted, main retired %0d, limit %0d", cycle, PairIdx, count,
                    ctrl_i.limit);
@@ -1016,9 +1019,15 @@ module eb_core_model
         // epoch end at the limit, or in wfi under a close request
         early = marker_armed[CoreIdx] && marker_gap[CoreIdx] != 0 && pos > 0 &&
             count + marker_gap[CoreIdx] == ctrl_i.limit;
-        if (state == StOpen && !ck_active && !hung[CoreIdx] &&
+
+        // a core may send its marker some cycles after it reaches the limit
+        if (state == StOpen && count == ctrl_i.limit && !early &&
+            marker_wait < marker_delay[CoreIdx])
+          marker_wait++;
+        else if (state == StOpen && !ck_active && !hung[CoreIdx] &&
             (count == ctrl_i.limit || early ||
              (wfi_end && count >= trace.n && ctrl_i.close_req))) begin
+          marker_wait = 0;
           if (early) begin
             marker_armed[CoreIdx] = 0;
             ref_model.injected(pos - 1);

@@ -640,6 +640,9 @@ package eb_env_pkg;
   int unsigned marker_gap[NumCores];
   bit marker_armed[NumCores];
 
+  // cycles a core waits at its limit before it sends the marker
+  int unsigned marker_delay[NumCores];
+
   // interrupts taken by each core, cut back to the restored checkpoint
   irq_rec_t irq_taken[NumCores][$];
 
@@ -1185,6 +1188,7 @@ package eb_env_pkg;
       fault_armed[c] = 0;
       fault_every[c] = 0;
       marker_gap[c] = 0;
+      marker_delay[c] = 0;
       marker_armed[c] = 0;
     end
     for (int p = 0; p < NumPairs; p++) begin
