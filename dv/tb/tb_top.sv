@@ -716,6 +716,7 @@ module tb_top;
       end
   end
   `include "tests_soak.svh"
+  `include "tests_sbuf.svh"
 
   initial begin
     init_env();
@@ -869,6 +870,12 @@ module tb_top;
   `EB_TEST("rules_inject_replace", rules_inject_replace_test())
   `EB_TEST("rules_read_shapes", rules_read_shapes_test())
   `EB_TEST("rules_fw_regions", rules_fw_regions_test())
+  `EB_TEST("sbuf_detect_sweep", sbuf_detect_sweep_test())
+  `EB_TEST("sbuf_marker_sweep", sbuf_marker_sweep_test())
+  `EB_TEST("sbuf_pool_race", sbuf_pool_race_test())
+  `EB_TEST("sbuf_fwd_alloc", sbuf_fwd_alloc_test())
+  `EB_TEST("sbuf_atomic_drain", sbuf_atomic_drain_test())
+  `EB_TEST("sbuf_tag_ecc", sbuf_tag_ecc_test())
 
   `undef EB_TEST
 
