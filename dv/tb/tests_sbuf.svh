@@ -457,7 +457,8 @@ task automatic sbuf_pool_race_test();
 endtask
 
 // reads of a line whose two copies drained and were freed, against allocations in its set by
-// another pair or, with +alloc=own, by the reader itself (Memory view)
+// another pair's stores, by its shared atomics (+alloc=atomic) or by the reader itself
+// (+alloc=own) (Memory view, Atomics)
 function automatic void sbuf_push(ref rec_t recs[$], input int unsigned kind,
                                   input longint unsigned addr, input longint unsigned data,
                                   input longint unsigned rdval, input longint unsigned pc);
@@ -487,19 +488,26 @@ endfunction
 
 task automatic sbuf_fwd_alloc_test();
   string alloc;
-  int unsigned rounds, writer, coincidences;
+  int unsigned rounds, writer, coincidences, loads;
   longint unsigned line, set_span, pc;
   longint unsigned value[longint unsigned];
   rec_t recs[$];
   if (!$value$plusargs("alloc=%s", alloc)) alloc = "other";
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
   if (alloc != "own" && NumPairs < 2) begin
-    fail("a store of another pair needs two pairs");
+    fail("an allocation by another pair needs two pairs");
     return;
   end
   writer = (alloc == "own") ? 0 : 1;
+
+  // a shared atomic allocates only every few hundred cycles, so its reader loads for longer
+  loads  = (alloc == "atomic") ? 64 : 16;
   select_pairs("stream", NumPairs);
   for (int p = 0; p < NumPairs; p++) pair_on[p] = p <= writer;
+  if (alloc == "atomic") begin
+    io_regions_setup();
+    dev_regions = 1;
+  end
   load_programs();
   set_span = longint'(NumSets) * LineBytes;
   line = WindowBase + SbufRegion;
@@ -521,7 +529,7 @@ task automatic sbuf_fwd_alloc_test();
       sbuf_push(recs, KindOther, 0, 0, 0, pc);
       pc += 4;
     end
-    for (int r = 0; r < 16; r++) begin
+    for (int r = 0; r < loads; r++) begin
       if (alloc == "own" && r % 4 == 0) begin
         longint unsigned other;
         other = line + set_span * (1 + (k * 4 + r / 4) % 6);
@@ -542,8 +550,33 @@ task automatic sbuf_fwd_alloc_test();
   end
   sbuf_install(0, recs);
 
-  // writer of another pair: stores that walk six other lines of the same set
-  if (writer != 0) begin
+  // writer of another pair: stores that walk six other lines of the set, or atomic adds on a
+  // shared line of the set, which run one at a time over committed state, so each returns the
+  // count of the adds before it
+  if (alloc == "atomic") begin
+    recs.delete();
+    pc = traces[writer].entry_pc;
+    for (int k = 0; k < 6 * rounds; k++) begin
+      rec_t rec;
+      rec = '{default: 0};
+      rec.kind = KindAmo;
+      rec.size = 3;
+      rec.addr = IoSharedBase;
+      rec.data = 1;
+      rec.op = 6'b100000;
+      rec.rd = 6;
+      rec.rdval = k;
+      rec.aux = k + 1;
+      rec.pc = pc;
+      recs.push_back(rec);
+      pc += 4;
+      repeat (2 + k % 3) begin
+        sbuf_push(recs, KindOther, 0, 0, 0, pc);
+        pc += 4;
+      end
+    end
+    sbuf_install(writer, recs);
+  end else if (writer != 0) begin
     longint unsigned base;
     recs.delete();
     base = WindowBase + WindowSize * writer + SbufRegion;
@@ -561,51 +594,60 @@ task automatic sbuf_fwd_alloc_test();
     sbuf_install(writer, recs);
   end
   for (int p = 0; p <= writer; p++) budget[p] = 32;
+  if (alloc == "atomic") begin
+    attach_io_models();
+    io_watch = 1;
+  end
   do_reset(5);
   @(posedge clk);
   configure();
+  if (alloc == "atomic") io_configure();
   sbuf_watch = 1;
   start_cores();
 
-  // reads of the line near a new-line store of the writer in the same set
+  // reads of the line near an allocation in its set: a store accepted to another line of the
+  // set, or the manager read that a shared atomic makes right after its allocation
   coincidences = 0;
   begin
-    longint unsigned reads_at[$], stores_at[$];
-    longint unsigned seen;
+    longint unsigned reads_at[$], allocs_at[$];
     int unsigned next;
-    seen = sbuf_arrival_count[writer];
     while (!programs_done()) begin
       @(posedge clk);
       if (core_req[0].ar_valid && core_rsp[0].ar_ready &&
           (longint'(core_req[0].ar.addr) >> LineOffW) == (line >> LineOffW))
         reads_at.push_back(cycle);
-      if (sbuf_arrival_count[writer] != seen) begin
-        seen = sbuf_arrival_count[writer];
-        if (set_of(
-                sbuf_last_line[writer]
-            ) == set_of(
-                line >> LineOffW
-            ) && sbuf_last_line[writer] != (line >> LineOffW))
-          stores_at.push_back(sbuf_arrivals[writer][$]);
+      if (alloc == "atomic") begin
+        if (mgr_req.ar_valid && mgr_rsp.ar_ready && (mgr_req.ar.id >> MgrTrkW) == writer &&
+            (longint'(mgr_req.ar.addr) >> LineOffW) == (IoSharedBase >> LineOffW))
+          allocs_at.push_back(cycle);
+      end else if (core_req[2*writer].aw_valid && core_rsp[2*writer].aw_ready) begin
+        longint unsigned stored;
+        stored = longint'(core_req[2*writer].aw.addr) >> LineOffW;
+        if (set_of(stored) == set_of(line >> LineOffW) && stored != (line >> LineOffW))
+          allocs_at.push_back(cycle);
       end
     end
     next = 0;
     foreach (reads_at[k]) begin
-      while (next < stores_at.size() && stores_at[next] + SbufCoincidence < reads_at[k]) next++;
-      if (next < stores_at.size() && stores_at[next] <= reads_at[k] + SbufCoincidence)
+      while (next < allocs_at.size() && allocs_at[next] + SbufCoincidence < reads_at[k]) next++;
+      if (next < allocs_at.size() && allocs_at[next] <= reads_at[k] + SbufCoincidence)
         coincidences++;
     end
-    $display("%0d reads of the line and %0d new-line stores to its set", reads_at.size(),
-             stores_at.size());
+    $display("%0d reads of the line and %0d allocations in its set", reads_at.size(),
+             allocs_at.size());
   end
   wait_done();
   check_memory();
   read_counters();
-  $display("%0d reads of line 0x%0h within %0d cycles of a store to a new line of its set",
-           coincidences, line, SbufCoincidence);
+  if (alloc == "atomic") begin
+    refs[writer].io.final_check();
+    io_check_shared_amo(writer);
+  end
+  $display("%0d reads of line 0x%0h within %0d cycles of an allocation in its set", coincidences,
+           line, SbufCoincidence);
   if (coincidences < SbufCoincidencesMin)
     fail($sformatf(
-         "test setup: only %0d reads met a new-line store of the set, %0d wanted",
+         "test setup: only %0d reads met an allocation in the set, %0d wanted",
          coincidences,
          SbufCoincidencesMin
          ));
