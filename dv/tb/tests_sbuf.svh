@@ -384,6 +384,11 @@ task automatic sbuf_marker_sweep_test();
     if (ends_behind_store[p][d] == 0)
       fail($sformatf("pair %0d: no epoch ended behind a store with marker delay %0d", p, d));
     if (refs[p].rollbacks != 0) fail($sformatf("pair %0d rolled back with no upset", p));
+    if (writes_at_limit) begin
+      $display("pair %0d: %0d markers with a write presented", p, marker_write_waits[2*p]);
+      if (marker_write_waits[2*p] == 0)
+        fail($sformatf("test setup: pair %0d never sent a marker with a write presented", p));
+    end
   end
 endtask
 
