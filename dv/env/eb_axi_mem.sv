@@ -206,8 +206,10 @@ module eb_axi_mem
         aw_q[0].strobes |= beat.strb;
         if (slverr_beat(addr)) aw_q[0].error = 1;
 
-        // a line drains from its first to its last written beat, so a burst is never empty
-        if (aw_q[0].beat == aw_q[0].ax.len && aw_q[0].strobes == '0)
+        // a line drains from its first to its last written beat, so only the empty line of a
+        // shared atomic that wrote nothing has no strobe set (Atomics)
+        if (aw_q[0].beat == aw_q[0].ax.len && aw_q[0].strobes == '0 &&
+            !is_shared(longint'(aw_q[0].ax.addr)))
           fail($sformatf(
                "manager write at 0x%0h of %0d beats has no strobe set",
                aw_q[0].ax.addr,

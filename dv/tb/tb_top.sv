@@ -717,6 +717,7 @@ module tb_top;
   end
   `include "tests_soak.svh"
   `include "tests_release.svh"
+  `include "tests_sbuf.svh"
 
   initial begin
     init_env();
@@ -876,6 +877,12 @@ module tb_top;
   `EB_TEST("release_irq_edge_delivery", release_irq_edge_delivery_test())
   `EB_TEST("release_drain_bound", release_drain_bound_test())
   `EB_TEST("release_store_rate", release_store_rate_test())
+  `EB_TEST("sbuf_detect_sweep", sbuf_detect_sweep_test())
+  `EB_TEST("sbuf_marker_sweep", sbuf_marker_sweep_test())
+  `EB_TEST("sbuf_pool_race", sbuf_pool_race_test())
+  `EB_TEST("sbuf_fwd_alloc", sbuf_fwd_alloc_test())
+  `EB_TEST("sbuf_atomic_drain", sbuf_atomic_drain_test())
+  `EB_TEST("sbuf_tag_ecc", sbuf_tag_ecc_test())
 
   `undef EB_TEST
 
