@@ -1307,7 +1307,7 @@ task automatic rules_budget_test();
     exact = 0;
     total = 0;
     last  = 0;
-    foreach (marker_at[c][k]) begin
+    for (int k = 0; k < marker_at[c].size(); k++) begin
       longint unsigned length, allowed;
       if (marker_at[c][k] == 0) continue;
       length  = marker_at[c][k] - last;
