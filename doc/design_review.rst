@@ -580,3 +580,15 @@ same way, by cases taken from the known-issues list and from the new rules.
        beat.
      - cover_fence_reads with +rerun on both builds and the fence_clear
        case of tb_capture, passed
+   * - DR-55
+     - A device read was issued before a fence, and its data was still out
+       after two further halts and a fence clear. Answers queued in the I/O
+       unit were not dropped at a halt, and the capture unit told stale
+       answers apart by one generation bit, which two halts bring back to
+       its old value. The answer could be taken for a later request.
+     - data given to a core that never asked for it
+     - The I/O unit takes a request only while the pair is not halted, and a
+       halt empties its head and its response queue. The capture unit drops
+       every I/O answer during a halt and asserts that any other carries the
+       current generation. The issued read still fills its log entry.
+     - the held-answer and slow-read cases of tb_io (eight seeds), passed

@@ -410,6 +410,12 @@ epoch plus one.
 A halt whose ``halt_ack`` does not arrive from both cores within 64 cycles
 fences the pair.
 
+Answers that the block's own units still hold for requests from before the
+halt are dropped inside the block. fwd drops the pair's reads in flight, and
+the I/O unit drops its head and its queued answers (see I/O unit), so after a
+restart or a fence clear a core gets answers only to the requests it
+presented since.
+
 Interrupt delivery
 ------------------
 
@@ -697,6 +703,16 @@ pair rolls back in between. A shared atomic, load-reserved or
 store-conditional fills its entry with one beat in the cycle after its read
 (or, for a store-conditional, its lock) completes, and a halt in that cycle
 leaves it without an entry, so its replay runs as a first run.
+
+An answer of the I/O unit belongs to the request at its head, which it takes
+only while the pair is not halted. A halt empties the head and the unit's
+response queue, and the capture unit drops every I/O answer that reaches it
+while the pair is halted. No answer to a request accepted before a halt or a
+fence clear therefore reaches the core after it, whatever the number of halts
+and however long the device takes. The issued access itself is never dropped.
+Its data fills its log entry when it arrives, and a replay at the same count
+takes it from there. After a fence the entry only waits for its data, and no
+later request is matched to it.
 
 The hold queue holds 16 device write beats. A device write closes its epoch
 with the margin of 16 instructions (W1), so an epoch of single-beat register

@@ -200,7 +200,7 @@ module eb_capture_rsp
   ) u_io_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (clear_i),
+      .flush_i     (clear_i || halt_i),
       .push_i      (io_rsp_valid_i && io_rsp_ready_o),
       .push_data_i (io_rsp_i),
       .full_o      (io_queue_full),
@@ -216,7 +216,6 @@ module eb_capture_rsp
   logic    r_repl_q;
   logic    r_free;
   logic    fwd_stale;
-  logic    io_stale;
   logic    io_r;
   logic    io_b;
   r_src_e  r_src;
@@ -224,9 +223,8 @@ module eb_capture_rsp
 
   assign r_free = !r_valid_q || r_ready_i;
   assign fwd_stale = fwd_rsp_valid_i && (fwd_rsp_i.gen != gen_i);
-  assign io_stale = io_rsp_valid && (io_rsp.gen != gen_i);
-  assign io_r = io_rsp_valid && !io_stale && !io_rsp.is_b;
-  assign io_b = io_rsp_valid && !io_stale && io_rsp.is_b;
+  assign io_r = io_rsp_valid && !io_rsp.is_b;
+  assign io_b = io_rsp_valid && io_rsp.is_b;
 
   // search criteria per source, the local port answers everything during a halt
   always_comb begin
@@ -422,7 +420,7 @@ module eb_capture_rsp
   assign fwd_rsp_ready_o = halt_i || fwd_stale || (r_load && (r_src == RSrcFwd));
   assign chk_r_ready_o = halt_i || (r_load && (r_src == RSrcChk));
   assign chk_b_ready_o = halt_i || (b_load && (b_src == BSrcChk));
-  assign io_rsp_pop = halt_i || io_stale || (r_load && (r_src == RSrcIo)) ||
+  assign io_rsp_pop = halt_i || (r_load && (r_src == RSrcIo)) ||
                       (b_load && (b_src == BSrcIo));
 
   assign idle_o = rd_empty && wr_empty && !r_valid_q && !b_valid_q;
@@ -448,6 +446,7 @@ module eb_capture_rsp
   // responses only for outstanding requests
   `EB_ASSERT(a_fwd_rsp_owed, fwd_rsp_valid_i && !fwd_stale && !halt_i |-> rd_exists[RdPortFwd])
   `EB_ASSERT(a_io_rsp_owed, io_r && !halt_i |-> rd_exists[RdPortIo])
+  `EB_ASSERT(a_io_rsp_current, io_rsp_valid && !halt_i |-> io_rsp.gen == gen_i)
   if (Checker) begin : g_chk_asserts
     `EB_ASSERT(a_chk_r_owed, chk_r_valid_i && !halt_i |-> rd_exists[RdPortChk])
     `EB_ASSERT(a_chk_b_owed, chk_b_valid_i && !halt_i |-> wr_exists[WrPortChk])

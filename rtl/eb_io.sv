@@ -281,13 +281,14 @@ module eb_io
 '{is_b: 1'b1, id: io_req_i.id, data: '0, resp: RespOkay, last: 1'b1, gen: io_req_i.gen}
       : rsp_head;
 
+  // answers still queued at a halt belong to requests that the capture unit answers itself
   eb_fifo #(
       .Width($bits(io_rsp_t)),
       .Depth(IoRspDepth)
   ) u_rsp (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (halt_i),
       .push_valid_i(rsp_push_dw || rsp_push_head),
       .push_data_i (rsp_in),
       .push_ready_o(rsp_room),
@@ -330,6 +331,7 @@ module eb_io
   assign err_o = err_q;
 
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)
+  `EB_ASSERT(NoAnswerAcrossHalt, halt_i |=> !io_rsp_valid_o)
   `EB_ASSERT(ErrHoldNotLost, log_err.valid |-> !err_hold_q.valid)
   `EB_ASSERT(TakeOnlyWhenWaiting, amo_rsp_take_o |-> rd_wait_q)
   `EB_ASSERT(AheadNoWrap, !(ahead_q == '1 && cap_rd_fire_i))

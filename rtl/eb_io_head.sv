@@ -409,14 +409,11 @@ module eb_io_head
       default: state_d = HIdle;
     endcase
 
-    // a halt drops the head, the log entry of an issued read still takes its data
-    if (halt_i && (state_q != HOutWait) && (state_q != HShLogWait)) begin
+    // a halt drops the head and every answer it owes, an issued read still fills its log entry
+    if (halt_i) begin
       state_d = HIdle;
       rsp_push_o = 1'b0;
       log_alloc = 1'b0;
-    end
-    if (halt_i && (state_q == HShLogWait)) begin
-      state_d = HIdle;
     end
   end
 

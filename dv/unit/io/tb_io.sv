@@ -251,6 +251,7 @@ module tb_io;
   axi_resp_e log_resp[longint unsigned][4];
   int issued_at[longint unsigned];
   int ird_serial;
+  int ird_slow;
 
   // reservation
   bit res_valid;
@@ -588,7 +589,8 @@ module tb_io;
       issued_key = head_count;
       rb_issue_ok = 1'b0;
       ird_serial++;
-      ird_q.push_back('{tag: int'(ird.tag), key: head_count, addr: prog[head_count].addr, len: prog[head_count].len, beat: 0, due: int'(cycle) + $urandom_range(2, 30)});
+      ird_q.push_back('{tag: int'(ird.tag), key: head_count, addr: prog[head_count].addr, len: prog[head_count].len, beat: 0,
+                        due: int'(cycle) + ((ird_slow > 0) ? ird_slow : $urandom_range(2, 30))});
     end
   end
 
@@ -830,11 +832,15 @@ module tb_io;
   // responses
   io_rsp_t rsp_q[$];
 
-  always @(negedge clk) io_rsp_ready <= ($urandom_range(0, 3) != 0);
+  bit rsp_hold;
 
+  always @(negedge clk) io_rsp_ready <= !rsp_hold && ($urandom_range(0, 3) != 0);
+
+  // the capture unit drops what arrives during a halt, anything else must answer a current request
   always @(posedge clk) begin
-    if (rst_n && io_rsp_valid && io_rsp_ready) begin
-      if (io_rsp.gen == gen) rsp_q.push_back(io_rsp);
+    if (rst_n && io_rsp_valid && io_rsp_ready && !halt) begin
+      if (io_rsp.gen != gen) fail("an answer from before the last halt reached the capture unit");
+      rsp_q.push_back(io_rsp);
     end
     if (rst_n && err.valid) begin
       if (err.kind == ErrMgrResp) begin
@@ -1268,6 +1274,8 @@ module tb_io;
     cycle = 0;
     dw_seq = 0;
     ird_serial = 0;
+    ird_slow = 0;
+    rsp_hold = 1'b0;
     inj_phase = 1'b0;
     inj = '0;
     fenced = 1'b0;
@@ -1421,6 +1429,154 @@ module tb_io;
       inj_phase = 1'b0;
       retired = 1;
       run_prog(ProgLen / 2);
+    end
+
+    // answers queued across two halts, then a device read slower than two rollbacks, a fence and
+    // its clear: neither may answer a later request
+    begin
+      int c;
+      io_rsp_t r;
+      io_req_t req;
+      inj_phase = 1'b1;
+      @(negedge clk);
+      if (rb_request) begin
+        abort = 1'b1;
+        rollback();
+      end
+      if (retired != start_cur) close_epoch();
+      while (closed_q.size() != 0 || dw_q.size() != 0 || dw_started || dw_wait_b) @(negedge clk);
+
+      // both beats wait in the response queue while the pair halts twice
+      c = int'(retired);
+      prog[c].kind = OpDevRead;
+      prog[c].len = 1;
+      prog[c].size = 4;
+      prog[c].addr = DevBase + 64'h100;
+      req = '0;
+      req.kind = IoDevRead;
+      req.id = core_id_t'(c);
+      req.addr = addr_t'(prog[c].addr);
+      req.len = 8'd1;
+      req.size = 3'd4;
+      req.burst = BurstIncr;
+      req.last = 1'b1;
+      rsp_hold = 1'b1;
+      head_count = c;
+      head_active = 1'b1;
+      present(req);
+      repeat (60) @(negedge clk);
+      if (!log_data.exists(c)) fail("device read with a held response port was not issued");
+      rb_request = 1'b1;
+      abort = 1'b1;
+      rollback();
+      rb_request = 1'b1;
+      abort = 1'b1;
+      rollback();
+      rsp_hold = 1'b0;
+      repeat (20) @(negedge clk);
+      if (rsp_q.size() != 0) fail("an answer queued before two halts reached the core after them");
+      rsp_q.delete();
+
+      // the replay takes the logged beats
+      head_count = c;
+      head_active = 1'b1;
+      present(req);
+      for (int b = 0; b < 2; b++) begin
+        wait_rsp(r);
+        if (abort) break;
+        if (r.is_b || r.data != log_data[c][b]) fail($sformatf("replay of the read at %0d beat %0d answered wrongly", c, b));
+      end
+      head_active = 1'b0;
+      retire_op();
+
+      // the slow read is issued, replayed twice while its data is out, then the pair is fenced
+      close_epoch();
+      while (closed_q.size() != 0) @(negedge clk);
+      c = int'(retired);
+      prog[c].kind = OpDevRead;
+      prog[c].len = 0;
+      prog[c].size = 4;
+      prog[c].addr = DevBase + 64'h140;
+      req.id = core_id_t'(c);
+      req.addr = addr_t'(prog[c].addr);
+      req.len = 8'd0;
+      ird_slow = 1500;
+      head_count = c;
+      head_active = 1'b1;
+      present(req);
+      while (!issued_at.exists(c)) @(negedge clk);
+      ird_slow = 0;
+      for (int k = 0; k < 2; k++) begin
+        rb_request = 1'b1;
+        abort = 1'b1;
+        rollback();
+        if (int'(retired) != c) fail("rollback did not return to the slow read");
+        head_count = c;
+        head_active = 1'b1;
+        present(req);
+        repeat (40) @(negedge clk);
+        if (rsp_q.size() != 0) fail("the slow read was answered before its data");
+      end
+      @(negedge clk);
+      halt = 1'b1;
+      discard = 1'b1;
+      fenced = 1'b1;
+      view.running = 1'b0;
+      io_req_valid = 1'b0;
+      gen = !gen;
+      @(negedge clk);
+      discard = 1'b0;
+      head_active = 1'b0;
+      fwd_q.delete();
+      foreach (epoch_writes[e]) epoch_writes.delete(e);
+      epoch_lines.delete();
+      defer_need.delete();
+      sh_active = 1'b0;
+      after_pending = 1'b0;
+      repeat (40) @(negedge clk);
+
+      // fence clear: the pair starts as after reset and reads again at count 0
+      begin
+        logic [3:0][DataW-1:0] slow_data;
+        bit slow_seen;
+        closed_q.delete();
+        closed_end.delete();
+        lines_q.delete();
+        rsp_q.delete();
+        foreach (log_data[k]) if (k != c) log_data.delete(k);
+        issued_at.delete();
+        ep_cur = 1;
+        start_cur = 0;
+        last_commit_epoch = 0;
+        commit_count = 0;
+        retired = '0;
+        epoch_main = epoch_t'(1);
+        last_dw_epoch = -1;
+        res_valid = 1'b0;
+        view.boundary = '1;
+        fenced = 1'b0;
+        halt = 1'b0;
+        boot_commit = 1'b1;
+        view.running = 1'b1;
+        view.restart = 1'b1;
+        @(negedge clk);
+        view.restart = 1'b0;
+        abort = 1'b0;
+        rb_request = 1'b0;
+        prog[0].kind = OpDevRead;
+        prog[0].len = 0;
+        prog[0].size = 4;
+        prog[0].addr = DevBase + 64'h180;
+        slow_seen = log_data.exists(c);
+        @(negedge clk);
+        run_op(0);
+        if (slow_seen) fail("the slow read returned before the fence was cleared");
+        if (!log_data.exists(c)) fail("the new read was answered before the slow read's data arrived");
+        retire_op();
+        repeat (20) @(negedge clk);
+        if (rsp_q.size() != 0) fail("an answer with no request waiting");
+      end
+      inj_phase = 1'b0;
     end
 
     // log ecc: a corrected bit, then an uncorrectable one that fences the pair
