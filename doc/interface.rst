@@ -64,25 +64,40 @@ and payload stays stable until it is accepted.
 Port timing
 -----------
 
-Every output of the block is driven from a register or from a few gates
-after one, so a core, the system interconnect or the register bus can take it
-late in the cycle. The block is timed with 600 ps of input delay and 600 ps of
-output delay at 480 MHz. The only paths from an input to an output of the same
-cycle are these handshakes of the core port:
+Every output of the block is driven from a register, so a core, the system
+interconnect or the register bus can take it late in the cycle. The one
+exception is a core's W ``ready``. It is a registered bit per core (open
+epoch, skew FIFO room after this cycle's push, store buffer ready for the
+pair's gather line, not halted) ANDed with a compare of the queued or arriving
+AW's line against the gather line. A write-through L1 presents each store's AW
+and W together after the previous store retires, so W ``ready`` cannot wait a
+cycle for the AW without halving the store rate. That compare is the only
+path from an input to an output of the same cycle:
 
 ==================  ==================================================  ==========================================
 Output              Inputs of the same cycle                            Reason
 ==================  ==================================================  ==========================================
-W ``ready``         the same core's AW ``valid``, ``addr``, ``len``,    the first beat of a write is accepted in
-                    ``user`` and ``lock``                               the cycle of its AW (see Acceptance)
+W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6), the first beat of a store to the gather
+                    ``user`` and ``lock``                               line is accepted in the cycle of its AW
 ==================  ==================================================  ==========================================
 
 No input of the control port, the manager port, the APB port or ``irq_i``
 reaches an output in the same cycle. W ``ready`` does not depend on W
 ``valid``, on the W beat or on another core's inputs. The first beat of a write
 whose size or burst is refused is therefore accepted in the cycle of its AW
-only when a good beat would be, and it is then dropped. ``make ports`` checks
-the whole block for paths outside this table.
+only when a good beat would be, and it is then dropped. A ready register is
+formed from the block's state of the next cycle, so it accepts in exactly the
+cycles in which the block can take the transfer, and the ready registers leave
+reset in time to accept in the first cycle after the release (see Reset).
+
+The ports are timed as if the flops outside the block sat on the same
+balanced clock tree as the block's own, as they do in the SoC. A virtual clock
+launches the inputs and captures the outputs with delays of 600 ps (maximum)
+and 50 ps (minimum) at 480 MHz. Its latency is the block's clock insertion
+delay, stated per block with a late value for the slow corner and an early
+value for the fast corner. ``make ports`` checks the whole block for paths
+outside the table above and for outputs that are not driven from a register
+through buffers and inverters alone.
 
 Core port
 =========

@@ -1,7 +1,5 @@
 `include "eb_assert.svh"
 
-// verilator lint_off SYNCASYNCNET
-// the aw and ar readies are gated with rst_ni so that no port accepts while reset is asserted
 module eb_capture
   import eb_pkg::*;
 #(
@@ -10,6 +8,9 @@ module eb_capture
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // reset of the aw and ar ready registers, released a cycle before rst_ni so that they accept
+    // in the first cycle after the release
+    input logic early_rst_ni,
 
     // core port
     input  core_req_t axi_req_i,
@@ -23,8 +24,12 @@ module eb_capture
     input  epoch_t epoch_i,
     input  logic   retire_ok_i,
     input  logic   retire_any_i,
+    input  logic   retire_ok_next_i,
+    input  logic   retire_any_next_i,
     input  logic   halt_i,
+    input  logic   halt_next_i,
     input  logic   fence_clear_i,
+    input  logic   fence_clear_next_i,
     input  logic   front_clear_i,
     input  logic   store_close_i,
     output logic   idle_o,
@@ -126,6 +131,11 @@ module eb_capture
 
   // permission of this cycle, see below
   logic       retire_ok;
+  logic       aw_ready_q;
+  logic       ar_ready_q;
+  logic       count_held_d;
+  logic       retire_ok_next;
+  logic       err_hold_next;
   logic       front_clear;
   logic       count_held_q;
 
@@ -192,9 +202,9 @@ module eb_capture
   aw_entry_t aw_fifo_head;
   logic w_head_valid;
 
-  assign aw_room = aw_push_ready && !err_hold_q.valid && (retire_ok || halt_i) && !fence_clear_i;
-  assign axi_rsp_o.aw_ready = rst_ni && aw_room;
-  assign aw_fire = axi_req_i.aw_valid && axi_rsp_o.aw_ready;
+  assign aw_room = aw_ready_q;
+  assign axi_rsp_o.aw_ready = aw_ready_q;
+  assign aw_fire = axi_req_i.aw_valid && aw_ready_q;
   assign aw_head_valid = aw_fifo_valid || aw_fire;
   assign w_head_valid = aw_fifo_valid || (axi_req_i.aw_valid && aw_room && page_hit);
   assign aw_head = aw_fifo_valid ? aw_fifo_head : aw_entry_t'{
@@ -205,6 +215,7 @@ module eb_capture
       };
 
   logic aw_full;
+  logic aw_full_next;
 
   assign aw_push_ready = !aw_full;
 
@@ -217,6 +228,7 @@ module eb_capture
       .push_i      (aw_fire && !(!aw_fifo_valid && aw_pop)),
       .push_data_i (aw_entry_t'{aw: axi_req_i.aw, cls: aw_cls, err: aw_err, resp: aw_resp}),
       .full_o      (aw_full),
+      .full_next_o (aw_full_next),
       .head_valid_o(aw_fifo_valid),
       .head_o      (aw_fifo_head),
       .pop_i       (aw_pop && aw_fifo_valid)
@@ -232,6 +244,7 @@ module eb_capture
   ar_entry_t  ar_head;
   logic       ar_pop;
   logic       ar_full;
+  logic       ar_full_next;
 
   // verilator lint_off PINCONNECTEMPTY
   // a read is always classified in full before it is dispatched
@@ -252,9 +265,9 @@ module eb_capture
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign ar_push_ready = rst_ni && !ar_full && !fence_clear_i;
-  assign axi_rsp_o.ar_ready = ar_push_ready && !err_hold_q.valid;
-  assign ar_fire = axi_req_i.ar_valid && axi_rsp_o.ar_ready;
+  assign ar_push_ready = !ar_full;
+  assign axi_rsp_o.ar_ready = ar_ready_q;
+  assign ar_fire = axi_req_i.ar_valid && ar_ready_q;
 
   eb_capture_queue #(
       .Width($bits(ar_entry_t))
@@ -265,6 +278,7 @@ module eb_capture
       .push_i      (ar_fire),
       .push_data_i (ar_entry_t'{ar: axi_req_i.ar, cls: ar_cls, err: ar_err, resp: ar_resp}),
       .full_o      (ar_full),
+      .full_next_o (ar_full_next),
       .head_valid_o(ar_head_valid),
       .head_o      (ar_head),
       .pop_i       (ar_pop)
@@ -358,7 +372,8 @@ module eb_capture
   assign w_last = (beat_q == aw_head.aw.len);
   assign w_err = (aw_head.err != ErrNone);
   assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
-  assign w_room = (!w_last || wr_room) && (!w_returns || rd_room);
+  // every beat waits for a free write tracker, so that w ready does not depend on the aw's len
+  assign w_room = wr_room && (!w_returns || rd_room);
   assign w_live = w_head_valid && !halt_i && !w_err && retire_ok && w_room && !w_front_wait;
 
   assign w_io_head = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
@@ -676,13 +691,33 @@ module eb_capture
     if (!rst_ni) begin
       count_held_q <= 1'b0;
     end else begin
-      count_held_q <= ((axi_req_i.aw_valid || aw_fifo_valid || axi_req_i.w_valid)
-                       && !(w_fire && w_last))
-          || (ar_head_valid && !ar_cache && !ar_err_head);
+      count_held_q <= count_held_d;
     end
   end
 
-  assign retire_ok   = count_held_q ? retire_ok_i : retire_any_i;
+  assign retire_ok = count_held_q ? retire_ok_i : retire_any_i;
+
+  // aw and ar ready leave from registers, formed from the state of the next cycle
+  assign count_held_d = ((axi_req_i.aw_valid || aw_fifo_valid || axi_req_i.w_valid)
+                         && !(w_fire && w_last))
+      || (ar_head_valid && !ar_cache && !ar_err_head);
+  assign retire_ok_next = count_held_d ? retire_ok_next_i : retire_any_next_i;
+  assign err_hold_next = !err_hold_q.valid && aw_evt.valid && ar_evt.valid;
+
+  always_ff @(posedge clk_i or negedge early_rst_ni) begin
+    if (!early_rst_ni) begin
+      aw_ready_q <= 1'b0;
+      ar_ready_q <= 1'b0;
+    end else begin
+      aw_ready_q <= !aw_full_next && !err_hold_next && (retire_ok_next || halt_next_i) &&
+          !fence_clear_next_i;
+      ar_ready_q <= !ar_full_next && !err_hold_next && !fence_clear_next_i;
+    end
+  end
+
+  `EB_ASSERT(a_aw_ready_room, aw_ready_q |-> aw_push_ready && !err_hold_q.valid && !fence_clear_i)
+  `EB_ASSERT(a_ar_ready_room, ar_ready_q |-> ar_push_ready && !err_hold_q.valid && !fence_clear_i)
+  `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i)
   assign front_clear = count_held_q && front_clear_i;
 
   // request ordinals, restarted at every halt like the compare counters

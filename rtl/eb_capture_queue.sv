@@ -10,6 +10,7 @@ module eb_capture_queue #(
     input  logic             push_i,
     input  logic [Width-1:0] push_data_i,
     output logic             full_o,
+    output logic             full_next_o,
 
     output logic             head_valid_o,
     output logic [Width-1:0] head_o,
@@ -49,7 +50,19 @@ module eb_capture_queue #(
     end
   end
 
-  assign full_o       = tail_valid_q;
+  assign full_o = tail_valid_q;
+
+  always_comb begin
+    if (flush_i) begin
+      full_next_o = 1'b0;
+    end else if (pop_i) begin
+      full_next_o = tail_valid_q && push_i;
+    end else if (push_i) begin
+      full_next_o = head_valid_q || tail_valid_q;
+    end else begin
+      full_next_o = tail_valid_q;
+    end
+  end
   assign head_valid_o = head_valid_q;
   assign head_o       = head_q;
 

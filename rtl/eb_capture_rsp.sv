@@ -195,6 +195,8 @@ module eb_capture_rsp
 
   assign io_rsp_ready_o = rst_ni && !io_queue_full;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // the ready towards the i/o unit is an internal one
   eb_capture_queue #(
       .Width($bits(io_rsp_t))
   ) u_io_queue (
@@ -204,10 +206,12 @@ module eb_capture_rsp
       .push_i      (io_rsp_valid_i && io_rsp_ready_o),
       .push_data_i (io_rsp_i),
       .full_o      (io_queue_full),
+      .full_next_o (),
       .head_valid_o(io_rsp_valid),
       .head_o      (io_rsp),
       .pop_i       (io_rsp_pop && io_rsp_valid)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   logic    r_valid_q;
   core_r_t r_q;
@@ -420,8 +424,7 @@ module eb_capture_rsp
   assign fwd_rsp_ready_o = halt_i || fwd_stale || (r_load && (r_src == RSrcFwd));
   assign chk_r_ready_o = halt_i || (r_load && (r_src == RSrcChk));
   assign chk_b_ready_o = halt_i || (b_load && (b_src == BSrcChk));
-  assign io_rsp_pop = halt_i || (r_load && (r_src == RSrcIo)) ||
-                      (b_load && (b_src == BSrcIo));
+  assign io_rsp_pop = halt_i || (r_load && (r_src == RSrcIo)) || (b_load && (b_src == BSrcIo));
 
   assign idle_o = rd_empty && wr_empty && !r_valid_q && !b_valid_q;
 

@@ -8,6 +8,8 @@ module eb_ckpt
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    // reset of the ready registers, released a cycle before rst_ni
+    input logic early_rst_ni,
 
     // checkpoint streams out of the cores
     input  logic       [NumCores-1:0] ckpt_valid_i,
@@ -22,6 +24,7 @@ module eb_ckpt
 
     // restore into both cores of a pair
     input  logic       [NumPairs-1:0] restore_start_i,
+    input  logic       [NumPairs-1:0] restore_next_i,
     output logic       [NumCores-1:0] restore_valid_o,
     output ckpt_word_t [NumCores-1:0] restore_data_o,
     output logic       [NumPairs-1:0] restore_done_o,
@@ -74,6 +77,7 @@ module eb_ckpt
 
   // restore read side, per pair
   logic         [NumPairs-1:0] rd_busy_q;
+  logic         [NumPairs-1:0] rd_busy_d;
   word_idx_t    [NumPairs-1:0] rd_idx_q;
   logic         [NumPairs-1:0] rd_issue;
   word_idx_t    [NumPairs-1:0] rd_idx;
@@ -108,6 +112,7 @@ module eb_ckpt
     localparam int unsigned ChkCore = 2 * p + 1;
 
     assign rd_issue[p] = restore_start_i[p] || rd_busy_q[p];
+    assign rd_busy_d[p] = rd_issue[p] && !rd_uncorr[p] && (rd_idx[p] != LastIdx);
     assign rd_idx[p] = restore_start_i[p] ? '0 : rd_idx_q[p];
     assign rd_uncorr[p] = rd_valid_q[p] && (dec_double[MainCore] || dec_double[ChkCore]);
 
@@ -169,12 +174,16 @@ module eb_ckpt
     code_t     enc_code;
 
     assign spare_buf = !cur_q[c];
-    assign wr_addr = (spare_buf ? BufBase : '0) + ram_addr_t'(wr_idx_q[c]);
-    assign rd_addr = (cur_q[c] ? BufBase : '0) + ram_addr_t'(rd_idx[P]);
+    assign wr_addr   = (spare_buf ? BufBase : '0) + ram_addr_t'(wr_idx_q[c]);
+    assign rd_addr   = (cur_q[c] ? BufBase : '0) + ram_addr_t'(rd_idx[P]);
 
     // writes stop while restoring, and a discarded stream is swallowed until the core lets go
-    assign ckpt_ready_o[c] = rst_ni && (drop_q[c] || ((spare_q[c] != SpareFull) && !rd_issue[P]));
-    assign accept[c] = ckpt_valid_i[c] && ckpt_ready_o[c] && !drop_q[c] && !discard_i[P];
+    logic         ready_q;
+    logic         drop_d;
+    spare_state_e spare_d;
+
+    assign ckpt_ready_o[c] = ready_q;
+    assign accept[c] = ckpt_valid_i[c] && ready_q && !drop_q[c] && !discard_i[P];
     assign free_o[c] = (spare_q[c] == SpareFree) && !drop_q[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,25 +204,46 @@ module eb_ckpt
           cur_q[c] <= !cur_q[c];
         end
 
-        if (restore_start_i[P]) begin
-          spare_q[c]  <= SpareFree;
-          wr_idx_q[c] <= '0;
-          drop_q[c]   <= 1'b0;
-        end else if (discard_i[P]) begin
-          spare_q[c]  <= SpareFree;
-          wr_idx_q[c] <= '0;
-          drop_q[c]   <= 1'b1;
-        end else if (commit_i[P]) begin
-          spare_q[c]  <= SpareFree;
+        spare_q[c] <= spare_d;
+        drop_q[c]  <= drop_d;
+        if (restore_start_i[P] || discard_i[P] || commit_i[P]) begin
           wr_idx_q[c] <= '0;
         end else if (accept[c]) begin
-          spare_q[c]  <= (wr_idx_q[c] == LastIdx) ? SpareFull : SpareFill;
           wr_idx_q[c] <= (wr_idx_q[c] == LastIdx) ? '0 : wr_idx_q[c] + 1'b1;
-        end else if (drop_q[c] && !ckpt_valid_i[c]) begin
-          drop_q[c] <= 1'b0;
         end
       end
     end
+
+    always_comb begin
+      spare_d = spare_q[c];
+      drop_d  = drop_q[c];
+      if (restore_start_i[P]) begin
+        spare_d = SpareFree;
+        drop_d  = 1'b0;
+      end else if (discard_i[P]) begin
+        spare_d = SpareFree;
+        drop_d  = 1'b1;
+      end else if (commit_i[P]) begin
+        spare_d = SpareFree;
+      end else if (accept[c]) begin
+        spare_d = (wr_idx_q[c] == LastIdx) ? SpareFull : SpareFill;
+      end else if (drop_q[c] && !ckpt_valid_i[c]) begin
+        drop_d = 1'b0;
+      end
+    end
+
+    // ready leaves from a register, formed from the next cycle's state
+    always_ff @(posedge clk_i or negedge early_rst_ni) begin
+      if (!early_rst_ni) begin
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= drop_d || ((spare_d != SpareFull) && !restore_next_i[P] && !rd_busy_d[P]);
+      end
+    end
+
+    `EB_ASSERT(
+        ReadyRetimed,
+        $past(rst_ni) |-> ready_q == (drop_q[c] || ((spare_q[c] != SpareFull) && !rd_issue[P])))
 
     // write data carries no reset
     always_ff @(posedge clk_i) begin

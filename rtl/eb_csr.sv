@@ -13,6 +13,8 @@ module eb_csr
     // configuration
     output pair_cfg_t  [NumPairs-1:0] pair_cfg_o,
     output logic       [NumPairs-1:0] fence_clear_o,
+    output logic       [NumPairs-1:0] enable_next_o,
+    output logic       [NumPairs-1:0] fence_clear_next_o,
     output fw_table_t                 fw_o,
     output irq_route_t [ NumIrqs-1:0] irq_route_o,
     output logic                      locked_o,
@@ -481,13 +483,25 @@ module eb_csr
   assign setup  = apb_req_i.psel && (!apb_req_i.penable || !armed_q);
   assign access = apb_req_i.psel && apb_req_i.penable && armed_q;
 
+  logic armed_d;
+  logic pready_q;
+
+  always_comb begin
+    armed_d = armed_q;
+    if (setup) begin
+      armed_d = 1'b1;
+    end else if (access && pready_q) begin
+      armed_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q <= 1'b0;
-    end else if (setup) begin
-      armed_q <= 1'b1;
-    end else if (access && apb_rsp_o.pready) begin
-      armed_q <= 1'b0;
+      armed_q  <= 1'b0;
+      pready_q <= 1'b0;
+    end else begin
+      armed_q  <= armed_d;
+      pready_q <= armed_d && (ras_state_d != RasRequest);
     end
   end
   assign write_en = access && apb_req_i.pwrite && !err_q && (kind != RegRas);
@@ -499,6 +513,9 @@ module eb_csr
     end else if (setup) begin
       rdata_q <= apb_req_i.pwrite ? '0 : cur;
       err_q   <= err;
+    end else if (ras_state_q == RasRequest) begin
+      rdata_q <= ras_rsp_i.rdata;
+      err_q   <= ras_rsp_i.err;
     end
   end
 
@@ -532,7 +549,7 @@ module eb_csr
   end
 
   // the request leaves in the setup cycle, and eb_ras registers it to act in the first access
-  // cycle
+  // cycle, whose answer is registered here
   always_comb begin
     ras_req_o       = '0;
     ras_req_o.valid = setup && (kind == RegRas);
@@ -545,13 +562,9 @@ module eb_csr
   end
 
   always_comb begin
-    apb_rsp_o.pready  = armed_q && (ras_state_q != RasRequest);
+    apb_rsp_o.pready  = pready_q;
     apb_rsp_o.prdata  = rdata_q;
     apb_rsp_o.pslverr = err_q;
-    if (ras_state_q == RasAnswer) begin
-      apb_rsp_o.prdata  = ras_rsp_i.rdata;
-      apb_rsp_o.pslverr = ras_rsp_i.err;
-    end
   end
 
   // written values, each merged with the bytes of its own register rather than the read value
@@ -815,10 +828,22 @@ module eb_csr
   end
 
   assign fence_clear_o = fence_clear_q;
-  assign fw_o          = fw_q;
-  assign irq_route_o   = irq_q;
-  assign locked_o      = lock_q;
-  assign inj_o         = inj_q;
+
+  // enable and fence_clear of the next cycle, for the registered readies of the core ports
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      enable_next_o[p] = enable_q[p];
+      fence_clear_next_o[p] = 1'b0;
+      if (write_en && (kind == RegPairCtrl) && (pair_idx == pair_t'(p))) begin
+        enable_next_o[p] = wr_ctrl[p][0];
+        fence_clear_next_o[p] = wr_ctrl[p][1];
+      end
+    end
+  end
+  assign fw_o        = fw_q;
+  assign irq_route_o = irq_q;
+  assign locked_o    = lock_q;
+  assign inj_o       = inj_q;
 
   // apb protocol and register invariants
   `EB_ASSERT(apb_access_follows_setup, apb_req_i.psel && apb_req_i.penable |-> $past(apb_req_i.psel

@@ -5,6 +5,7 @@ module eb_drain
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic early_rst_ni,
 
     // manager port
     output mgr_req_t mgr_req_o,
@@ -694,6 +695,7 @@ module eb_drain
   eb_drain_rd u_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .early_rst_ni   (early_rst_ni),
       .cfg_i          (cfg_i),
       .fw_i           (fw_i),
       .ar_valid_o     (mgr_req_o.ar_valid),

@@ -5,6 +5,8 @@ module eb_drain_rd
 (
     input logic clk_i,
     input logic rst_ni,
+    // reset of the r ready register, released a cycle before rst_ni
+    input logic early_rst_ni,
 
     input pair_cfg_t [NumPairs-1:0] cfg_i,
     input fw_table_t                fw_i,
@@ -100,6 +102,7 @@ module eb_drain_rd
   // firewall answers
   logic                                       fail_start;
   logic                                       fail_active_q;
+  logic                                       r_ready_q;
   logic                                       fail_dev_q;
   pair_t                                      fail_pair_q;
   trk_t                                       fail_tag_q;
@@ -270,7 +273,7 @@ module eb_drain_rd
   assign ar_o       = ar_q;
 
   // trackers
-  assign r_ready_o  = rst_ni && !fail_active_q;
+  assign r_ready_o  = r_ready_q;
   assign r_fire     = r_valid_i && r_ready_o;
   assign r_trk      = r_i.id[MgrTrkW-1:0];
 
@@ -299,6 +302,19 @@ module eb_drain_rd
       trk_tag_q[free_idx]  <= s2_q.req.tag;
     end
   end
+
+  // r ready leaves from a register, low while refused beats are answered locally
+  always_ff @(posedge clk_i or negedge early_rst_ni) begin
+    if (!early_rst_ni) begin
+      r_ready_q <= 1'b0;
+    end else if (fail_start) begin
+      r_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= !fail_active_q || (fail_left_q == '0);
+    end
+  end
+
+  `EB_ASSERT(RReadyRetimed, $past(rst_ni) |-> r_ready_q == !fail_active_q)
 
   // slverr beats for a read the firewall refused
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -19,6 +19,8 @@ module eb_epoch
     output logic     close_req_o,
     output logic     halt_o,
     output logic     restart_o,
+    output logic     restart_next_o,
+    output logic     restore_next_o,
 
     // per-core epoch state for capture
     output epoch_t epoch_main_o,
@@ -27,11 +29,17 @@ module eb_epoch
     output logic   retire_ok_chk_o,
     output logic   retire_any_main_o,
     output logic   retire_any_chk_o,
+    output logic   halt_next_o,
+    output logic   retire_ok_main_next_o,
+    output logic   retire_ok_chk_next_o,
+    output logic   retire_any_main_next_o,
+    output logic   retire_any_chk_next_o,
     input  logic   main_idle_i,
     input  logic   chk_idle_i,
 
     // configuration
     input pair_cfg_t cfg_i,
+    input logic      enable_next_i,
     input logic      fence_clear_i,
 
     // close triggers
@@ -188,6 +196,7 @@ module eb_epoch
   // decisions
   logic                  running;
   logic                  both_in_a;
+  logic                  close_req_q;
   logic                  sig_now_ok;
   logic                  sig_bad;
   logic                  marker_bad;
@@ -721,6 +730,18 @@ module eb_epoch
     return (carry_in == {carry_out[CountW-2:0], 1'b0}) && !carry_out[CountW-1];
   endfunction
 
+  // close request at the port, from the next state so that it keeps its cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_req_q <= 1'b0;
+    end else begin
+      close_req_q <= (state_d == StRun) && closed_a_d && (ahead_d[Main] == 2'd0) &&
+          (ahead_d[Chk] == 2'd0) && (&issued_d);
+    end
+  end
+
+  `EB_ASSERT(CloseReqRetimed, close_req_q == (running && closed_a_q && both_in_a))
+
   // the core decides an early end on the close request of the cycle before its marker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -743,6 +764,19 @@ module eb_epoch
   logic                front_q;
   logic                front_settled_q;
 
+  logic [NumRoles-1:0] below_held_d;
+  logic [NumRoles-1:0] below_any_d;
+  logic [NumRoles-1:0] settled_d;
+
+  always_comb begin
+    for (int r = 0; r < NumRoles; r++) begin
+      below_held_d[r] = count[r] < limit_q[r];
+      below_any_d[r] = (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r]) &&
+          !sum_equal(count[r], count_t'(2), limit_q[r]);
+      settled_d[r] = !limit_we[r] && !restart_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       below_held_q <= '0;
@@ -751,15 +785,9 @@ module eb_epoch
       front_q <= 1'b0;
       front_settled_q <= 1'b0;
     end else begin
-      for (int r = 0; r < NumRoles; r++) begin
-        below_held_q[r] <= count[r] < limit_q[r];
-        below_any_q[r] <= (count[r] < limit_q[r]) && !sum_equal(
-            count[r], count_t'(1), limit_q[r]
-        ) && !sum_equal(
-            count[r], count_t'(2), limit_q[r]
-        );
-        settled_q[r] <= !limit_we[r] && !restart_q;
-      end
+      below_held_q <= below_held_d;
+      below_any_q <= below_any_d;
+      settled_q <= settled_d;
       front_q <= ((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
           || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q));
       front_settled_q <= !limit_we[Main] && !lim_a_we && !commit_now && !restart_q;
@@ -769,7 +797,7 @@ module eb_epoch
   // outputs
   assign limit_main_o = limit_q[Main];
   assign limit_chk_o = limit_q[Chk];
-  assign close_req_o = running && closed_a_q && both_in_a;
+  assign close_req_o = close_req_q;
   assign halt_o = halt_q;
   assign restart_o = restart_q;
   assign epoch_main_o = ep_a_q + epoch_t'(ahead_q[Main]);
@@ -779,6 +807,18 @@ module eb_epoch
   assign retire_ok_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_held_q[Chk];
   assign retire_any_main_o = active_o && running && !halt_q && settled_q[Main] && below_any_q[Main];
   assign retire_any_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_any_q[Chk];
+
+  // the same permissions for the next cycle, for the registered readies of the core ports
+  logic run_next;
+
+  assign run_next = enable_next_i && (state_d == StRun) && !halt_d;
+  assign halt_next_o = halt_d;
+  assign restart_next_o = restart_d;
+  assign restore_next_o = restore_start_d;
+  assign retire_ok_main_next_o = run_next && settled_d[Main] && below_held_d[Main];
+  assign retire_ok_chk_next_o = run_next && settled_d[Chk] && below_held_d[Chk];
+  assign retire_any_main_next_o = run_next && settled_d[Main] && below_any_d[Main];
+  assign retire_any_chk_next_o = run_next && settled_d[Chk] && below_any_d[Chk];
   assign flush_o = flush_q;
   assign commit_o = commit_q;
   assign commit_epoch_o = commit_epoch_q;

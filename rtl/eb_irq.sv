@@ -16,6 +16,7 @@ module eb_irq
 
     // pair and core state
     input epoch_view_t [NumPairs-1:0] view_i,
+    input logic        [NumPairs-1:0] restart_next_i,
     input logic        [NumPairs-1:0] active_i,
     input logic        [NumPairs-1:0] halt_i,
     input logic        [NumPairs-1:0] fenced_i,
@@ -188,6 +189,7 @@ module eb_irq
         .cand_id_i     (cand_id_q[p]),
         .take_o        (take[p]),
         .view_i        (view_i[p]),
+        .restart_next_i(restart_next_i[p]),
         .halt_i        (halt_i[p]),
         .fenced_i      (fenced_i[p]),
         .retired_main_i(retired_i[2*p]),

@@ -16,6 +16,7 @@ module eb_irq_pair
 
     // epoch state of the pair and its cores
     input epoch_view_t view_i,
+    input logic        restart_next_i,
     input logic        halt_i,
     input logic        fenced_i,
     input count_t      retired_main_i,
@@ -340,7 +341,17 @@ module eb_irq_pair
 
   // outputs; the replayed entry leaves with the restart pulse itself, because the cores may
   // retire in the restart cycle
-  assign irq_valid_o = irq_valid_q || (owed_q && usable && view_i.restart);
+  logic irq_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_out_q <= 1'b0;
+    end else begin
+      irq_out_q <= irq_valid_d || (owed_d && usable_d && restart_next_i);
+    end
+  end
+
+  assign irq_valid_o = irq_out_q;
   assign irq_id_o = irq_id_q;
   assign irq_count_o = irq_count_q;
   assign irq_close_o = close_q;
@@ -361,6 +372,7 @@ module eb_irq_pair
   `EB_ASSERT(
       RepairFromRegisters,
       serve_i && !err_double_o |-> ent_count_q == count_data && ent_id_q == id_data[IrqIdW-1:0])
+  `EB_ASSERT(IrqValidRetimed, irq_out_q == (irq_valid_q || (owed_q && usable && view_i.restart)))
   `EB_ASSERT(DeliverOnce, irq_valid_q |-> !(owed_q && view_i.restart))
   `EB_ASSERT(AtOrAboveCounts,
              irq_valid_q |-> (irq_count_o >= retired_main_i) && (irq_count_o >= retired_chk_i))

@@ -9,6 +9,7 @@ module eb_ras
     // register window
     input  regwin_req_t req_i,
     output regwin_rsp_t rsp_o,
+    output regwin_rsp_t rsp_next_o,
 
     // error events
     input err_evt_t [NumPairs-1:0] main_err_i,
@@ -616,19 +617,29 @@ module eb_ras
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_q <= '0;
-    end else if (req_q.valid) begin
-      rsp_q.err   <= win_err;
-      rsp_q.rdata <= '0;
+  regwin_rsp_t rsp_d;
+
+  always_comb begin
+    rsp_d = rsp_q;
+    if (req_q.valid) begin
+      rsp_d.err   = win_err;
+      rsp_d.rdata = '0;
       if (!req_q.write && !win_err) begin
-        rsp_q.rdata <= rec_slot ? rec_word : ctrl_cur;
+        rsp_d.rdata = rec_slot ? rec_word : ctrl_cur;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q <= rsp_d;
+    end
+  end
+
   assign rsp_o = rsp_q;
+  assign rsp_next_o = rsp_d;
 
   `EB_ASSERT(FaultSticky, fault_q |=> fault_q)
   `EB_ASSERT(LowFullFlag, lo_full_q == (cycle_lo_q == '1))

@@ -26,18 +26,23 @@ module eb_top
     output logic                fault_no
 );
 
-  // internal reset
+  // internal reset; the core-port ready registers leave reset a cycle ahead of the logic they
+  // serve, so that they accept in the first cycle after the release
   logic rst_n;
+  logic early_rst_n;
 
   eb_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rst_no      (rst_n),
+      .early_rst_no(early_rst_n)
   );
 
   // configuration
   pair_cfg_t [NumPairs-1:0] pair_cfg;
   logic [NumPairs-1:0] fence_clear;
+  logic [NumPairs-1:0] enable_next;
+  logic [NumPairs-1:0] fence_clear_next;
   fw_table_t fw;
   inj_cfg_t inj;
   logic inj_done;
@@ -111,6 +116,7 @@ module eb_top
   logic [NumCores-1:0] ckpt_free;
   logic [NumPairs-1:0] ckpt_done;
   logic [NumPairs-1:0] restore_start;
+  logic [NumPairs-1:0] restore_next;
   logic [NumCores-1:0] restore_valid;
   ckpt_word_t [NumCores-1:0] restore_data;
   logic [NumPairs-1:0] restore_done;
@@ -172,6 +178,7 @@ module eb_top
   // interrupt delivery
   irq_route_t [NumIrqs-1:0] irq_route;
   epoch_view_t [NumPairs-1:0] view;
+  logic [NumPairs-1:0] restart_next;
   count_t [NumCores-1:0] core_retired;
   count_t [NumCores-1:0] core_limit;
   logic [NumPairs-1:0] irq_valid;
@@ -188,20 +195,22 @@ module eb_top
 
   // registers
   eb_csr u_csr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .apb_req_i    (apb_req_i),
-      .apb_rsp_o    (apb_rsp_o),
-      .pair_cfg_o   (pair_cfg),
-      .fence_clear_o(fence_clear),
-      .fw_o         (fw),
-      .irq_route_o  (irq_route),
-      .locked_o     (locked),
-      .inj_o        (inj),
-      .inj_done_i   (inj_done),
-      .ras_req_o    (ras_req),
-      .ras_rsp_i    (ras_rsp),
-      .pair_stat_i  (pair_stat)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .apb_req_i         (apb_req_i),
+      .apb_rsp_o         (apb_rsp_o),
+      .pair_cfg_o        (pair_cfg),
+      .fence_clear_o     (fence_clear),
+      .enable_next_o     (enable_next),
+      .fence_clear_next_o(fence_clear_next),
+      .fw_o              (fw),
+      .irq_route_o       (irq_route),
+      .locked_o          (locked),
+      .inj_o             (inj),
+      .inj_done_i        (inj_done),
+      .ras_req_o         (ras_req),
+      .ras_rsp_i         (ras_rsp),
+      .pair_stat_i       (pair_stat)
   );
 
   // store buffer ecc: uncorrectable in an open line rolls the owner back, in a committed line it
@@ -218,6 +227,9 @@ module eb_top
     ) u_pair (
         .clk_i               (clk_i),
         .rst_ni              (rst_n),
+        .early_rst_ni        (early_rst_n),
+        .enable_next_i       (enable_next[p]),
+        .fence_clear_next_i  (fence_clear_next[p]),
         .main_req_i          (core_req_i[2*p]),
         .main_rsp_o          (core_rsp_o[2*p]),
         .chk_req_i           (core_req_i[2*p+1]),
@@ -281,6 +293,7 @@ module eb_top
         .ckpt_free_chk_i     (ckpt_free[2*p+1]),
         .ckpt_done_i         (ckpt_done[p]),
         .restore_start_o     (restore_start[p]),
+        .restore_next_o      (restore_next[p]),
         .restore_valid_main_i(restore_valid[2*p]),
         .restore_data_main_i (restore_data[2*p]),
         .restore_valid_chk_i (restore_valid[2*p+1]),
@@ -299,6 +312,7 @@ module eb_top
         .retries_o           (retries[p]),
         .epoch_o             (epoch[p]),
         .view_o              (view[p]),
+        .restart_next_o      (restart_next[p]),
         .main_err_o          (main_err[p]),
         .chk_err_o           (chk_err[p]),
         .mismatch_o          (mismatch[p]),
@@ -437,6 +451,7 @@ module eb_top
   eb_drain u_drain (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .early_rst_ni   (early_rst_n),
       .mgr_req_o      (mgr_req_o),
       .mgr_rsp_i      (mgr_rsp_i),
       .cfg_i          (pair_cfg),
@@ -479,6 +494,7 @@ module eb_top
   eb_ckpt u_ckpt (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .early_rst_ni   (early_rst_n),
       .ckpt_valid_i   (ckpt_valid),
       .ckpt_data_i    (ckpt_data),
       .ckpt_ready_o   (ckpt_ready),
@@ -487,6 +503,7 @@ module eb_top
       .commit_i       (commit),
       .discard_i      (discard),
       .restore_start_i(restore_start),
+      .restore_next_i (restore_next),
       .restore_valid_o(restore_valid),
       .restore_data_o (restore_data),
       .restore_done_o (restore_done),
@@ -498,36 +515,40 @@ module eb_top
 
   // interrupts
   eb_irq u_irq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .irq_i        (irq_i),
-      .route_i      (irq_route),
-      .ras_irq_i    (ras_irq),
-      .ras_pair_i   (ras_pair),
-      .view_i       (view),
-      .active_i     (active),
-      .halt_i       (halt),
-      .fenced_i     (fenced),
-      .retired_i    (core_retired),
-      .limit_i      (core_limit),
-      .irq_valid_o  (irq_valid),
-      .irq_id_o     (irq_id),
-      .irq_count_o  (irq_count),
-      .irq_close_o  (irq_close),
-      .front_hold_o (front_hold),
-      .read_behind_i(read_behind),
-      .inj_i        (inj),
-      .inj_done_o   (irq_inj_done),
-      .ecc_o        (irq_ecc),
-      .fatal_o      (irq_fatal)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .irq_i         (irq_i),
+      .route_i       (irq_route),
+      .ras_irq_i     (ras_irq),
+      .ras_pair_i    (ras_pair),
+      .view_i        (view),
+      .restart_next_i(restart_next),
+      .active_i      (active),
+      .halt_i        (halt),
+      .fenced_i      (fenced),
+      .retired_i     (core_retired),
+      .limit_i       (core_limit),
+      .irq_valid_o   (irq_valid),
+      .irq_id_o      (irq_id),
+      .irq_count_o   (irq_count),
+      .irq_close_o   (irq_close),
+      .front_hold_o  (front_hold),
+      .read_behind_i (read_behind),
+      .inj_i         (inj),
+      .inj_done_o    (irq_inj_done),
+      .ecc_o         (irq_ecc),
+      .fatal_o       (irq_fatal)
   );
 
   // error records and escalation
+  // verilator lint_off PINCONNECTEMPTY
+  // the window answer is taken ahead of the unit's own register, so that the csr registers it
   eb_ras u_ras (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .req_i           (ras_req),
-      .rsp_o           (ras_rsp),
+      .rsp_o           (),
+      .rsp_next_o      (ras_rsp),
       .main_err_i      (main_err),
       .chk_err_i       (chk_err),
       .mismatch_i      (mismatch),
@@ -546,6 +567,7 @@ module eb_top
       .ras_irq_o       (ras_irq),
       .ras_pair_o      (ras_pair)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   `EB_ASSERT_CLK(DrainPickAvailable_A, drain_pick_valid |-> drain_avail[drain_pick], clk_i, rst_n)
   `EB_ASSERT_CLK(ActiveNotFenced_A, (active & fenced) == '0, clk_i, rst_n)

@@ -3,7 +3,9 @@
 module eb_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_no
+    output logic rst_no,
+    // the release one cycle ahead, for registers that must act in the first cycle after it
+    output logic early_rst_no
 );
 
   logic meta_q;
@@ -20,6 +22,7 @@ module eb_rst_sync (
   end
 
   assign rst_no = sync_q;
+  assign early_rst_no = meta_q;
 
   `EB_ASSERT(ReleaseOrder_A, rst_no |-> meta_q)
 

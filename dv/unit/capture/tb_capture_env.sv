@@ -11,6 +11,8 @@ module tb_capture_env
   localparam pair_t Pair = '0;
 
   logic      rst_n;
+  // the ready registers leave reset a cycle ahead, as behind the block's reset synchronizer
+  logic      early_rst_n;
   core_req_t req;
   core_rsp_t rsp;
   fw_table_t fw;
@@ -18,6 +20,11 @@ module tb_capture_env
   epoch_t    epoch;
   logic      retire_ok;
   logic      retire_any;
+  // the values of the next cycle, which the ready registers are formed from
+  logic      retire_ok_nx;
+  logic      retire_any_nx;
+  logic      halt_nx;
+  logic      fence_clear_nx;
   bit        held_model;
   bit        margin_exp;
   logic      halt;
@@ -66,6 +73,7 @@ module tb_capture_env
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .early_rst_ni   (early_rst_n),
       .axi_req_i      (req),
       .axi_rsp_o      (rsp),
       .fw_i           (fw),
@@ -73,8 +81,12 @@ module tb_capture_env
       .epoch_i        (epoch),
       .retire_ok_i    (retire_ok),
       .retire_any_i   (retire_any),
+      .retire_ok_next_i(retire_ok_nx),
+      .retire_any_next_i(retire_any_nx),
       .halt_i         (halt),
+      .halt_next_i    (halt_nx),
       .fence_clear_i  (fence_clear),
+      .fence_clear_next_i(fence_clear_nx),
       .front_clear_i  (front_clear),
       .store_close_i  (store_close),
       .idle_o         (idle),
@@ -447,9 +459,11 @@ module tb_capture_env
     end
     req.r_ready = chance(rready_pct);
     req.b_ready = chance(bready_pct);
-    retire_ok = chance(retire_pct) && !halt;
+    retire_ok = retire_ok_nx;
+    retire_any = retire_any_nx;
+    retire_ok_nx = chance(retire_pct) && !halt_nx;
     // near the limit only the permission for an unmoved count is given
-    retire_any = retire_ok && (retire_pct >= 100 || chance(50));
+    retire_any_nx = retire_ok_nx && (retire_pct >= 100 || chance(50));
     sb_wr_ready = chance(sb_pct);
     cmp_wr_ready = chance(cmp_pct);
     cmp_rd_ready = chance(cmp_pct);
@@ -1003,6 +1017,9 @@ module tb_capture_env
     repeat (60) cycle();
     reads_sent = ar_idx;
     gen = !gen;
+    halt_nx = 1;
+    retire_ok_nx = 0;
+    retire_any_nx = 0;
     @(negedge clk);
     halt = 1;
     retire_ok = 0;
@@ -1031,7 +1048,9 @@ module tb_capture_env
 
     // stale fwd data of the old generation never reaches the core
     fwd_pause = 0;
-    repeat (80) cycle();
+    repeat (79) cycle();
+    halt_nx = 0;
+    cycle();
     halt = 0;
     wr_epoch_start = aw_idx;
     rd_seq = 0;
@@ -1061,6 +1080,9 @@ module tb_capture_env
 
     // halt, and answer a few beats at most before the clear
     gen = !gen;
+    halt_nx = 1;
+    retire_ok_nx = 0;
+    retire_any_nx = 0;
     @(negedge clk);
     halt = 1;
     retire_ok = 0;
@@ -1072,6 +1094,7 @@ module tb_capture_env
     repeat (halt_cycles) cycle();
     if (!owed()) fail("fence_clear: nothing was owed at the clear");
 
+    fence_clear_nx = 1;
     @(negedge clk);
     drive();
     if (req.aw_valid || req.w_valid || req.ar_valid)
@@ -1091,6 +1114,8 @@ module tb_capture_env
     if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready)
       fail("fence_clear: a ready is high in the clear");
     observe();
+    fence_clear_nx = 0;
+    halt_nx = 0;
 
     // the core was reset, so it forgets its requests and is owed nothing
     aw_list.delete();
@@ -1433,6 +1458,7 @@ module tb_capture_env
     repeat (rnd(20, 80)) cycle();
     @(negedge clk);
     rst_n = 0;
+    early_rst_n = 0;
     #1;
     observe();
     repeat (3) cycle();
@@ -1446,6 +1472,7 @@ module tb_capture_env
     chk_b_valid = 0;
     io_rsp_valid = 0;
     add_read(1, 0);
+    early_rst_n = 1;
     @(negedge clk);
     req.ar_valid = 1;
     req.ar = ar_list[0].ar;
@@ -1464,8 +1491,13 @@ module tb_capture_env
     done = 0;
     gen = 0;
     rst_n = 0;
+    early_rst_n = 0;
     halt = 0;
+    halt_nx = 0;
+    retire_ok_nx = 0;
+    retire_any_nx = 0;
     fence_clear = 0;
+    fence_clear_nx = 0;
     front_clear = 1;
     held_model = 0;
     margin_exp = 0;
@@ -1493,7 +1525,9 @@ module tb_capture_env
     fw = '0;
     domain = '0;
     set_policy(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
-    repeat (3) @(negedge clk);
+    repeat (2) @(negedge clk);
+    early_rst_n = 1;
+    @(negedge clk);
     rst_n = 1;
 
     test_random(60, "random");

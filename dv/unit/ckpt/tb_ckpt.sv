@@ -10,6 +10,8 @@ module tb_ckpt;
 
   logic                      clk;
   logic                      rst_n;
+  // the ready registers leave reset a cycle ahead, as behind the block's reset synchronizer
+  logic                      early_rst_n;
   logic       [NumCores-1:0] ckpt_valid;
   ckpt_word_t [NumCores-1:0] ckpt_data;
   logic       [NumCores-1:0] ckpt_ready;
@@ -18,6 +20,7 @@ module tb_ckpt;
   logic       [NumPairs-1:0] commit;
   logic       [NumPairs-1:0] discard;
   logic       [NumPairs-1:0] restore_start;
+  logic       [NumPairs-1:0] restore_next;
   logic       [NumCores-1:0] restore_valid;
   ckpt_word_t [NumCores-1:0] restore_data;
   logic       [NumPairs-1:0] restore_done;
@@ -29,6 +32,7 @@ module tb_ckpt;
   eb_ckpt dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .early_rst_ni   (early_rst_n),
       .ckpt_valid_i   (ckpt_valid),
       .ckpt_data_i    (ckpt_data),
       .ckpt_ready_o   (ckpt_ready),
@@ -37,6 +41,7 @@ module tb_ckpt;
       .commit_i       (commit),
       .discard_i      (discard),
       .restore_start_i(restore_start),
+      .restore_next_i (restore_next),
       .restore_valid_o(restore_valid),
       .restore_data_o (restore_data),
       .restore_done_o (restore_done),
@@ -465,7 +470,10 @@ module tb_ckpt;
     int count_before;
     count_before = rs_count[p];
     @(negedge clk);
+    restore_next[p] = 1'b1;
+    @(negedge clk);
     restore_start[p] = 1'b1;
+    restore_next[p] = 1'b0;
     @(negedge clk);
     restore_start[p] = 1'b0;
     while (rs_count[p] == count_before) begin
@@ -630,8 +638,13 @@ module tb_ckpt;
 
     restores   = '{rs_count[p], rs_count[q]};
     @(negedge clk);
+    restore_next[p] = 1'b1;
+    restore_next[q] = 1'b1;
+    @(negedge clk);
     restore_start[p] = 1'b1;
     restore_start[q] = 1'b1;
+    restore_next[p] = 1'b0;
+    restore_next[q] = 1'b0;
     @(negedge clk);
     restore_start[p] = 1'b0;
     restore_start[q] = 1'b0;
@@ -658,9 +671,11 @@ module tb_ckpt;
     rs_two_pairs = 0;
     inj_lock = new(1);
     rst_n = 1'b0;
+    early_rst_n = 1'b0;
     commit = '0;
     discard = '0;
     restore_start = '0;
+    restore_next = '0;
     inj = '0;
     ckpt_data = '0;
     for (int c = 0; c < NumCores; c++) begin
@@ -673,7 +688,9 @@ module tb_ckpt;
     for (int p = 0; p < NumPairs; p++) begin
       rs_count[p] = 0;
     end
-    repeat (3) @(negedge clk);
+    repeat (2) @(negedge clk);
+    early_rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b1;
 
     for (int p = 0; p < NumPairs; p++) begin
@@ -692,7 +709,10 @@ module tb_ckpt;
     repeat (10 + rnd() % 50) @(negedge clk);
     #2;
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    early_rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    early_rst_n = 1'b1;
+    @(negedge clk);
     if (ckpt_ready !== '0 && ckpt_ready !== '1) begin
       $error("ready not settled in reset");
       errors++;

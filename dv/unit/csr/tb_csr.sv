@@ -85,6 +85,9 @@ module tb_csr;
   int                     seed;
   bit                     events_on;
   bit                     ras_open;
+
+  assign ras_rsp.err   = !ras_open || ras_req_q.addr[2];
+  assign ras_rsp.rdata = {22'h2a_5a5a, ras_req_q.addr};
   int                     ras_reqs;
   int                     transfers;
   int                     slverrs;
@@ -368,11 +371,9 @@ module tb_csr;
           fail("ras request fields");
       end
     end
-    // ras model: registers the request and answers in the cycle after that, errs unless the
-    // window is open
+    // ras model: registers the request and answers in the cycle it acts, errs unless the window
+    // is open
     ras_req_q     <= ras_req;
-    ras_rsp.err   <= !ras_open || ras_req_q.addr[2];
-    ras_rsp.rdata <= {22'h2a_5a5a, ras_req_q.addr};
     if (events_on) begin
       for (int p = 0; p < NumPairs; p++) begin
         ev_commit[p]   <= ($urandom % 4) == 0;
@@ -468,7 +469,6 @@ module tb_csr;
     first_setups = 0;
     apb_req = '0;
     inj_done = 1'b0;
-    ras_rsp = '0;
     ras_req_q = '0;
     status = '0;
     ev_commit = '0;

@@ -84,6 +84,8 @@ module tb_drain;
 
   logic                                      clk;
   logic                                      rst_n;
+  // the ready register leaves reset a cycle ahead, as behind the block's reset synchronizer
+  logic                                      early_rst_n;
 
   mgr_req_t                                  mgr_req;
   mgr_rsp_t                                  mgr_rsp;
@@ -125,6 +127,7 @@ module tb_drain;
   eb_drain dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .early_rst_ni   (early_rst_n),
       .mgr_req_o      (mgr_req),
       .mgr_rsp_i      (mgr_rsp),
       .cfg_i          (cfg),
@@ -1194,11 +1197,13 @@ module tb_drain;
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    early_rst_n = 1'b0;
     traffic_lines = 1'b0;
     traffic_reads = 1'b0;
     repeat (cycles) @(negedge clk);
     model_reset();
     drive();
+    early_rst_n = 1'b1;
     @(negedge clk);
     rst_n = 1'b1;
     check_first = 1'b1;
@@ -1355,6 +1360,7 @@ module tb_drain;
     ird = '0;
     model_reset();
     rst_n = 1'b0;
+    early_rst_n = 1'b0;
     b_cur = 0;
     r_cur = 0;
 
@@ -1362,7 +1368,9 @@ module tb_drain;
     repeat (3) @(negedge clk);
     add_line(0);
     frd_cur[0] = add_read(0, 0);
-    repeat (2) @(negedge clk);
+    @(negedge clk);
+    early_rst_n = 1'b1;
+    @(negedge clk);
     rst_n = 1'b1;
     check_first = 1'b1;
     quiesce("first cycle after reset");

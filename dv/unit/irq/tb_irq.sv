@@ -48,6 +48,7 @@ module tb_irq;
       .ras_irq_i    (ras_irq),
       .ras_pair_i   (ras_pair),
       .view_i       (view),
+      .restart_next_i(restart_next),
       .active_i     (active),
       .halt_i       (halt),
       .fenced_i     (fenced),
@@ -73,6 +74,7 @@ module tb_irq;
   logic        [NumPairs-1:0] wm_close;
   cmp_status_t [NumPairs-1:0] cmp;
   logic        [NumPairs-1:0] restart;
+  logic        [NumPairs-1:0] restart_next;
   logic        [NumPairs-1:0] commit;
   epoch_t      [NumPairs-1:0] commit_epoch;
   logic        [NumPairs-1:0] discard;
@@ -96,6 +98,7 @@ module tb_irq;
         .close_req_o     (close_req[p]),
         .halt_o          (halt[p]),
         .restart_o       (restart[p]),
+        .restart_next_o  (restart_next[p]),
         .epoch_main_o    (core_epoch[2*p]),
         .epoch_chk_o     (core_epoch[2*p+1]),
         .retire_ok_main_o(),

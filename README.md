@@ -91,7 +91,7 @@ top-level test are described in `doc/formal.rst`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | builds the test programs, then runs unit and top-level tests on fixed seeds |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make ports` | fails on any path from an input to an output of the large build that the port timing table of the interface specification does not allow |
+| `make ports` | fails on any path from an input to an output of the large build, and on any output not driven from a register, that the port timing table of the interface specification does not allow |
 | `make coverage` | line, branch and cover-point coverage in Verilator over the unit tests and the runs of `dv/cover/top_runs.txt`, per build (`doc/coverage.rst`) |
 | `make mutants` | the one-line RTL faults of `dv/mutants/mutants.tsv`, each against its unit's own test |
 | `make formal` | SymbiYosys proofs of the five system properties on the formal build (`doc/formal.rst`) |
