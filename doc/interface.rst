@@ -643,6 +643,13 @@ the atomic again. An atomic that writes nothing (a compare that fails or a read
 that returns an error) releases the lock at once, and its empty line drains
 with no strobe set.
 
+The write of step 1 is offered to the store buffer only while the pair is not
+halted, like every write of the pair, and halt rises in the cycle of the
+discard. Its allocation therefore never takes effect in the cycle in which its
+own pair discards. A discard before the allocation withdraws the write and its
+lookup, and a discard after it drops the allocated line with the rest of the
+atomic's epoch. Either way the replay starts again at step 1.
+
 A shared load-reserved executes once over committed state like a device read.
 It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
 the pair and line. Another pair's commit of an epoch that holds a line with

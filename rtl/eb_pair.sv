@@ -568,5 +568,6 @@ module eb_pair
   `EB_ASSERT(ChkWriteRetireOk_A, (chk_wr_valid && chk_wr_ready) |-> retire_ok_chk)
   `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)
   `EB_ASSERT(RestoreBothCores_A, restore_valid_main_i == restore_valid_chk_i)
+  `EB_ASSERT(NoWriteWhileHalted_A, halt_o |-> !sb_wr_valid_o)
 
 endmodule

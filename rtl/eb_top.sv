@@ -573,4 +573,11 @@ module eb_top
   `EB_ASSERT_CLK(ActiveNotFenced_A, (active & fenced) == '0, clk_i, rst_n)
   `EB_ASSERT_CLK(DiscardHalts_A, (discard & ~halt) == '0, clk_i, rst_n)
 
+  // a halted pair offers no write, and halt rises with the discard, so no line of a pair is
+  // allocated in the cycle of its discard
+  for (genvar p = 0; p < NumPairs; p++) begin : g_discard_alloc
+    `EB_ASSERT_CLK(NoAllocAtOwnDiscard_A,
+                   !(discard[p] && alloc_evt.valid && (alloc_evt.pair == pair_t'(p))), clk_i, rst_n)
+  end
+
 endmodule

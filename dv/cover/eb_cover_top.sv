@@ -149,7 +149,6 @@ module eb_cover_sbuf
     input logic                      rst_ni,
     input logic       [NumPairs-1:0] discard_i,
     input logic       [NumPairs-1:0] commit_i,
-    input alloc_evt_t                alloc_i,
     input logic       [NumPairs-1:0] flush_busy_i,
     input logic       [NumPairs-1:0] gather_valid_i,
     input logic       [NumPairs-1:0] lock_req_i,
@@ -162,20 +161,17 @@ module eb_cover_sbuf
     input sb_wr_t     [NumPairs-1:0] wr_i
 );
 
-  logic discard_alloc;
   logic discard_flush;
   logic commit_flush;
   logic lock_contended;
   logic refused_same_set;
 
   always_comb begin
-    discard_alloc = 1'b0;
     discard_flush = 1'b0;
     commit_flush = 1'b0;
     lock_contended = 1'b0;
     refused_same_set = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
-      discard_alloc |= discard_i[p] && alloc_i.valid && (alloc_i.pair == pair_t'(p));
       discard_flush |= discard_i[p] && flush_busy_i[p];
       commit_flush |= commit_i[p] && flush_busy_i[p];
       for (int q = 0; q < NumPairs; q++) begin
@@ -188,7 +184,6 @@ module eb_cover_sbuf
     end
   end
 
-  `EB_COVER(MeetDiscardAndAllocation_C, discard_alloc)
   `EB_COVER(MeetDiscardAndFlush_C, discard_flush)
   `EB_COVER(MeetCommitAndFlush_C, commit_flush)
   `EB_COVER(MeetTwoAtomicsOneLine_C, lock_contended)
@@ -203,7 +198,6 @@ bind eb_sbuf eb_cover_sbuf u_cover_sbuf (
     .rst_ni        (rst_ni),
     .discard_i     (discard_i),
     .commit_i      (commit_i),
-    .alloc_i       (alloc_o),
     .flush_busy_i  (flush_busy),
     .gather_valid_i(gather_valid_o),
     .lock_req_i    (lock_req_i),
