@@ -253,7 +253,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (same RTL): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
 | Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, same RTL); small build 66,248 um^2 (same RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
-| Paths from an input to an output in the same cycle | only those of the port timing table (interface specification, Port timing) | 36 groups, all W ready from the same core's AW, none outside the table | `make ports` |
+| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock; W ready of the eight cores is the only output not driven from a register | `make ports` |
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain, whose files are those of this release (eb_capture, eb_epoch and eb_ras laid out on it); missed by eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair), see Layout | `make pnr-BLOCK` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,523 cycles with 20 rollbacks on the same RTL (299,410 cells, 62,333 registers), no unknown control output | `make pnr-gates` |
 
