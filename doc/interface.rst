@@ -66,19 +66,20 @@ Port timing
 
 Every output of the block is driven from a register, so a core, the system
 interconnect or the register bus can take it late in the cycle. The one
-exception is a core's W ``ready``. It is a registered bit per core (open
-epoch, skew FIFO room after this cycle's push, store buffer ready for the
-pair's gather line, not halted) ANDed with a compare of the queued or arriving
-AW's line against the gather line. A write-through L1 presents each store's AW
-and W together after the previous store retires, so W ``ready`` cannot wait a
-cycle for the AW without halving the store rate. That compare is the only
-path from an input to an output of the same cycle:
+exception is a core's W ``ready``. It is formed from registered state of the
+core and its pair (open epoch, skew FIFO room, store buffer ready, not halted)
+and a compare of the queued or arriving AW's line against registered state
+(see Acceptance for the cycle in which a first beat is accepted). A
+write-through L1 presents each store's AW and W together after the previous
+store retires, so W ``ready`` cannot wait a cycle for the AW without halving
+the store rate. That compare is the only path from an input to an output of
+the same cycle:
 
 ==================  ==================================================  ==========================================
 Output              Inputs of the same cycle                            Reason
 ==================  ==================================================  ==========================================
-W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6), the first beat of a store to the gather
-                    ``user`` and ``lock``                               line is accepted in the cycle of its AW
+W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6), the first beat of a store is accepted in
+                    ``user`` and ``lock``                               the cycle of its AW (see Acceptance)
 ==================  ==================================================  ==========================================
 
 No input of the control port, the manager port, the APB port or ``irq_i``
