@@ -250,12 +250,12 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 158, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
-| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (same RTL): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
+| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
 | Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, same RTL); small build 66,248 um^2 (same RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock; W ready of the eight cores is the only output not driven from a register | `make ports` |
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain, whose files are those of this release (eb_capture, eb_epoch and eb_ras laid out on it); missed by eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair), see Layout | `make pnr-BLOCK` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,523 cycles with 20 rollbacks on the same RTL (299,410 cells, 62,333 registers), no unknown control output | `make pnr-gates` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 19,129 cycles with 21 rollbacks on the RTL with registered port outputs (299,717 cells, 62,416 registers), no unknown control output | `make pnr-gates` |
 
 ## Known issues
 
