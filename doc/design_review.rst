@@ -581,9 +581,6 @@ same way, by cases taken from the known-issues list and from the new rules.
      - cover_fence_reads with +rerun on both builds and the fence_clear
        case of tb_capture, passed
 
-Review of the store buffer state split and port timing
-======================================================
-
 The first store buffer layout kept about 51 bits of every line in flops and
 could not be routed at 480 MHz, and the block's outputs were formed through
 logic after their registers. The plan was changed to keep about 21 bits a line
@@ -653,3 +650,21 @@ One reviewer worked cases through the change.
      - Late and early latencies per block, each checked against its own
        corner's median tree latency by the layout report check.
      - layout report check of ``make pnr``, not yet run
+=======
+   * - DR-55
+     - A device read was issued before a fence, and its data was still out
+       after two further halts and a fence clear. Answers queued in the I/O
+       unit were not dropped at a halt, and the capture unit told stale
+       answers apart by one generation bit, which two halts bring back to
+       its old value. The answer could be taken for a later request.
+     - data given to a core that never asked for it
+     - The I/O unit takes a request only while the pair is not halted, and a
+       halt empties its head and its response queue. The capture unit drops
+       every I/O answer during a halt and asserts that any other carries the
+       current generation. The issued read still fills its log entry.
+     - the held-answer and slow-read cases of tb_io (eight seeds), passed.
+       release_stale_io on both builds with answer latencies of 450 to
+       2,000 cycles, passed
+
+Review of the store buffer state split and port timing
+===============================================

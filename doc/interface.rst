@@ -64,16 +64,21 @@ and payload stays stable until it is accepted.
 Port timing
 -----------
 
-Every output of the block is driven from a register or from a few gates
-after one, so a core, the system interconnect or the register bus can take it
-late in the cycle. The block is timed with 600 ps of input delay and 600 ps of
-output delay at 480 MHz. The only paths from an input to an output of the same
-cycle are these handshakes of the core port:
+Every output of the block is driven from a register, so a core, the system
+interconnect or the register bus can take it late in the cycle. The one
+exception is a core's W ``ready``. It is formed from registered state of the
+core and its pair (open epoch, skew FIFO room, store buffer ready, not halted)
+and a compare of the queued or arriving AW's line against registered state
+(see Acceptance for the cycle in which a first beat is accepted). A
+write-through L1 presents each store's AW and W together after the previous
+store retires, so W ``ready`` cannot wait a cycle for the AW without halving
+the store rate. That compare is the only path from an input to an output of
+the same cycle:
 
 ==================  ==================================================  ==========================================
 Output              Inputs of the same cycle                            Reason
 ==================  ==================================================  ==========================================
-W ``ready``         the same core's AW ``valid``, ``addr``, ``len``,    the first beat of a write is accepted in
+W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6), the first beat of a store is accepted in
                     ``user`` and ``lock``                               the cycle of its AW (see Acceptance)
 ==================  ==================================================  ==========================================
 
@@ -81,8 +86,19 @@ No input of the control port, the manager port, the APB port or ``irq_i``
 reaches an output in the same cycle. W ``ready`` does not depend on W
 ``valid``, on the W beat or on another core's inputs. The first beat of a write
 whose size or burst is refused is therefore accepted in the cycle of its AW
-only when a good beat would be, and it is then dropped. ``make ports`` checks
-the whole block for paths outside this table.
+only when a good beat would be, and it is then dropped. A ready register is
+formed from the block's state of the next cycle, so it accepts in exactly the
+cycles in which the block can take the transfer, and the ready registers leave
+reset in time to accept in the first cycle after the release (see Reset).
+
+The ports are timed as if the flops outside the block sat on the same
+balanced clock tree as the block's own, as they do in the SoC. A virtual clock
+launches the inputs and captures the outputs with delays of 600 ps (maximum)
+and 50 ps (minimum) at 480 MHz. Its latency is the block's clock insertion
+delay, stated per block with a late value for the slow corner and an early
+value for the fast corner. ``make ports`` checks the whole block for paths
+outside the table above and for outputs that are not driven from a register
+through buffers and inverters alone.
 
 Core port
 =========
@@ -410,6 +426,12 @@ epoch plus one.
 A halt whose ``halt_ack`` does not arrive from both cores within 64 cycles
 fences the pair.
 
+Answers that the block's own units still hold for requests from before the
+halt are dropped inside the block. fwd drops the pair's reads in flight, and
+the I/O unit drops its head and its queued answers (see I/O unit), so after a
+restart or a fence clear a core gets answers only to the requests it
+presented since.
+
 Interrupt delivery
 ------------------
 
@@ -622,6 +644,13 @@ the atomic again. An atomic that writes nothing (a compare that fails or a read
 that returns an error) releases the lock at once, and its empty line drains
 with no strobe set.
 
+The write of step 1 is offered to the store buffer only while the pair is not
+halted, like every write of the pair, and halt rises in the cycle of the
+discard. Its allocation therefore never takes effect in the cycle in which its
+own pair discards. A discard before the allocation withdraws the write and its
+lookup, and a discard after it drops the allocated line with the rest of the
+atomic's epoch. Either way the replay starts again at step 1.
+
 A shared load-reserved executes once over committed state like a device read.
 It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
 the pair and line. Another pair's commit of an epoch that holds a line with
@@ -697,6 +726,16 @@ pair rolls back in between. A shared atomic, load-reserved or
 store-conditional fills its entry with one beat in the cycle after its read
 (or, for a store-conditional, its lock) completes, and a halt in that cycle
 leaves it without an entry, so its replay runs as a first run.
+
+An answer of the I/O unit belongs to the request at its head, which it takes
+only while the pair is not halted. A halt empties the head and the unit's
+response queue, and the capture unit drops every I/O answer that reaches it
+while the pair is halted. No answer to a request accepted before a halt or a
+fence clear therefore reaches the core after it, whatever the number of halts
+and however long the device takes. The issued access itself is never dropped.
+Its data fills its log entry when it arrives, and a replay at the same count
+takes it from there. After a fence the entry only waits for its data, and no
+later request is matched to it.
 
 The hold queue holds 16 device write beats. A device write closes its epoch
 with the margin of 16 instructions (W1), so an epoch of single-beat register
