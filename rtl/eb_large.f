@@ -44,6 +44,8 @@ rtl/eb_ras.sv
 rtl/eb_sbuf.sv
 rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_fwd.sv
+rtl/eb_sbuf_tag_dec.sv
+rtl/eb_sbuf_tags.sv
 rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lines.sv
 rtl/eb_sbuf_lookup.sv

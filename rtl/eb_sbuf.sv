@@ -97,6 +97,9 @@ module eb_sbuf
   span_upd_t [NumPairs-1:0] span_q;
   logic free_next_valid;
   set_t free_next_set;
+  bank_wr_t [NumWays-1:0] bank_wr;
+  alloc_req_t alloc_late;
+  tag_wr_t tag_wr;
 
   // Commit and discard reach thousands of registers across the die, so the line state, gather
   // registers, banks, lookup and fwd take them from these registers, a cycle after the ports.
@@ -140,7 +143,34 @@ module eb_sbuf
       .free_valid_i       (free_valid),
       .free_line_i        (free_line),
       .span_i             (span_q),
-      .lines_o            (lines)
+      .bank_wr_i          (bank_wr),
+      .lines_o            (lines),
+      .alloc_late_o       (alloc_late),
+      .tag_wr_o           (tag_wr)
+  );
+
+  // tag RAMs
+  logic lk_tag_re;
+  set_t lk_tag_set;
+  tag_rd_t [NumWays-1:0] lk_tags;
+  logic fwd_tag_re;
+  set_t fwd_tag_set;
+  tag_rd_t [NumWays-1:0] fwd_tags;
+  tag_code_t [NumWays-1:0] wr_tag_flip;
+  tag_code_t [NumWays-1:0] fwd_tag_flip;
+
+  eb_sbuf_tags u_tags (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_i      (tag_wr),
+      .wr_flip_i (wr_tag_flip),
+      .fwd_flip_i(fwd_tag_flip),
+      .lk_re_i   (lk_tag_re),
+      .lk_set_i  (lk_tag_set),
+      .lk_o      (lk_tags),
+      .fwd_re_i  (fwd_tag_re),
+      .fwd_set_i (fwd_tag_set),
+      .fwd_o     (fwd_tags)
   );
 
   // a written span reaches the line a cycle after its flush leaves the gather register, long
@@ -157,6 +187,15 @@ module eb_sbuf
   end
 
   // line locks and reservations
+  logic atom_tag_req;
+  set_t atom_tag_set;
+  set_t atom_state_set;
+  line_t [NumWays-1:0] atom_state;
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_atom_state
+    assign atom_state[w] = lines[line_index(atom_state_set, way_t'(w))];
+  end
+
   eb_sbuf_atom u_atom (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -169,10 +208,15 @@ module eb_sbuf
       .res_clear_i   (res_clear_i),
       .res_valid_o   (res_valid_o),
       .res_line_o    (res_line_o),
-      .lines_i       (lines),
+      .tag_req_o     (atom_tag_req),
+      .tag_set_o     (atom_tag_set),
+      .tag_i         (lk_tags),
+      .state_set_o   (atom_state_set),
+      .state_i       (atom_state),
       .alloc_i       (alloc_req),
       .commit_i      (commit_i),
       .commit_epoch_i(commit_epoch_i),
+      .late_alloc_i  (alloc_late),
       .late_commit_i (commit_q),
       .late_epoch_i  (commit_epoch_q),
       .late_discard_i(discard_q),
@@ -214,6 +258,9 @@ module eb_sbuf
   end
 
   // lookup and allocate
+  tag_err_t lk_tag_err;
+  tag_err_t fwd_tag_err;
+
   eb_sbuf_lookup u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -225,6 +272,12 @@ module eb_sbuf
       .swap_o         (swap),
       .ready_o        (new_line_ready),
       .lines_i        (lines),
+      .tag_re_o       (lk_tag_re),
+      .tag_set_o      (lk_tag_set),
+      .tag_i          (lk_tags),
+      .stall_i        (atom_tag_req),
+      .stall_set_i    (atom_tag_set),
+      .tag_err_o      (lk_tag_err),
       .commit_i       (commit_i),
       .discard_i      (discard_i),
       .late_commit_i  (commit_q),
@@ -299,6 +352,10 @@ module eb_sbuf
       .discard_i          (discard_q),
       .gather_i           (gather),
       .queue_i            (queue),
+      .tag_re_o           (fwd_tag_re),
+      .tag_set_o          (fwd_tag_set),
+      .tag_i              (fwd_tags),
+      .tag_err_o          (fwd_tag_err),
       .bank_req_o         (fwd_req),
       .bank_set_o         (fwd_set),
       .bank_tag_o         (fwd_tag),
@@ -328,7 +385,6 @@ module eb_sbuf
   logic [NumWays-1:0] drain_req;
   logic [NumWays-1:0] drain_gnt;
   set_t drain_set;
-  tag_t drain_tag;
   logic drain_issue;
   logic out_pop;
   logic out_push;
@@ -344,10 +400,22 @@ module eb_sbuf
   end
   assign drain_pop = drain_pick_valid_i && drain_pick_ready_o;
   assign drain_set = pick_q[0].cand.line[LineIdxW-1:WayW];
-  assign drain_tag = pick_q[0].cand.addr[LineAddrW-1:SetW];
   assign drain_issue = |drain_gnt;
   assign out_pop = drain_line_valid_o && drain_line_ready_i;
   assign out_push = drain_rd_q;
+
+  // the address and span come from the word read, so a bad meta word loses the whole line
+  // verilator lint_off UNUSEDSIGNAL
+  bank_rd_t drain_rd;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [MaskWord:0] drain_uncorr;
+  assign drain_rd = bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]];
+  always_comb begin
+    drain_uncorr = drain_rd.ecc.uncorr_words[MaskWord:0];
+    drain_uncorr[MaskWord] = drain_rd.ecc.uncorr_words[MaskWord] ||
+        drain_rd.ecc.uncorr_words[MetaWord];
+  end
+
 
   always_comb begin
     drain_req = '0;
@@ -394,12 +462,12 @@ module eb_sbuf
         out_n[out_cnt_n] = '{
             line: drain_rd_ent_q.cand.line,
             pair: drain_rd_ent_q.pair,
-            addr: drain_rd_ent_q.cand.addr,
-            first: drain_rd_ent_q.cand.first,
-            last: drain_rd_ent_q.cand.last,
-            data: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.data,
-            mask: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].img.mask,
-            uncorr: bank_rd[drain_rd_ent_q.cand.line[WayW-1:0]].ecc.uncorr_words
+            addr: {drain_rd.meta.tag, drain_rd.set},
+            first: drain_rd.meta.first,
+            last: drain_rd.meta.last,
+            data: drain_rd.img.data,
+            mask: drain_rd.img.mask,
+            uncorr: drain_uncorr
         };
         out_cnt_n = out_cnt_n + 1'b1;
       end
@@ -435,7 +503,6 @@ module eb_sbuf
         .discard_i   (discard_q),
         .drain_req_i (drain_req[b]),
         .drain_set_i (drain_set),
-        .drain_tag_i (drain_tag),
         .drain_gnt_o (drain_gnt[b]),
         .fwd_req_i   (fwd_req[b]),
         .fwd_set_i   (fwd_set),
@@ -443,6 +510,7 @@ module eb_sbuf
         .fwd_gnt_o   (fwd_gnt[b]),
         .write_o     (bank_write[b]),
         .inj_flip_i  (inj_flip[b]),
+        .bank_wr_o   (bank_wr[b]),
         .rd_o        (bank_rd[b])
     );
   end
@@ -456,12 +524,15 @@ module eb_sbuf
     end
   end
 
-  // error injection into the next bank write
+  // error injection into the next bank or tag write
   logic inj_taken_q;
   logic inj_armed;
+  logic tag_inj_armed;
   logic [BankW-1:0] inj_pattern;
+  tag_code_t tag_pattern;
 
   assign inj_armed = inj_i.arm && (inj_i.target == InjSbuf) && !inj_taken_q;
+  assign tag_inj_armed = inj_i.arm && (inj_i.target inside {InjTagWr, InjTagFwd}) && !inj_taken_q;
 
   // one buffer serves every pair and core, so those fields of the injection are not used
   // verilator lint_off UNUSEDSIGNAL
@@ -471,18 +542,39 @@ module eb_sbuf
 
   logic inj_placed;
 
+  // a tag word has 34 bits, so the bit position is taken modulo 34
+  always_comb begin
+    logic [6:0] pos;
+    pos = inj_i.bit_pos;
+    for (int k = 0; k < 3; k++) begin
+      if (pos >= 7'(TagCodeW)) pos = pos - 7'(TagCodeW);
+    end
+    tag_pattern = '0;
+    tag_pattern[TagBitW'(pos)] = 1'b1;
+    if (inj_i.double_bit) begin
+      tag_pattern[(pos == 7'(TagCodeW - 1)) ? TagBitW'(0) : TagBitW'(pos + 1'b1)] = 1'b1;
+    end
+  end
+
   always_comb begin
     logic placed;
     inj_pattern = '0;
     inj_pattern[$clog2(BankW)'(inj_i.bit_pos)] = 1'b1;
     if (inj_i.double_bit) inj_pattern[$clog2(BankW)'(inj_i.bit_pos)+1'b1] = 1'b1;
     inj_flip = '0;
+    wr_tag_flip = '0;
+    fwd_tag_flip = '0;
     placed   = 1'b0;
     for (int b = 0; b < NumWays; b++) begin
       if (inj_armed && bank_write[b] && !placed) begin
         inj_flip[b] = inj_pattern;
         placed = 1'b1;
       end
+    end
+    if (tag_inj_armed && tag_wr.valid) begin
+      if (inj_i.target == InjTagWr) wr_tag_flip[tag_wr.way] = tag_pattern;
+      else fwd_tag_flip[tag_wr.way] = tag_pattern;
+      placed = 1'b1;
     end
     inj_placed = placed;
   end
@@ -502,15 +594,21 @@ module eb_sbuf
   // ecc reports: fatal, then uncorrected, then corrected, lowest bank first
   localparam int unsigned ErrSumW = $clog2(NumWays * WordsPerLine + 1);
 
-  // byte address of each bank's word, the mask word counting as the word after the line
+  // byte address of each bank's word; the mask word counts as the word after the line and the
+  // meta word as the one after that
   addr_t [NumWays-1:0] word_addr;
   for (genvar b = 0; b < NumWays; b++) begin : g_word_addr
     line_addr_t line;
     line_addr_t line_next;
-    assign line = {bank_rd[b].tag, bank_rd[b].set};
+    tag_t tag;
+    assign tag = (bank_rd[b].src == SrcDrain) ? bank_rd[b].meta.tag : bank_rd[b].tag;
+    assign line = {tag, bank_rd[b].set};
     assign line_next = line + 1'b1;
-    assign word_addr[b] = (bank_rd[b].ecc.word == WordIdxW'(WordsPerLine - 1)) ?
-        {line_next, LineOffW'(0)} : {line, LineOffW'({bank_rd[b].ecc.word, 3'b000})};
+    always_comb begin
+      if (bank_rd[b].ecc.word == WordIdxW'(MaskWord)) word_addr[b] = {line_next, LineOffW'(0)};
+      else if (bank_rd[b].ecc.word == WordIdxW'(MetaWord)) word_addr[b] = {line_next, LineOffW'(8)};
+      else word_addr[b] = {line, LineOffW'({bank_rd[b].ecc.word, 3'b000})};
+    end
   end
 
   err_evt_t ecc_d;
@@ -575,8 +673,32 @@ module eb_sbuf
       end
     end
 
+    // tag errors rank after a bank error of the same severity
+    for (int t = 0; t < 2; t++) begin
+      tag_err_t err;
+      logic [1:0] rank;
+      err = (t == 0) ? lk_tag_err : fwd_tag_err;
+      rank = !err.valid ? 2'd0 : err.corrected ? 2'd1 : err.fatal ? 2'd3 : 2'd2;
+      ecc_uncorr_d = ecc_uncorr_d | err.uncorr;
+      ecc_fatal_d = ecc_fatal_d | err.fatal_pairs;
+      if (err.valid) begin
+        err_sum = err_sum + (err.multi ? ErrSumW'(2) : ErrSumW'(1));
+        if (err.corrected) corr_sum = corr_sum + 1'b1;
+      end
+      if (rank > best) begin
+        best = rank;
+        ecc_d.valid = 1'b1;
+        ecc_d.corrected = err.corrected;
+        ecc_d.kind = (rank == 2'd2) ? ErrMmData : ErrSbufEcc;
+        ecc_d.pair = err.pair;
+        ecc_d.addr = {err.line, LineOffW'(0)};
+        ecc_d.syndrome = err.syndrome;
+      end
+    end
+
     // further corrected words, saturating; both counts are formed before the severity is known
-    any_uncorr = 1'b0;
+    any_uncorr = (lk_tag_err.valid && !lk_tag_err.corrected) ||
+                 (fwd_tag_err.valid && !fwd_tag_err.corrected);
     for (int b = 0; b < NumWays; b++) begin
       if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) any_uncorr = 1'b1;
     end

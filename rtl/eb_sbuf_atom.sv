@@ -20,28 +20,56 @@ module eb_sbuf_atom
     output logic       [NumPairs-1:0] res_valid_o,
     output line_addr_t [NumPairs-1:0] res_line_o,
 
-    // line state, new lines and commits
-    input line_t      [NumLines-1:0] lines_i,
+    // set reads through the lookup's tag port, answered in the next cycle
+    output logic                   tag_req_o,
+    output set_t                   tag_set_o,
+    input  tag_rd_t [NumWays-1:0] tag_i,
+
+    // set-indexed port of the line state, read in the cycle the tags arrive
+    output set_t                   state_set_o,
+    input  line_t   [NumWays-1:0] state_i,
+
+    // new lines and commits
     input alloc_req_t                alloc_i,
     input logic       [NumPairs-1:0] commit_i,
     input epoch_t     [NumPairs-1:0] commit_epoch_i,
 
-    // commits and discards as the line state takes them, a cycle after the ports
-    input logic   [NumPairs-1:0] late_commit_i,
-    input epoch_t [NumPairs-1:0] late_epoch_i,
-    input logic   [NumPairs-1:0] late_discard_i,
+    // line state changes as the line flops take them, a cycle after the ports
+    input alloc_req_t                late_alloc_i,
+    input logic       [NumPairs-1:0] late_commit_i,
+    input epoch_t     [NumPairs-1:0] late_epoch_i,
+    input logic       [NumPairs-1:0] late_discard_i,
 
     // commits held back by another pair's lock
     output logic [NumPairs-1:0] commit_defer_o
 );
+
+  // one watch per reservation and per lock
+  localparam int unsigned NumWatch = 2 * NumPairs;
+  localparam int unsigned WatchW = $clog2(NumWatch);
+
+  typedef struct packed {
+    logic   open;
+    pair_t  owner;
+    epoch_t epoch;
+  } copy_t;
+
+  typedef struct packed {
+    logic                      pend;
+    logic                      ready;
+    line_addr_t                line;
+    copy_t [NumWays-1:0]       copy;
+  } watch_t;
 
   logic       [NumPairs-1:0] held_q;
   line_addr_t [NumPairs-1:0] line_q;
   logic       [NumPairs-1:0] res_q;
   line_addr_t [NumPairs-1:0] res_line_q;
   pair_t                     ptr_q;
+  watch_t     [NumWatch-1:0] watch_q;
+  watch_t     [NumWatch-1:0] watch_d;
 
-  // a new line reaches lines_i two cycles after its allocation event
+  // a new line reaches the line state two cycles after its allocation event
   alloc_req_t                alloc_q;
   alloc_req_t                alloc_late_q;
 
@@ -102,34 +130,109 @@ module eb_sbuf_atom
 
   assign lock_held_o = held_q;
 
-  // Open copies of each reserved line are read from the registered line, not from the port,
-  // to keep the reservation ports off the set reads. The line state takes commits and discards a
-  // cycle late, so it shows what the view of the cycle before showed when they were taken at once.
-  typedef struct packed {
-    logic   open;
-    pair_t  owner;
-    epoch_t epoch;
-  } copy_t;
-
-  line_addr_t [NumPairs-1:0] res_line_d;
-  copy_t [NumPairs-1:0][NumWays-1:0] copy;
+  // set reads, one a cycle, lowest watch first
+  logic read_q;
+  logic [WatchW-1:0] read_watch_q;
+  logic read_valid;
+  logic [WatchW-1:0] read_watch;
+  line_addr_t read_line_q;
 
   always_comb begin
-    for (int p = 0; p < NumPairs; p++) begin
-      set_t set;
-      tag_t tag;
-      res_line_d[p] = res_set_i[p] ? res_line_i[p] : res_line_q[p];
-      set = res_line_q[p][SetW-1:0];
-      tag = res_line_q[p][LineAddrW-1:SetW];
-      for (int w = 0; w < NumWays; w++) begin
-        line_idx_t idx;
-        idx = line_index(set, way_t'(w));
-        copy[p][w] = '{
-            open: (lines_i[idx].state == LnOpen) && (lines_i[idx].tag == tag),
-            owner: lines_i[idx].owner,
-            epoch: lines_i[idx].epoch
+    read_valid = 1'b0;
+    read_watch = '0;
+    for (int i = NumWatch - 1; i >= 0; i--) begin
+      if (watch_q[i].pend && !(read_q && (read_watch_q == WatchW'(i)))) begin
+        read_valid = 1'b1;
+        read_watch = WatchW'(i);
+      end
+    end
+  end
+
+  assign tag_req_o = read_valid;
+  assign tag_set_o = watch_q[read_watch].line[SetW-1:0];
+  assign state_set_o = read_line_q[SetW-1:0];
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The copies of each watched line follow the line state: an allocation in the set opens or
+  // closes a way, and the late commits and discards close open ways of their epochs.
+  function automatic copy_t [NumWays-1:0] step_copies(
+      copy_t [NumWays-1:0] copy, line_addr_t line, alloc_req_t alloc, logic [NumPairs-1:0] commit,
+      epoch_t [NumPairs-1:0] epoch, logic [NumPairs-1:0] discard);
+    copy_t [NumWays-1:0] res;
+    res = copy;
+    for (int w = 0; w < NumWays; w++) begin
+      if (pair_bit(discard, copy[w].owner)) res[w].open = 1'b0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if ((copy[w].owner == pair_t'(p)) && commit[p] && (epoch[p] == copy[w].epoch)) begin
+          res[w].open = 1'b0;
+        end
+      end
+      if (alloc.valid && (alloc.set == line[SetW-1:0]) && (alloc.way == way_t'(w))) begin
+        res[w] = '{
+            open: alloc.tag == line[LineAddrW-1:SetW],
+            owner: alloc.pair,
+            epoch: alloc.epoch
         };
       end
+    end
+    return res;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    watch_d = watch_q;
+    for (int i = 0; i < NumWatch; i++) begin
+      copy_t [NumWays-1:0] base;
+      base = watch_q[i].copy;
+      if (read_q && (read_watch_q == WatchW'(i)) && watch_q[i].pend &&
+          (read_line_q == watch_q[i].line)) begin
+        for (int w = 0; w < NumWays; w++) begin
+          base[w] = '{
+              open: (state_i[w].state == LnOpen) && !tag_i[w].uncorr &&
+                    (tag_i[w].tag == watch_q[i].line[LineAddrW-1:SetW]),
+              owner: state_i[w].owner,
+              epoch: state_i[w].epoch
+          };
+        end
+        watch_d[i].pend  = 1'b0;
+        watch_d[i].ready = 1'b1;
+      end
+      watch_d[i].copy = step_copies(
+        base,
+        watch_q[i].line,
+        late_alloc_i,
+        late_commit_i,
+        late_epoch_i,
+        late_discard_i
+      );
+    end
+
+    // a new line starts a new read
+    for (int p = 0; p < NumPairs; p++) begin
+      if (res_set_i[p]) begin
+        watch_d[p].pend  = 1'b1;
+        watch_d[p].ready = 1'b0;
+        watch_d[p].line  = res_line_i[p];
+      end
+      if (granted[p]) begin
+        watch_d[NumPairs+p].pend  = 1'b1;
+        watch_d[NumPairs+p].ready = 1'b0;
+        watch_d[NumPairs+p].line  = lock_line_i[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q <= '0;
+      read_q <= 1'b0;
+      read_watch_q <= '0;
+      read_line_q <= '0;
+    end else begin
+      watch_q <= watch_d;
+      read_q <= read_valid;
+      read_watch_q <= read_watch;
+      read_line_q <= watch_q[read_watch].line;
     end
   end
 
@@ -142,7 +245,8 @@ module eb_sbuf_atom
   // verilator lint_on UNUSEDSIGNAL
 
   // reservations: cleared by the owner, by another pair's lock on the line and by another pair's
-  // commit of an epoch that holds the line
+  // commit of an epoch that holds the line; before its set has been read, any other pair's
+  // commit clears it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_q      <= '0;
@@ -159,18 +263,19 @@ module eb_sbuf_atom
         for (int q = 0; q < NumPairs; q++) begin
           logic holds;
           holds = alloc_hit(alloc_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
-              alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
+              alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
+              !watch_q[p].ready;
           for (int w = 0; w < NumWays; w++) begin
-            if (copy[p][w].open && (copy[p][w].owner == pair_t'(q)) &&
-                (copy[p][w].epoch == commit_epoch_i[q])) begin
+            if (watch_q[p].copy[w].open && (watch_q[p].copy[w].owner == pair_t'(q)) &&
+                (watch_q[p].copy[w].epoch == commit_epoch_i[q])) begin
               holds = 1'b1;
             end
           end
           if ((q != p) && commit_i[q] && holds) clear = 1'b1;
         end
-        res_line_q[p] <= res_line_d[p];
         if (res_set_i[p]) begin
           res_q[p] <= 1'b1;
+          res_line_q[p] <= res_line_i[p];
         end else if (clear) begin
           res_q[p] <= 1'b0;
         end
@@ -181,55 +286,27 @@ module eb_sbuf_atom
   assign res_valid_o = res_q;
   assign res_line_o  = res_line_q;
 
-  // a lock defers every other pair that holds an uncommitted copy of the line; the flag is
-  // registered, so the cycle after a grant defers every other pair, and a pair that allocated in
-  // the last two cycles is deferred while another pair holds a lock
+  // A lock defers every other pair that holds an uncommitted copy of the line. The flag is
+  // registered, so every other pair is also deferred while the lock's set is read, and a pair
+  // that allocated in the last two cycles is deferred while another pair holds a lock.
   logic [NumPairs-1:0] defer_d;
   logic [NumPairs-1:0] defer_q;
-  logic grant_q;
-  pair_t grant_pair_q;
-
-  // the set of each lock is kept decoded, so its ways are read by an and-or of the lines
-  logic [NumPairs-1:0][NumSets-1:0] lock_hot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_hot_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPairs; p++) begin
-        if (granted[p]) begin
-          for (int set = 0; set < NumSets; set++) begin
-            lock_hot_q[p][set] <= lock_line_i[p][SetW-1:0] == set_t'(set);
-          end
-        end
-      end
-    end
-  end
 
   always_comb begin
     defer_d = '0;
     for (int p = 0; p < NumPairs; p++) begin
+      logic lock_ready;
+      copy_t [NumWays-1:0] lock;
+      lock_ready = watch_q[NumPairs+p].ready;
+      lock = watch_q[NumPairs+p].copy;
+      for (int q = 0; q < NumPairs; q++) begin
+        if ((p != q) && held_q[p] && !lock_ready) defer_d[q] = 1'b1;
+      end
       for (int w = 0; w < NumWays; w++) begin
-        logic [$bits(line_state_e)-1:0] state;
-        pair_t owner;
-        tag_t tag;
-        epoch_t epoch;
-        state = '0;
-        owner = '0;
-        tag   = '0;
-        epoch = '0;
-        for (int set = 0; set < NumSets; set++) begin
-          state = state |
-              ({$bits(line_state_e) {lock_hot_q[p][set]}} & lines_i[set*NumWays+w].state);
-          owner = owner | ({PairW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].owner);
-          tag = tag | ({TagW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].tag);
-          epoch = epoch | ({EpochW{lock_hot_q[p][set]}} & lines_i[set*NumWays+w].epoch);
-        end
-        // an open copy that its late commit or discard is taking this cycle no longer defers
         for (int q = 0; q < NumPairs; q++) begin
-          if ((p != q) && held_q[p] && (state == LnOpen) && (owner == pair_t'(q)) &&
-              (tag == line_q[p][LineAddrW-1:SetW]) && !late_discard_i[q] &&
-              !(late_commit_i[q] && (late_epoch_i[q] == epoch))) begin
+          if ((p != q) && held_q[p] && lock[w].open && (lock[w].owner == pair_t'(q)) &&
+              !late_discard_i[q] && !(late_commit_i[q] && (late_epoch_i[q] == lock[w].epoch)))
+          begin
             defer_d[q] = 1'b1;
           end
         end
@@ -238,29 +315,24 @@ module eb_sbuf_atom
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      defer_q <= '0;
-      grant_q <= 1'b0;
-      grant_pair_q <= '0;
-    end else begin
-      defer_q <= defer_d;
-      grant_q <= grant_valid;
-      grant_pair_q <= grant;
-    end
+    if (!rst_ni) defer_q <= '0;
+    else defer_q <= defer_d;
   end
 
   always_comb begin
     for (int q = 0; q < NumPairs; q++) begin
       logic other_lock;
+      logic other_reading;
       logic new_line;
       other_lock = 1'b0;
+      other_reading = 1'b0;
       for (int p = 0; p < NumPairs; p++) begin
         if ((p != q) && held_q[p]) other_lock = 1'b1;
+        if ((p != q) && held_q[p] && !watch_q[NumPairs+p].ready) other_reading = 1'b1;
       end
       new_line = (alloc_q.valid && (alloc_q.pair == pair_t'(q))) ||
                  (alloc_late_q.valid && (alloc_late_q.pair == pair_t'(q)));
-      commit_defer_o[q] = defer_q[q] || (grant_q && (grant_pair_q != pair_t'(q))) ||
-                          (other_lock && new_line);
+      commit_defer_o[q] = defer_q[q] || other_reading || (other_lock && new_line);
     end
   end
 
@@ -269,6 +341,7 @@ module eb_sbuf_atom
       `EB_ASSERT(LockExclusive, !(held_q[p] && held_q[q] && (line_q[p] == line_q[q])))
     end
     `EB_ASSERT(ReleaseOfHeld, lock_release_i[p] |-> held_q[p])
+    `EB_ASSERT(HeldLockWatched, held_q[p] |-> (watch_q[NumPairs+p].line == line_q[p]))
   end
 
 endmodule

@@ -19,7 +19,6 @@ module eb_sbuf_bank
     // line reads
     input  logic drain_req_i,
     input  set_t drain_set_i,
-    input  tag_t drain_tag_i,
     output logic drain_gnt_o,
     input  logic fwd_req_i,
     input  set_t fwd_set_i,
@@ -29,6 +28,7 @@ module eb_sbuf_bank
     // error injection on the write of this cycle
     output logic             write_o,
     input  logic [BankW-1:0] inj_flip_i,
+    output bank_wr_t         bank_wr_o,
 
     output bank_rd_t rd_o
 );
@@ -43,10 +43,11 @@ module eb_sbuf_bank
   } op_t;
 
   typedef struct packed {
-    logic      valid;
-    pair_t     pair;
-    set_t      set;
-    line_img_t img;
+    logic       valid;
+    pair_t      pair;
+    set_t       set;
+    line_img_t  img;
+    line_meta_t meta;
   } wb_t;
 
   op_t op_q;
@@ -70,6 +71,7 @@ module eb_sbuf_bank
   logic ram_we;
   set_t ram_addr;
   line_img_t ram_img;
+  line_meta_t ram_meta;
   logic [BankW-1:0] ram_wdata;
   logic [BankW-1:0] ram_rdata;
 
@@ -81,7 +83,9 @@ module eb_sbuf_bank
   tag_t flush_tag;
   logic flush_rmw;
   line_img_t flush_img;
+  line_meta_t flush_meta;
   line_img_t merge_ent;
+  line_meta_t merge_meta;
   logic wb_discard;
   logic op_discard;
   always_comb begin
@@ -89,15 +93,29 @@ module eb_sbuf_bank
     flush_tag = '0;
     flush_rmw = 1'b0;
     flush_img = '0;
+    flush_meta = '0;
     merge_ent = '0;
+    merge_meta = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == flush_pair) begin
         flush_set = flush_ent_i[p].set;
         flush_tag = flush_ent_i[p].tag;
         flush_rmw = flush_ent_i[p].rmw;
         flush_img = flush_ent_i[p].img;
+        flush_meta = '{
+            tag: flush_ent_i[p].tag,
+            first: flush_ent_i[p].first,
+            last: flush_ent_i[p].last
+        };
       end
-      if (pair_t'(p) == op_q.pair) merge_ent = flush_ent_i[p].img;
+      if (pair_t'(p) == op_q.pair) begin
+        merge_ent  = flush_ent_i[p].img;
+        merge_meta = '{
+            tag: flush_ent_i[p].tag,
+            first: flush_ent_i[p].first,
+            last: flush_ent_i[p].last
+        };
+      end
     end
   end
   assign wb_discard = pair_bit(discard_i, wb_q.pair);
@@ -154,6 +172,7 @@ module eb_sbuf_bank
     ram_we = 1'b0;
     ram_addr = '0;
     ram_img = wb_q.img;
+    ram_meta = wb_q.meta;
     if (wb_q.valid) begin
       ram_req  = !wb_discard;
       ram_we   = 1'b1;
@@ -170,7 +189,7 @@ module eb_sbuf_bank
           rmw: 1'b0,
           pair: '0,
           set: drain_set_i,
-          tag: drain_tag_i
+          tag: '0
       };
     end else if (fwd_gnt_o) begin
       ram_req = 1'b1;
@@ -189,8 +208,9 @@ module eb_sbuf_bank
             tag: flush_tag
         };
       end else begin
-        ram_we  = 1'b1;
-        ram_img = flush_img;
+        ram_we   = 1'b1;
+        ram_img  = flush_img;
+        ram_meta = flush_meta;
         for (int p = 0; p < NumPairs; p++) begin
           if (flush_pair == pair_t'(p)) flush_pop_o[p] = 1'b1;
         end
@@ -198,15 +218,18 @@ module eb_sbuf_bank
     end
   end
   assign write_o = ram_req && ram_we;
+  assign bank_wr_o = '{valid: ram_req && ram_we, set: ram_addr};
 
   // check bits
   for (genvar i = 0; i < WordsPerLine; i++) begin : g_enc
     logic [EccDataW-1:0] word;
     logic [EccCodeW-1:0] code;
-    if (i < WordsPerLine - 1) begin : g_data
+    if (i < MaskWord) begin : g_data
       assign word = ram_img.data[i*EccDataW+:EccDataW];
-    end else begin : g_mask
+    end else if (i == MaskWord) begin : g_mask
       assign word = ram_img.mask;
+    end else begin : g_meta
+      assign word = EccDataW'(ram_meta);
     end
     eb_secded_enc u_enc (
         .data_i(word),
@@ -229,6 +252,7 @@ module eb_sbuf_bank
 
   // read data, corrected
   line_img_t rd_img;
+  line_meta_t rd_meta;
   logic [WordsPerLine-1:0] word_single;
   logic [WordsPerLine-1:0] word_double;
   logic [WordsPerLine-1:0][EccSynW-1:0] word_syndrome;
@@ -242,10 +266,16 @@ module eb_sbuf_bank
         .single_o  (word_single[i]),
         .double_o  (word_double[i])
     );
-    if (i < WordsPerLine - 1) begin : g_data
+    if (i < MaskWord) begin : g_data
       assign rd_img.data[i*EccDataW+:EccDataW] = word;
-    end else begin : g_mask
+    end else if (i == MaskWord) begin : g_mask
       assign rd_img.mask = word;
+    end else begin : g_meta
+      // verilator lint_off UNUSEDSIGNAL
+      logic [EccDataW-1:0] meta_word;
+      // verilator lint_on UNUSEDSIGNAL
+      assign meta_word = word;
+      assign rd_meta = meta_word[$bits(line_meta_t)-1:0];
     end
   end
 
@@ -274,6 +304,7 @@ module eb_sbuf_bank
     rd_o.set = op_q.set;
     rd_o.tag = op_q.tag;
     rd_o.img = rd_img;
+    rd_o.meta = rd_meta;
     for (int i = WordsPerLine - 1; i >= 0; i--) begin
       if (word_single[i] && !rd_o.ecc.uncorr) begin
         rd_o.ecc.corr = 1'b1;
@@ -306,6 +337,9 @@ module eb_sbuf_bank
       wb_d.img.data[b*8+:8] = ent.mask[b] ? ent.data[b*8+:8] : rd_img.data[b*8+:8];
     end
     wb_d.img.mask = ent.mask | rd_img.mask;
+    wb_d.meta.tag = merge_meta.tag;
+    wb_d.meta.first = (rd_meta.first < merge_meta.first) ? rd_meta.first : merge_meta.first;
+    wb_d.meta.last = (rd_meta.last > merge_meta.last) ? rd_meta.last : merge_meta.last;
     wb_d.valid = op_q.valid && (op_q.src == SrcFlush) && !op_discard;
   end
 

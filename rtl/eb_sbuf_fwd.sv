@@ -22,6 +22,12 @@ module eb_sbuf_fwd
     input gather_t [NumPairs-1:0]                 gather_i,
     input gather_t [NumPairs-1:0][FlushDepth-1:0] queue_i,
 
+    // tag RAM of fwd, read for the lookup that holds the first stage next
+    output logic                  tag_re_o,
+    output set_t                  tag_set_o,
+    input  tag_rd_t [NumWays-1:0] tag_i,
+    output tag_err_t              tag_err_o,
+
     // way bank reads
     output logic      [NumWays-1:0] bank_req_o,
     output set_t                    bank_set_o,
@@ -95,6 +101,9 @@ module eb_sbuf_fwd
           trk: fwd_lk_i.tag
       };
 
+  assign tag_re_o  = rst_ni && (!f1_free ? f1_q.valid : (skid_q.valid || lk_in.valid));
+  assign tag_set_o = !f1_free ? f1_q.set : skid_q.valid ? skid_q.set : lk_in.set;
+
   // the reader's own gather register and flush queue
   always_comb begin
     f1_gather_hit = 1'b0;
@@ -164,11 +173,13 @@ module eb_sbuf_fwd
       f2_d.owner[w] = owner;
       f2_d.settled[w] = (state inside {LnCommitted, LnDrain, LnReleased, LnFreeing}) ||
           committing[w];
-      contrib[w] = (lines_i[line_index(f1_q.set, way_t'(w))].tag == f1_q.tag) &&
+      contrib[w] = !tag_i[w].uncorr && (tag_i[w].tag == f1_q.tag) &&
           (f2_d.settled[w] || ((state == LnOpen) && (owner == f1_q.pair) && !dropped[w]));
     end
-    // a new line has no bank image before its first flush
-    f2_d.rd = contrib;
+    // a line not yet written still holds the previous occupant's bank word
+    for (int w = 0; w < NumWays; w++) begin
+      f2_d.rd[w] = contrib[w] && lines_i[line_index(f1_q.set, way_t'(w))].written;
+    end
     if (f2_d.gather_hit && !f1_gather_rmw) f2_d.rd[f1_gather_way] = 1'b0;
     for (int i = 0; i < NumWays; i++) begin
       for (int j = 0; j < NumWays; j++) begin
@@ -197,6 +208,17 @@ module eb_sbuf_fwd
   end
 
   assign f1_adv = f1_q.valid && !f1_stall && (!f2_q.valid || f2_done);
+
+  // tag errors, once per lookup
+  line_t [NumWays-1:0] f1_ways;
+  for (genvar w = 0; w < NumWays; w++) begin : g_f1_ways
+    assign f1_ways[w] = lines_i[line_index(f1_q.set, way_t'(w))];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag_err_o <= '0;
+    else tag_err_o <= tag_errors(tag_i, f1_ways, f1_q.set, f1_adv);
+  end
   assign pin_o = '{valid: f1_adv, set: f1_q.set, ways: contrib};
 
   // bank reads of the contributing ways

@@ -23,8 +23,12 @@ module eb_sbuf_lines
     input logic                      free_valid_i,
     input line_idx_t                 free_line_i,
     input span_upd_t  [NumPairs-1:0] span_i,
+    input bank_wr_t   [ NumWays-1:0] bank_wr_i,
 
-    output line_t [NumLines-1:0] lines_o
+    output line_t      [NumLines-1:0] lines_o,
+    // a new line as the line state takes it, and its tag for the tag RAMs
+    output alloc_req_t                alloc_late_o,
+    output tag_wr_t                   tag_wr_o
 );
 
   line_t [NumLines-1:0] lines_d;
@@ -108,13 +112,13 @@ module eb_sbuf_lines
             nxt.state = LnOpen;
             nxt.owner = alloc_q.pair;
             nxt.epoch = alloc_q.epoch;
-            nxt.tag   = alloc_q.tag;
             nxt.same  = alloc_q.same;
             nxt.older = '0;
             nxt.first = alloc_q.beat;
             nxt.last  = alloc_q.beat;
             nxt.batch = '0;
             nxt.front = 1'b0;
+            nxt.written = 1'b0;
           end else if (alloc_q.same[w]) begin
             nxt.same[alloc_q.way] = 1'b1;
           end
@@ -141,6 +145,8 @@ module eb_sbuf_lines
             if (span_i[p].last > nxt.last) nxt.last = span_i[p].last;
           end
         end
+
+        if (bank_wr_i[w].valid && (bank_wr_i[w].set == set_t'(s))) nxt.written = 1'b1;
 
         // refused set moves to the front
         if (front_i.valid && (front_i.set == set_t'(s)) && front_i.ways[w] &&
@@ -189,18 +195,15 @@ module eb_sbuf_lines
 
   assign lines_o = lines_q;
 
-  // a new line links to every held copy of its tag in the set
-  way_mask_t alloc_same_now;
   always_comb begin
-    for (int w = 0; w < NumWays; w++) begin
-      alloc_same_now[w] = (lines_q[line_index(alloc_q.set, way_t'(w))].state != LnFree) &&
-          (lines_q[line_index(alloc_q.set, way_t'(w))].tag == alloc_q.tag);
-    end
+    alloc_late_o = alloc_q;
+    alloc_late_o.valid = alloc_q.valid && !alloc_dropped;
   end
+
+  assign tag_wr_o = '{valid: alloc_q.valid, set: alloc_q.set, way: alloc_q.way, tag: alloc_q.tag};
 
   `EB_ASSERT(AllocIntoFree, alloc_q.valid |-> lines_q[line_index(alloc_q.set, alloc_q.way
                             )].state == LnFree)
-  `EB_ASSERT(AllocSameCurrent, alloc_q.valid |-> alloc_q.same == alloc_same_now)
   `EB_ASSERT(AllocNotCommitted, alloc_q.valid |-> !(pair_sel(commit_i, alloc_q.pair) && (epoch_sel(
                                 commit_epoch_i, alloc_q.pair) == alloc_q.epoch)))
   `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)

@@ -16,6 +16,15 @@ module eb_sbuf_lookup
     output logic    [NumPairs-1:0] ready_o,
 
     input line_t [NumLines-1:0] lines_i,
+
+    // tag RAM of the lookup; the atomic unit's set reads take the port from new lookups
+    output logic                  tag_re_o,
+    output set_t                  tag_set_o,
+    input  tag_rd_t [NumWays-1:0] tag_i,
+    input  logic                  stall_i,
+    input  set_t                  stall_set_i,
+    output tag_err_t              tag_err_o,
+
     input logic  [NumPairs-1:0] commit_i,
     input logic  [NumPairs-1:0] discard_i,
     input logic  [NumPairs-1:0] late_commit_i,
@@ -201,7 +210,7 @@ module eb_sbuf_lookup
 
   // beats that no held or coming lookahead result serves
   assign demand_req   = l0_req & ~l0_ahead;
-  assign demand_valid = |demand_req;
+  assign demand_valid = (|demand_req) && !stall_i;
   assign demand_pair  = rr_pair(demand_req, rr_ptr_q);
 
   always_comb begin
@@ -240,7 +249,7 @@ module eb_sbuf_lookup
       logic tag_match;
       state = lines_i[line_index(l1_q.set, way_t'(w))].state;
       owner = lines_i[line_index(l1_q.set, way_t'(w))].owner;
-      tag_match = lines_i[line_index(l1_q.set, way_t'(w))].tag == l1_q.tag;
+      tag_match = !tag_i[w].uncorr && (tag_i[w].tag == l1_q.tag);
       l2_d.free[w] = state == LnFree;
       l2_d.settled[w] = state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
       l2_d.same[w] = (state != LnFree) && tag_match;
@@ -251,6 +260,17 @@ module eb_sbuf_lookup
         if ((state == LnOpen) && (owner == pair_t'(p))) l2_d.open_pairs[p] = 1'b1;
       end
     end
+  end
+
+  // tag errors of the set in the first stage
+  line_t [NumWays-1:0] l1_ways;
+  for (genvar w = 0; w < NumWays; w++) begin : g_l1_ways
+    assign l1_ways[w] = lines_i[line_index(l1_q.set, way_t'(w))];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tag_err_o <= '0;
+    else tag_err_o <= tag_errors(tag_i, l1_ways, l1_q.set, l1_q.valid);
   end
 
   // the beat that waits for the lookup keeps its address until the lookup ends, so the address
@@ -537,7 +557,12 @@ module eb_sbuf_lookup
     end
   end
 
-  assign ahead_valid = !demand_valid && (|ahead_cand);
+  assign ahead_valid = !stall_i && !(|demand_req) && (|ahead_cand);
+
+  // the tags of a set are read in the cycle its lookup enters the pipeline
+  assign tag_re_o  = rst_ni && (stall_i || demand_valid || ahead_valid);
+  assign tag_set_o = stall_i ? stall_set_i :
+                     demand_valid ? demand_line[SetW-1:0] : ahead_line[SetW-1:0];
   assign ahead_pair  = rr_pair(ahead_cand, ahead_ptr_q);
 
   always_comb begin

@@ -124,9 +124,10 @@ module eb_sbuf_order
   logic [NumPairs-1:0][CandCntW-1:0] cq_cnt_q;
   logic [NumPairs-1:0][CandCntW-1:0] cq_cnt_d;
 
+  // a shared atomic's line commits before its write, and waits for it here
   function automatic logic drain_ready(line_state_e state, way_mask_t older, pair_t owner,
-                                       pair_t pair);
-    return (state == LnCommitted) && (older == '0) && (owner == pair);
+                                       logic written, pair_t pair);
+    return (state == LnCommitted) && (older == '0) && (owner == pair) && written;
   endfunction
 
   always_comb begin
@@ -139,6 +140,7 @@ module eb_sbuf_order
                   lines_i[s*NumWays+w].state,
                   lines_i[s*NumWays+w].older,
                   lines_i[s*NumWays+w].owner,
+                  lines_i[s*NumWays+w].written,
                   pair_t'(p)
               )) begin
             if (lines_i[s*NumWays+w].front) front_vec[p][s] = 1'b1;
@@ -235,7 +237,11 @@ module eb_sbuf_order
       line_idx_t idx;
       idx = line_index(s2_q.set, way_t'(w));
       if (s2_q.valid && drain_ready(
-              lines_i[idx].state, lines_i[idx].older, lines_i[idx].owner, s2_q.pair
+              lines_i[idx].state,
+              lines_i[idx].older,
+              lines_i[idx].owner,
+              lines_i[idx].written,
+              s2_q.pair
           ) && (s2_q.front ?
                 lines_i[idx].front : ((lines_i[idx].batch == s2_head) && s2_batches))) begin
         pick_valid = 1'b1;
@@ -254,12 +260,13 @@ module eb_sbuf_order
   assign pick_valid_o = s3_q.valid;
   assign pick_line_o  = s3_q.line;
 
-  // third stage reads the picked line, which no longer changes
+  // Third stage reads the picked line, which no longer changes. The tag is not known before
+  // the bank word is read, so the candidate's address holds the set alone.
   drain_cand_t s3_cand;
   batch_t s3_batch;
   assign s3_cand = '{
           line: s3_q.line,
-          addr: {lines_i[s3_q.line].tag, s3_q.line[LineIdxW-1:WayW]},
+          addr: line_addr_t'(s3_q.line[LineIdxW-1:WayW]),
           first: lines_i[s3_q.line].first,
           last: lines_i[s3_q.line].last
       };

@@ -18,7 +18,13 @@ package eb_sbuf_pkg;
   localparam int unsigned FlushDepth = 2;
   localparam int unsigned CandDepth = 4;
   localparam int unsigned NumPins = 2 ** MgrTrkW;
-  localparam int unsigned WordsPerLine = LineW / EccDataW + 1;
+  // data words, then the byte mask, then the tag and written span
+  localparam int unsigned WordsPerLine = LineW / EccDataW + 2;
+  localparam int unsigned MaskWord = LineW / EccDataW;
+  localparam int unsigned MetaWord = LineW / EccDataW + 1;
+  // a tag is a shortened code word: its data bits and the eight check bits
+  localparam int unsigned TagCodeW = TagW + EccSynW;
+  localparam int unsigned TagBitW = $clog2(TagCodeW);
   localparam int unsigned WordIdxW = $clog2(WordsPerLine);
   localparam int unsigned WordCntW = $clog2(WordsPerLine + 1);
   localparam int unsigned BankW = WordsPerLine * EccCodeW;
@@ -32,19 +38,63 @@ package eb_sbuf_pkg;
     line_state_e state;
     pair_t       owner;
     epoch_t      epoch;
-    tag_t        tag;
     way_mask_t   same;
     way_mask_t   older;
     beat_idx_t   first;
     beat_idx_t   last;
     batch_t      batch;
     logic        front;
+    logic        written;
   } line_t;
+
+  typedef logic [TagCodeW-1:0] tag_code_t;
+
+  // tag write at allocation, into both tag RAMs
+  typedef struct packed {
+    logic valid;
+    set_t set;
+    way_t way;
+    tag_t tag;
+  } tag_wr_t;
+
+  // one way's tag as a read port returns it
+  typedef struct packed {
+    tag_t               tag;
+    logic               corr;
+    logic               uncorr;
+    logic [EccSynW-1:0] syndrome;
+  } tag_rd_t;
+
+  // tag error of a read port: the uncorrectable way first, else the first corrected one
+  typedef struct packed {
+    logic                valid;
+    logic                corrected;
+    logic                fatal;
+    pair_t               pair;
+    line_addr_t          line;
+    logic [EccSynW-1:0]  syndrome;
+    logic                multi;
+    logic [NumPairs-1:0] uncorr;
+    logic [NumPairs-1:0] fatal_pairs;
+  } tag_err_t;
+
+  // tag and written span of a bank word
+  typedef struct packed {
+    tag_t      tag;
+    beat_idx_t first;
+    beat_idx_t last;
+  } line_meta_t;
 
   typedef struct packed {
     line_data_t data;
     line_mask_t mask;
   } line_img_t;
+
+  // bank write of one line, which marks it written
+  typedef struct packed {
+    logic valid;
+    set_t set;
+  } bank_wr_t;
 
   // new line from the lookup pipeline
   typedef struct packed {
@@ -113,8 +163,53 @@ package eb_sbuf_pkg;
     set_t      set;
     tag_t      tag;
     line_img_t img;
+    line_meta_t meta;
     ecc_info_t ecc;
   } bank_rd_t;
+
+  // A bad tag follows the rule of its own line. Nothing is reported for a free way, whose tag is
+  // written again at its next allocation.
+  function automatic tag_err_t tag_errors(tag_rd_t [NumWays-1:0] rd, line_t [NumWays-1:0] ways,
+                                          set_t set, logic valid);
+    tag_err_t err;
+    int unsigned count;
+    err = '0;
+    count = 0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      logic live;
+      logic settled;
+      live = valid && (ways[w].state != LnFree);
+      settled = ways[w].state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
+      if (live && (rd[w].corr || rd[w].uncorr)) count++;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (live && rd[w].uncorr && (ways[w].owner == pair_t'(p))) begin
+          if (settled) err.fatal_pairs[p] = 1'b1;
+          else err.uncorr[p] = 1'b1;
+        end
+      end
+    end
+    for (int w = 0; w < NumWays; w++) begin
+      if (valid && (ways[w].state != LnFree) && rd[w].corr && !err.valid) begin
+        err.valid = 1'b1;
+        err.corrected = 1'b1;
+        err.pair = ways[w].owner;
+        err.line = {rd[w].tag, set};
+        err.syndrome = rd[w].syndrome;
+      end
+    end
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      if (valid && (ways[w].state != LnFree) && rd[w].uncorr) begin
+        err.valid = 1'b1;
+        err.corrected = 1'b0;
+        err.fatal = ways[w].state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
+        err.pair = ways[w].owner;
+        err.line = {rd[w].tag, set};
+        err.syndrome = rd[w].syndrome;
+      end
+    end
+    err.multi = count > 1;
+    return err;
+  endfunction
 
   function automatic line_idx_t line_index(set_t set, way_t way);
     return {set, way};

@@ -6,6 +6,7 @@ rtl/lib/eb_popcount.sv
 rtl/lib/eb_secded_enc.sv
 rtl/lib/eb_secded_dec.sv
 rtl/lib/eb_ram_1rw.sv
+rtl/lib/eb_ram_1r1w.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
@@ -32,5 +33,7 @@ rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lookup.sv
 rtl/eb_sbuf_fwd.sv
+rtl/eb_sbuf_tag_dec.sv
+rtl/eb_sbuf_tags.sv
 rtl/eb_sbuf.sv
 dv/unit/sbuf/tb_sbuf.sv

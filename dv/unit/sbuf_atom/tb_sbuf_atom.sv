@@ -20,7 +20,18 @@ module tb_sbuf_atom;
   logic [NumPairs-1:0] res_valid;
   line_addr_t [NumPairs-1:0] res_held_line;
   line_t [NumLines-1:0] lines;
+  tag_t tags[NumLines];
   alloc_req_t alloc;
+  // a new line reaches the line state two cycles after its allocation event
+  alloc_req_t pend_alloc[2];
+  logic tag_req;
+  set_t tag_set;
+  set_t tag_set_q;
+  tag_rd_t [NumWays-1:0] tag_rd;
+  set_t state_set;
+  line_t [NumWays-1:0] state_rd;
+  logic [NumPairs-1:0] late_commit;
+  epoch_t [NumPairs-1:0] late_epoch;
   logic [NumPairs-1:0] commit;
   epoch_t [NumPairs-1:0] commit_epoch;
   logic [NumPairs-1:0] defer;
@@ -37,16 +48,29 @@ module tb_sbuf_atom;
       .res_clear_i   (res_clear),
       .res_valid_o   (res_valid),
       .res_line_o    (res_held_line),
-      .lines_i       (lines),
+      .tag_req_o     (tag_req),
+      .tag_set_o     (tag_set),
+      .tag_i         (tag_rd),
+      .state_set_o   (state_set),
+      .state_i       (state_rd),
       .alloc_i       (alloc),
       .commit_i      (commit),
       .commit_epoch_i(commit_epoch),
-      // the line model here takes each commit in its own cycle, so nothing is left late
-      .late_commit_i ('0),
-      .late_epoch_i  ('0),
+      .late_alloc_i  (pend_alloc[1]),
+      .late_commit_i (late_commit),
+      .late_epoch_i  (late_epoch),
       .late_discard_i('0),
       .commit_defer_o(defer)
   );
+
+  // the tag port answers in the next cycle, from the tags the line state shows then
+  always @(posedge clk) tag_set_q <= tag_set;
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      tag_rd[w] = '{tag: tags[{tag_set_q, way_t'(w)}], corr: 1'b0, uncorr: 1'b0, syndrome: '0};
+      state_rd[w] = lines[{state_set, way_t'(w)}];
+    end
+  end
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -81,21 +105,28 @@ module tb_sbuf_atom;
 
   // the state of the cycle before, which the registered deferral view holds
   line_t [NumLines-1:0] prev_lines;
+  tag_t prev_tags[NumLines];
+  // the unit reads the set of a new lock or reservation first, and until then defers and clears
+  // more than the rule asks
+  localparam int unsigned ReadWindow = 4 * NumPairs + 4;
+  int lock_age[NumPairs];
   bit prev_held[NumPairs];
   line_addr_t prev_line[NumPairs];
   int prev_grant;
   alloc_req_t alloc_hist[2];
 
-  // a new line reaches lines_i two cycles after its allocation event
-  alloc_req_t pend_alloc[2];
+  int extra_window[NumPairs];
+  bit res_may_clear[NumPairs];
+  int res_age[NumPairs];
   int extra_defers;
 
-  function automatic bit open_copy(line_t [NumLines-1:0] view, line_addr_t a, int owner,
-                                   bit any_epoch, epoch_t epoch);
+  function automatic bit open_copy(line_t [NumLines-1:0] view, tag_t view_tags[NumLines],
+                                   line_addr_t a, int owner, bit any_epoch, epoch_t epoch);
     for (int w = 0; w < NumWays; w++) begin
       line_t ln;
       ln = view[{a[SetW-1:0], way_t'(w)}];
-      if (ln.state == LnOpen && int'(ln.owner) == owner && ln.tag == a[LineAddrW-1:SetW] &&
+      if (ln.state == LnOpen && int'(ln.owner) == owner &&
+          view_tags[{a[SetW-1:0], way_t'(w)}] == a[LineAddrW-1:SetW] &&
           (any_epoch || ln.epoch == epoch))
         return 1'b1;
     end
@@ -112,7 +143,13 @@ module tb_sbuf_atom;
       end
       model_ptr = 0;
       prev_lines = lines;
+      prev_tags = tags;
       prev_grant = -1;
+      for (int p = 0; p < NumPairs; p++) begin
+        lock_age[p] = ReadWindow + 1;
+        res_age[p] = ReadWindow + 1;
+        res_may_clear[p] = 1'b0;
+      end
       alloc_hist[0] = '0;
       alloc_hist[1] = '0;
       for (int p = 0; p < NumPairs; p++) prev_held[p] = 1'b0;
@@ -126,18 +163,19 @@ module tb_sbuf_atom;
         bit must_defer;
         bit other_lock;
         if (lock_held[p] !== model_held[p]) fail($sformatf("pair %0d lock %0d, expected %0d", p, lock_held[p], model_held[p]));
+        if (model_res[p] && !res_valid[p] && res_may_clear[p]) model_res[p] = 1'b0;
         if (res_valid[p] !== model_res[p]) fail($sformatf("pair %0d reservation %0d, expected %0d", p, res_valid[p], model_res[p]));
         else if (res_valid[p] && res_held_line[p] != model_res_line[p]) fail("reservation line differs");
         // the rule on the current state must always defer
         must_defer = 1'b0;
         for (int q = 0; q < NumPairs; q++) begin
-          if (q != p && model_held[q] && open_copy(lines, model_line[q], p, 1'b1, '0)) must_defer = 1'b1;
+          if (q != p && model_held[q] && open_copy(lines, tags, model_line[q], p, 1'b1, '0)) must_defer = 1'b1;
         end
         // the registered flag: the rule a cycle late, a fresh grant, a fresh line beside a lock
         want_defer = 1'b0;
         other_lock = 1'b0;
         for (int q = 0; q < NumPairs; q++) begin
-          if (q != p && prev_held[q] && open_copy(prev_lines, prev_line[q], p, 1'b1, '0)) want_defer = 1'b1;
+          if (q != p && prev_held[q] && open_copy(prev_lines, prev_tags, prev_line[q], p, 1'b1, '0)) want_defer = 1'b1;
           if (q != p && model_held[q]) other_lock = 1'b1;
         end
         if (prev_grant >= 0 && prev_grant != p) want_defer = 1'b1;
@@ -145,6 +183,14 @@ module tb_sbuf_atom;
           if (other_lock && alloc_hist[k].valid && int'(alloc_hist[k].pair) == p) want_defer = 1'b1;
         end
         if (must_defer && !defer[p]) fail($sformatf("pair %0d not deferred by another pair's lock", p));
+        if (defer[p] && !want_defer) begin
+          bit reading;
+          reading = 1'b0;
+          for (int q = 0; q < NumPairs; q++) begin
+            if (q != p && (model_held[q] || prev_held[q]) && lock_age[q] <= ReadWindow) reading = 1'b1;
+          end
+          if (reading) want_defer = 1'b1;
+        end
         if (defer[p] !== want_defer) fail($sformatf("pair %0d deferral %0d, expected %0d", p, defer[p], want_defer));
         if (defer[p]) defers++;
         if (defer[p] && !must_defer) extra_defers++;
@@ -183,7 +229,7 @@ module tb_sbuf_atom;
         // before
         for (int q = 0; q < NumPairs; q++) begin
           bit holds;
-          holds = open_copy(lines, model_res_line[p], q, 1'b0, commit_epoch[q]);
+          holds = open_copy(lines, tags, model_res_line[p], q, 1'b0, commit_epoch[q]);
           for (int k = 0; k < 2; k++) begin
             if (alloc_hist[k].valid && {alloc_hist[k].tag, alloc_hist[k].set} == model_res_line[p] &&
                 int'(alloc_hist[k].pair) == q && alloc_hist[k].epoch == commit_epoch[q])
@@ -196,10 +242,29 @@ module tb_sbuf_atom;
         end
       end
       for (int p = 0; p < NumPairs; p++) begin
+        bit other_commit;
+        other_commit = 1'b0;
+        for (int q = 0; q < NumPairs; q++) if (q != p && commit[q]) other_commit = 1'b1;
+        if (res_set[p]) begin
+          res_age[p] = 0;
+          res_may_clear[p] = 1'b0;
+        end else begin
+          if (other_commit && res_age[p] <= ReadWindow) res_may_clear[p] = 1'b1;
+          if (res_age[p] <= ReadWindow) res_age[p]++;
+          else res_may_clear[p] = 1'b0;
+        end
+        if (lock_age[p] <= ReadWindow) lock_age[p]++;
         prev_held[p] = model_held[p];
         prev_line[p] = model_line[p];
       end
+      // the late commits of this cycle close their lines before the registered flag is formed
       prev_lines = lines;
+      prev_tags = tags;
+      for (int l = 0; l < NumLines; l++) begin
+        if (prev_lines[l].state == LnOpen && late_commit[prev_lines[l].owner] &&
+            late_epoch[prev_lines[l].owner] == prev_lines[l].epoch)
+          prev_lines[l].state = LnCommitted;
+      end
       prev_grant = grant;
       alloc_hist[1] = alloc_hist[0];
       alloc_hist[0] = alloc;
@@ -213,6 +278,7 @@ module tb_sbuf_atom;
         if (lock_release[p]) model_held[p] = 1'b0;
       end
       if (grant >= 0) begin
+        lock_age[grant] = 0;
         model_held[grant] = 1'b1;
         model_line[grant] = lock_line[grant];
         model_ptr = (grant + 1) % NumPairs;
@@ -236,6 +302,17 @@ module tb_sbuf_atom;
       commit[p] = ($urandom_range(0, 5) == 0);
       commit_epoch[p] = epoch_t'($urandom_range(0, 1));
     end
+    // late commits close their open lines a cycle later
+    for (int l = 0; l < NumLines; l++) begin
+      if (lines[l].state == LnOpen && late_commit[lines[l].owner] &&
+          late_epoch[lines[l].owner] == lines[l].epoch)
+        lines[l].state = LnCommitted;
+    end
+    for (int p = 0; p < NumPairs; p++) begin
+      late_commit[p] = ($urandom_range(0, 15) == 0);
+      late_epoch[p] = epoch_t'($urandom_range(0, 1));
+    end
+
     // allocations land two cycles after their event
     if (pend_alloc[1].valid) begin
       line_t ln;
@@ -243,27 +320,29 @@ module tb_sbuf_atom;
       ln.state = LnOpen;
       ln.owner = pend_alloc[1].pair;
       ln.epoch = pend_alloc[1].epoch;
-      ln.tag = pend_alloc[1].tag;
       lines[{pend_alloc[1].set, pend_alloc[1].way}] = ln;
+      tags[{pend_alloc[1].set, pend_alloc[1].way}] = pend_alloc[1].tag;
     end
     pend_alloc[1] = pend_alloc[0];
     pend_alloc[0] = '0;
 
-    // reshape the ways of the sets in use; a way opens only through an allocation
+    // reshape the ways of the sets in use; a way opens only through an allocation and closes
+    // only through a commit
     alloc = '0;
     for (int s = 1; s <= 3; s++) begin
       for (int w = 0; w < NumWays; w++) begin
         if ($urandom_range(0, 7) == 0) begin
           line_t ln;
+          tag_t tag;
           ln = '0;
           ln.state = ($urandom_range(0, 2) == 0) ? LnFree : ($urandom_range(0, 1) == 0) ? LnOpen : LnCommitted;
           ln.owner = pair_t'($urandom_range(0, NumPairs - 1));
           ln.epoch = epoch_t'($urandom_range(0, 1));
-          ln.tag = tag_t'($urandom_range(1, 2));
+          tag = tag_t'($urandom_range(1, 2));
           if (ln.state != LnOpen) begin
-            lines[{set_t'(s), way_t'(w)}] = ln;
+            if (lines[{set_t'(s), way_t'(w)}].state != LnOpen) lines[{set_t'(s), way_t'(w)}] = ln;
           end else if (!alloc.valid) begin
-            alloc = '{valid: 1'b1, pair: ln.owner, set: set_t'(s), way: way_t'(w), tag: ln.tag,
+            alloc = '{valid: 1'b1, pair: ln.owner, set: set_t'(s), way: way_t'(w), tag: tag,
                       epoch: ln.epoch, same: '0, beat: '0};
           end
         end
@@ -283,6 +362,9 @@ module tb_sbuf_atom;
     addrs[2] = make_addr(2, 1);
     addrs[3] = make_addr(3, 2);
     lines = '0;
+    for (int l = 0; l < NumLines; l++) tags[l] = '0;
+    late_commit = '0;
+    late_epoch = '0;
     alloc = '0;
     pend_alloc[0] = '0;
     pend_alloc[1] = '0;
