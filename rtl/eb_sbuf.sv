@@ -93,8 +93,6 @@ module eb_sbuf
   set_ways_t front;
   logic free_valid;
   line_idx_t free_line;
-  span_upd_t [NumPairs-1:0] span;
-  span_upd_t [NumPairs-1:0] span_q;
   logic free_next_valid;
   set_t free_next_set;
   bank_wr_t [NumWays-1:0] bank_wr;
@@ -142,7 +140,6 @@ module eb_sbuf
       .front_i            (front),
       .free_valid_i       (free_valid),
       .free_line_i        (free_line),
-      .span_i             (span_q),
       .bank_wr_i          (bank_wr),
       .lines_o            (lines),
       .alloc_late_o       (alloc_late),
@@ -172,13 +169,6 @@ module eb_sbuf
       .fwd_set_i (fwd_tag_set),
       .fwd_o     (fwd_tags)
   );
-
-  // a written span reaches the line a cycle after its flush leaves the gather register, long
-  // before the line can commit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) span_q <= '0;
-    else span_q <= span;
-  end
 
   // a pin reaches the line state a cycle late, and the free picker spares its set in both cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,7 +241,6 @@ module eb_sbuf
         .gather_o      (gather[p]),
         .queue_o       (queue[p]),
         .pop_i         (flush_pop[p]),
-        .span_o        (span[p]),
         .gather_valid_o(gather_valid_o[p]),
         .gather_epoch_o(gather_epoch_o[p])
     );
@@ -303,6 +292,7 @@ module eb_sbuf
       .rst_ni          (rst_ni),
       .lines_i         (lines),
       .alloc_i         (alloc_o),
+      .span_wr_i       (bank_wr),
       .commit_i        (commit_i),
       .commit_epoch_i  (commit_epoch_i),
       .discard_i       (discard_q),

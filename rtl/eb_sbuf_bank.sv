@@ -218,7 +218,12 @@ module eb_sbuf_bank
     end
   end
   assign write_o = ram_req && ram_we;
-  assign bank_wr_o = '{valid: ram_req && ram_we, set: ram_addr};
+  assign bank_wr_o = '{
+          valid: ram_req && ram_we,
+          set: ram_addr,
+          first: ram_meta.first,
+          last: ram_meta.last
+      };
 
   // check bits
   for (genvar i = 0; i < WordsPerLine; i++) begin : g_enc

@@ -28,7 +28,6 @@ module eb_sbuf_gather
     output gather_t                    gather_o,
     output gather_t   [FlushDepth-1:0] queue_o,
     input  logic                       pop_i,
-    output span_upd_t                  span_o,
 
     output logic   gather_valid_o,
     output epoch_t gather_epoch_o
@@ -138,13 +137,6 @@ module eb_sbuf_gather
       flush_pend_q <= flush_pend_d;
     end
   end
-
-  assign span_o = '{
-          valid: push && !discard_i,
-          line: line_index(push_ent.set, push_ent.way),
-          first: push_ent.first,
-          last: push_ent.last
-      };
 
   assign gather_o = gather_q;
   assign queue_o = queue_q;

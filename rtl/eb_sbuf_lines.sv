@@ -22,7 +22,6 @@ module eb_sbuf_lines
     input set_ways_t                 front_i,
     input logic                      free_valid_i,
     input line_idx_t                 free_line_i,
-    input span_upd_t  [NumPairs-1:0] span_i,
     input bank_wr_t   [ NumWays-1:0] bank_wr_i,
 
     output line_t      [NumLines-1:0] lines_o,
@@ -114,8 +113,6 @@ module eb_sbuf_lines
             nxt.epoch = alloc_q.epoch;
             nxt.same  = alloc_q.same;
             nxt.older = '0;
-            nxt.first = alloc_q.beat;
-            nxt.last  = alloc_q.beat;
             nxt.batch = '0;
             nxt.front = 1'b0;
             nxt.written = 1'b0;
@@ -137,14 +134,6 @@ module eb_sbuf_lines
           if (cur.state == LnReleased) nxt.state = LnFreeing;
         end
         if (free_valid_i && (free_line_i == idx)) nxt.state = LnFree;
-
-        // written span
-        for (int p = 0; p < NumPairs; p++) begin
-          if (span_i[p].valid && (span_i[p].line == idx)) begin
-            if (span_i[p].first < nxt.first) nxt.first = span_i[p].first;
-            if (span_i[p].last > nxt.last) nxt.last = span_i[p].last;
-          end
-        end
 
         if (bank_wr_i[w].valid && (bank_wr_i[w].set == set_t'(s))) nxt.written = 1'b1;
 

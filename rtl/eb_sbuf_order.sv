@@ -9,6 +9,7 @@ module eb_sbuf_order
 
     input  line_t      [NumLines-1:0] lines_i,
     input  alloc_evt_t                alloc_i,
+    input  bank_wr_t   [ NumWays-1:0] span_wr_i,
     input  logic       [NumPairs-1:0] commit_i,
     input  epoch_t     [NumPairs-1:0] commit_epoch_i,
     // a cycle after the port, like the line state
@@ -260,6 +261,24 @@ module eb_sbuf_order
   assign pick_valid_o = s3_q.valid;
   assign pick_line_o  = s3_q.line;
 
+  // written span of every line, as its bank word holds it
+  beat_idx_t [NumWays-1:0][NumSets-1:0] first_q;
+  beat_idx_t [NumWays-1:0][NumSets-1:0] last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= '0;
+      last_q  <= '0;
+    end else begin
+      for (int w = 0; w < NumWays; w++) begin
+        if (span_wr_i[w].valid) begin
+          first_q[w][span_wr_i[w].set] <= span_wr_i[w].first;
+          last_q[w][span_wr_i[w].set]  <= span_wr_i[w].last;
+        end
+      end
+    end
+  end
+
   // Third stage reads the picked line, which no longer changes. The tag is not known before
   // the bank word is read, so the candidate's address holds the set alone.
   drain_cand_t s3_cand;
@@ -267,8 +286,8 @@ module eb_sbuf_order
   assign s3_cand = '{
           line: s3_q.line,
           addr: line_addr_t'(s3_q.line[LineIdxW-1:WayW]),
-          first: lines_i[s3_q.line].first,
-          last: lines_i[s3_q.line].last
+          first: first_q[s3_q.line[WayW-1:0]][s3_q.line[LineIdxW-1:WayW]],
+          last: last_q[s3_q.line[WayW-1:0]][s3_q.line[LineIdxW-1:WayW]]
       };
   assign s3_batch = s3_q.batch;
 

@@ -40,8 +40,6 @@ package eb_sbuf_pkg;
     epoch_t      epoch;
     way_mask_t   same;
     way_mask_t   older;
-    beat_idx_t   first;
-    beat_idx_t   last;
     batch_t      batch;
     logic        front;
     logic        written;
@@ -90,10 +88,12 @@ package eb_sbuf_pkg;
     line_mask_t mask;
   } line_img_t;
 
-  // bank write of one line, which marks it written
+  // bank write of one line, which marks it written and records its span
   typedef struct packed {
-    logic valid;
-    set_t set;
+    logic      valid;
+    set_t      set;
+    beat_idx_t first;
+    beat_idx_t last;
   } bank_wr_t;
 
   // new line from the lookup pipeline
@@ -120,14 +120,6 @@ package eb_sbuf_pkg;
     beat_idx_t last;
     line_img_t img;
   } gather_t;
-
-  // written beat span of a line
-  typedef struct packed {
-    logic      valid;
-    line_idx_t line;
-    beat_idx_t first;
-    beat_idx_t last;
-  } span_upd_t;
 
   // group of ways in one set
   typedef struct packed {
