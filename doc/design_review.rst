@@ -580,3 +580,53 @@ same way, by cases taken from the known-issues list and from the new rules.
        beat.
      - cover_fence_reads with +rerun on both builds and the fence_clear
        case of tb_capture, passed
+
+Review of the store buffer state split
+======================================
+
+The store buffer was rebuilt to keep only the state of flash commit, discard
+and the drain pick in flops, with tags in RAM. These cases were worked through
+the new design. The rows name the unit test cases of tb_sbuf that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-2
+     - A tag row of four ways spans two SECDED words. A double-bit upset in
+       one word makes the next allocation in the set rewrite another pair's
+       tag with good check bits, so a committed line is missed by fwd and a
+       second open copy is made without order.
+     - data corruption
+     - Each way's tag is its own SECDED word with its own write enable. An
+       allocation writes only its way, and a bad tag follows its own line's
+       rule.
+     - sr2_tag_inj_directed (single and double flips in each tag RAM, on open
+       and committed lines), passed
+   * - SR-3
+     - A write reaches the lookup in the cycle before a detection and
+       allocates its way in the cycle of the flash discard, so the way stays
+       open and commits with a later epoch of the same number. The marker's
+       flush can overtake the epoch's last beat, and a registered quota
+       permission lets several pairs take the one spare pool line.
+     - data corruption
+     - A line allocated in the cycle of its pair's discard is dropped with it.
+       The marker's flush waits behind the beats of its epoch. The quota unit
+       counts the allocation of the current cycle against the pool before it
+       registers the next permission.
+     - sr3_discard_lookup_directed and sr3_marker_directed, passed. No test
+       races several pairs for the last pool line yet.
+   * - SR-4
+     - In the cycle of an allocation fwd reads the old tag row, matches the
+       freed line's tag and layers the previous occupant's bytes into a load.
+       A shared atomic's line can be picked by the drain before its write.
+     - data corruption
+     - fwd takes the tag write of the previous cycle over its read. A per-line
+       written bit, set by the line's first bank write, gates fwd and the
+       drain pick.
+     - sr4_fwd_alloc_directed and sr4_atomic_line_directed, passed

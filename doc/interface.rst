@@ -609,7 +609,9 @@ W4 hold, executes once over committed state in this order:
 5. release the lock when that epoch commits and the line becomes committed.
 
 The lock excludes every other pair's shared atomic on the same line and defers
-the commit of every other pair's epoch that holds that line, until step 5.
+the commit of every other pair's epoch that holds that line, until step 5. The
+store buffer reads the line's set when the lock is taken, and defers every
+other pair's commit until that read is done.
 Taking the lock after the read would let two pairs read the same old value and
 lose one update. Allocating before the lock avoids the deadlock in which the
 lock defers the commits that would free a way or return borrowed quota. The
@@ -625,7 +627,9 @@ with no strobe set.
 A shared load-reserved executes once over committed state like a device read.
 It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
 the pair and line. Another pair's commit of an epoch that holds a line with
-that address, or another pair's lock on it, clears the reservation. A shared
+that address, or another pair's lock on it, clears the reservation. Until the
+store buffer has read the set of the reserved line, which takes a few cycles
+after the reservation is set, every commit of another pair clears it. A shared
 store-conditional takes the lock like an atomic and succeeds only if the
 reservation holds when the lock is taken. It clears the reservation, and its
 outcome is logged as in I3 and I4, so a replay that reaches it gets the first
@@ -1266,6 +1270,86 @@ line fails the firewall at drain   none        firewall (ErrFirewall)  continues
 forced mismatch (ERR_INJECT)       none        mismatch (ErrForced)    rolls back
 =================================  ==========  ======================  ================================================
 
+Store buffer storage
+====================
+
+Each line of the store buffer keeps in flops only the state that flash commit
+and discard and the drain pick use. Its tag is kept in two tag RAMs, and its
+data, byte mask, tag and written span in the bank of its way.
+
+=========  ====  ================================================================
+Field      Bits  Meaning
+=========  ====  ================================================================
+state      3     free, open, committed, draining, released or freeing
+owner      2     pair that wrote the line
+epoch      4     epoch of the line while it is open
+same       4     other ways of the set that hold the same tag
+older      4     same-tag ways committed before this line, cleared as they are freed
+batch      3     commit batch of the owner, for the drain order
+front      1     the line moves to the front of its owner's drain order
+written    1     the bank word holds this line
+=========  ====  ================================================================
+
+Tag RAMs
+--------
+
+The write lookup and fwd each read their own tag RAM. Both are written in the
+same cycle, when a new line enters the line state (the cycle after its
+allocation). Each way of each tag RAM is a 1R1W RAM of one entry per set, so
+an allocation writes only its own way. An entry is a 34-bit SECDED code word,
+the 26 tag bits and 8 check bits of the (72,64) code, whose upper 38 data bits
+are zero and not stored. Reads are registered. A write is laid over a read of
+its set in the next cycle, so every read agrees with the line state of the
+cycle its data is used in, and an allocation still in flight is seen by every
+later lookup of its set, fwd's included.
+
+Bank word
+---------
+
+A bank word is 720 bits in ten SECDED words:
+
+======  ==================================================================
+Word    Contents
+======  ==================================================================
+0 to 7  data bytes 8k to 8k+7 of the line
+8       byte mask
+9       tag (bits 29:4), first written beat (3:2), last written beat (1:0)
+======  ==================================================================
+
+A flush writes the whole word, merging the byte mask and the span over the
+stored ones in a read-modify-write. The first bank write of a line sets its
+written bit, and fwd and the drain pick skip a line that is not written,
+because its bank word still holds the previous occupant. The drain takes the
+address, the span and the data of a line from the word it reads. A drain
+candidate gives the line's set in its address, and its span is kept by way
+from every bank write. An ECC record of word 8 names the first byte of the
+next line, and one of word 9 the byte at offset 8 of the next line. An
+uncorrectable word 9 is handled as an uncorrectable byte mask.
+
+Tag errors
+----------
+
+Every read of a set decodes the tag of each way. A corrected tag is used as
+corrected and recorded. A way whose tag is uncorrectable matches no lookup and
+no fwd read, and its error follows the rule of its own line:
+
+===========  ============================  ========================================
+Line state   Correctable tag               Uncorrectable tag
+===========  ============================  ========================================
+free         not recorded                  not recorded
+open         corrected (ErrSbufEcc)        uncorrected (ErrMmData), the owner rolls
+                                           back
+committed    corrected (ErrSbufEcc)        fatal (ErrSbufEcc) for the owner
+===========  ============================  ========================================
+
+The record's address is the line address formed from the tag as read and the
+set, so the tag bits of an uncorrectable tag are not reliable. A lookup
+records the errors of its set once, and a fwd read once when it leaves its
+first stage. A flipped tag stays in the RAM until the way is allocated again,
+so every later read of the set records it again. ERR_INJECT targets 8 and 9
+flip the next tag written into the lookup's or fwd's tag RAM, at bit_pos
+modulo 34 and, for a double flip, the next bit modulo 34.
+
 Store buffer lookup
 ===================
 
@@ -1291,7 +1375,9 @@ commit, and the drain is offered it five cycles after the commit at the
 earliest.
 
 A lookup whose set sees an allocation, a free, a commit or a discard while it
-is in flight is repeated.
+is in flight is repeated. A set read of a new line or reservation of a shared
+atomic takes the lookup's tag port for one cycle, and no new lookup starts in
+that cycle.
 
 While a pair writes a line, the lookup also looks up the next line (the
 following 64-byte address, in the same epoch) in a cycle that no waiting beat

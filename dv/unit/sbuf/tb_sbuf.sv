@@ -202,6 +202,7 @@ module tb_sbuf;
   bit inj_req;
   bit inj_double;
   int inj_bitpos;
+  inj_target_e inj_target = InjSbuf;
 
   // results
   int errors;
@@ -898,7 +899,7 @@ module tb_sbuf;
     else if (inj_req && !inj.arm) begin
       inj_req = 0;
       inj.arm <= 1'b1;
-      inj.target <= InjSbuf;
+      inj.target <= inj_target;
       inj.double_bit <= inj_double;
       inj.bit_pos <= 7'(inj_bitpos);
       inj.pair <= '0;
@@ -998,7 +999,8 @@ module tb_sbuf;
         hi = k;
       end
     end
-    if ((int'(pk.cand.first) != lo) || (int'(pk.cand.last) != hi)) begin
+    // a line that no beat enabled a byte of has no span to compare
+    if ((hi >= 0) && ((int'(pk.cand.first) != lo) || (int'(pk.cand.last) != hi))) begin
       fail($sformatf("drain span %0d..%0d expected %0d..%0d", pk.cand.first, pk.cand.last, lo, hi));
     end
     b_line.push_back(int'(drain_line.line));
@@ -1673,6 +1675,206 @@ module tb_sbuf;
     end
   endtask
 
+  // a fwd lookup of one line by one pair, presented at the next falling edge
+  task automatic fwd_read(int pair, longint laddr);
+    int tag;
+    tag = 0;
+    while (tag_busy[tag]) tag++;
+    @(negedge clk_i);
+    fwd_lk_valid = 1'b1;
+    fwd_lk.pair = pair_t'(pair);
+    fwd_lk.line = line_addr_t'(laddr);
+    fwd_lk.tag = trk_t'(tag);
+    fwd_busy = 1;
+    fwd_pair = pair;
+    fwd_laddr = laddr;
+    fwd_tag = tag;
+    tag_busy[tag] = 1;
+    expect_overlay(pair, laddr, tag);
+  endtask
+
+  // SR-3: a discard in every cycle from a new line's first beat to the end of its lookup; the
+  // line must go, and the next epoch of the same number must commit only its own line
+  task automatic sr3_discard_lookup_directed();
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int delay = 0; delay < 12; delay++) begin
+      longint la;
+      longint lb;
+      int waited;
+      la = (longint'(delay + 2) << SetW) | longint'(delay + 30);
+      lb = (longint'(delay + 3) << SetW) | longint'(delay + 30);
+      for (int p = 0; p < 2; p++) beat_q[p].push_back(random_beat(p, la, p));
+      wait_cycles(delay);
+      req_discard[0] = 1;
+      wait_cycles(30);
+      if (open_cnt[0] != 0) fail($sformatf("open lines left after a discard %0d cycles in", delay));
+      beat_q[0].push_back(random_beat(0, lb, 1));
+      wait_accept(0, waited);
+      req_marker[0] = 1;
+      quiesce(5000);
+      if (line_cnt[0] != 0) fail($sformatf("stale line left by a discard %0d cycles in", delay));
+    end
+  endtask
+
+  // SR-3: the marker in every cycle around the epoch's last beat; the committed line must hold
+  // every beat of its epoch
+  task automatic sr3_marker_directed();
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int offset = 0; offset < 4; offset++) begin
+      for (int lines = 1; lines <= 2; lines++) begin
+        longint la;
+        la = (longint'(offset * 2 + lines + 40) << SetW) | longint'(offset + 60);
+        for (int l = 0; l < lines; l++) begin
+          for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, la + l, k));
+        end
+        while (beat_q[0].size() != 0) @(negedge clk_i);
+        wait_cycles(offset);
+        req_marker[0] = 1;
+        quiesce(5000);
+        if (line_cnt[0] != 0) fail("lines left after a marker beside the last beat");
+      end
+    end
+  endtask
+
+  // SR-4: fwd reads of lines whose ways were freed, in every cycle around the allocation of a
+  // new line of the reading pair in one of those ways
+  task automatic sr4_fwd_alloc_directed();
+    longint olds[Ways];
+    int waited;
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int w = 0; w < Ways; w++) begin
+      olds[w] = (longint'(w + 80) << SetW) | 77;
+      for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, olds[w], k));
+    end
+    wait_accept(0, waited);
+    req_marker[0] = 1;
+    quiesce(5000);
+    for (int offset = 0; offset < 6; offset++) begin
+      for (int w = 0; w < Ways; w++) begin
+        longint lb;
+        lb = (longint'(offset * Ways + w + 90) << SetW) | 77;
+        beat_q[0].push_back(random_beat(0, lb, 0));
+        wait_cycles(offset);
+        fwd_read(0, olds[w]);
+        while (fwd_busy) wait_cycles(1);
+        if (fwd_exp_mask != '0) fail("freed line still in the model");
+        req_marker[0] = 1;
+        quiesce(5000);
+      end
+    end
+  endtask
+
+  // SR-4: a line allocated by a beat that enables no byte, written later in its epoch, as a
+  // shared atomic does; the drain must take it only with its write
+  task automatic sr4_atomic_line_directed();
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int gap = 0; gap < 8; gap++) begin
+      longint la;
+      beat_t empty;
+      int waited;
+      la = (longint'(gap + 100) << SetW) | longint'(gap + 120);
+      empty = random_beat(0, la, gap % BeatsPerLine);
+      empty.strb = '0;
+      beat_q[0].push_back(empty);
+      wait_accept(0, waited);
+      wait_cycles(gap);
+      beat_q[0].push_back(random_beat(0, la, gap % BeatsPerLine));
+      wait_accept(0, waited);
+      req_marker[0] = 1;
+      quiesce(5000);
+      if (line_cnt[0] != 0) fail("atomic's line left after its commit");
+    end
+  endtask
+
+  // SR-2: single and double flips in each tag RAM, on an open and on a committed line; a
+  // lookup and a fwd read of the set find them, and the other lines of the set are unaffected
+  task automatic sr2_tag_inj_directed();
+    gen_random   = 0;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int target = 0; target < 2; target++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        longint la;
+        longint lb;
+        longint lc;
+        int waited;
+        int events_before;
+        int set;
+        bit committed;
+        bit double_bit;
+        set = 130 + target * 4 + kind;
+        committed = kind != 1;
+        double_bit = kind != 0;
+        la = (longint'(5) << SetW) | longint'(set);
+        lb = (longint'(6) << SetW) | longint'(set);
+        lc = (longint'(7) << SetW) | longint'(set);
+        drain_enable = 0;
+        // another line of the set, committed before the flip
+        for (int k = 0; k < 4; k++) beat_q[2].push_back(random_beat(2, lc, k));
+        wait_accept(2, waited);
+        req_marker[2] = 1;
+        wait_cycles(30);
+
+        n_inj = 0;
+        inj_target = (target == 0) ? InjTagWr : InjTagFwd;
+        inj_double = double_bit;
+        inj_bitpos = $urandom_range(0, TagW + 6);
+        inj_req = 1;
+        wait_cycles(3);
+        for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, la, k));
+        wait_accept(0, waited);
+        if (committed) begin
+          req_marker[0] = 1;
+          wait_cycles(30);
+        end
+        if (n_inj != 1) fail("tag injection not taken by the line's allocation");
+        events_before = ecc_events;
+
+        // a lookup and a fwd read of the set
+        for (int k = 0; k < 2; k++) beat_q[1].push_back(random_beat(1, lb, k));
+        wait_accept(1, waited);
+        wait_cycles(4);
+        fwd_read(1, lc);
+        while (fwd_busy) wait_cycles(1);
+        wait_cycles(4);
+
+        if (ecc_events == events_before) begin
+          fail($sformatf("tag flip in RAM %0d kind %0d not reported", target, kind));
+        end else if (!double_bit && (last_ecc_addr[AddrW-1:LineOffW] != la[LineAddrW-1:0])) begin
+          fail($sformatf("tag flip reported at %h", last_ecc_addr));
+        end else if (last_ecc_addr[LineOffW+:SetW] != set_t'(set)) begin
+          // an uncorrectable tag is reported with the tag bits as read
+          fail($sformatf("uncorrectable tag reported at %h", last_ecc_addr));
+        end else if (!double_bit && !last_ecc_corr) begin
+          fail("single tag flip not corrected");
+        end else if (double_bit && !committed &&
+                     (last_ecc_corr || (last_ecc_kind != int'(ErrMmData)) || (last_ecc_pair != 0))) begin
+          fail("uncorrectable tag of an open line not a mismatch of its pair");
+        end else if (double_bit && committed &&
+                     (last_ecc_corr || (last_ecc_kind != int'(ErrSbufEcc)) || (last_ecc_pair != 0))) begin
+          fail("uncorrectable tag of a committed line not fatal for its owner");
+        end
+        inj_target = InjSbuf;
+        req_marker[1] = 1;
+        drain_enable = 1;
+        quiesce(5000);
+        n_inj = 0;
+      end
+    end
+  endtask
+
   task automatic random_phase(int cycles, bit hot, int rate);
     gen_random = 1;
     hot_sets = hot;
@@ -1748,6 +1950,11 @@ module tb_sbuf;
     ecc_multi_directed();
     discard_directed();
     commit_discard_directed();
+    sr3_discard_lookup_directed();
+    sr3_marker_directed();
+    sr4_fwd_alloc_directed();
+    sr4_atomic_line_directed();
+    sr2_tag_inj_directed();
 
     random_phase(6000, 1, 60);
     quiesce(40000);
