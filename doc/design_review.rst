@@ -619,8 +619,11 @@ the new design. The rows name the unit test cases of tb_sbuf that cover them.
        The marker's flush waits behind the beats of its epoch. The quota unit
        counts the allocation of the current cycle against the pool before it
        registers the next permission.
-     - sr3_discard_lookup_directed and sr3_marker_directed, passed. No test
-       races several pairs for the last pool line yet.
+     - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf, and
+       tb_quota, which checks that the pool is never overdrawn and counts
+       allocations of the last pool line while another pair above its
+       reservation could also allocate (287 and 727 on its two seeds),
+       passed
    * - SR-4
      - In the cycle of an allocation fwd reads the old tag row, matches the
        freed line's tag and layers the previous occupant's bytes into a load.

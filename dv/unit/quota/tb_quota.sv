@@ -75,6 +75,9 @@ module tb_quota;
   int cov_resv, cov_shared, cov_borrow, cov_starve, cov_reclaim_close, cov_wm;
   int cov_alloc_commit, cov_alloc_discard, cov_free_alloc, cov_inactive_free, cov_commit_discard;
   int cov_refused_shared;
+  // allocations of the last shared-pool line while another pair above its reservation could
+  // also allocate
+  int cov_pool_race;
   int cov_full_below, cov_full_at_resv, cov_other_below, cov_gap_starved, cov_starve_borrowed;
   int cov_end_alloc, cov_end_discard, cov_end_inactive;
 
@@ -169,6 +172,21 @@ module tb_quota;
       total += cnt[q];
     end
     any_free = (total + (alloc.valid ? 1 : 0)) < NumLines;
+    if (total + (alloc.valid ? 1 : 0) > NumLines) begin
+      $error("cycle %0d the pool is overdrawn: %0d lines held", cycle, total + 1);
+      errors++;
+    end
+    if (a_pair >= 0 && cnt[a_pair] >= ResvLines) begin
+      int pool;
+      int rivals;
+      pool = cnt[a_pair];
+      rivals = 0;
+      for (int q = 0; q < NumPairs; q++) begin
+        if (q != a_pair) pool += occ[q];
+        if (q != a_pair && may_alloc[q] && cnt[q] >= ResvLines) rivals++;
+      end
+      if (pool == NumLines - 1 && rivals > 0) cov_pool_race++;
+    end
 
     // starvation (Quota): a set-full refusal below the reservation starts it, and it lasts until
     // the pair allocates, holds its reservation, has its epochs discarded or is inactive
@@ -557,7 +575,8 @@ module tb_quota;
              cov_full_below, cov_full_at_resv, cov_other_below);
     $display("quota coverage: starved without refusal %0d, ended by alloc %0d discard %0d",
              cov_gap_starved, cov_end_alloc, cov_end_discard);
-    $display("quota coverage: starvation ended by inactive %0d", cov_end_inactive);
+    $display("quota coverage: starvation ended by inactive %0d, last pool line raced for %0d",
+             cov_end_inactive, cov_pool_race);
     if (cov_resv == 0 || cov_wm == 0 || cov_alloc_discard == 0 || cov_free_alloc == 0 ||
         cov_alloc_commit == 0 || cov_full_below == 0 || cov_full_at_resv == 0 ||
         cov_other_below == 0 || cov_gap_starved == 0 || cov_end_alloc == 0 ||
@@ -567,7 +586,7 @@ module tb_quota;
     end
     if (NumPairs > 1 && (cov_shared == 0 || cov_borrow == 0 || cov_starve < 100 ||
                          cov_reclaim_close == 0 || cov_inactive_free == 0 ||
-                         cov_refused_shared == 0)) begin
+                         cov_refused_shared == 0 || cov_pool_race == 0)) begin
       $error("a multi-pair path was never exercised");
       errors++;
     end
