@@ -584,8 +584,8 @@ module eb_sbuf
   // ecc reports: fatal, then uncorrected, then corrected, lowest bank first
   localparam int unsigned ErrSumW = $clog2(NumWays * WordsPerLine + 1);
 
-  // byte address of each bank's word; the mask word counts as the word after the line and the
-  // meta word as the one after that
+  // byte address of each bank's word, where the mask word names the first byte of the next line
+  // and the meta word its byte 8
   addr_t [NumWays-1:0] word_addr;
   for (genvar b = 0; b < NumWays; b++) begin : g_word_addr
     line_addr_t line;

@@ -17,7 +17,7 @@ module eb_sbuf_lookup
 
     input line_t [NumLines-1:0] lines_i,
 
-    // tag RAM of the lookup; the atomic unit's set reads take the port from new lookups
+    // tag RAM of the lookup, lent to the atomic unit's set reads
     output logic                  tag_re_o,
     output set_t                  tag_set_o,
     input  tag_rd_t [NumWays-1:0] tag_i,

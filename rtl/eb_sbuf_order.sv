@@ -125,7 +125,6 @@ module eb_sbuf_order
   logic [NumPairs-1:0][CandCntW-1:0] cq_cnt_q;
   logic [NumPairs-1:0][CandCntW-1:0] cq_cnt_d;
 
-  // a shared atomic's line commits before its write, and waits for it here
   function automatic logic drain_ready(line_state_e state, way_mask_t older, pair_t owner,
                                        logic written, pair_t pair);
     return (state == LnCommitted) && (older == '0) && (owner == pair) && written;
