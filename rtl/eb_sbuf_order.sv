@@ -108,17 +108,19 @@ module eb_sbuf_order
 
   search_t s2_q;
   pick_t s3_q;
-  logic [NumPairs-1:0] s1_req;
-  set_t [NumPairs-1:0] s1_set;
-  logic [NumPairs-1:0] s1_front;
-  logic [NumPairs-1:0][NumSets-1:0] front_vec;
-  logic [NumPairs-1:0][NumSets-1:0] batch_vec;
-  logic [NumPairs-1:0] front_any;
-  logic [NumPairs-1:0] batch_any;
-  set_t [NumPairs-1:0] front_set;
-  set_t [NumPairs-1:0] batch_set;
-  pair_t search_ptr_q;
-  pair_t s1_pair;
+  logic [NumSets-1:0] front_vec;
+  logic [NumSets-1:0] batch_vec;
+  logic front_any;
+  logic batch_any;
+  set_t front_set;
+  set_t batch_set;
+  logic s1_req;
+
+  // One pair is searched a cycle, chosen a cycle ahead among the pairs with committed lines in
+  // batches, so the line vectors are formed for that pair alone.
+  logic search_valid_q;
+  pair_t search_q;
+  batch_t search_head_q;
 
   drain_cand_t [NumPairs-1:0][CandDepth-1:0] cq_q;
   drain_cand_t [NumPairs-1:0][CandDepth-1:0] cq_d;
@@ -131,86 +133,57 @@ module eb_sbuf_order
   endfunction
 
   always_comb begin
-    for (int p = 0; p < NumPairs; p++) begin
-      for (int s = 0; s < NumSets; s++) begin
-        front_vec[p][s] = 1'b0;
-        batch_vec[p][s] = 1'b0;
-        for (int w = 0; w < NumWays; w++) begin
-          if (drain_ready(
-                  lines_i[s*NumWays+w].state,
-                  lines_i[s*NumWays+w].older,
-                  lines_i[s*NumWays+w].owner,
-                  lines_i[s*NumWays+w].written,
-                  pair_t'(p)
-              )) begin
-            if (lines_i[s*NumWays+w].front) front_vec[p][s] = 1'b1;
-            if ((lines_i[s*NumWays+w].batch == head_q[p]) && any_batch_q[p]) begin
-              batch_vec[p][s] = 1'b1;
-            end
-          end
+    for (int s = 0; s < NumSets; s++) begin
+      front_vec[s] = 1'b0;
+      batch_vec[s] = 1'b0;
+      for (int w = 0; w < NumWays; w++) begin
+        if (drain_ready(
+                lines_i[s*NumWays+w].state,
+                lines_i[s*NumWays+w].older,
+                lines_i[s*NumWays+w].owner,
+                lines_i[s*NumWays+w].written,
+                search_q
+            )) begin
+          if (lines_i[s*NumWays+w].front) front_vec[s] = 1'b1;
+          if (lines_i[s*NumWays+w].batch == search_head_q) batch_vec[s] = 1'b1;
         end
-        // the sets in the second and third stages have not been marked yet
-        if ((s2_q.valid && (s2_q.pair == pair_t'(p)) && (s2_q.set == set_t'(s))) ||
-            (s3_q.valid && (s3_q.pair == pair_t'(p)) && (s3_q.line[LineIdxW-1:WayW] == set_t'(s))))
-        begin
-          front_vec[p][s] = 1'b0;
-          batch_vec[p][s] = 1'b0;
-        end
+      end
+      // the sets in the second and third stages have not been marked yet
+      if ((s2_q.valid && (s2_q.pair == search_q) && (s2_q.set == set_t'(s))) ||
+          (s3_q.valid && (s3_q.pair == search_q) && (s3_q.line[LineIdxW-1:WayW] == set_t'(s))))
+      begin
+        front_vec[s] = 1'b0;
+        batch_vec[s] = 1'b0;
       end
     end
   end
 
-  for (genvar p = 0; p < NumPairs; p++) begin : g_search
+  eb_find_first #(
+      .Width(NumSets)
+  ) u_front_first (
+      .vec_i  (front_vec),
+      .valid_o(front_any),
+      .idx_o  (front_set)
+  );
+
+  eb_find_first #(
+      .Width(NumSets)
+  ) u_batch_first (
+      .vec_i  (batch_vec),
+      .valid_o(batch_any),
+      .idx_o  (batch_set)
+  );
+
+  logic [NumPairs-1:0] room;
+  for (genvar p = 0; p < NumPairs; p++) begin : g_room
     logic [InflightW-1:0] held;
-
-    eb_find_first #(
-        .Width(NumSets)
-    ) u_front_first (
-        .vec_i  (front_vec[p]),
-        .valid_o(front_any[p]),
-        .idx_o  (front_set[p])
-    );
-
-    eb_find_first #(
-        .Width(NumSets)
-    ) u_batch_first (
-        .vec_i  (batch_vec[p]),
-        .valid_o(batch_any[p]),
-        .idx_o  (batch_set[p])
-    );
-
     assign held = InflightW'(cq_cnt_q[p]) +
                   InflightW'(s2_q.valid && (s2_q.pair == pair_t'(p))) +
                   InflightW'(s3_q.valid && (s3_q.pair == pair_t'(p)));
-    assign s1_front[p] = front_any[p];
-    assign s1_set[p] = front_any[p] ? front_set[p] : batch_set[p];
-    assign s1_req[p] = (front_any[p] || batch_any[p]) && (held < InflightW'(CandDepth));
+    assign room[p] = held < InflightW'(CandDepth);
   end
 
-  assign s1_pair = rr_pair(s1_req, search_ptr_q);
-
-  set_t s1_pick_set;
-  logic s1_pick_front;
-  always_comb begin
-    s1_pick_set   = '0;
-    s1_pick_front = 1'b0;
-    for (int p = 0; p < NumPairs; p++) begin
-      if (pair_t'(p) == s1_pair) begin
-        s1_pick_set   = s1_set[p];
-        s1_pick_front = s1_front[p];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_q <= '0;
-      search_ptr_q <= '0;
-    end else begin
-      s2_q <= '{valid: |s1_req, pair: s1_pair, set: s1_pick_set, front: s1_pick_front};
-      if (|s1_req) search_ptr_q <= next_pair(s1_pair);
-    end
-  end
+  assign s1_req = search_valid_q && (front_any || batch_any) && pair_bit(room, search_q);
 
   // second stage picks the way from the live state
   logic pick_valid;
@@ -351,6 +324,33 @@ module eb_sbuf_order
       tail_q <= tail_d;
       nbatch_q <= nbatch_d;
       for (int p = 0; p < NumPairs; p++) any_batch_q[p] <= nbatch_d[p] != '0;
+    end
+  end
+
+  // next pair to search, round robin among the pairs with lines in batches
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+      search_valid_q <= 1'b0;
+      search_q <= '0;
+      search_head_q <= '0;
+    end else begin
+      logic [NumPairs-1:0] want;
+      pair_t next;
+      s2_q <= '{
+          valid: s1_req,
+          pair: search_q,
+          set: front_any ? front_set : batch_set,
+          front: front_any
+      };
+      for (int p = 0; p < NumPairs; p++) want[p] = nbatch_d[p] != '0;
+      next = rr_pair(want, next_pair(search_q));
+      search_valid_q <= |want;
+      search_q <= next;
+      search_head_q <= '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (pair_t'(p) == next) search_head_q <= head_d[p];
+      end
     end
   end
 
