@@ -1347,8 +1347,7 @@ set, so the tag bits of an uncorrectable tag are not reliable. A lookup
 records the errors of its set once, and a fwd read once when it leaves its
 first stage. A flipped tag stays in the RAM until the way is allocated again,
 so every later read of the set records it again. ERR_INJECT targets 8 and 9
-flip the next tag written into the lookup's or fwd's tag RAM, at bit_pos
-modulo 34 and, for a double flip, the next bit modulo 34.
+flip the next tag written into the lookup's or fwd's tag RAM.
 
 Store buffer lookup
 ===================

@@ -145,7 +145,9 @@ Error injection
 ERR_INJECT at 0xA00 arms a one-shot fault. The flip goes into the next write
 into the target array of the chosen pair and core after the arming write, and
 the arm bit clears when it has happened. The store buffer and its two tag RAMs
-serve every pair and core and ignore both fields. Target values 10 to 15 arm
+serve every pair and core and ignore both fields. A tag word has 34 bits, so for
+targets 8 and 9 bit_pos is taken modulo 34, and a double flip wraps from bit 33
+to bit 0. Target values 10 to 15 arm
 nothing. A write while armed replaces the pending
 injection. A forced mismatch is raised by the compare unit of the chosen pair
 once per arming. The error that follows is recorded by the RAS unit like any
