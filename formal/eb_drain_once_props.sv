@@ -95,7 +95,11 @@ module eb_drain_once_props
   logic [NumLines-1:0] handed_q;
 
   always_comb begin
-    if (drain_free_valid_i) assume (live && handed_q[drain_free_i]);
+    // the store buffer takes a write response a cycle after the port
+    if (drain_free_valid_i) begin
+      assume (live && handed_q[drain_free_i]);
+      assume (!(eb_sbuf.drain_free_valid_q && (eb_sbuf.drain_free_q == drain_free_i)));
+    end
   end
 
   // shadow state of every line, from allocation, commit, discard, hand-over and free
@@ -132,7 +136,7 @@ module eb_drain_once_props
         shadow_q[drain_line] <= ShSent;
         handed_q[drain_line] <= 1'b1;
       end
-      if (drain_free_valid_i) handed_q[drain_free_i] <= 1'b0;
+      if (eb_sbuf.drain_free_valid_q) handed_q[eb_sbuf.drain_free_q] <= 1'b0;
       if (eb_sbuf.free_valid) shadow_q[eb_sbuf.free_line] <= ShFree;
     end
   end

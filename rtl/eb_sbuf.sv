@@ -107,17 +107,25 @@ module eb_sbuf
   batch_t [NumPairs-1:0] commit_batch_q;
   logic [NumPairs-1:0] discard_q;
 
+  // A write response frees a line a cycle after the port, because it reaches every line register.
+  logic drain_free_valid_q;
+  line_idx_t drain_free_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_q <= '0;
       commit_epoch_q <= '0;
       commit_batch_q <= '0;
       discard_q <= '0;
+      drain_free_valid_q <= 1'b0;
+      drain_free_q <= '0;
     end else begin
       commit_q <= commit_i;
       commit_epoch_q <= commit_epoch_i;
       commit_batch_q <= commit_batch;
       discard_q <= discard_i;
+      drain_free_valid_q <= drain_free_valid_i;
+      drain_free_q <= drain_free_i;
     end
   end
 
@@ -132,8 +140,8 @@ module eb_sbuf
       .discard_i          (discard_q),
       .pick_valid_i       (pick_valid),
       .pick_line_i        (pick_line),
-      .drain_free_valid_i (drain_free_valid_i),
-      .drain_free_line_i  (drain_free_i),
+      .drain_free_valid_i (drain_free_valid_q),
+      .drain_free_line_i  (drain_free_q),
       .drain_free_pinned_i(drain_free_pinned),
       .pin_i              (pin_q),
       .release_i          (release_ways),
@@ -355,8 +363,8 @@ module eb_sbuf
       .way_settled_o      (fwd_settled),
       .pin_o              (pin),
       .release_o          (release_ways),
-      .drain_free_valid_i (drain_free_valid_i),
-      .drain_free_line_i  (drain_free_i),
+      .drain_free_valid_i (drain_free_valid_q),
+      .drain_free_line_i  (drain_free_q),
       .drain_free_pinned_o(drain_free_pinned)
   );
 
