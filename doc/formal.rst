@@ -94,9 +94,12 @@ that write.
 The proof keeps the line states, the drain order with its candidate queues,
 and the pick, read and output queues of the store buffer. It cuts the lookup,
 the gather registers, the banks, the fwd overlay and the atomic unit at the
-signals they drive into the kept logic (allocation, written spans, pins,
+signals they drive into the kept logic (allocation, bank writes, pins,
 refused-set marks, bank grants and read data), which are then free apart from
-the assumptions below. That an allocation only takes a free line is the
+the assumptions below. A free bank write leaves the written bit of each line
+free as well, so the drain pick may find a committed line written or not. The
+store buffer takes a write response from a register a cycle after the port,
+and the shadow ends a hand-over at that register. That an allocation only takes a free line is the
 lookup's own check (``AllocIntoFree`` in the RTL) and is asserted in
 simulation (``AllocIntoFree_A``).
 
