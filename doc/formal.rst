@@ -47,7 +47,8 @@ average of 30 to 70 the single-drain check has taken up to 877 s and the
 firewall proof up to 750 s, which is why the limit of each proof is 1,200 s.
 Since the store buffer takes commit and discard from registers, the
 single-drain proof has taken 396 s alone at a load average of about 25 and
-1,911 s at a load average of about 40.
+1,911 s at a load average of about 40. On the rebuilt store buffer, with its bank writes cut,
+it took 964 s alone at a load average of 15 to 40.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
