@@ -627,9 +627,9 @@ with no strobe set.
 A shared load-reserved executes once over committed state like a device read.
 It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
 the pair and line. Another pair's commit of an epoch that holds a line with
-that address, or another pair's lock on it, clears the reservation. Until the
-store buffer has read the set of the reserved line, which takes a few cycles
-after the reservation is set, every commit of another pair clears it. A shared
+that address, or another pair's lock on it, clears the reservation. The store
+buffer reads the set of the reserved line when the reservation is set, and
+defers every other pair's commit until that read is done. A shared
 store-conditional takes the lock like an atomic and succeeds only if the
 reservation holds when the lock is taken. It clears the reservation, and its
 outcome is logged as in I3 and I4, so a replay that reaches it gets the first

@@ -244,9 +244,9 @@ module eb_sbuf_atom
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // reservations: cleared by the owner, by another pair's lock on the line and by another pair's
-  // commit of an epoch that holds the line; before its set has been read, any other pair's
-  // commit clears it
+  // Reservations are cleared by the owner, by another pair's lock on the line and by another
+  // pair's commit of an epoch that holds the line. Other pairs' commits are deferred until the
+  // reserved set has been read, so none is missed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_q      <= '0;
@@ -263,10 +263,9 @@ module eb_sbuf_atom
         for (int q = 0; q < NumPairs; q++) begin
           logic holds;
           holds = alloc_hit(alloc_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
-              alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]) ||
-              !watch_q[p].ready;
+              alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
           for (int w = 0; w < NumWays; w++) begin
-            if (watch_q[p].copy[w].open && (watch_q[p].copy[w].owner == pair_t'(q)) &&
+            if (watch_q[p].ready && watch_q[p].copy[w].open && (watch_q[p].copy[w].owner == pair_t'(q)) &&
                 (watch_q[p].copy[w].epoch == commit_epoch_i[q])) begin
               holds = 1'b1;
             end
@@ -288,7 +287,8 @@ module eb_sbuf_atom
 
   // A lock defers every other pair that holds an uncommitted copy of the line. The flag is
   // registered, so every other pair is also deferred while the lock's set is read, and a pair
-  // that allocated in the last two cycles is deferred while another pair holds a lock.
+  // that allocated in the last two cycles is deferred while another pair holds a lock. A
+  // reservation defers every other pair while its set is read.
   logic [NumPairs-1:0] defer_d;
   logic [NumPairs-1:0] defer_q;
 
@@ -329,6 +329,7 @@ module eb_sbuf_atom
       for (int p = 0; p < NumPairs; p++) begin
         if ((p != q) && held_q[p]) other_lock = 1'b1;
         if ((p != q) && held_q[p] && !watch_q[NumPairs+p].ready) other_reading = 1'b1;
+        if ((p != q) && res_q[p] && !watch_q[p].ready) other_reading = 1'b1;
       end
       new_line = (alloc_q.valid && (alloc_q.pair == pair_t'(q))) ||
                  (alloc_late_q.valid && (alloc_late_q.pair == pair_t'(q)));

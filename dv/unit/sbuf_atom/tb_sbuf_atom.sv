@@ -116,8 +116,8 @@ module tb_sbuf_atom;
   alloc_req_t alloc_hist[2];
 
   int extra_window[NumPairs];
-  bit res_may_clear[NumPairs];
   int res_age[NumPairs];
+  int open_epoch[NumPairs];
   int extra_defers;
 
   function automatic bit open_copy(line_t [NumLines-1:0] view, tag_t view_tags[NumLines],
@@ -148,7 +148,6 @@ module tb_sbuf_atom;
       for (int p = 0; p < NumPairs; p++) begin
         lock_age[p] = ReadWindow + 1;
         res_age[p] = ReadWindow + 1;
-        res_may_clear[p] = 1'b0;
       end
       alloc_hist[0] = '0;
       alloc_hist[1] = '0;
@@ -163,7 +162,6 @@ module tb_sbuf_atom;
         bit must_defer;
         bit other_lock;
         if (lock_held[p] !== model_held[p]) fail($sformatf("pair %0d lock %0d, expected %0d", p, lock_held[p], model_held[p]));
-        if (model_res[p] && !res_valid[p] && res_may_clear[p]) model_res[p] = 1'b0;
         if (res_valid[p] !== model_res[p]) fail($sformatf("pair %0d reservation %0d, expected %0d", p, res_valid[p], model_res[p]));
         else if (res_valid[p] && res_held_line[p] != model_res_line[p]) fail("reservation line differs");
         // the rule on the current state must always defer
@@ -188,6 +186,7 @@ module tb_sbuf_atom;
           reading = 1'b0;
           for (int q = 0; q < NumPairs; q++) begin
             if (q != p && (model_held[q] || prev_held[q]) && lock_age[q] <= ReadWindow) reading = 1'b1;
+            if (q != p && res_age[q] <= ReadWindow) reading = 1'b1;
           end
           if (reading) want_defer = 1'b1;
         end
@@ -247,11 +246,8 @@ module tb_sbuf_atom;
         for (int q = 0; q < NumPairs; q++) if (q != p && commit[q]) other_commit = 1'b1;
         if (res_set[p]) begin
           res_age[p] = 0;
-          res_may_clear[p] = 1'b0;
-        end else begin
-          if (other_commit && res_age[p] <= ReadWindow) res_may_clear[p] = 1'b1;
-          if (res_age[p] <= ReadWindow) res_age[p]++;
-          else res_may_clear[p] = 1'b0;
+        end else if (res_age[p] <= ReadWindow + 1) begin
+          res_age[p]++;
         end
         if (lock_age[p] <= ReadWindow) lock_age[p]++;
         prev_held[p] = model_held[p];
@@ -299,18 +295,21 @@ module tb_sbuf_atom;
       res_set[p] = ($urandom_range(0, 15) == 0);
       res_line[p] = addrs[$urandom_range(0, NumAddrs - 1)];
       res_clear[p] = !res_set[p] && ($urandom_range(0, 31) == 0);
-      commit[p] = ($urandom_range(0, 5) == 0);
-      commit_epoch[p] = epoch_t'($urandom_range(0, 1));
     end
-    // late commits close their open lines a cycle later
+    // the line state takes a commit a cycle after the port and closes its open lines a cycle
+    // after that; each commit names the pair's open epoch, which then moves on
     for (int l = 0; l < NumLines; l++) begin
       if (lines[l].state == LnOpen && late_commit[lines[l].owner] &&
           late_epoch[lines[l].owner] == lines[l].epoch)
         lines[l].state = LnCommitted;
     end
+    late_commit = commit;
+    late_epoch = commit_epoch;
     for (int p = 0; p < NumPairs; p++) begin
-      late_commit[p] = ($urandom_range(0, 15) == 0);
-      late_epoch[p] = epoch_t'($urandom_range(0, 1));
+      // a deferred pair does not commit
+      commit[p] = ($urandom_range(0, 5) == 0) && !defer[p];
+      commit_epoch[p] = epoch_t'(open_epoch[p]);
+      if (commit[p]) open_epoch[p] = (open_epoch[p] + 1) % 16;
     end
 
     // allocations land two cycles after their event
@@ -335,9 +334,9 @@ module tb_sbuf_atom;
           line_t ln;
           tag_t tag;
           ln = '0;
-          ln.state = ($urandom_range(0, 2) == 0) ? LnFree : ($urandom_range(0, 1) == 0) ? LnOpen : LnCommitted;
+          ln.state = ($urandom_range(0, 2) == 0) ? LnFree : LnOpen;
           ln.owner = pair_t'($urandom_range(0, NumPairs - 1));
-          ln.epoch = epoch_t'($urandom_range(0, 1));
+          ln.epoch = epoch_t'(open_epoch[ln.owner]);
           tag = tag_t'($urandom_range(1, 2));
           if (ln.state != LnOpen) begin
             if (lines[{set_t'(s), way_t'(w)}].state != LnOpen) lines[{set_t'(s), way_t'(w)}] = ln;
@@ -365,6 +364,7 @@ module tb_sbuf_atom;
     for (int l = 0; l < NumLines; l++) tags[l] = '0;
     late_commit = '0;
     late_epoch = '0;
+    for (int p = 0; p < NumPairs; p++) open_epoch[p] = 0;
     alloc = '0;
     pend_alloc[0] = '0;
     pend_alloc[1] = '0;
