@@ -257,7 +257,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived. The rebuilt store buffer's 11 rows (M24 to M30, and M42 to M45 from a draw over the rebuilt unit), run alone: 9 killed, M28 and M44 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 160, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (same RTL): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
