@@ -211,7 +211,7 @@ hold repair.
 The store buffer was then rebuilt with its tags in RAM (interface specification, Store buffer
 storage). Each line keeps 22 bits in flops, the tags sit in two tag RAMs of one SECDED word per
 way, and the atomic unit and the drain order no longer read line state over every set. `make
-synth-unit UNIT=eb_sbuf` gives 302,259 cells (43,861 registers, area 74,587 um^2) with 160 ps
+synth-unit UNIT=eb_sbuf` gives 304,462 cells (43,872 registers, area 74,733 um^2) with 158 ps
 to spare by its estimate, against 623,894 cells before. It maps to 36 macros: five per bank for
 the 720-bit bank word (two fakeram7_256x256, fakeram_256x128, fakeram_256x64 and
 fakeram7_256x32) and 16 fakeregfile_128x64 for the tag RAMs, two for each way of each. The
@@ -258,7 +258,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived. The rebuilt store buffer's 11 rows (M24 to M30, and M42 to M45 from a draw over the rebuilt unit), run alone: 9 killed, M28 and M44 waived | `make mutants` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 160, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 158, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | missed by 91 ps (same RTL): 299,410 cells, 62,333 registers, 63 macros | `make pnr-synth-small` |
 | Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, same RTL); small build 66,248 um^2 (same RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
@@ -273,7 +273,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 |---|---|
 | Whole-block synthesis misses 480 MHz | `make synth` misses by 237 ps on the RTL before the store buffer's registered commit and discard and the fixes of design review DR-51 to DR-54, and was not run since (617 ps before the retiming of every unit, 492 ps before the port timing change). Every unit meets the clock alone with 150 ps or more to spare. The worst paths end at a main core's W ready (`core_rsp_o`) and start at the main capture's AW queue head (387 ps late for pair 2, 295 to 380 ps for the others): the queue's valid bit selects the head whose line the store buffer compares, and its acceptance returns to W ready, which has about 750 ps after the edge under the output delay of 600 ps. Answering the store buffer's acceptance for the queued head's line and the incoming AW's line apart and selecting with the queue's valid at the last gate was measured at 217 ps and is not part of this design, because it changes the store buffer after its layout; the paths that remain then run through the I/O unit's store-conditional check, which looks up the firewall class on the request address instead of taking the class that the capture unit already holds. `make ports` shows no path outside the port timing table. |
 | Layout not closed | eb_sbuf was laid out twice and routed neither time. The better figure is that of the first attempt: setup 602.3 ps short at WC after the clock tree, with hold met, and too crowded to route (63 % of the die over what the detailed router fills with ease). The second attempt, with commit and discard registered and a larger die, reached global routing with every net routed but an overflow of 337,166 tracks, and setup 706.3 ps short after the clock tree on the path from the reserved line register to the reservation state (see Layout). The small build stopped in hold repair after its clock tree in both of its attempts (about 57,000 ends short of hold, setup 542 ps short on the W ready path). |
-| Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 302,259 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
+| Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 304,462 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
 | Store buffer inputs with wide fan-out | `may_alloc_i`, `active_i`, `wr_valid_i` and `wr_i` reach 8,000 to 9,400 registers of eb_sbuf and `drain_free_i` 3,072, each through the hold repair of its input. Registering them needs a registered beat stage in the gather registers and a cycle more for frees. |
 | Coverage: one unhit cover point | MeetDiscardAndAllocation is hit by no run. A core write cannot allocate in its pair's discard cycle. The first write of a shared atomic is not ordered against a halt by the specification, so the point stays a cover point and not an assertion (`dv/cover/known_unhit.txt`). |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
