@@ -580,13 +580,31 @@ same way, by cases taken from the known-issues list and from the new rules.
        beat.
      - cover_fence_reads with +rerun on both builds and the fence_clear
        case of tb_capture, passed
+   * - DR-55
+     - A device read was issued before a fence, and its data was still out
+       after two further halts and a fence clear. Answers queued in the I/O
+       unit were not dropped at a halt, and the capture unit told stale
+       answers apart by one generation bit, which two halts bring back to
+       its old value. The answer could be taken for a later request.
+     - data given to a core that never asked for it
+     - The I/O unit takes a request only while the pair is not halted, and a
+       halt empties its head and its response queue. The capture unit drops
+       every I/O answer during a halt and asserts that any other carries the
+       current generation. The issued read still fills its log entry.
+     - the held-answer and slow-read cases of tb_io (eight seeds), passed.
+       release_stale_io on both builds with answer latencies of 450 to
+       2,000 cycles, passed
+
+Review of the store buffer state split and port timing
+======================================================
 
 The first store buffer layout kept about 51 bits of every line in flops and
 could not be routed at 480 MHz, and the block's outputs were formed through
 logic after their registers. The plan was changed to keep about 21 bits a line
 in flops, move the tags to RAM, register the store buffer's wide inputs and
 every top-level output, and time the ports against the clock tree's latency.
-One reviewer worked cases through the change.
+One reviewer worked cases through the change. The store buffer rows name the
+cases of tb_sbuf and tb_quota and the top-level tests that cover them.
 
 .. list-table::
    :header-rows: 1
@@ -605,43 +623,47 @@ One reviewer worked cases through the change.
      - W ready is a registered bit per core ANDed with a compare of the
        arriving or queued AW's line against the gather line. That compare
        is the one input-to-output path, listed in the port timing table.
-     - store_rate on both builds and ``make ports``, not yet run
+     - not yet built: W ready keeps its earlier form (see Port timing).
+       release_store_rate measures the present form on both builds,
+       passed, and ``make ports`` finds W ready the only output not
+       driven from a register
    * - SR-2
-     - A 104-bit tag row is two SECDED words and a way's tag straddles
-       them. A double-bit upset in one word makes the next allocation in
-       the set rewrite another pair's tag with good check bits, so a
-       committed line is missed by fwd and a second open copy is made
-       without order.
+     - A tag row of four ways spans two SECDED words. A double-bit upset in
+       one word makes the next allocation in the set rewrite another pair's
+       tag with good check bits, so a committed line is missed by fwd and a
+       second open copy is made without order.
      - data corruption
-     - One SECDED code word and write enable per way's tag. An allocation
-       writes only its way, and a bad tag follows its own line's rule.
-     - tag RAM injection cases of tb_sbuf and the top-level tag injection
-       test, not yet run
+     - Each way's tag is its own SECDED word with its own write enable. An
+       allocation writes only its way, and a bad tag follows its own line's
+       rule.
+     - sr2_tag_inj_directed (single and double flips in each tag RAM, on open
+       and committed lines) of tb_sbuf, passed. sbuf_tag_ecc at the top
+       level, see the known issues
    * - SR-3
-     - A write enters the boundary register in the cycle before a
-       detection, and the lookup allocates its way in the cycle of the
-       flash discard. The way stays open without a flush and commits with
-       a later epoch of the same number, so the drain writes the previous
-       occupant's bank word. The marker's flush can overtake the last beat,
-       and registered permission lets several pairs take the one spare pool
-       line.
+     - A write reaches the lookup in the cycle before a detection and
+       allocates its way in the cycle of the flash discard, so the way stays
+       open and commits with a later epoch of the same number. The marker's
+       flush can overtake the epoch's last beat, and a registered quota
+       permission lets several pairs take the one spare pool line.
      - data corruption
-     - Every boundary and pipeline entry carries its pair's discard count
-       and is dropped when stale. The marker's flush goes through the
-       beats' boundary register. Quota counts allocations in flight.
-     - detection sweep, marker flush and pool race cases of tb_sbuf and
-       the top level, not yet run
+     - A line allocated in the cycle of its pair's discard is dropped with it.
+       The marker's flush waits behind the beats of its epoch. The quota unit
+       counts the allocation of the current cycle against the pool before it
+       registers the next permission.
+     - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf, and
+       tb_quota, which checks that the pool is never overdrawn and counts
+       allocations of the last pool line while another pair above its
+       reservation could also allocate (287 and 727 on its two seeds),
+       passed
    * - SR-4
-     - In the cycle of an allocation fwd reads the old tag row, matches
-       the freed line's tag and layers the previous occupant's bytes into
-       a load. A shared atomic's committed line can be picked by the drain
-       before its write.
+     - In the cycle of an allocation fwd reads the old tag row, matches the
+       freed line's tag and layers the previous occupant's bytes into a load.
+       A shared atomic's line can be picked by the drain before its write.
      - data corruption
-     - fwd takes the lookup's bypass of in-flight allocations. A per-line
-       written bit, set by the first flush or the atomic's write, gates fwd
-       and the drain pick.
-     - fwd-in-allocation and shared atomic drain cases of tb_sbuf and the
-       top level, not yet run
+     - fwd takes the tag write of the previous cycle over its read. A per-line
+       written bit, set by the line's first bank write, gates fwd and the
+       drain pick.
+     - sr4_fwd_alloc_directed and sr4_atomic_line_directed, passed
    * - SR-5
      - One stated latency for the virtual clock cannot match the slow and
        fast corners' trees, so the report fails at one corner or overstates
@@ -649,22 +671,5 @@ One reviewer worked cases through the change.
      - sign-off missed
      - Late and early latencies per block, each checked against its own
        corner's median tree latency by the layout report check.
-     - layout report check of ``make pnr``, not yet run
-=======
-   * - DR-55
-     - A device read was issued before a fence, and its data was still out
-       after two further halts and a fence clear. Answers queued in the I/O
-       unit were not dropped at a halt, and the capture unit told stale
-       answers apart by one generation bit, which two halts bring back to
-       its old value. The answer could be taken for a later request.
-     - data given to a core that never asked for it
-     - The I/O unit takes a request only while the pair is not halted, and a
-       halt empties its head and its response queue. The capture unit drops
-       every I/O answer during a halt and asserts that any other carries the
-       current generation. The issued read still fills its log entry.
-     - the held-answer and slow-read cases of tb_io (eight seeds), passed.
-       release_stale_io on both builds with answer latencies of 450 to
-       2,000 cycles, passed
-
-Review of the store buffer state split and port timing
-===============================================
+     - layout report check of ``make pnr-eb_fwd`` and ``make pnr-eb_csr``,
+       passed. The other blocks are not yet laid out with it

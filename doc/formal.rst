@@ -47,7 +47,8 @@ average of 30 to 70 the single-drain check has taken up to 877 s and the
 firewall proof up to 750 s, which is why the limit of each proof is 1,200 s.
 Since the store buffer takes commit and discard from registers, the
 single-drain proof has taken 396 s alone at a load average of about 25 and
-1,911 s at a load average of about 40.
+1,911 s at a load average of about 40. On the rebuilt store buffer, with its bank writes cut,
+it took 964 s alone at a load average of 15 to 40.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
@@ -94,9 +95,12 @@ that write.
 The proof keeps the line states, the drain order with its candidate queues,
 and the pick, read and output queues of the store buffer. It cuts the lookup,
 the gather registers, the banks, the fwd overlay and the atomic unit at the
-signals they drive into the kept logic (allocation, written spans, pins,
+signals they drive into the kept logic (allocation, bank writes, pins,
 refused-set marks, bank grants and read data), which are then free apart from
-the assumptions below. That an allocation only takes a free line is the
+the assumptions below. A free bank write leaves the written bit of each line
+free as well, so the drain pick may find a committed line written or not. The
+store buffer takes a write response from a register a cycle after the port,
+and the shadow ends a hand-over at that register. That an allocation only takes a free line is the
 lookup's own check (``AllocIntoFree`` in the RTL) and is asserted in
 simulation (``AllocIntoFree_A``).
 
