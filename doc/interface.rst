@@ -1381,8 +1381,8 @@ no fwd read, and its error follows the rule of its own line:
 Line state   Correctable tag               Uncorrectable tag
 ===========  ============================  ========================================
 free         not recorded                  not recorded
-open         corrected (ErrSbufEcc)        uncorrected (ErrMmData), the owner rolls
-                                           back
+open         corrected (ErrSbufEcc)        uncorrected (ErrSbufEcc), the owner
+                                           rolls back
 committed    corrected (ErrSbufEcc)        fatal (ErrSbufEcc) for the owner
 ===========  ============================  ========================================
 
