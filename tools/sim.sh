@@ -16,4 +16,11 @@ threads=()
 if [ -n "${EB_SIM_THREADS:-}" ]; then
   threads=(--threads "$EB_SIM_THREADS" --build-threads "$EB_SIM_THREADS")
 fi
-exec poppy sim -f "$files" --top "$top" --seed "$seed" +seed="$seed" "${threads[@]}" "${start[@]}" "$@"
+
+# a compiled image shared by the runs from reset, which dv/run_tests.py builds before the runs
+# start so that no two runs write it at once
+cache=()
+if [ -n "${EB_SIM_CACHE:-}" ] && [ ${#start[@]} -eq 0 ]; then
+  cache=(--cache "$EB_SIM_CACHE")
+fi
+exec poppy sim -f "$files" --top "$top" --seed "$seed" +seed="$seed" "${threads[@]}" "${start[@]}" "${cache[@]}" "$@"
