@@ -249,8 +249,10 @@ task automatic test_uc2_contain();
 endtask
 
 task automatic test_uc4_drain();
+  string prog;
   if (NumPairs < 4) fail("use case 4 needs four pairs");
-  select_pairs("stream_long", NumPairs);
+  if (!$value$plusargs("prog=%s", prog)) prog = "stream_long";
+  select_pairs(prog, NumPairs);
   merge_stores  = 1;
   measure_drain = 1;
   run_programs();

@@ -375,8 +375,10 @@ endtask
 task automatic cover_discard_alloc_test();
   int unsigned shots;
   logic [31:0] rollbacks;
+  string prog;
   if (!$value$plusargs("shots=%d", shots)) shots = 60;
-  select_pairs("scatter", NumPairs);
+  if (!$value$plusargs("prog=%s", prog)) prog = "scatter";
+  select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
   start_run();
   set_ras_policy(0, 1'b0, 16'hffff, 16'hffff);

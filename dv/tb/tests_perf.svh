@@ -42,11 +42,13 @@
   // use case 2 with single-beat stores to scattered lines (design review DR-19)
   task automatic uc2_scatter_test();
     logic [31:0] status;
+    string prog;
     if (NumPairs < 4) begin
       fail("use case 2 needs four pairs");
       return;
     end
-    select_pairs("scatter", NumPairs);
+    if (!$value$plusargs("prog=%s", prog)) prog = "scatter";
+    select_pairs(prog, NumPairs);
     program_of[0] = "sameline";
     weight_of[1] = 4;
     weight_of[2] = 2;

@@ -25,6 +25,11 @@ CASES_SRC_scatter := scatter.c
 CASES_SRC_io_loop := io_loop.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
+# a quarter of the scatter, for runs whose checks need fewer cycles
+CASES_PROGRAMS += scatter_short
+CASES_SRC_scatter_short := scatter.c
+CASES_DEF_scatter_short := -DROUNDS=600
+
 # device accesses, atomics and interrupts
 CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
 CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock
