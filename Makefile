@@ -13,7 +13,7 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test elab ports coverage coverage-models coverage-runs model synth synth-unit mutants formal planted pnr pnr-gates clean
+.PHONY: all ci lint test regress elab ports coverage coverage-models coverage-runs model synth synth-unit mutants formal planted pnr pnr-gates clean
 
 all: lint test elab
 
@@ -29,6 +29,10 @@ lint-%:
 # test: unit and top-level tests on fixed seeds
 test: cases
 	$(PYTHON) dv/run_tests.py
+
+# regress: the rows of the test list marked regress, further seeds that ci leaves out
+regress: cases
+	$(PYTHON) dv/run_tests.py --regress
 
 # coverage: unit tests and chosen top-level runs in Verilator, line, branch and cover points
 coverage: cases
