@@ -71,8 +71,11 @@ def run(test, timeout, logdir):
     # the log is written by the simulator itself, and wait4 gives the CPU time of this run
     # alone where the other runs share the process
     with open(log, "w") as handle:
-        proc = subprocess.Popen([SIM, files, top, seed] + args, cwd=ROOT, stdout=handle,
-                                stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            proc = subprocess.Popen([SIM, files, top, seed] + args, cwd=ROOT, stdout=handle,
+                                    stderr=subprocess.STDOUT, start_new_session=True)
+        except OSError as err:
+            return name, False, f"not started: {err}", time.time() - start, 0.0, log
         timer = threading.Timer(timeout, stop, (proc,))
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
@@ -136,7 +139,7 @@ def main():
                                   {row[0]: float(row[1]) for row in read_table(path)})
         except (OSError, ValueError):
             pass
-    tests.sort(key=lambda t: -last_times.get(t[0], 200.0 if "/large/" in t[0] else 40.0))
+    tests.sort(key=lambda t: -last_times.get(t[0], 40.0 if "/large/" in t[0] else 10.0))
     times = dict(last_times)
     if not tests:
         print("no test found")
