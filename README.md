@@ -90,6 +90,7 @@ top-level test are described in `doc/formal.rst`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | builds the test programs, then runs unit and top-level tests on fixed seeds |
+| `make regress` | further seeds of top-level runs that CI already makes (outside CI) |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make ports` | fails on any path from an input to an output of the large build that the port timing table of the interface specification does not allow |
 | `make coverage` | line, branch and cover-point coverage in Verilator over the unit tests and the runs of `dv/cover/top_runs.txt`, per build (`doc/coverage.rst`) |
@@ -230,11 +231,11 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 284 rollbacks in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2) and in rollback_many_reads with eight 4-beat fills outstanding (both builds) | `make test` |
+| Restart after detection | 100 cycles at most | 91 cycles worst over 284 rollbacks in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2, of which `make regress` holds seeds 6 to 10 and small seed 2 and the repeats with +halt_hold) and in rollback_many_reads with eight 4-beat fills outstanding (both builds) | `make test`, `make regress` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | `make test` |
 | Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window (uc2_contain); pair 0 fenced with its record | `make test` |
-| Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay, large seeds 1 and 2, small) | `make test` |
-| Use case 4, drain port use while committed data waits | 90% of write beats | 99.9% (uc4_drain) | `make test` |
+| Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay on large seeds 1 and 2 and the small build, seed 2 in `make regress`) | `make test`, `make regress` |
+| Use case 4, drain port use while committed data waits | 90% of write beats | 99.4%, W beats in 16,388 of 16,484 cycles with committed data waiting, each pair storing 64 KB (uc4_drain) | `make test` |
 | Use case 5, fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | `make test` |
 | Detection before the first commit | restart without restore, fence at the third | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence) | `make test` |
 | Compare skew | 32 writes | 32 writes of skew and 128 replicated read beats reached on every pair, memory equals Spike's (skew, both builds) | `make test` |
@@ -243,7 +244,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
 | Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain); drain turn proved by k-induction | `make test`, `make formal` |
 | Writes waiting for lines while the manager holds AW and W ready low | no compare timeout, rollback or fence | writes waited up to 16,652 cycles against a PAIR_TIMEOUT of 4,096 with no timeout, and memory equals Spike's (mgr_hold, both builds); a checker that stops presenting still times out 4,096 cycles after its last compare (mgr_hold_timeout, both builds) | `make test` |
-| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,027 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2) and 97 and 198 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test` |
+| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,027 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 198 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test`, `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
@@ -257,6 +258,19 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain, whose files are those of this release (eb_capture, eb_epoch and eb_ras laid out on it); missed by eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair), see Layout | `make pnr-BLOCK` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 18,523 cycles with 20 rollbacks on the same RTL (299,410 cells, 62,333 registers), no unknown control output | `make pnr-gates` |
 
+`make regress` runs the rows of `dv/tests/tests.list` that end in the word regress, which CI
+leaves out. Each repeats a CI run on a further seed, or with +halt_hold, which no longer changes
+a run (uc1_upset printed the same log with and without it on large seed 1 and small seed 1).
+The last results, from one run of `make regress`:
+
+| Run | Build | Seeds | Last result | Make target |
+|---|---|---|---|---|
+| uc1_upset +points=40 +halt_hold | large | 1 to 10 | passed, 181 rollbacks over these and the two small runs, worst restart 91 cycles | `make regress` |
+| uc1_upset +points=40 +halt_hold | small | 1 and 2 | passed | `make regress` |
+| uc3_replay +points=12 +halt_hold | large | 2 | passed | `make regress` |
+| reclaim_bound | large | 2 | passed, longest starvation 1,965 cycles against a bound of 25,285 | `make regress` |
+| soak | large | 2 | passed | `make regress` |
+
 ## Known issues
 
 | Item | Reason |
@@ -265,7 +279,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Layout not closed | eb_sbuf was laid out twice and routed neither time. The better figure is that of the first attempt: setup 602.3 ps short at WC after the clock tree, with hold met, and too crowded to route (63 % of the die over what the detailed router fills with ease). The second attempt, with commit and discard registered and a larger die, reached global routing with every net routed but an overflow of 337,166 tracks, and setup 706.3 ps short after the clock tree on the path from the reserved line register to the reservation state (see Layout). The small build stopped in hold repair after its clock tree in both of its attempts (about 57,000 ends short of hold, setup 542 ps short on the W ready path). |
 | Store buffer inputs with wide fan-out | `may_alloc_i`, `active_i`, `wr_valid_i` and `wr_i` reach 8,000 to 9,400 registers of eb_sbuf and `drain_free_i` 3,072, each through the hold repair of its input. Registering them needs a registered beat stage in the gather registers and a cycle more for frees. |
 | Coverage: one unhit cover point | MeetDiscardAndAllocation is hit by no run. A core write cannot allocate in its pair's discard cycle. The first write of a shared atomic is not ordered against a halt by the specification, so the point stays a cover point and not an assertion (`dv/cover/known_unhit.txt`). |
-| Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
+| Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
