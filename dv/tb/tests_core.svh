@@ -326,7 +326,7 @@ task automatic commit_mismatch_sweep(bit by_total);
   // then shots at random points of the following epochs
   repeat (12) leads.push_back(-$urandom_range(300, 1));
   select_pairs("stream", NumPairs);
-  program_of[0] = "stream_long";
+  if (!$value$plusargs("prog=%s", program_of[0])) program_of[0] = "stream_long";
 
   // counted from reset, the target drifts after the first rollback cuts a stream
   // short, and the shots land at other points of later epochs
@@ -421,6 +421,9 @@ task automatic commit_mismatch_sweep(bit by_total);
   read_counters();
   $display("%0d shots restored the new checkpoint, %0d the previous one", restored_new,
            restored_old);
+  if (restored_new + restored_old != leads.size())
+    fail($sformatf("%0d of %0d shots taken before the programs ended", restored_new + restored_old,
+                   leads.size()));
   if (!by_total && (restored_new == 0 || restored_old == 0))
     fail("the sweep did not straddle the commit of the epoch under the shot");
 endtask

@@ -115,7 +115,7 @@
     end
     borrower = 1;
     select_pairs("stream", NumPairs);
-    program_of[borrower] = "stream_long";
+    if (!$value$plusargs("prog=%s", program_of[borrower])) program_of[borrower] = "stream_long";
     budget[borrower] = 16384;
     if (!$value$plusargs("line_limit=%d", line_limit_of[borrower])) line_limit_of[borrower] = 16;
     own_limit = ResvLines + line_limit_of[borrower];
@@ -738,7 +738,7 @@
     select_pairs("stream", NumPairs);
     mask = 0;
     for (int p = 1; p < NumPairs; p++) begin
-      program_of[p] = "stream_long";
+      if (!$value$plusargs("prog=%s", program_of[p])) program_of[p] = "stream_long";
       budget[p] = 16384;
       line_limit_of[p] = NumLines;
       mask |= 1 << p;
@@ -778,7 +778,7 @@
     if (!$value$plusargs("latency=%d", latency)) latency = 1000;
     if (!$value$plusargs("borrow=%d", borrow_limit)) borrow_limit = (NumPairs - 1) * ResvLines;
     select_pairs("stream", NumPairs);
-    program_of[borrower] = "stream_long";
+    if (!$value$plusargs("prog=%s", program_of[borrower])) program_of[borrower] = "stream_long";
     budget[borrower] = 16384;
     line_limit_of[borrower] = NumLines - borrow_limit;
     merge_stores = 1;

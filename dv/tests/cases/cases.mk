@@ -25,10 +25,12 @@ CASES_SRC_scatter := scatter.c
 CASES_SRC_io_loop := io_loop.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
-# a quarter of the scatter, for runs whose checks need fewer cycles
-CASES_PROGRAMS += scatter_short
+# shorter forms of the long programs, for runs whose checks need fewer cycles
+CASES_PROGRAMS += scatter_short stream_half
 CASES_SRC_scatter_short := scatter.c
 CASES_DEF_scatter_short := -DROUNDS=600
+CASES_SRC_stream_half := stream.c
+CASES_DEF_stream_half := -DSTREAM_KB=192
 
 # device accesses, atomics and interrupts
 CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
