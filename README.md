@@ -244,7 +244,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
 | Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain); drain turn proved by k-induction | `make test`, `make formal` |
 | Writes waiting for lines while the manager holds AW and W ready low | no compare timeout, rollback or fence | writes waited up to 16,652 cycles against a PAIR_TIMEOUT of 4,096 with no timeout, and memory equals Spike's (mgr_hold, both builds); a checker that stops presenting still times out 4,096 cycles after its last compare (mgr_hold_timeout, both builds) | `make test` |
-| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,027 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 198 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test`, `make regress` |
+| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,020 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 194 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test`, `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, listed in `dv/cover/known_unhit.txt` | `make coverage` |
