@@ -66,7 +66,9 @@ def build_all(builds, outdir, jobs):
         mdir = os.path.join(outdir, "obj", name)
         log = os.path.join(outdir, "logs", f"build_{name}.log")
         stamp = os.path.join(outdir, "obj", f"{name}.time")
-        cmd = ["verilator"] + VERILATOR_FLAGS + ["--output-groups", str(GROUPS_PER_JOB * jobs),
+        # a unit model compiles in one job, where every further group only repeats the headers
+        groups = GROUPS_PER_JOB * jobs if name.startswith("top_") else 1
+        cmd = ["verilator"] + VERILATOR_FLAGS + ["--output-groups", str(groups),
                                                 "--top-module", top, "-Mdir", mdir, "-o", "sim"]
         for path in files:
             cmd += ["-f", path]
