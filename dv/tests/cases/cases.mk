@@ -26,9 +26,11 @@ CASES_SRC_io_loop := io_loop.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
 # shorter forms of the long programs, for runs whose checks need fewer cycles
-CASES_PROGRAMS += scatter_short stream_half
+CASES_PROGRAMS += scatter_short scatter_150 stream_half
 CASES_SRC_scatter_short := scatter.c
 CASES_DEF_scatter_short := -DROUNDS=600
+CASES_SRC_scatter_150 := scatter.c
+CASES_DEF_scatter_150 := -DROUNDS=150
 CASES_SRC_stream_half := stream.c
 CASES_DEF_stream_half := -DSTREAM_KB=192
 
