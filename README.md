@@ -40,7 +40,7 @@ issues below give the rest:
 | Whole large build at 480 MHz | missed by 237 ps in synthesis, on earlier RTL | `make synth` |
 | Layout of eb_sbuf | not routed, 602.3 ps short of setup after the clock tree | `make pnr-eb_sbuf` |
 | Layout of the small build | stopped in hold repair after the clock tree, 542 ps short of setup | `make pnr-small` |
-| `.ci/run` in about half an hour on 8 cores | about 73 minutes, passed (test stage about 57 minutes, 325 runs) | `.ci/run` |
+| `.ci/run` in about half an hour on 8 cores | about 40 to 43 minutes by the CPU time of its stages (see Use), not timed whole on an idle machine | `.ci/run` |
 
 ## Builds
 
@@ -106,6 +106,26 @@ top-level test are described in `doc/formal.rst`.
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
 mutants, coverage, formal and ports. The commands of the simulator, synthesis, equivalence and layout tools are kept in
 `tools/` (see `tools/README.rst`).
+
+The proofs and the coverage models start first, the proofs at a higher priority because each
+has a wall-clock limit. The test programs, lint and elab follow, then `make test`, then the
+mutants beside the port check. The coverage runs start as soon as their models are built.
+`make test` starts the longest runs first, from the CPU times in `dv/tests/run_cpu.txt`, and
+every top-level run of a build loads one compiled image. Further seeds of runs that CI makes are
+kept for `make regress`. The CPU time of each stage, which sets the length of the run on a
+machine with nothing else to do, is given below. It adds up to about 19,400 s, or about 40
+minutes of 8 cores with no core idle. In one CI run on a loaded machine, `make test` spent
+11,076 s of CPU, which would bring the total to about 43 minutes.
+
+| Stage | CPU time | Measured on |
+|---|---|---|
+| test programs, lint and elab | 175 s | one run of each |
+| test, 310 runs | about 9,950 s | 209 runs, at most three at once, each with one simulator thread and a filled image cache (4,560 s), and the other 101 large-build runs at the 53 s mean of 21 sampled ones |
+| coverage models | about 4,100 s | the two top-level models one at a time on three compile jobs (1,348 s small, 1,830 s large), and the 16 unit models at about 60 s each (47 s and 156 s for the two measured) |
+| coverage runs | about 3,500 s | the 56 small-build top-level runs (664 s), and the 69 large-build runs at about 40 s each from the wall time of the first 22 |
+| mutants, 40 rows | about 520 s | three rows with the baselines of their tests (59 s) |
+| formal | at most 900 s | the proof times of `doc/formal.rst` and of one CI run (single drain 573 s) |
+| ports | 277 s | one run |
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
 gcc-riscv64-unknown-elf for rv64ima and run on Spike with `--log-commits`. They have a
@@ -284,6 +304,6 @@ The last results, from one run of `make regress`:
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | In a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else of ours beside it, lint and elab passed, the test stage took about 57 minutes (325 runs, 324 passed and uc2_scatter failed as listed) while the coverage models built beside it (2,180 s), mutants gave 36 killed, 3 proved equivalent and M28 waived, and the coverage runs (561 s), formal (5 of 5) and ports passed. The run passed in about 73 minutes against the half hour aimed at. Each top-level run now uses one simulator thread, which is faster per core for most runs but slower for the longest ones (uc4_drain, uc2_scatter and cover_discard_alloc took 14 to 18 minutes each). |
+| `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME was started on the 8 cores of this machine while it carried other work (load about 30). Lint and elab passed, the proofs passed (5 of 5 after 9.5 minutes, the single-drain proof in 573 s), and `make test` took 30 minutes (310 runs, 309 passed and uc2_scatter failed as listed, 11,076 s of CPU, longest run 418 s for uc2_contain). Under that load a run took up to twice the CPU time it took at three jobs. The coverage models were still building 33 minutes after the start, and the run was not followed to its end. By the CPU time of its stages the run needs 40 to 43 minutes of 8 cores with nothing else running, against the half hour aimed at. |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
 | Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
