@@ -304,6 +304,6 @@ The last results, from one run of `make regress`:
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME was started on the 8 cores of this machine while it carried other work (load about 30). Lint and elab passed, the proofs passed (5 of 5 after 9.5 minutes, the single-drain proof in 573 s), and `make test` took 30 minutes (310 runs, 309 passed and uc2_scatter failed as listed, 11,076 s of CPU, longest run 418 s for uc2_contain). Under that load a run took up to twice the CPU time it took at three jobs. The coverage models were still building 33 minutes after the start, and the run was not followed to its end. By the CPU time of its stages the run needs 40 to 43 minutes of 8 cores with nothing else running, against the half hour aimed at. |
+| `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME was started on the 8 cores of this machine while it carried other work (load about 30). Lint and elab passed, the proofs passed (5 of 5 after 9.5 minutes, the single-drain proof in 573 s), and `make test` took 30 minutes (310 runs, 309 passed and uc2_scatter failed as listed, 11,076 s of CPU, longest run 418 s for uc2_contain). Under that load a run took up to twice the CPU time it took at three jobs. Mutants then gave 36 killed, 3 proved equivalent and M28 waived, and ports passed, but the coverage models, built beside all of this at the same priority as the tests, were still building 38 minutes after the start, and the run was stopped there. By the CPU time of its stages the run needs 40 to 43 minutes of 8 cores with nothing else running, against the half hour aimed at. |
 | Input hold delay | Every input path needs about the clock tree's latency of hold delay, because the input minimum delay of 50 ps counts from the ideal edge. eb_ras took 8,431 hold buffers, about a quarter of its synthesized cells. |
 | Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
