@@ -25,6 +25,15 @@ CASES_SRC_scatter := scatter.c
 CASES_SRC_io_loop := io_loop.c
 CASES_DEF_stream_long := -DSTREAM_KB=384
 
+# shorter forms of the long programs, for runs whose checks need fewer cycles
+CASES_PROGRAMS += scatter_short scatter_150 stream_half
+CASES_SRC_scatter_short := scatter.c
+CASES_DEF_scatter_short := -DROUNDS=600
+CASES_SRC_scatter_150 := scatter.c
+CASES_DEF_scatter_150 := -DROUNDS=150
+CASES_SRC_stream_half := stream.c
+CASES_DEF_stream_half := -DSTREAM_KB=192
+
 # device accesses, atomics and interrupts
 CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
 CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock
