@@ -1358,16 +1358,18 @@ task automatic rules_fence_drain_test();
   start_cores();
   repeat (4000) @(posedge clk);
 
-  // committed lines pile up, then every checkpoint of the main core is flipped
+  // committed lines pile up behind the held port while every checkpoint of the main core is
+  // flipped. The flips start with the hold, because a pair whose next write finds its set full
+  // of committed lines waits for the drain (Write path) and ends no epoch until the port opens.
   mgr_hold_aw = 1;
-  repeat (600) @(posedge clk);
-  u_apb.read(pair_reg(pair, OffStatus), status);
-  $display("[%0d] pair %0d holds %0d lines behind the held port", cycle, pair, status[26:16]);
   fault_kind[2*pair] = FaultCkpt;
   fault_point[2*pair] = ctrl_in[2*pair].retired + 1;
   fault_bit[2*pair] = 9;
   fault_every[2*pair] = 1;
   start = cycle;
+  repeat (600) @(posedge clk);
+  u_apb.read(pair_reg(pair, OffStatus), status);
+  $display("[%0d] pair %0d holds %0d lines behind the held port", cycle, pair, status[26:16]);
   status = '0;
   while (!status[1] && cycle - start < 20000) begin
     repeat (50) @(posedge clk);

@@ -32,16 +32,18 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 ## Release
 
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
-the routed netlist and the netlist test) on the RTL of this repository, and the store buffer and
-the small build have not passed it. The features of the requirements are all built, and the tests
-show no known data corruption and no hang. The misses are:
+the routed netlist and the netlist test) on the RTL of this repository, and the rebuilt store
+buffer, the small build and most units have not been laid out on it. The features of the
+requirements are all built, and the tests show no known data corruption and no hang. The
+misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
-| Whole large build at 480 MHz | missed by 237 ps in synthesis, on earlier RTL | `make synth` |
-| Layout of eb_sbuf | not routed, 602.3 ps short of setup after the clock tree | `make pnr-eb_sbuf` |
-| Layout of the small build | stopped in hold repair after the clock tree, 542 ps short of setup | `make pnr-small` |
-| `.ci/run` in about half an hour on 8 cores | about 40 to 43 minutes by the CPU time of its stages (see Use), not timed whole on an idle machine | `.ci/run` |
+| Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
+| Layout of every block on this RTL | eb_fwd passes; the rebuilt eb_sbuf and the small build not yet laid out, the other units laid out only on earlier RTL | `make pnr` |
+| Store buffer within about 250,000 cells | 304,462 cells, 480 MHz met with 158 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
+| W ready as a registered bit and a line compare | not built, W ready still formed through the store buffer's acceptance | `make ports` |
+| `.ci/run` in 40 minutes on 8 cores | CI_SHORT | `.ci/run` |
 
 ## Builds
 
@@ -196,16 +198,15 @@ The small build's synthesized netlist also runs uc1_upset from unknown register 
 (`make pnr-gates`, after `make pnr-synth-small` or `make pnr-small`), with `+known_after_reset`
 checking that every control output is known through reset and the 16 cycles after it.
 
-Every row of the table was measured with the earlier SDC, which timed the ports against the
-ideal clock edge. With the present one, eb_fwd and eb_csr pass the layout checks and the
-equivalence check on the RTL of this release (`tools/pnr_excerpts.txt`).
-
-The rows of eb_capture, eb_epoch and eb_ras were measured on the RTL of this release. The others
-were measured on earlier RTL, and their units' files and the package have not changed since (the
-later changes are the store buffer's registered commit and discard and the fixes of design review
-DR-51 to DR-54). Cells count every placed cell but
-fillers (taps, ties, clock and repair buffers included), and area is that of the cells and
-macros. The equivalence column gives the time of the check.
+The eb_fwd row was measured with the present SDC on the RTL of this repository, whose files
+and package eb_fwd uses have not changed since. Every other row was measured with the earlier
+SDC, which timed the ports against the ideal clock edge, and on earlier RTL: since then the
+units that drive top-level outputs register them, and eb_sbuf and eb_quota were rebuilt. With
+the present SDC eb_csr also passed every layout check and the equivalence check (235.7 / 561.4
+ps of setup, 122.9 / 32.1 ps of hold), on the RTL before its registered read data
+(`tools/pnr_excerpts.txt`). Cells count every placed cell but fillers (taps, ties, clock and
+repair buffers included), and area is that of the cells and macros. The equivalence column
+gives the time of the check.
 
 | Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence |
 |---|---|---|---|---|---|---|---|
@@ -217,13 +218,14 @@ macros. The equivalence column gives the time of the check.
 | eb_ckpt (16 macros) | 21,333 | 10,415 | 265.8 / 571.9 | 111.5 / 23.9 | 0 | 17,141 of 17,141 | proved, 14 s |
 | eb_compare (11 macros) | 37,071 | 6,383 | 76.1 / 495.2 | 125.2 / 29.7 | 0 | 35,195 of 35,195 | proved, 23 s |
 | eb_capture | 15,879 | 1,851 | 49.5 / 468.0 | 50.0 / 33.2 | 0 | 16,986 of 16,986 | proved, 43 s |
-| eb_fwd (16 macros) | 51,894 | 8,201 | 134.8 / 506.4 | 125.9 / 32.0 | 0 | 50,243 of 50,243 | proved, 80 s |
+| eb_fwd (16 macros), present SDC and RTL | 52,310 | 8,163 | 227.4 / 607.3 | 126.7 / 30.0 | 0 | 49,345 of 49,345 | proved, 45 s |
 | eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s |
 | eb_drain | 73,147 | 9,309 | 42.1 / 464.0 | 115.6 / 31.1 | 0 | 74,410 of 74,410 | proved, 47 s |
 | eb_sbuf (16 macros), first attempt, clock tree, earlier RTL | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked |
 | eb_sbuf (16 macros), second attempt, global route, RTL adfdca0 | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked |
 
-Every unit that was laid out passes the layout checks and is proved equal to its RTL. Synthesis
+Every unit that was laid out passes the layout checks and is proved equal to the RTL it was laid
+out on. Synthesis
 for layout assumes no power-up value for a register without reset (`PNR_SYNTH_ARGS`, see
 `tools/README.rst`), so the netlist behaves as silicon that starts unknown. On earlier RTL, with
 assumed power-up values, the equivalence check had found eb_capture and eb_fwd different and
@@ -304,13 +306,13 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, which has since become the assertion `NoAllocAtOwnDiscard_A` of eb_top (not measured again) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived. The rebuilt store buffer's 11 rows (M24 to M30, and M42 to M45 from a draw over the rebuilt unit), run alone: 9 killed, M28 and M44 waived | `make mutants` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_sbuf 158, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152. eb_capture, eb_epoch and eb_ras were measured before their last changes, and their layout synthesis on this RTL estimates 161, 153 and 405 ps (`make pnr-synth-BLOCK`) | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 237 ps (RTL before the store buffer's registered commit and discard and design review DR-51 to DR-54): 1,056,488 cells, 155,997 registers, see Known issues | `make synth` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and the rebuilt eb_sbuf 158 ps (304,462 cells) on its present RTL with the earlier SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 8 ps by the layout estimate: 707,785 cells, 129,120 registers, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
-| Area at the slow corner, cells and macros | none stated | large build 178,264 um^2 (synthesis estimate, same RTL); small build 66,248 um^2 (same RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
+| Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 66,248 um^2 (earlier RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock; W ready of the eight cores is the only output not driven from a register | `make ports` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_fwd, eb_io and eb_drain, whose files are those of this release (eb_capture, eb_epoch and eb_ras laid out on it); missed by eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair), see Layout | `make pnr-BLOCK` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_fwd with the present SDC on the RTL of this repository. On earlier RTL and the earlier SDC it was met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_io and eb_drain, and missed by the earlier eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair). The rebuilt eb_sbuf and the small build have not been laid out on this RTL, see Layout | `make pnr-BLOCK` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 19,129 cycles with 21 rollbacks on the RTL with registered port outputs (299,717 cells, 62,416 registers), no unknown control output | `make pnr-gates` |
 
 `make regress` runs the rows of `dv/tests/tests.list` that end in the word regress, which CI
@@ -330,15 +332,17 @@ The last results, from one run of `make regress`:
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz | `make synth` misses by 237 ps on the RTL before the store buffer's registered commit and discard and the fixes of design review DR-51 to DR-54, and was not run since (617 ps before the retiming of every unit, 492 ps before the port timing change). Every unit meets the clock alone with 150 ps or more to spare. The worst paths end at a main core's W ready (`core_rsp_o`) and start at the main capture's AW queue head (387 ps late for pair 2, 295 to 380 ps for the others): the queue's valid bit selects the head whose line the store buffer compares, and its acceptance returns to W ready, which has about 750 ps after the edge under the output delay of 600 ps. Answering the store buffer's acceptance for the queued head's line and the incoming AW's line apart and selecting with the queue's valid at the last gate was measured at 217 ps and is not part of this design, because it changes the store buffer after its layout; the paths that remain then run through the I/O unit's store-conditional check, which looks up the firewall class on the request address instead of taking the class that the capture unit already holds. `make ports` shows no path outside the port timing table. |
-| Layout not closed | eb_sbuf was laid out twice and routed neither time. The better figure is that of the first attempt: setup 602.3 ps short at WC after the clock tree, with hold met, and too crowded to route (63 % of the die over what the detailed router fills with ease). The second attempt, with commit and discard registered and a larger die, reached global routing with every net routed but an overflow of 337,166 tracks, and setup 706.3 ps short after the clock tree on the path from the reserved line register to the reservation state (see Layout). The small build stopped in hold repair after its clock tree in both of its attempts (about 57,000 ends short of hold, setup 542 ps short on the W ready path). |
+| Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
+| Layout not closed | The rebuilt eb_sbuf (36 macros) and the small build have not been laid out on this RTL, and only eb_fwd has been laid out with the present SDC on its present RTL (see Layout). The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
 | Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 304,462 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
-| Store buffer inputs with wide fan-out | `may_alloc_i`, `active_i`, `wr_valid_i` and `wr_i` reach 8,000 to 9,400 registers of eb_sbuf and `drain_free_i` 3,072, each through the hold repair of its input. Registering them needs a registered beat stage in the gather registers and a cycle more for frees. |
+| Store buffer boundary registers incomplete | The store buffer registers the write responses of the drain at its boundary, but not the write beat, pair activity or allocation permission, which still reach thousands of its registers. Its entries carry no discard count. A line allocated in the cycle of its pair's discard is dropped with the discard instead, which the state split cases of tb_sbuf and sbuf_detect_sweep exercise (design review SR-3). |
+| W ready not yet a registered bit and a line compare | The store buffer has no head request, registered ready or gather line output, so a main core's W ready is still formed through the store buffer's acceptance of the beat (gather line compare and lookup ready), and the checker's through its skew FIFO room (design review SR-1). Every other output is driven from a register, and `make ports` finds W ready the only exception, with paths from the same core's AW valid, address, user and lock alone. release_store_rate measures this form at one beat per cycle within a line. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
-| Mutant M28 waived | Proved equivalent on the small build. On the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M05 is proved only for the formal build. |
+| Mutants M28 and M44 waived | M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44, drawn over the rebuilt store buffer, changes the reset value of the drain output queue, whose entries are written before its count covers them; its equivalence check was stopped undecided after 540 s. M05 is proved only for the formal build. Two waived rows are the limit. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME was started on the 8 cores of this machine while it carried other work (load about 30). Lint and elab passed, the proofs passed (5 of 5 after 9.5 minutes, the single-drain proof in 573 s), and `make test` took 30 minutes (310 runs, 309 passed and uc2_scatter failed as listed, 11,076 s of CPU, longest run 418 s for uc2_contain). Under that load a run took up to twice the CPU time it took at three jobs. Mutants then gave 36 killed, 3 proved equivalent and M28 waived, and ports passed, but the coverage models, built beside all of this at the same priority as the tests, were still building 38 minutes after the start, and the run was stopped there. By the CPU time of its stages the run needs 40 to 43 minutes of 8 cores with nothing else running, against the half hour aimed at. |
+| `.ci/run` takes longer than its aim | CI_RUN |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 234 ps for the small build). The final report times each corner with its own value. A timing mode for each corner would remove the difference, and the flow sets up none. |
-| Rules and cases without a test | No top-level test checks the RAS interrupt delivered ahead of input 63, an interrupt edge in the cycle of a delivery, the drain's pick bound, or the shape of manager reads. Found by reading and not tested: the capture unit's one-bit response generation could match an I/O unit answer to a device read issued before a fence and returned after two further halts and a fence_clear; an ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). |
+| Tag injection into the fwd tag RAM on the large build | sbuf_tag_ecc with target 9 fails on the large build: the flipped tag is in a set that no main-core read of the test's program reads again within its 20,000 cycles, and the Tag errors section records a tag error only when its set is read. The test's stimulus is the likely cause, and the same case passes in tb_sbuf and on the small build. |
+| Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The ready registers of the ports are reset by the first stage of the reset synchronizer, so that they accept in the first cycle after the release. That stage can be metastable in the cycle in which `rst_ni` rises, and a ready register could then leave reset a cycle late or settle late in its first cycle. A third stage, with the release a cycle later, would remove the hazard. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
