@@ -464,6 +464,18 @@ module tb_io;
     return e & 15;
   endfunction
 
+  // a fresh epoch with no closed epoch, no held device write and no rollback owed
+  task automatic quiet_epoch();
+    inj_phase = 1'b1;
+    @(negedge clk);
+    if (rb_request) begin
+      abort = 1'b1;
+      rollback();
+    end
+    if (retired != start_cur) close_epoch();
+    while (closed_q.size() != 0 || dw_q.size() != 0 || dw_started || dw_wait_b) @(negedge clk);
+  endtask
+
   task automatic close_epoch();
     while (closed_q.size() != 0 && !abort) @(negedge clk);
     if (abort) return;
@@ -1323,14 +1335,7 @@ module tb_io;
       int seen[3];
       // the stall timer of the fill above would otherwise end the stall below early
       wait fork;
-      inj_phase = 1'b1;
-      @(negedge clk);
-      if (rb_request) begin
-        abort = 1'b1;
-        rollback();
-      end
-      if (retired != start_cur) close_epoch();
-      while (closed_q.size() != 0 || dw_q.size() != 0 || dw_started || dw_wait_b) @(negedge clk);
+      quiet_epoch();
       c0 = int'(retired);
       for (int k = 0; k < 5; k++) begin
         prog[c0+k].kind = OpDevWrite;
@@ -1437,14 +1442,7 @@ module tb_io;
       int c;
       io_rsp_t r;
       io_req_t req;
-      inj_phase = 1'b1;
-      @(negedge clk);
-      if (rb_request) begin
-        abort = 1'b1;
-        rollback();
-      end
-      if (retired != start_cur) close_epoch();
-      while (closed_q.size() != 0 || dw_q.size() != 0 || dw_started || dw_wait_b) @(negedge clk);
+      quiet_epoch();
 
       // both beats wait in the response queue while the pair halts twice
       c = int'(retired);
