@@ -43,7 +43,7 @@ misses, each detailed under Known issues, are:
 | Layout of every block on this RTL | eb_fwd passes; the rebuilt eb_sbuf and the small build not yet laid out, the other units laid out only on earlier RTL | `make pnr` |
 | Store buffer within about 250,000 cells | 304,462 cells, 480 MHz met with 158 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
 | W ready as a registered bit and a line compare | not built, W ready still formed through the store buffer's acceptance | `make ports` |
-| `.ci/run` in 40 minutes on 8 cores | CI_SHORT | `.ci/run` |
+| `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
 
 ## Builds
 
@@ -304,8 +304,8 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,020 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 194 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test`, `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
-| Line and branch coverage | 90% of each, per build | large 99.8% lines (2,575 of 2,581), 98.2% branches (1,601 of 1,630); small 98.0% lines (2,525 of 2,577), 92.2% branches (1,495 of 1,622); 165 runs with the unit tests, all passing; cover points 126 of 158 (large) and 136 of 156 (small) models, one point (MeetDiscardAndAllocation) hit by no run of either build, which has since become the assertion `NoAllocAtOwnDiscard_A` of eb_top (not measured again) | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 40 rows (M12 left with its line, the drain's former intake check): 36 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 waived. The rebuilt store buffer's 11 rows (M24 to M30, and M42 to M45 from a draw over the rebuilt unit), run alone: 9 killed, M28 and M44 waived | `make mutants` |
+| Line and branch coverage | 90% of each, per build | large 99.7% lines (2,636 of 2,644), 98.7% branches (1,681 of 1,703); small 98.0% lines (2,585 of 2,639), 91.6% branches (1,553 of 1,695); 165 runs with the unit tests, all passing; cover points 126 of 157 (large) and 136 of 155 (small) models, every point hit by a run of one build or listed in `dv/cover/known_unhit.txt`; the former MeetDiscardAndAllocation is the assertion `NoAllocAtOwnDiscard_A` of eb_top | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 44 rows (M12 left with its line, the drain's former intake check; M42 to M45 drawn over the rebuilt store buffer): 39 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and the rebuilt eb_sbuf 158 ps (304,462 cells) on its present RTL with the earlier SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 8 ps by the layout estimate: 707,785 cells, 129,120 registers, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
@@ -342,7 +342,7 @@ The last results, from one run of `make regress`:
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutants M28 and M44 waived | M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44, drawn over the rebuilt store buffer, changes the reset value of the drain output queue, whose entries are written before its count covers them; its equivalence check was stopped undecided after 540 s. M05 is proved only for the formal build. Two waived rows are the limit. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | CI_RUN |
+| `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else running, took 47 minutes (18,051 s of user CPU). Lint and elab passed, the proofs passed (5 of 5), `make test` passed in about 26 minutes (350 runs, with uc2_scatter and the two conflict-program rows of the fwd tag injection failing as listed), mutants gave 39 killed, 3 proved equivalent and M28 and M44 waived, and ports passed. The coverage models took 2,509 s beside the tests and are the longest stage, and the coverage runs took 322 s after them. That run failed only on two coverage exclusions left at lines that had moved, which were then corrected and checked against its coverage data. |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 234 ps for the small build). The final report times each corner with its own value. A timing mode for each corner would remove the difference, and the flow sets up none. |
 | Tag injection into the fwd tag RAM on the large build | sbuf_tag_ecc with target 9 fails on the large build: the flipped tag is in a set that no main-core read of the test's program reads again within its 20,000 cycles, and the Tag errors section records a tag error only when its set is read. The test's stimulus is the likely cause: the same case passes in tb_sbuf, on the small build, and on the large build with the raw_load program, whose loads read each line right after its store. |
 | Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The ready registers of the ports are reset by the first stage of the reset synchronizer, so that they accept in the first cycle after the release. That stage can be metastable in the cycle in which `rst_ni` rises, and a ready register could then leave reset a cycle late or settle late in its first cycle. A third stage, with the release a cycle later, would remove the hazard. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
