@@ -594,6 +594,18 @@ same way, by cases taken from the known-issues list and from the new rules.
      - the held-answer and slow-read cases of tb_io (eight seeds), passed.
        release_stale_io on both builds with answer latencies of 450 to
        2,000 cycles, passed
+   * - DR-56
+     - The ready registers of the ports left reset from the first stage of
+       the reset synchronizer, so that they accept in the first cycle after
+       the release. That stage can be metastable in the cycle in which
+       ``rst_ni`` rises, and a ready register could leave reset late or
+       settle late in its first cycle.
+     - a port accepts a cycle late or unsettled after reset
+     - The synchronizer has three stages. The release takes effect at the
+       third edge, and the ready registers leave reset from the second
+       stage at the second edge. The first stage drives no other register.
+     - the synchronizer case of tb_lib, first_cycle and ras_reset_mid on
+       both builds, passed
 
 Review of the store buffer state split and port timing
 ======================================================

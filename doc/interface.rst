@@ -1217,8 +1217,11 @@ Reset
 =====
 
 ``rst_ni`` is asynchronous and active low. Its release is synchronized inside
-the block and takes effect at the second rising edge of ``clk_i`` after
-``rst_ni`` rises. While it is low, and until the synchronized release, no port
+the block and takes effect at the third rising edge of ``clk_i`` after
+``rst_ni`` rises. The ready registers of the ports leave reset at the second
+edge, from the synchronizer's second stage, so that they accept in the first
+cycle after the release. The first stage, which can be metastable in the cycle
+in which ``rst_ni`` rises, drives no other register. While it is low, and until the synchronized release, no port
 accepts a transfer: every ready and every valid output is low, PREADY is low,
 ``nmi_o`` is low and ``fault_no`` is high. The first cycle after the release
 accepts a transfer on every port. Reset clears every control register, every

@@ -34,11 +34,13 @@ task automatic test_first_cycle();
   repeat (5) @(posedge clk);
   rst_n <= 1'b1;
 
-  // the release takes effect at the second edge after rst_n rises
+  // the release takes effect at the third edge after rst_n rises
   @(posedge clk);
   check_held("first edge after reset rises");
   @(posedge clk);
   check_held("second edge after reset rises");
+  @(posedge clk);
+  check_held("third edge after reset rises");
   irq <= '1;
   fork
     u_apb.read(RegId, value);

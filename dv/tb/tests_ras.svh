@@ -747,8 +747,7 @@
     $display("[%0d] reset with NMI asserted", cycle);
     do_reset(3);
     // the setup phase falls in the first cycle after the synchronized release
-    @(posedge clk);
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     start = cycle;
     u_apb.access(RegRasStatus, 1'b0, '0, value, err);
     $display("first-cycle RAS_STATUS read took %0d cycles, 0x%08h, PSLVERR %0b", cycle - start,

@@ -328,28 +328,35 @@ module tb_lib
   logic rst_raw_n;
   logic rst_sync_n;
 
+  logic rst_early_n;
+
   eb_rst_sync u_rst_sync (
-      .clk_i (clk),
-      .rst_ni(rst_raw_n),
-      .rst_no(rst_sync_n)
+      .clk_i       (clk),
+      .rst_ni      (rst_raw_n),
+      .rst_no      (rst_sync_n),
+      .early_rst_no(rst_early_n)
   );
 
   task automatic test_rst_sync();
-    // assertion is immediate, release takes two edges
+    // assertion is immediate, the release takes three edges and the early release two
     @(negedge clk);
     rst_raw_n = 1'b0;
     #1;
-    if (rst_sync_n !== 1'b0) begin
-      $error("rst_sync: output %b while the input is asserted", rst_sync_n);
+    if (rst_sync_n !== 1'b0 || rst_early_n !== 1'b0) begin
+      $error("rst_sync: outputs %b %b while the input is asserted", rst_sync_n, rst_early_n);
       errors++;
     end
     @(negedge clk);
     rst_raw_n = 1'b1;
-    for (int unsigned edges = 1; edges <= 3; edges++) begin
+    for (int unsigned edges = 1; edges <= 4; edges++) begin
       @(posedge clk);
       #1;
-      if (rst_sync_n !== (edges >= 2)) begin
+      if (rst_sync_n !== (edges >= 3)) begin
         $error("rst_sync: output %b after %0d edges of release", rst_sync_n, edges);
+        errors++;
+      end
+      if (rst_early_n !== (edges >= 2)) begin
+        $error("rst_sync: early output %b after %0d edges of release", rst_early_n, edges);
         errors++;
       end
     end
