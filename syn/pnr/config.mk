@@ -42,8 +42,9 @@ export MACRO_PLACE_HALO ?= 4 2
 # their west edge sit on the M3 and M5 tracks.
 export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_snap.tcl
 
-# The macro placer had not placed the store buffer's 16 macros after 20 minutes (614,000 cells),
-# so they are placed by a script in two rows at the bottom and top edges.
+# The macro placer had not placed the earlier store buffer's 16 macros after 20 minutes (614,000
+# cells), so the store buffer's macros are placed by a script: the bank macros in rows along the
+# bottom and top edges, the tag register files in two columns at the east edge.
 ifeq ($(BLOCK),eb_sbuf)
 export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/sbuf_macros.tcl
 endif
@@ -58,11 +59,12 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
 # timing of the SDC. The report check fails when one differs from the measured median by more
 # than the clock uncertainty. eb_fwd and eb_csr state the medians of their first layouts with this
 # SDC. For the other blocks WC is 1.09 times the tree latency after the clock tree in their last
-# layouts and BC is 0.52 of WC, the ratios measured on eb_fwd and eb_csr.
+# layouts and BC is 0.52 of WC, the ratios measured on eb_fwd and eb_csr. The rebuilt store buffer
+# states the values of the small build, the block nearest to it in die size and register count.
 CLOCK_LATENCY_small = 487 253
 CLOCK_LATENCY_eb_capture = 114 59
 CLOCK_LATENCY_eb_compare = 185 96
-CLOCK_LATENCY_eb_sbuf = 706 367
+CLOCK_LATENCY_eb_sbuf = 487 253
 CLOCK_LATENCY_eb_quota = 96 50
 CLOCK_LATENCY_eb_fwd = 195 104
 CLOCK_LATENCY_eb_epoch = 109 57
@@ -80,13 +82,6 @@ export CLOCK_LATENCY_LATE = $(word 1,$(CLOCK_LATENCY_$(BLOCK)))
 export CLOCK_LATENCY_EARLY = $(word 2,$(CLOCK_LATENCY_$(BLOCK)))
 
 # floorplan
-# The store buffer's first placement, at 45 % and 0.60 on a 515 um die, wanted more than the
-# tracks give over 63 % of the die, up to 206 % in its tightest spot. Its cells are spread over
-# a larger die at a lower density.
-ifeq ($(BLOCK),eb_sbuf)
-export CORE_UTILIZATION ?= 25
-export PLACE_DENSITY ?= 0.40
-endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO = 1
