@@ -40,7 +40,7 @@ misses, each detailed under Known issues, are:
 | Target | Best figure | Make target |
 |---|---|---|
 | Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
-| Layout of every block on this RTL | eb_fwd passes; the rebuilt eb_sbuf and the small build not yet laid out, the other units laid out only on earlier RTL | `make pnr` |
+| Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf pass (eb_sbuf with 1.8 ps of setup to spare at WC); eb_capture, eb_compare, eb_quota and eb_io laid out only on earlier RTL, the small build not yet laid out | `make pnr` |
 | Store buffer within about 250,000 cells | 304,462 cells, 480 MHz met with 158 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
 | W ready as a registered bit and a line compare | not built, W ready still formed through the store buffer's acceptance | `make ports` |
 | `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
@@ -154,10 +154,15 @@ to the M5 straps of the power grid through their M4 pins. The platform's registe
 (fakeregfile) leave M4 open in a 0.1 um strip along the pin edge, and the router placed wires
 there against the power pins, so eb_compare and eb_fwd ended with hundreds of violations. The
 flow reads copies of these views, made in the build folder, in which M4 is blocked over the
-whole macro as in the RAM views. The macro placer had not placed eb_sbuf's 16 macros after 20
-minutes, so `syn/pnr/sbuf_macros.tcl` places them for that block alone. Each bank's four macros
-stand side by side, 12 um apart, with banks 0 and 1 along the bottom edge and banks 2 and 3
-along the top.
+whole macro as in the RAM views. The macro placer had not placed the earlier eb_sbuf's 16
+macros after 20 minutes, so `syn/pnr/sbuf_macros.tcl` places the store buffer's 36 macros for
+that block alone. The five macros of each bank stand side by side with 12 um between them for
+the wires to their west pins, banks 0 and 1 along the bottom edge and banks 2 and 3 along the
+top. The 16 tag register files stand in two columns of eight at the east edge, those of the
+lookup RAM 12 um west of those of the forward RAM, 4 um apart from each other. At the
+utilization of the other units (45 %) the die is 430.8 um square and the bank rows end 59 um
+west of the tag columns, so eb_sbuf has the floorplan settings of the other units, 45 % and a
+placement density of 0.60.
 
 The clock tree is built with a skew limit of 30 ps. The tree's default limit is a tenth of the
 period, and eb_ckpt's tree with 16 macros had used 176 ps of it (14 ps with the limit). Hold is repaired by the
@@ -177,10 +182,14 @@ clock carries both values, and a check takes the late one where it launches and 
 where it captures (the reverse for hold). Output setup at WC, output hold at BC, input hold at
 WC and the W ready path are therefore pessimistic by the difference of the two values. The final report times
 each corner with its own value. eb_fwd and eb_csr state the medians of their first layouts with
-this SDC. For the other blocks the WC value is 1.09 times the tree latency after the clock tree
-in their last layouts, and the BC value is 0.52 of it, the ratios measured on eb_fwd and eb_csr.
-The clock tree step can delay a tree towards the virtual clock's latency (see
-`tools/README.rst`).
+this SDC. For the other units the WC value is 1.09 times the tree latency after the clock tree
+in their layouts with the earlier SDC, and the BC value is 0.52 of it, the ratios measured on
+eb_fwd and eb_csr. Laid out again with their stated values, eb_ras, eb_epoch, eb_csr, eb_irq,
+eb_ckpt and eb_drain measured medians within 20.4 ps of them. eb_sbuf first stated the values
+of the small build (487 and 253 ps), the block nearest to it in die size and register count.
+It measured 412.2 and 232.8 ps, and its second layout, stating 412 and 233 ps, measured 454.9
+and 256.2 ps. The clock tree step can delay a tree towards the virtual clock's latency (see
+`tools/README.rst`), but a lower stated value gave eb_sbuf the longer tree, as it gave eb_csr.
 
 Hold repair still pads most short paths between registers, because the hold check carries the
 clock uncertainty and the margin. After the tree of eb_fwd, 6,921 ends between registers were
@@ -198,39 +207,41 @@ The small build's synthesized netlist also runs uc1_upset from unknown register 
 (`make pnr-gates`, after `make pnr-synth-small` or `make pnr-small`), with `+known_after_reset`
 checking that every control output is known through reset and the 16 cycles after it.
 
-The eb_fwd row was measured with the present SDC on the RTL of this repository, whose files
-and package eb_fwd uses have not changed since. Every other row was measured with the earlier
-SDC, which timed the ports against the ideal clock edge, and on earlier RTL: since then the
-units that drive top-level outputs register them, and eb_sbuf and eb_quota were rebuilt. With
-the present SDC eb_csr also passed every layout check and the equivalence check (235.7 / 561.4
-ps of setup, 122.9 / 32.1 ps of hold), on the RTL before its registered read data
-(`tools/pnr_excerpts.txt`). Cells count every placed cell but fillers (taps, ties, clock and
-repair buffers included), and area is that of the cells and macros. The equivalence column
-gives the time of the check.
+The rows of eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain and the rebuilt eb_sbuf were
+measured with the present SDC on the RTL of commit 8fad612, each by `make pnr-BLOCK` alone,
+the units on two cores and eb_sbuf on four (`tools/pnr_excerpts.txt`). The eb_fwd row was
+measured with the present SDC on earlier RTL, whose files and package eb_fwd uses have not
+changed since. The rows marked earlier SDC were measured with the SDC that timed the ports
+against the ideal clock edge, and on earlier RTL: since then the units that drive top-level
+outputs register them, and eb_sbuf and eb_quota were rebuilt. Cells count every placed cell
+but fillers (taps, ties, clock and repair buffers included), and area is that of the cells and
+macros. The tree latency is the median clock arrival at the register clock pins of each
+corner. The equivalence column gives the time of the check.
 
-| Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence |
-|---|---|---|---|---|---|---|---|
-| eb_ras | 62,872 | 8,367 | 268.3 / 907.2 | 117.5 / 30.4 | 0 | 64,099 of 64,099 | proved, 107 s |
-| eb_quota | 4,106 | 494 | 163.2 / 852.4 | 87.9 / 33.3 | 0 | 4,278 of 4,278 | proved, 9 s |
-| eb_epoch | 8,344 | 1,017 | 67.7 / 716.3 | 114.4 / 32.3 | 0 | 8,194 of 8,194 | proved, 11 s |
-| eb_csr | 17,457 | 2,200 | 235.2 / 546.5 | 118.4 / 32.6 | 0 | 16,927 of 16,927 | proved, 28 s |
-| eb_irq | 21,645 | 2,564 | 22.8 / 520.6 | 111.0 / 31.9 | 0 | 22,667 of 22,667 | proved, 29 s |
-| eb_ckpt (16 macros) | 21,333 | 10,415 | 265.8 / 571.9 | 111.5 / 23.9 | 0 | 17,141 of 17,141 | proved, 14 s |
-| eb_compare (11 macros) | 37,071 | 6,383 | 76.1 / 495.2 | 125.2 / 29.7 | 0 | 35,195 of 35,195 | proved, 23 s |
-| eb_capture | 15,879 | 1,851 | 49.5 / 468.0 | 50.0 / 33.2 | 0 | 16,986 of 16,986 | proved, 43 s |
-| eb_fwd (16 macros), present SDC and RTL | 52,310 | 8,163 | 227.4 / 607.3 | 126.7 / 30.0 | 0 | 49,345 of 49,345 | proved, 45 s |
-| eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s |
-| eb_drain | 73,147 | 9,309 | 42.1 / 464.0 | 115.6 / 31.1 | 0 | 74,410 of 74,410 | proved, 47 s |
-| eb_sbuf (16 macros), first attempt, clock tree, earlier RTL | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked |
-| eb_sbuf (16 macros), second attempt, global route, RTL adfdca0 | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked |
+| Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence | Tree latency WC / BC (ps) | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| eb_ras | 57,100 | 7,863 | 344.3 / 911.3 | 114.3 / 31.9 | 0 | 58,116 of 58,116 | proved, 9 s | 209.3 / 110.8 | 8fad612 |
+| eb_quota | 4,106 | 494 | 163.2 / 852.4 | 87.9 / 33.3 | 0 | 4,278 of 4,278 | proved, 9 s | not measured | earlier, earlier SDC |
+| eb_epoch | 8,381 | 1,024 | 169.7 / 516.7 | 96.4 / 32.0 | 0 | 8,224 of 8,224 | proved, 2 s | 115.4 / 58.7 | 8fad612 |
+| eb_csr | 17,881 | 2,229 | 214.6 / 565.2 | 123.9 / 32.7 | 0 | 17,300 of 17,300 | proved, 7 s | 141.9 / 72.5 | 8fad612 |
+| eb_irq | 19,239 | 2,388 | 71.2 / 508.1 | 118.6 / 29.9 | 0 | 20,267 of 20,267 | proved, 8 s | 139.7 / 72.9 | 8fad612 |
+| eb_ckpt (16 macros) | 21,173 | 10,326 | 551.6 / 997.2 | 127.9 / 25.9 | 0 | 15,465 of 15,465 | proved, 4 s | 184.0 / 97.4 | 8fad612 |
+| eb_compare (11 macros) | 37,071 | 6,383 | 76.1 / 495.2 | 125.2 / 29.7 | 0 | 35,195 of 35,195 | proved, 23 s | not measured | earlier, earlier SDC |
+| eb_capture | 15,879 | 1,851 | 49.5 / 468.0 | 50.0 / 33.2 | 0 | 16,986 of 16,986 | proved, 43 s | not measured | earlier, earlier SDC |
+| eb_fwd (16 macros) | 52,310 | 8,163 | 227.4 / 607.3 | 126.7 / 30.0 | 0 | 49,345 of 49,345 | proved, 45 s | 202.0 / 107.6 | earlier, files unchanged |
+| eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s | not measured | earlier, earlier SDC |
+| eb_drain | 69,264 | 8,765 | 117.5 / 509.4 | 122.7 / 31.6 | 0 | 70,291 of 70,291 | proved, 26 s | 206.6 / 110.8 | 8fad612 |
+| eb_sbuf (36 macros), first attempt, stated 487 / 253 ps | 475,239 | 94,264 | -1.8 / 531.3 | 111.7 / 26.0 | 0 | 452,519 of 452,519 | proved, 620 s | 412.2 / 232.8 | 8fad612 |
+| eb_sbuf (36 macros), second attempt, stated 412 / 233 ps | 473,455 | 94,181 | 1.8 / 510.8 | 114.1 / 27.0 | 0 | 450,712 of 450,712 | proved, 266 s | 454.9 / 256.2 | 8fad612 |
+| eb_sbuf (16 macros), first attempt, clock tree | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked | not measured | earlier, earlier SDC |
+| eb_sbuf (16 macros), second attempt, global route | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked | not measured | adfdca0, earlier SDC |
 
-Every unit that was laid out passes the layout checks and is proved equal to the RTL it was laid
-out on. Synthesis
-for layout assumes no power-up value for a register without reset (`PNR_SYNTH_ARGS`, see
-`tools/README.rst`), so the netlist behaves as silicon that starts unknown. On earlier RTL, with
-assumed power-up values, the equivalence check had found eb_capture and eb_fwd different and
-ended without an answer on eb_io and eb_drain, because synthesis had turned register bits that
-no reset sets into constants.
+Every unit but the earlier eb_sbuf passes the layout checks in its last layout and is proved
+equal to the RTL it was laid out on. Synthesis for layout assumes no power-up value for a
+register without reset (`PNR_SYNTH_ARGS`, see `tools/README.rst`), so the netlist behaves as
+silicon that starts unknown. On earlier RTL, with assumed power-up values, the equivalence check
+had found eb_capture and eb_fwd different and ended without an answer on eb_io and eb_drain,
+because synthesis had turned register bits that no reset sets into constants.
 
 eb_sbuf was laid out twice and routed neither time. The first attempt, on earlier RTL, took
 617,275 synthesized cells (72,903 registers) onto a die of 515 um square at 45 % utilization.
@@ -263,8 +274,24 @@ synth-unit UNIT=eb_sbuf` gives 304,462 cells (43,872 registers, area 74,733 um^2
 to spare by its estimate, against 623,894 cells before. It maps to 36 macros: five per bank for
 the 720-bit bank word (two fakeram7_256x256, fakeram_256x128, fakeram_256x64 and
 fakeram7_256x32) and 16 fakeregfile_128x64 for the tag RAMs, two for each way of each. The
-layout has not been run on this RTL, and `syn/pnr/sbuf_macros.tcl` still places the 16 macros
-of the earlier banks.
+layout synthesis gives 320,170 cells (47,011 registers, area 82,827 um^2) with 157 ps to
+spare by its estimate.
+
+The rebuilt eb_sbuf was laid out twice on this RTL. Each layout took 19 to 24 minutes on four
+cores, with a peak of 6.8 GB in detailed routing. The first layout stated the small build's tree
+latency (487 ps at WC, 253 ps at BC). After the clock tree (latency 420 to 431 ps) setup was met
+and 42,669 ends missed hold, and the repairs after the tree and on the global routes added
+66,810 hold buffers. Global routing left 887 tracks over the adjusted capacity, all on edges
+with free tracks, and detailed routing ended with no violations. The routed design missed setup
+by 1.8 ps at WC, on the path from `wr_i[184]` to the gather queue of way 0, which starts 600 ps
+after the stated late latency. The report check failed on that, on the flow's own count of 5
+setup and 9 hold violations, which times the ports with both latencies, and on the WC latency,
+whose median was 74.8 ps below the stated value. The routed netlist was proved equal to the RTL.
+The second layout states the measured medians (412 and 233 ps). Its tree came out at 456 to 470
+ps, and the repairs added 67,221 hold buffers. It passes every layout check, with 1.8 ps of
+setup to spare at WC and 27.0 ps of hold at BC, and its medians lie 42.9 ps (WC) and 23.2 ps
+(BC) above the stated values, within the clock uncertainty. Its routed netlist was proved equal
+to the RTL in 266 s.
 
 On earlier RTL the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
 which estimates the clock missed by 364 ps) was stopped in the hold repair after the clock tree.
@@ -312,7 +339,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 66,248 um^2 (earlier RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock; W ready of the eight cores is the only output not driven from a register | `make ports` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_fwd with the present SDC on the RTL of this repository. On earlier RTL and the earlier SDC it was met by eb_ras, eb_quota, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_compare, eb_capture, eb_io and eb_drain, and missed by the earlier eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair). The rebuilt eb_sbuf and the small build have not been laid out on this RTL, see Layout | `make pnr-BLOCK` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met with the present SDC on the RTL of this repository by eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf (in its second attempt, 1.8 ps of setup to spare at WC). On earlier RTL and the earlier SDC it was met by eb_quota, eb_compare, eb_capture and eb_io, and missed by the earlier eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair). The small build has not been laid out on this RTL, see Layout | `make pnr-BLOCK` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 19,129 cycles with 21 rollbacks on the RTL with registered port outputs (299,717 cells, 62,416 registers), no unknown control output | `make pnr-gates` |
 
 `make regress` runs the rows of `dv/tests/tests.list` that end in the word regress, which CI
@@ -333,7 +360,7 @@ The last results, from one run of `make regress`:
 | Item | Reason |
 |---|---|
 | Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
-| Layout not closed | The rebuilt eb_sbuf (36 macros) and the small build have not been laid out on this RTL, and only eb_fwd has been laid out with the present SDC on its present RTL (see Layout). The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
+| Layout not closed | The small build has not been laid out on this RTL, and eb_capture, eb_compare, eb_quota and eb_io have not been laid out with the present SDC (see Layout). The rebuilt eb_sbuf passes with 1.8 ps of setup to spare at WC, and its first layout, stating a WC latency 74.8 ps above the tree it got, missed setup by 1.8 ps. The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
 | Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 304,462 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
 | Store buffer boundary registers incomplete | The store buffer registers the write responses of the drain at its boundary, but not the write beat, pair activity or allocation permission, which still reach thousands of its registers. Its entries carry no discard count. A line allocated in the cycle of its pair's discard is dropped with the discard instead, which the state split cases of tb_sbuf and sbuf_detect_sweep exercise (design review SR-3). |
 | W ready not yet a registered bit and a line compare | The store buffer has no head request, registered ready or gather line output, so a main core's W ready is still formed through the store buffer's acceptance of the beat (gather line compare and lookup ready), and the checker's through its skew FIFO room (design review SR-1). Every other output is driven from a register, and `make ports` finds W ready the only exception, with paths from the same core's AW valid, address, user and lock alone. release_store_rate measures this form at one beat per cycle within a line. |
