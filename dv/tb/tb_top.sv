@@ -693,6 +693,7 @@ module tb_top;
 
 
 
+  `include "checks_ports.svh"
   `include "tests_ras.svh"
   `include "tests_perf.svh"
   `include "tests_core.svh"
@@ -877,6 +878,7 @@ module tb_top;
   `EB_TEST("release_irq_edge_delivery", release_irq_edge_delivery_test())
   `EB_TEST("release_drain_bound", release_drain_bound_test())
   `EB_TEST("release_store_rate", release_store_rate_test())
+  `EB_TEST("release_lookup_rate", release_lookup_rate_test())
   `EB_TEST("sbuf_detect_sweep", sbuf_detect_sweep_test())
   `EB_TEST("sbuf_marker_sweep", sbuf_marker_sweep_test())
   `EB_TEST("sbuf_pool_race", sbuf_pool_race_test())
