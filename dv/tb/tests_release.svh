@@ -617,12 +617,17 @@ typedef enum int {
   RateOther = 3
 } release_rate_e;
 
-localparam int unsigned RateWaits = 4;
+localparam int unsigned RateWaits = 5;
+localparam int unsigned RateSameLine = 2048;
+localparam int unsigned RateStride = 128;
+localparam int unsigned RateWalk = 4096;
+localparam int unsigned RateLookupCycles = 3;
 
 int              rate_core;
 bit              rate_waiting;
 bit              rate_has_prev;
 bit              rate_excluded;
+bit              rate_in_stride;
 longint unsigned rate_present;
 longint unsigned rate_line;
 longint unsigned rate_prev_line;
@@ -631,10 +636,20 @@ count_t          rate_limit_q;
 longint unsigned rate_first;
 longint unsigned rate_last;
 longint unsigned rate_beats;
+longint unsigned rate_stride_from;
+longint unsigned rate_stride_to;
 int unsigned     rate_hist[4][RateWaits];
 int unsigned     rate_skipped[4];
+int unsigned     rate_stride_hist[RateWaits];
+int unsigned     rate_stride_skipped;
 longint unsigned rate_commits[$];
 longint unsigned rate_slow[4][$];
+longint unsigned rate_stride_slow[$];
+bit              rate_refused_at [longint unsigned];
+bit              rate_refused;
+int unsigned     rate_refused_hist[RateWaits];
+int unsigned     rate_refused_skipped;
+longint unsigned rate_refused_slow[$];
 
 initial rate_core = -1;
 
@@ -662,6 +677,12 @@ always @(posedge clk) begin
       rate_waiting = 1;
       rate_present = cycle;
       rate_line = longint'(core_req[c].aw.addr) >> LineOffW;
+      rate_in_stride = ctrl_in[c].retired >= rate_stride_from &&
+          ctrl_in[c].retired < rate_stride_to;
+
+      // a refused write is presented ahead of its store, at the same count
+      rate_refused = rate_refused_at.exists(ctrl_in[c].retired) && rate_refused_at[ctrl_in[c].retired];
+      if (rate_refused) rate_refused_at[ctrl_in[c].retired] = 0;
       if (rate_first == 0) rate_first = cycle;
 
       // the last two counts of an epoch and the first cycle after a new limit wait a cycle
@@ -675,7 +696,20 @@ always @(posedge clk) begin
       waited = cycle - rate_present;
       rate_beats++;
       rate_last = cycle;
-      if (rate_has_prev) begin
+      if (rate_refused) begin
+        if (rate_excluded) rate_refused_skipped++;
+        else begin
+          rate_refused_hist[waited < RateWaits ? waited : RateWaits-1]++;
+          if (waited != 0) rate_refused_slow.push_back(rate_present);
+        end
+      end
+      if (rate_in_stride) begin
+        if (rate_excluded) rate_stride_skipped++;
+        else begin
+          rate_stride_hist[waited < RateWaits ? waited : RateWaits-1]++;
+          if (waited > RateLookupCycles) rate_stride_slow.push_back(rate_present);
+        end
+      end else if (rate_has_prev) begin
         kind = rate_class(rate_line, rate_prev_line);
         if (rate_excluded) rate_skipped[kind]++;
         else begin
@@ -690,30 +724,69 @@ always @(posedge clk) begin
   end
 end
 
-function automatic void release_build_rate(int unsigned pair, int unsigned same_line,
-                                           int unsigned walk);
+// stores to one line, a walk of 8-byte stores through consecutive lines across 4 KB pages,
+// then one store to each line of a run
+function automatic void release_build_rate(int unsigned pair);
   longint unsigned base;
+  int unsigned total;
   base = window_of(pair) + 64'h10_0000;
-  traces[pair].recs = new[same_line + walk];
-  traces[pair].n = same_line + walk;
-  for (int unsigned i = 0; i < same_line + walk; i++) begin
+  total = RateSameLine + RateStride + RateWalk;
+  rate_stride_from = RateSameLine + RateWalk;
+  rate_stride_to = total;
+  traces[pair].recs = new[total];
+  traces[pair].n = total;
+  for (int unsigned i = 0; i < total; i++) begin
     rec_t rec;
     rec = '{default: 0};
     rec.pc = traces[pair].entry_pc + 4 * i;
     rec.kind = KindStore;
     rec.size = 3;
-    rec.addr = (i < same_line) ? base + 8 * (i % 8) : base + 64'h4_0000 - 64'h800 + 8 * (i - same_line);
+    if (i < RateSameLine) rec.addr = base + 8 * (i % 8);
+    else if (i < rate_stride_from) rec.addr = base + 64'h4_0000 - 64'h800 + 8 * (i - RateSameLine);
+    else rec.addr = base + 64'h8_0000 + LineBytes * (i - rate_stride_from);
     rec.data = 64'h5100_0000_0000_0000 | i;
     traces[pair].recs[i] = rec;
   end
-  traces[pair].end_pc = traces[pair].entry_pc + 4 * (same_line + walk);
+  traces[pair].end_pc = traces[pair].entry_pc + 4 * total;
   refs[pair] = new(pair, traces[pair], WindowBase + WindowSize * pair, WindowSize);
 endfunction
 
-// one store per cycle from a write-through L1 core: to one line, then to consecutive lines
-// across 4 KB pages (Acceptance, Performance)
+// refused writes to the gather line ahead of every eighth store to it, none with lock set, each
+// answered SLVERR (Bursts and response codes)
+function automatic void release_build_refused(int unsigned pair);
+  shape_e kinds[6];
+  int unsigned next;
+  kinds = '{ShapeCross, ShapeLong, ShapeNarrowBurst, ShapeWrap3, ShapeWrapUnaligned, ShapeFixed};
+  next = 0;
+  shaped_writes[pair].delete();
+  rate_refused_at.delete();
+  for (int unsigned i = 8; i < RateSameLine; i += 8) begin
+    shaped_writes[pair].push_back(rules_shape(kinds[next%6], i + 4, traces[pair].recs[i+4]));
+    rate_refused_at[i+4] = 1;
+    next++;
+  end
+endfunction
+
+function automatic void rate_print(string name, int unsigned hist[RateWaits], int unsigned skipped,
+                                   output int unsigned stores, output real per_cycle);
+  int unsigned cycles;
+  stores = 0;
+  cycles = 0;
+  for (int w = 0; w < RateWaits; w++) begin
+    stores += hist[w];
+    cycles += hist[w] * (w + 1);
+  end
+  per_cycle = cycles == 0 ? 0.0 : real'(stores) / real'(cycles);
+  $display("%s: %0d stores, %.3f stores per cycle, waits 0/1/2/3/4+ cycles %0d/%0d/%0d/%0d/%0d, %0d at an epoch end",
+           name, stores, per_cycle, hist[0], hist[1], hist[2], hist[3], hist[4], skipped);
+endfunction
+
+// one store per cycle from a write-through L1 core: to one line, to consecutive lines across
+// 4 KB pages, then to a run of new lines (Acceptance, Store buffer lookup, Performance)
 task automatic release_store_rate_test();
-  int unsigned pair;
+  int unsigned pair, stores;
+  bit refused;
+  real per_cycle;
   logic [31:0] commits, last_commits;
   string names[4];
   names = '{"same line", "next line", "next page", "other"};
@@ -723,11 +796,21 @@ task automatic release_store_rate_test();
     program_of[p] = "stream";
   end
   budget[pair] = 512;
+
+  // the run of new lines stays below the watermark, so no store waits for quota
+  line_limit_of[pair] = NumLines;
+  refused = $test$plusargs("refused");
   load_programs();
-  release_build_rate(pair, 2048, 4096);
+  release_build_rate(pair);
+  rate_refused_at.delete();
+  if (refused) release_build_refused(pair);
   do_reset(5);
   @(posedge clk);
   configure();
+  if (refused) set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
+  rate_refused_slow.delete();
+  rate_refused_skipped = 0;
+  for (int w = 0; w < RateWaits; w++) rate_refused_hist[w] = 0;
   rate_waiting = 0;
   rate_has_prev = 0;
   rate_first = 0;
@@ -735,6 +818,9 @@ task automatic release_store_rate_test();
   rate_limit_q = '0;
   rate_limit_change = 0;
   rate_commits.delete();
+  rate_stride_slow.delete();
+  rate_stride_skipped = 0;
+  for (int w = 0; w < RateWaits; w++) rate_stride_hist[w] = 0;
   for (int k = 0; k < 4; k++) begin
     rate_skipped[k] = 0;
     rate_slow[k].delete();
@@ -758,18 +844,12 @@ task automatic release_store_rate_test();
            pair, rate_beats, rate_last - rate_first + 1,
            real'(rate_beats) / real'(rate_last - rate_first + 1));
   for (int k = 0; k < 3; k++) begin
-    int unsigned stores, cycles;
-    stores = 0;
-    cycles = 0;
-    for (int w = 0; w < RateWaits; w++) begin
-      stores += rate_hist[k][w];
-      cycles += rate_hist[k][w] * (w + 1);
-    end
-    $display("%s: %0d stores, %.3f beats per cycle, waits 0/1/2/3+ cycles %0d/%0d/%0d/%0d, %0d at an epoch end",
-             names[k], stores, cycles == 0 ? 0.0 : real'(stores) / real'(cycles), rate_hist[k][0],
-             rate_hist[k][1], rate_hist[k][2], rate_hist[k][3], rate_skipped[k]);
+    rate_print(names[k], rate_hist[k], rate_skipped[k], stores, per_cycle);
     if (stores == 0) fail($sformatf("test setup: no %s store was measured", names[k]));
   end
+  rate_print("run of new lines", rate_stride_hist, rate_stride_skipped, stores, per_cycle);
+  if (stores < RateStride / 2)
+    fail($sformatf("test setup: %0d stores of the run of new lines measured", stores));
 
   // one beat per cycle within a line and across lines from a held lookup, and a new page
   // costs one cycle
@@ -786,4 +866,304 @@ task automatic release_store_rate_test();
       fail($sformatf("%0d %s stores away from a commit waited longer than %0d cycles", late,
                      names[k], k == RatePage ? 1 : 0));
   end
+
+  // Port timing: W ready sees the AW's line, AWATOP and lock but not its size or burst, so the
+  // first beat of a refused write to the gather line is taken at once like a good one
+  if (refused) begin
+    rate_print("refused writes to the gather line", rate_refused_hist, rate_refused_skipped,
+               stores, per_cycle);
+    if (stores < RateSameLine / 16)
+      fail($sformatf("test setup: %0d refused writes measured", stores));
+    for (int c = 2 * pair; c < 2 * pair + 2; c++)
+      if (rules_refused_b[c] != shaped_writes[pair].size())
+        fail($sformatf("core %0d got %0d refusals for %0d refused writes", c, rules_refused_b[c],
+                       shaped_writes[pair].size()));
+    if (rate_refused_slow.size() != 0)
+      fail($sformatf("%0d refused writes to the gather line waited for their first beat, first presented at %0d",
+                     rate_refused_slow.size(), rate_refused_slow[0]));
+  end
+
+  // a line that no held result serves is accepted when its lookup ends, three cycles after
+  // the beat is presented
+  begin
+    int unsigned late;
+    late = 0;
+    foreach (rate_stride_slow[s]) if (!rate_near_commit(rate_stride_slow[s])) late++;
+    $display("run of new lines: %0d slow stores, %0d of them away from a commit",
+             rate_stride_slow.size(), late);
+    if (late != 0)
+      fail($sformatf("%0d stores of the run of new lines waited longer than %0d cycles, first presented at %0d",
+                     late, RateLookupCycles, rate_stride_slow[0]));
+  end
+endtask
+
+// new-line lookups of four pairs that each store once to every line of a run, each run in
+// other sets than the others (Store buffer lookup, Performance)
+localparam int unsigned LookupStores = 1024;
+localparam int unsigned LookupSetStep = 64;
+localparam int unsigned LookupHist = 10;
+localparam int unsigned LookupNear = 8;
+
+typedef struct {
+  longint unsigned from;
+  longint unsigned to;
+} lookup_span_t;
+
+typedef struct {
+  longint unsigned at;
+  bit              taken;
+  bit              waiting[NumPairs];
+  longint unsigned from[NumPairs];
+  int unsigned     set[NumPairs];
+} lookup_owed_t;
+
+bit              lookup_on;
+bit              lookup_waiting [NumPairs];
+bit              lookup_excluded[NumPairs];
+longint unsigned lookup_present [NumPairs];
+longint unsigned lookup_line    [NumPairs];
+count_t          lookup_limit_q [NumPairs];
+longint unsigned lookup_limit_at[NumPairs];
+longint unsigned lookup_started [NumPairs];
+longint unsigned lookup_taken   [NumPairs];
+int unsigned     lookup_hist    [LookupHist];
+int unsigned     lookup_skipped;
+longint unsigned lookup_window_from;
+longint unsigned lookup_window_to;
+longint unsigned lookup_window_taken;
+lookup_owed_t    lookup_owed_q[$];
+longint unsigned lookup_slow[$];
+bit              lookup_slow_exempt[$];
+lookup_span_t    lookup_commits[$];
+longint unsigned lookup_free_at[$];
+int unsigned     lookup_free_set[$];
+longint unsigned lookup_mgr_line[mgr_id_t];
+
+initial lookup_on = 0;
+
+function automatic bit lookup_near_commit(longint unsigned from, longint unsigned to);
+  foreach (lookup_commits[k])
+    if (lookup_commits[k].from <= to + LookupNear && lookup_commits[k].to + LookupNear >= from)
+      return 1;
+  return 0;
+endfunction
+
+// a free in the set of a lookup in flight repeats it (Store buffer lookup)
+function automatic bit lookup_near_free(int unsigned set, longint unsigned from,
+                                        longint unsigned to);
+  foreach (lookup_free_at[k])
+    if (lookup_free_set[k] == set && lookup_free_at[k] <= to + LookupNear &&
+        lookup_free_at[k] + LookupNear >= from)
+      return 1;
+  return 0;
+endfunction
+
+
+always @(posedge clk) begin
+  if (rst_n && lookup_on) begin
+    int unsigned taken;
+    bit owed, in_window;
+    taken = 0;
+    owed = 0;
+    in_window = lookup_window_from != 0 && lookup_window_to == 0;
+
+    if (mgr_req.aw_valid && mgr_rsp.aw_ready)
+      lookup_mgr_line[mgr_req.aw.id] = longint'(mgr_req.aw.addr) >> LineOffW;
+    if (mgr_rsp.b_valid && mgr_req.b_ready && lookup_mgr_line.exists(mgr_rsp.b.id)) begin
+      lookup_free_at.push_back(cycle);
+      lookup_free_set.push_back(set_of(lookup_mgr_line[mgr_rsp.b.id]));
+    end
+
+    for (int p = 0; p < NumPairs; p++) begin
+      int c;
+      c = 2 * p;
+      if (ctrl_out[c].limit != lookup_limit_q[p]) begin
+        lookup_limit_q[p]  = ctrl_out[c].limit;
+        lookup_limit_at[p] = cycle;
+      end
+      if (!lookup_waiting[p] && core_req[c].aw_valid && core_req[c].w_valid &&
+          ctrl_in[c].retired < traces[p].n) begin
+        lookup_waiting[p] = 1;
+        lookup_present[p] = cycle;
+        lookup_line[p] = longint'(core_req[c].aw.addr) >> LineOffW;
+        lookup_excluded[p] = ctrl_in[c].retired + 3 > ctrl_out[c].limit ||
+            cycle < lookup_limit_at[p] + 2 || ctrl_out[c].halt;
+      end
+      if (lookup_waiting[p] && !lookup_excluded[p] && cycle - lookup_present[p] >= RateLookupCycles)
+        owed = 1;
+      if (lookup_waiting[p] && core_req[c].w_valid && core_rsp[c].w_ready) begin
+        longint unsigned waited;
+        waited = cycle - lookup_present[p];
+        taken++;
+        lookup_taken[p]++;
+        if (lookup_started[p] == 0) lookup_started[p] = cycle;
+        if (in_window) begin
+          if (lookup_excluded[p]) lookup_skipped++;
+          else begin
+            lookup_hist[waited < LookupHist ? waited : LookupHist-1]++;
+            if (waited > RateLookupCycles + NumPairs - 1) begin
+              lookup_slow.push_back(lookup_present[p]);
+              lookup_slow_exempt.push_back(lookup_near_free(set_of(lookup_line[p]),
+                                                            lookup_present[p], cycle));
+            end
+          end
+        end
+        lookup_waiting[p] = 0;
+      end
+    end
+
+    // the window opens once every pair has had a line and closes when the first run ends
+    if (lookup_window_from == 0) begin
+      bit all;
+      all = 1;
+      for (int p = 0; p < NumPairs; p++) if (lookup_started[p] == 0) all = 0;
+      if (all) lookup_window_from = cycle + 1;
+    end
+    if (in_window) begin
+      lookup_window_taken += taken;
+      for (int p = 0; p < NumPairs; p++)
+        if (ctrl_in[2*p].retired + 16 >= traces[p].n) lookup_window_to = cycle;
+      if (owed) begin
+        lookup_owed_t entry;
+        entry.at = cycle;
+        entry.taken = taken != 0;
+        for (int p = 0; p < NumPairs; p++) begin
+          entry.waiting[p] = lookup_waiting[p];
+          entry.from[p] = lookup_present[p];
+          entry.set[p] = set_of(lookup_line[p]);
+        end
+        lookup_owed_q.push_back(entry);
+      end
+    end
+  end
+end
+
+task automatic release_lookup_rate_test();
+  logic [31:0] commits[NumPairs];
+  longint unsigned last_read[NumPairs];
+  int unsigned late;
+  if (NumPairs < 4) begin
+    fail("the lookup rate needs four pairs");
+    return;
+  end
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) begin
+    budget[p] = 64;
+    line_limit_of[p] = NumLines / NumPairs;
+  end
+  load_programs();
+  for (int p = 0; p < NumPairs; p++) begin
+    longint unsigned base;
+    base = window_of(p) + 64'h10_0000 + LineBytes * LookupSetStep * p;
+    traces[p].recs = new[LookupStores];
+    traces[p].n = LookupStores;
+    for (int unsigned i = 0; i < LookupStores; i++) begin
+      rec_t rec;
+      rec = '{default: 0};
+      rec.pc = traces[p].entry_pc + 4 * i;
+      rec.kind = KindStore;
+      rec.size = 3;
+      rec.addr = base + LineBytes * i;
+      rec.data = 64'h6c00_0000_0000_0000 | (64'(p) << 32) | i;
+      traces[p].recs[i] = rec;
+    end
+    traces[p].end_pc = traces[p].entry_pc + 4 * LookupStores;
+    refs[p] = new(p, traces[p], WindowBase + WindowSize * p, WindowSize);
+  end
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  for (int p = 0; p < NumPairs; p++) begin
+    lookup_waiting[p] = 0;
+    lookup_started[p] = 0;
+    lookup_taken[p] = 0;
+    lookup_limit_q[p] = '0;
+    lookup_limit_at[p] = 0;
+    u_apb.read(pair_reg(p, OffCommits), commits[p]);
+    last_read[p] = cycle;
+  end
+  for (int w = 0; w < LookupHist; w++) lookup_hist[w] = 0;
+  lookup_skipped = 0;
+  lookup_window_from = 0;
+  lookup_window_to = 0;
+  lookup_window_taken = 0;
+  lookup_owed_q.delete();
+  lookup_on = 1;
+  start_cores();
+
+  // each commit lies between two reads of its pair's counter
+  while (!programs_done()) begin
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [31:0] now;
+      u_apb.read(pair_reg(p, OffCommits), now);
+      if (now != commits[p]) begin
+        lookup_span_t span;
+        span.from = last_read[p];
+        span.to = cycle;
+        lookup_commits.push_back(span);
+      end
+      commits[p] = now;
+      last_read[p] = cycle;
+    end
+  end
+  lookup_on = 0;
+  wait_done();
+  check_memory();
+  read_counters();
+
+  if (lookup_window_from == 0 || lookup_window_to <= lookup_window_from) begin
+    fail("test setup: no cycle in which all four pairs stored to new lines");
+    return;
+  end
+  $display("new lines from cycle %0d to %0d: %0d taken, %.3f lookups per cycle",
+           lookup_window_from, lookup_window_to, lookup_window_taken,
+           real'(lookup_window_taken) / real'(lookup_window_to - lookup_window_from + 1));
+  for (int p = 0; p < NumPairs; p++) $display("pair %0d: %0d new lines", p, lookup_taken[p]);
+  begin
+    string text;
+    text = "";
+    for (int w = 0; w < LookupHist; w++) text = {text, $sformatf(" %0d", lookup_hist[w])};
+    $display("new lines by wait of 0..%0d+ cycles:%s, %0d at an epoch end", LookupHist - 1, text,
+             lookup_skipped);
+  end
+  // a cycle owes a new line while a beat has waited the three cycles of its lookup, unless a
+  // commit or a free in the set of a waiting beat may have repeated or held its lookup
+  begin
+    int unsigned owed, owed_taken;
+    longint unsigned lost[$];
+    owed = 0;
+    owed_taken = 0;
+    foreach (lookup_owed_q[k]) begin
+      bit exempt;
+      exempt = 0;
+      for (int p = 0; p < NumPairs; p++)
+        if (lookup_owed_q[k].waiting[p] &&
+            (lookup_near_commit(lookup_owed_q[k].from[p], lookup_owed_q[k].at) ||
+             lookup_near_free(lookup_owed_q[k].set[p], lookup_owed_q[k].from[p], lookup_owed_q[k].at)))
+          exempt = 1;
+      if (exempt) continue;
+      owed++;
+      if (lookup_owed_q[k].taken) owed_taken++;
+      else lost.push_back(lookup_owed_q[k].at);
+    end
+    $display("%0d cycles owed a new line away from a commit or a free in the set, %0d of them took one (%.3f per cycle), %0d commits seen",
+             owed, owed_taken, owed == 0 ? 0.0 : real'(owed_taken) / real'(owed),
+             lookup_commits.size());
+    if (owed == 0) fail("test setup: no cycle owed a new line");
+    if (lost.size() != 0)
+      fail($sformatf("%0d cycles with a beat waiting %0d cycles or more for its lookup took no new line, first at %0d",
+                     lost.size(), RateLookupCycles, lost[0]));
+  end
+
+  // three cycles of lookup and a turn behind every other pair in the round robin
+  late = 0;
+  foreach (lookup_slow[k])
+    if (!lookup_slow_exempt[k] &&
+        !lookup_near_commit(lookup_slow[k], lookup_slow[k] + RateLookupCycles + NumPairs))
+      late++;
+  $display("%0d new lines waited longer than %0d cycles, %0d of them away from a commit or free", lookup_slow.size(),
+           RateLookupCycles + NumPairs - 1, late);
+  if (late != 0)
+    fail($sformatf("%0d new lines away from a commit waited longer than %0d cycles, first presented at %0d",
+                   late, RateLookupCycles + NumPairs - 1, lookup_slow[0]));
 endtask
