@@ -1,6 +1,9 @@
 localparam int SbufDetectFirst = 0;
 localparam int SbufDetectLast = 12;
-localparam int unsigned SbufDetectShots = 80;
+localparam int SbufAcceptFirst = -2;
+localparam int SbufAcceptLast = 8;
+localparam int unsigned SbufDetectShots = 120;
+localparam int unsigned SbufDrainLimit = 20000;
 localparam int unsigned SbufDetectHits = 2;
 localparam int unsigned SbufMarkerDelays = 4;
 localparam int unsigned SbufCoincidence = 6;
@@ -37,6 +40,21 @@ longint unsigned sbuf_arrival_count [NumPairs];
 longint unsigned sbuf_last_line     [NumPairs];
 bit              sbuf_aw_held       [NumPairs];
 
+// first beats of the main cores' writes to new lines
+longint unsigned sbuf_accepts       [NumPairs] [$];
+longint unsigned sbuf_accept_line   [NumPairs];
+bit              sbuf_in_burst      [NumPairs];
+
+// drain order: each byte from a store newer than the last one drained there, and below the
+// count that both cores have passed with a marker since the last restore
+bit              sbuf_check_order;
+longint unsigned sbuf_order_last    [NumPairs] [longint unsigned];
+count_t          sbuf_mark          [NumCores];
+bit              sbuf_mark_halted   [NumCores];
+bit              sbuf_mark_restore  [NumCores];
+longint unsigned sbuf_order_checked [NumPairs];
+int unsigned     sbuf_order_faults;
+
 // burst checks
 bit              sbuf_check_epochs;
 bit              sbuf_check_shared;
@@ -47,7 +65,63 @@ initial begin
   sbuf_keep_bytes = 0;
   sbuf_check_epochs = 0;
   sbuf_check_shared = 0;
+  sbuf_check_order = 0;
+  sbuf_order_faults = 0;
 end
+
+// the core model takes its restored count at the restart edge, so the count is read one cycle
+// after the halt ends
+always @(posedge clk) begin
+  for (int c = 0; c < NumCores; c++) begin
+    if (!rst_n) begin
+      sbuf_mark[c] = '0;
+      sbuf_mark_halted[c] = 0;
+      sbuf_mark_restore[c] = 0;
+    end else if (ctrl_out[c].halt) begin
+      sbuf_mark_halted[c] = 1;
+    end else if (sbuf_mark_halted[c]) begin
+      sbuf_mark_halted[c] = 0;
+      sbuf_mark_restore[c] = 1;
+    end else if (sbuf_mark_restore[c]) begin
+      sbuf_mark[c] = restored_at[c];
+      sbuf_mark_restore[c] = 0;
+    end
+    if (rst_n && ctrl_in[c].marker) sbuf_mark[c] = ctrl_in[c].retired;
+  end
+end
+
+function automatic void sbuf_order_byte(int unsigned p, longint unsigned addr, byte unsigned value,
+                                        longint unsigned at);
+  longint unsigned bound;
+  longint signed last, found;
+  if (is_irq_log(addr) || refs[p] == null || !refs[p].hist.exists(addr)) return;
+  bound = sbuf_mark[2*p] < sbuf_mark[2*p+1] ? sbuf_mark[2*p] : sbuf_mark[2*p+1];
+  last = sbuf_order_last[p].exists(addr) ? sbuf_order_last[p][addr] : -1;
+  found = -1;
+  foreach (refs[p].hist[addr][h]) begin
+    longint signed index;
+    index = longint'(refs[p].hist[addr][h] >> 8);
+    if (found < 0 && index > last && index < longint'(bound) &&
+        (refs[p].hist[addr][h] & 8'hff) == value)
+      found = index;
+  end
+  sbuf_order_checked[p]++;
+  if (found >= 0) begin
+    sbuf_order_last[p][addr] = found;
+    return;
+  end
+  sbuf_order_faults++;
+  if (sbuf_order_faults <= 4)
+    fail($sformatf(
+         "pair %0d byte 0x%0h = 0x%02h drained at %0d matches no store after the last one drained there (%0d) and below %0d, the count both cores have passed",
+         p,
+         addr,
+         value,
+         at,
+         last,
+         bound
+         ));
+endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -57,6 +131,9 @@ always @(posedge clk) begin
     for (int p = 0; p < NumPairs; p++) begin
       sbuf_aw_held[p]   = 0;
       sbuf_last_line[p] = '1;
+      sbuf_accept_line[p] = '1;
+      sbuf_in_burst[p] = 0;
+      sbuf_order_last[p].delete();
     end
   end else if (sbuf_watch) begin
     for (int p = 0; p < NumPairs; p++) begin
@@ -71,6 +148,15 @@ always @(posedge clk) begin
         sbuf_last_line[p] = line;
       end
       sbuf_aw_held[p] = core_req[2*p].aw_valid && !core_rsp[2*p].aw_ready;
+      if (core_req[2*p].w_valid && core_rsp[2*p].w_ready) begin
+        if (!sbuf_in_burst[p] && sbuf_last_line[p] != sbuf_accept_line[p] &&
+            !is_device(sbuf_last_line[p] << LineOffW)) begin
+          sbuf_accepts[p].push_back(cycle);
+          if (sbuf_accepts[p].size() > 256) void'(sbuf_accepts[p].pop_front());
+        end
+        if (!sbuf_in_burst[p]) sbuf_accept_line[p] = sbuf_last_line[p];
+        sbuf_in_burst[p] = !core_req[2*p].w.last;
+      end
     end
 
     if (mgr_req.aw_valid && mgr_rsp.aw_ready) begin
@@ -102,6 +188,8 @@ always @(posedge clk) begin
           entry.value = beat.data[8*b+:8];
           sbuf_drained[sbuf_aw_q[0].pair].push_back(entry);
         end
+        if (sbuf_check_order && !sbuf_aw_q[0].device && sbuf_aw_q[0].pair < NumPairs)
+          sbuf_order_byte(sbuf_aw_q[0].pair, base + b, beat.data[8*b+:8], at);
       end
       if (sbuf_aw_q[0].beat == sbuf_aw_q[0].len) begin
         sbuf_burst_t done;
@@ -158,20 +246,71 @@ function automatic int unsigned sbuf_check_discarded(int unsigned p, longint uns
   return bad;
 endfunction
 
-// forced mismatches of pair 0 at every offset from its stores to new lines; restart within 100
-// cycles (Halt, restore and restart) is checked by the core models
+// forced mismatches of pair 0 at every offset from its stores to new lines, counted from the
+// store's arrival and from the acceptance of its first beat; restart within 100 cycles (Halt,
+// restore and restart) is checked by the core models
+function automatic string sbuf_missing(ref int unsigned covered[int], input int first,
+                                       input int last, output int unsigned missing);
+  string text;
+  text = "";
+  missing = 0;
+  for (int d = first; d <= last; d++)
+  if (!covered.exists(d) || covered[d] < SbufDetectHits) begin
+    text = {text, $sformatf(" %0d", d)};
+    missing++;
+  end
+  return text;
+endfunction
+
+// every line drains and is freed once the programs end (Commit, Manager port)
+task automatic sbuf_wait_drained();
+  logic [31:0] status;
+  longint unsigned start;
+  bit busy;
+  while (!programs_done()) @(posedge clk);
+  start = cycle;
+  do begin
+    busy = 0;
+    repeat (256) @(posedge clk);
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      if (status[26:16] != '0) busy = 1;
+    end
+  end while (busy && cycle - start < SbufDrainLimit);
+  if (busy) begin
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      u_apb.read(pair_reg(p, OffStatus), status);
+      if (status[26:16] != '0)
+        fail($sformatf("pair %0d still holds %0d lines %0d cycles after its program ended", p,
+                       status[26:16], SbufDrainLimit));
+    end
+    dump_ports();
+    finish_test();
+  end
+endtask
+
 task automatic sbuf_detect_sweep_test();
-  string prog;
+  string prog, text;
   int unsigned covered[int];
+  int unsigned accepted[int];
   longint unsigned checked_bytes;
-  int unsigned shots, tries, missing;
+  int unsigned shots, tries, missing, missing_accept;
+  int accept_first;
   if (!$value$plusargs("prog=%s", prog)) prog = "scatter";
+
+  // a first beat accepted in its arrival cycle, as a held lookahead result allows, is never
+  // accepted two cycles after a detection, because the halted core presents nothing new
+  if (!$value$plusargs("accept_first=%d", accept_first)) accept_first = SbufAcceptFirst;
   select_pairs("stream", NumPairs);
   program_of[0] = prog;
   budget[0] = 256;
   start_run();
   sbuf_watch = 1;
   sbuf_keep_bytes = 1;
+  sbuf_check_order = 1;
+  for (int p = 0; p < NumPairs; p++) sbuf_order_checked[p] = 0;
   clear_marks();
   start_cores();
   shots = 0;
@@ -198,11 +337,6 @@ task automatic sbuf_detect_sweep_test();
       break;
     end
     detect = halt_rise[0] - 1;
-    for (int k = 0; k < sbuf_arrivals[0].size(); k++) begin
-      longint signed offset;
-      offset = longint'(detect) - longint'(sbuf_arrivals[0][k]);
-      if (offset >= SbufDetectFirst && offset <= SbufDetectLast) covered[int'(offset)]++;
-    end
 
     while (ctrl_out[0].halt && cycle - shot_at < 4000) @(posedge clk);
     if (ctrl_out[0].halt) begin
@@ -210,6 +344,18 @@ task automatic sbuf_detect_sweep_test();
       break;
     end
     restart_at = cycle;
+
+    // first beats accepted after the detection are those the halted pair drops
+    for (int k = 0; k < sbuf_arrivals[0].size(); k++) begin
+      longint signed offset;
+      offset = longint'(detect) - longint'(sbuf_arrivals[0][k]);
+      if (offset >= SbufDetectFirst && offset <= SbufDetectLast) covered[int'(offset)]++;
+    end
+    for (int k = 0; k < sbuf_accepts[0].size(); k++) begin
+      longint signed offset;
+      offset = longint'(detect) - longint'(sbuf_accepts[0][k]);
+      if (offset >= accept_first && offset <= SbufAcceptLast) accepted[int'(offset)]++;
+    end
     @(posedge clk);
     void'(sbuf_check_discarded(0, halt_rise[0], restart_at, restored_at[0], checked_bytes));
     shots++;
@@ -222,35 +368,31 @@ task automatic sbuf_detect_sweep_test();
       u_apb.read(pair_reg(0, OffCommits), commits_now);
     end while (commits_now - commits_at < 2 && !programs_done());
 
-    missing = 0;
-    for (int d = SbufDetectFirst; d <= SbufDetectLast; d++)
-    if (!covered.exists(d) || covered[d] < SbufDetectHits) missing++;
-    if (missing == 0) break;
+    void'(sbuf_missing(covered, SbufDetectFirst, SbufDetectLast, missing));
+    void'(sbuf_missing(accepted, accept_first, SbufAcceptLast, missing_accept));
+    if (missing == 0 && missing_accept == 0) break;
   end
+  sbuf_wait_drained();
   wait_done();
   check_memory();
   read_counters();
-  begin
-    string text;
-    text = "";
-    missing = 0;
-    for (int d = SbufDetectFirst; d <= SbufDetectLast; d++)
-    if (!covered.exists(d) || covered[d] < SbufDetectHits) begin
-      text = {text, $sformatf(" %0d", d)};
-      missing++;
-    end
-    $display("%0d detections, %0d offsets of %0d..%0d seen fewer than %0d times:%s", shots,
-             missing, SbufDetectFirst, SbufDetectLast, SbufDetectHits, text);
-    $display("%0d bytes drained between a detection and its restart were checked", checked_bytes);
-    if (shots == 0) fail("no forced mismatch rolled pair 0 back");
-    else if (missing != 0)
-      fail($sformatf(
-           "%0d offsets from a new-line store had fewer than %0d detections:%s",
-           missing,
-           SbufDetectHits,
-           text
-           ));
-  end
+  sbuf_check_order = 0;
+  $display("%0d detections, %0d bytes drained between a detection and its restart checked, %0d drained bytes checked for order",
+           shots, checked_bytes, sbuf_order_checked[0]);
+  if (shots == 0) fail("no forced mismatch rolled pair 0 back");
+  text = sbuf_missing(covered, SbufDetectFirst, SbufDetectLast, missing);
+  $display("offsets %0d..%0d from a new-line store's arrival seen fewer than %0d times:%s",
+           SbufDetectFirst, SbufDetectLast, SbufDetectHits, text);
+  if (missing != 0)
+    fail($sformatf("%0d offsets from a new-line store's arrival had fewer than %0d detections:%s",
+                   missing, SbufDetectHits, text));
+  text = sbuf_missing(accepted, accept_first, SbufAcceptLast, missing);
+  $display("offsets %0d..%0d from a new-line first beat's acceptance seen fewer than %0d times:%s",
+           accept_first, SbufAcceptLast, SbufDetectHits, text);
+  if (missing != 0)
+    fail($sformatf("%0d offsets from a new-line first beat's acceptance had fewer than %0d detections:%s",
+                   missing, SbufDetectHits, text));
+  if (sbuf_order_checked[0] == 0) fail("no drained byte of pair 0 was checked for order");
 endtask
 
 // every committed line drains with all the bytes that its epoch stored to it, the last store's
@@ -323,8 +465,29 @@ function automatic bit sbuf_stores_once(int unsigned p);
   return 1;
 endfunction
 
+// cycles from a main core's last accepted W beat to its marker
+localparam int unsigned SbufMarkerGaps = 8;
+
+longint unsigned sbuf_last_beat  [NumPairs];
+int unsigned     sbuf_marker_gap [NumPairs] [SbufMarkerGaps];
+
+always @(posedge clk) begin
+  for (int p = 0; p < NumPairs; p++) begin
+    if (!rst_n) begin
+      sbuf_last_beat[p] = 0;
+    end else begin
+      if (ctrl_in[2*p].marker && sbuf_last_beat[p] != 0 && cycle - sbuf_last_beat[p] < SbufMarkerGaps &&
+          ctrl_in[2*p].retired > 0 && ctrl_in[2*p].retired <= traces[p].n &&
+          traces[p].recs[ctrl_in[2*p].retired-1].kind == KindStore)
+        sbuf_marker_gap[p][cycle-sbuf_last_beat[p]]++;
+      if (core_req[2*p].w_valid && core_rsp[2*p].w_ready && core_req[2*p].w.last)
+        sbuf_last_beat[p] = cycle;
+    end
+  end
+end
+
 // epochs that end right behind a store, with the marker sent 0 to 3 cycles after the core
-// reaches its limit
+// reaches its limit, so 1 to 4 cycles after the store's last beat
 task automatic sbuf_marker_sweep_test();
   int unsigned ends_behind_store[NumPairs][SbufMarkerDelays];
   int unsigned markers_done[NumPairs];
@@ -333,7 +496,7 @@ task automatic sbuf_marker_sweep_test();
 
   // with +at_limit the next store is presented at the limit, in the marker's cycle
   writes_at_limit = $test$plusargs("at_limit");
-  for (int p = 0; p < NumPairs; p++) budget[p] = 61 + 6 * p;
+  for (int p = 0; p < NumPairs; p++) budget[p] = 241 + 6 * p;
   load_programs();
 
   // each address is stored once, so a drained byte names its store
@@ -347,9 +510,12 @@ task automatic sbuf_marker_sweep_test();
   configure();
   sbuf_watch = 1;
   sbuf_check_epochs = 1;
+  sbuf_check_order = 1;
   for (int p = 0; p < NumPairs; p++) begin
     markers_done[p] = 0;
     sbuf_bursts_checked[p] = 0;
+    sbuf_order_checked[p] = 0;
+    for (int g = 0; g < SbufMarkerGaps; g++) sbuf_marker_gap[p][g] = 0;
     for (int d = 0; d < SbufMarkerDelays; d++) ends_behind_store[p][d] = 0;
   end
   start_cores();
@@ -371,18 +537,32 @@ task automatic sbuf_marker_sweep_test();
       marker_delay[2*p+1] = (markers_done[p] + 1) % SbufMarkerDelays;
     end
   end
+  sbuf_wait_drained();
   wait_done();
   check_memory();
   read_counters();
+  sbuf_check_order = 0;
   for (int p = 0; p < NumPairs; p++) begin
     if (!pair_on[p]) continue;
     $display(
-        "pair %0d: %0d bursts checked, epochs ending behind a store by marker delay 0..3: %0d %0d %0d %0d",
-        p, sbuf_bursts_checked[p], ends_behind_store[p][0], ends_behind_store[p][1],
-        ends_behind_store[p][2], ends_behind_store[p][3]);
+        "pair %0d: %0d bursts checked, %0d drained bytes checked for order, epochs ending behind a store by marker delay 0..3: %0d %0d %0d %0d",
+        p, sbuf_bursts_checked[p], sbuf_order_checked[p], ends_behind_store[p][0],
+        ends_behind_store[p][1], ends_behind_store[p][2], ends_behind_store[p][3]);
+    begin
+      string text;
+      text = "";
+      for (int g = 0; g < SbufMarkerGaps; g++) text = {text, $sformatf(" %0d", sbuf_marker_gap[p][g])};
+      $display("pair %0d: markers 0..%0d cycles behind the last beat of the epoch's last store:%s",
+               p, SbufMarkerGaps - 1, text);
+    end
     for (int d = 0; d < SbufMarkerDelays; d++)
     if (ends_behind_store[p][d] == 0)
       fail($sformatf("pair %0d: no epoch ended behind a store with marker delay %0d", p, d));
+    for (int g = 1; g <= SbufMarkerDelays; g++)
+    if (sbuf_marker_gap[p][g] == 0)
+      fail($sformatf("pair %0d: no marker %0d cycles behind the last beat of its epoch's last store",
+                     p, g));
+    if (sbuf_order_checked[p] == 0) fail($sformatf("pair %0d: no drained byte was checked", p));
     if (refs[p].rollbacks != 0) fail($sformatf("pair %0d rolled back with no upset", p));
     if (writes_at_limit) begin
       $display("pair %0d: %0d markers with a write presented", p, marker_write_waits[2*p]);
