@@ -3,11 +3,13 @@ localparam int unsigned PortFaultsShown = 8;
 localparam int unsigned PortReleaseEdges = 2;
 localparam int unsigned PortArrivalMargin = 3;
 localparam int unsigned PortPageOffW = 12;
+localparam int unsigned PortReadBeats = 64;
 
 typedef struct {
   longint unsigned at;
   longint unsigned addr;
   bit              held_class;
+  bit              device;
 } port_aw_t;
 
 port_aw_t        port_aws       [NumCores][$];
@@ -16,6 +18,10 @@ bit              port_prev_valid[NumCores];
 longint unsigned port_prev_addr [NumCores];
 bit              port_open      [NumCores];
 longint unsigned port_arrival   [NumCores];
+longint unsigned port_r_owed    [NumCores];
+longint unsigned port_w_done    [NumCores];
+longint unsigned port_b_seen    [NumCores];
+bit              port_dev_epoch [NumCores];
 count_t          port_retired_q [NumCores];
 count_t          port_limit_q   [NumCores];
 int unsigned     port_edges;
@@ -23,12 +29,14 @@ bit              port_reset_seen;
 int unsigned     port_faults;
 longint unsigned port_same_cycle[NumCores];
 longint unsigned port_known_checks;
+longint unsigned port_dev_writes;
 
 initial begin
   port_edges = 0;
   port_reset_seen = 0;
   port_faults = 0;
   port_known_checks = 0;
+  port_dev_writes = 0;
   for (int c = 0; c < NumCores; c++) port_same_cycle[c] = 0;
 end
 
@@ -52,6 +60,10 @@ function automatic void port_clear(int c);
   port_in_burst[c] = 0;
   port_prev_valid[c] = 0;
   port_open[c] = 0;
+  port_r_owed[c] = 0;
+  port_w_done[c] = 0;
+  port_b_seen[c] = 0;
+  port_dev_epoch[c] = 0;
 endfunction
 
 function automatic void port_first_beat(int c);
@@ -64,7 +76,16 @@ function automatic void port_first_beat(int c);
   aw = port_aws[c].pop_front();
 
   // Acceptance: the rules below are the main core's, and a halted pair drops what it accepts
-  if (c % 2 == 1 || ctrl_out[c].halt || aw.at != cycle) return;
+  if (c % 2 == 1 || ctrl_out[c].halt) return;
+
+  // Acceptance: the first cacheable store after a device write of the epoch opens the next epoch
+  if (!aw.held_class && !port_unclassified(aw.addr) && port_dev_epoch[c])
+    port_fail($sformatf("core %0d store to 0x%0h taken in the epoch of a device write", c, aw.addr));
+  if (aw.device) begin
+    port_dev_epoch[c] = 1;
+    port_dev_writes++;
+  end
+  if (aw.at != cycle) return;
   port_same_cycle[c]++;
   if (aw.held_class) begin
     // Acceptance: a device write's or atomic's first beat comes a cycle after its AW at the earliest
@@ -111,6 +132,8 @@ always @(posedge clk) begin
     if (held || core_reset[c]) begin
       port_clear(c);
     end else begin
+      if (ctrl_in[c].marker || ctrl_out[c].halt) port_dev_epoch[c] = 0;
+
       // Acceptance: a main-core write taken in its arrival cycle needs a count 3 below the limit
       if (!port_open[c] && (core_req[c].aw_valid || core_req[c].w_valid)) begin
         port_open[c] = 1;
@@ -133,13 +156,38 @@ always @(posedge clk) begin
         aw.at = cycle;
         aw.addr = longint'(core_req[c].aw.addr);
         aw.held_class = port_held_class(core_req[c].aw);
+        aw.device = dev_regions && is_device(aw.addr) && core_req[c].aw.user == '0 &&
+            !core_req[c].aw.lock;
         port_aws[c].push_back(aw);
       end
       if (w_hs) begin
         if (!port_in_burst[c]) port_first_beat(c);
         port_in_burst[c] = !core_req[c].w.last;
-        if (core_req[c].w.last) port_open[c] = 0;
+        if (core_req[c].w.last) begin
+          port_open[c] = 0;
+          port_w_done[c]++;
+        end
       end
+
+      // Bursts and response codes: every beat of a write is accepted before its B
+      if (core_rsp[c].b_valid && core_req[c].b_ready) begin
+        port_b_seen[c]++;
+        if (port_b_seen[c] > port_w_done[c])
+          port_fail($sformatf("core %0d B number %0d before the last beat of its write", c,
+                              port_b_seen[c]));
+      end
+
+      // Acceptance: a main-core read is taken only while its R beats owed, its own included,
+      // stay at or below 64. Beats owed at a fence_clear are dropped, and an atomic's R beat has
+      // no AR, so the count saturates at zero and can only miss a fault.
+      if (core_req[c].ar_valid && core_rsp[c].ar_ready) begin
+        if (c % 2 == 0 && !ctrl_out[c].halt &&
+            port_r_owed[c] + core_req[c].ar.len + 1 > PortReadBeats)
+          port_fail($sformatf("core %0d read of %0d beats taken with %0d R beats owed", c,
+                              core_req[c].ar.len + 1, port_r_owed[c]));
+        port_r_owed[c] += core_req[c].ar.len + 1;
+      end
+      if (core_rsp[c].r_valid && core_req[c].r_ready && port_r_owed[c] > 0) port_r_owed[c]--;
       if (aw_hs) begin
         port_prev_valid[c] = 1;
         port_prev_addr[c]  = longint'(core_req[c].aw.addr);
@@ -172,7 +220,7 @@ final begin
   longint unsigned same;
   same = 0;
   for (int c = 0; c < NumCores; c++) same += port_same_cycle[c];
-  $display("port rules: %0d first beats in the cycle of their AW, %0d cycles checked for unknown handshakes, %0d faults",
-           same, port_known_checks, port_faults);
+  $display("port rules: %0d first beats in the cycle of their AW, %0d device writes, %0d cycles checked for unknown handshakes, %0d faults",
+           same, port_dev_writes, port_known_checks, port_faults);
   if (port_known_checks == 0) $error("port rules: no cycle was checked");
 end
