@@ -624,9 +624,23 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        arriving or queued AW's line against the gather line. That compare
        is the one input-to-output path, listed in the port timing table.
      - not yet built: W ready keeps its earlier form (see Port timing).
-       release_store_rate measures the present form on both builds,
-       passed, and ``make ports`` finds W ready the only output not
-       driven from a register
+       ``make ports`` finds W ready the only output not driven from a
+       register. The port rule checks of every top-level run (a device
+       write's or atomic's first beat never in the cycle of its AW, a
+       cacheable one only in the 4 KB page of the previous AW, a write
+       taken in its arrival cycle only 3 counts below the limit, no store
+       in the epoch of a device write, no B before the last beat of its
+       write, at most 64 R beats owed when a read is taken, no transfer
+       before the release of reset, no unknown handshake) passed on every
+       row of both builds, where they saw 2,530,504 first beats taken in
+       the cycle of their AW and 7,407 device writes.
+       release_store_rate on both builds (1 beat per cycle within a line
+       and across lines, one cycle more at a new page, 3 cycles of lookup
+       for a run of single stores to new lines), also with ``+refused``
+       (refused writes to the gather line taken in the cycle of their
+       AW), passed. release_lookup_rate on the large build (four pairs
+       storing to new lines, one new line in every cycle owed one away
+       from commits and frees), passed
    * - SR-2
      - A tag row of four ways spans two SECDED words. A double-bit upset in
        one word makes the next allocation in the set rewrite another pair's
@@ -654,6 +668,14 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        tb_quota, which checks that the pool is never overdrawn and counts
        allocations of the last pool line while another pair above its
        reservation could also allocate (287 and 727 on its two seeds),
+       passed. sbuf_detect_sweep on both builds, with detections 0 to 12
+       cycles after a new-line store's arrival and 2 cycles before to 8
+       after its first beat's acceptance (1 before on the stream program),
+       every drained byte from a store newer than the last one drained at
+       its address and below the count both cores have passed since the
+       last restore, and every line freed after the program, passed.
+       sbuf_marker_sweep on both builds, with markers 1 to 4 cycles behind
+       the last beat of the epoch's last store and the same drain checks,
        passed
    * - SR-4
      - In the cycle of an allocation fwd reads the old tag row, matches the
