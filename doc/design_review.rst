@@ -632,7 +632,7 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        in the epoch of a device write, no B before the last beat of its
        write, at most 64 R beats owed when a read is taken, no transfer
        before the release of reset, no unknown handshake) passed on every
-       row of both builds, where they saw 2,530,504 first beats taken in
+       row of ``make test`` on both builds, where they saw 2,530,504 first beats taken in
        the cycle of their AW and 7,407 device writes.
        release_store_rate on both builds (1 beat per cycle within a line
        and across lines, one cycle more at a new page, 3 cycles of lookup
