@@ -12,22 +12,22 @@ typedef struct {
   bit              device;
 } port_aw_t;
 
-port_aw_t        port_aws       [NumCores][$];
-bit              port_in_burst  [NumCores];
-bit              port_prev_valid[NumCores];
-longint unsigned port_prev_addr [NumCores];
-bit              port_open      [NumCores];
-longint unsigned port_arrival   [NumCores];
-longint unsigned port_r_owed    [NumCores];
-longint unsigned port_w_done    [NumCores];
-longint unsigned port_b_seen    [NumCores];
-bit              port_dev_epoch [NumCores];
-count_t          port_retired_q [NumCores];
-count_t          port_limit_q   [NumCores];
+port_aw_t        port_aws          [NumCores] [$];
+bit              port_in_burst     [NumCores];
+bit              port_prev_valid   [NumCores];
+longint unsigned port_prev_addr    [NumCores];
+bit              port_open         [NumCores];
+longint unsigned port_arrival      [NumCores];
+longint unsigned port_r_owed       [NumCores];
+longint unsigned port_w_done       [NumCores];
+longint unsigned port_b_seen       [NumCores];
+bit              port_dev_epoch    [NumCores];
+count_t          port_retired_q    [NumCores];
+count_t          port_limit_q      [NumCores];
 int unsigned     port_edges;
 bit              port_reset_seen;
 int unsigned     port_faults;
-longint unsigned port_same_cycle[NumCores];
+longint unsigned port_same_cycle   [NumCores];
 longint unsigned port_known_checks;
 longint unsigned port_dev_writes;
 
@@ -80,7 +80,8 @@ function automatic void port_first_beat(int c);
 
   // Acceptance: the first cacheable store after a device write of the epoch opens the next epoch
   if (!aw.held_class && !port_unclassified(aw.addr) && port_dev_epoch[c])
-    port_fail($sformatf("core %0d store to 0x%0h taken in the epoch of a device write", c, aw.addr));
+    port_fail($sformatf("core %0d store to 0x%0h taken in the epoch of a device write", c, aw.addr
+              ));
   if (aw.device) begin
     port_dev_epoch[c] = 1;
     port_dev_writes++;
@@ -89,17 +90,21 @@ function automatic void port_first_beat(int c);
   port_same_cycle[c]++;
   if (aw.held_class) begin
     // Acceptance: a device write's or atomic's first beat comes a cycle after its AW at the earliest
-    port_fail($sformatf("core %0d device write or atomic at 0x%0h: first beat in the cycle of its AW",
-                        c, aw.addr));
-  end else if (!port_unclassified(aw.addr) &&
-               !(port_prev_valid[c] && (aw.addr >> PortPageOffW) == (port_prev_addr[c] >> PortPageOffW))) begin
+    port_fail(
+        $sformatf(
+        "core %0d device write or atomic at 0x%0h: first beat in the cycle of its AW", c, aw.addr));
+  end else if (!port_unclassified(
+          aw.addr
+      ) && !(port_prev_valid[c] &&
+             (aw.addr >> PortPageOffW) == (port_prev_addr[c] >> PortPageOffW))) begin
     // Acceptance: a cacheable first beat shares its AW's cycle only in the page of the previous AW
     port_fail($sformatf(
               "core %0d write at 0x%0h: first beat in the cycle of its AW, previous AW %s",
               c,
               aw.addr,
-              port_prev_valid[c] ? $sformatf("at 0x%0h in another 4 KB page", port_prev_addr[c]) :
-                                   "none since reset"
+              port_prev_valid[c] ? $sformatf(
+                  "at 0x%0h in another 4 KB page", port_prev_addr[c]
+              ) : "none since reset"
               ));
   end
 endfunction
@@ -126,8 +131,12 @@ always @(posedge clk) begin
     // Reset: the first cycle after the release accepts on every port
     if (rst_n && port_edges == PortReleaseEdges + 1 &&
         (!ctrl_out[c].ckpt_ready || (c % 2 == 0 && !core_rsp[c].ar_ready)))
-      port_fail($sformatf("core %0d not ready in the first cycle after the release (ar %b ckpt %b)",
-                          c, core_rsp[c].ar_ready, ctrl_out[c].ckpt_ready));
+      port_fail($sformatf(
+                "core %0d not ready in the first cycle after the release (ar %b ckpt %b)",
+                c,
+                core_rsp[c].ar_ready,
+                ctrl_out[c].ckpt_ready
+                ));
 
     if (held || core_reset[c]) begin
       port_clear(c);
@@ -173,8 +182,8 @@ always @(posedge clk) begin
       if (core_rsp[c].b_valid && core_req[c].b_ready) begin
         port_b_seen[c]++;
         if (port_b_seen[c] > port_w_done[c])
-          port_fail($sformatf("core %0d B number %0d before the last beat of its write", c,
-                              port_b_seen[c]));
+          port_fail($sformatf(
+                    "core %0d B number %0d before the last beat of its write", c, port_b_seen[c]));
       end
 
       // Acceptance: a main-core read is taken only while its R beats owed, its own included,
@@ -183,8 +192,12 @@ always @(posedge clk) begin
       if (core_req[c].ar_valid && core_rsp[c].ar_ready) begin
         if (c % 2 == 0 && !ctrl_out[c].halt &&
             port_r_owed[c] + core_req[c].ar.len + 1 > PortReadBeats)
-          port_fail($sformatf("core %0d read of %0d beats taken with %0d R beats owed", c,
-                              core_req[c].ar.len + 1, port_r_owed[c]));
+          port_fail($sformatf(
+                    "core %0d read of %0d beats taken with %0d R beats owed",
+                    c,
+                    core_req[c].ar.len + 1,
+                    port_r_owed[c]
+                    ));
         port_r_owed[c] += core_req[c].ar.len + 1;
       end
       if (core_rsp[c].r_valid && core_req[c].r_ready && port_r_owed[c] > 0) port_r_owed[c]--;
@@ -201,17 +214,48 @@ always @(posedge clk) begin
   if (port_reset_seen) begin
     port_known_checks++;
     for (int c = 0; c < NumCores; c++) begin
-      if ($isunknown({core_rsp[c].aw_ready, core_rsp[c].w_ready, core_rsp[c].b_valid,
-                      core_rsp[c].ar_ready, core_rsp[c].r_valid}))
-        port_fail($sformatf("core %0d ready or valid unknown (aw %b w %b b %b ar %b r %b)", c,
-                            core_rsp[c].aw_ready, core_rsp[c].w_ready, core_rsp[c].b_valid,
-                            core_rsp[c].ar_ready, core_rsp[c].r_valid));
-      if ($isunknown({ctrl_out[c].ckpt_ready, ctrl_out[c].restore_valid, ctrl_out[c].halt,
-                      ctrl_out[c].restart, ctrl_out[c].irq_valid, ctrl_out[c].close_req}))
+      if ($isunknown(
+              {
+                core_rsp[c].aw_ready,
+                core_rsp[c].w_ready,
+                core_rsp[c].b_valid,
+                core_rsp[c].ar_ready,
+                core_rsp[c].r_valid
+              }
+          ))
+        port_fail($sformatf(
+                  "core %0d ready or valid unknown (aw %b w %b b %b ar %b r %b)",
+                  c,
+                  core_rsp[c].aw_ready,
+                  core_rsp[c].w_ready,
+                  core_rsp[c].b_valid,
+                  core_rsp[c].ar_ready,
+                  core_rsp[c].r_valid
+                  ));
+      if ($isunknown(
+              {
+                ctrl_out[c].ckpt_ready,
+                ctrl_out[c].restore_valid,
+                ctrl_out[c].halt,
+                ctrl_out[c].restart,
+                ctrl_out[c].irq_valid,
+                ctrl_out[c].close_req
+              }
+          ))
         port_fail($sformatf("control port %0d ready or valid unknown", c));
     end
-    if ($isunknown({mgr_req.aw_valid, mgr_req.w_valid, mgr_req.b_ready, mgr_req.ar_valid,
-                    mgr_req.r_ready, apb_rsp.pready, nmi, fault_n}))
+    if ($isunknown(
+            {
+              mgr_req.aw_valid,
+              mgr_req.w_valid,
+              mgr_req.b_ready,
+              mgr_req.ar_valid,
+              mgr_req.r_ready,
+              apb_rsp.pready,
+              nmi,
+              fault_n
+            }
+        ))
       port_fail("manager, APB, NMI or fault_n handshake unknown");
   end
 end
@@ -220,7 +264,8 @@ final begin
   longint unsigned same;
   same = 0;
   for (int c = 0; c < NumCores; c++) same += port_same_cycle[c];
-  $display("port rules: %0d first beats in the cycle of their AW, %0d device writes, %0d cycles checked for unknown handshakes, %0d faults",
-           same, port_dev_writes, port_known_checks, port_faults);
+  $display(
+      "port rules: %0d first beats in the cycle of their AW, %0d device writes, %0d cycles checked for unknown handshakes, %0d faults",
+      same, port_dev_writes, port_known_checks, port_faults);
   if (port_known_checks == 0) $error("port rules: no cycle was checked");
 end

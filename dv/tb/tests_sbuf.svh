@@ -80,7 +80,7 @@ always @(posedge clk) begin
     end else if (ctrl_out[c].halt) begin
       sbuf_mark_halted[c] = 1;
     end else if (sbuf_mark_halted[c]) begin
-      sbuf_mark_halted[c] = 0;
+      sbuf_mark_halted[c]  = 0;
       sbuf_mark_restore[c] = 1;
     end else if (sbuf_mark_restore[c]) begin
       sbuf_mark[c] = restored_at[c];
@@ -96,7 +96,7 @@ function automatic void sbuf_order_byte(int unsigned p, longint unsigned addr, b
   longint signed last, found;
   if (is_irq_log(addr) || refs[p] == null || !refs[p].hist.exists(addr)) return;
   bound = sbuf_mark[2*p] < sbuf_mark[2*p+1] ? sbuf_mark[2*p] : sbuf_mark[2*p+1];
-  last = sbuf_order_last[p].exists(addr) ? sbuf_order_last[p][addr] : -1;
+  last  = sbuf_order_last[p].exists(addr) ? sbuf_order_last[p][addr] : -1;
   found = -1;
   foreach (refs[p].hist[addr][h]) begin
     longint signed index;
@@ -129,7 +129,7 @@ always @(posedge clk) begin
     sbuf_w_q.delete();
     sbuf_w_at.delete();
     for (int p = 0; p < NumPairs; p++) begin
-      sbuf_aw_held[p]   = 0;
+      sbuf_aw_held[p] = 0;
       sbuf_last_line[p] = '1;
       sbuf_accept_line[p] = '1;
       sbuf_in_burst[p] = 0;
@@ -149,8 +149,9 @@ always @(posedge clk) begin
       end
       sbuf_aw_held[p] = core_req[2*p].aw_valid && !core_rsp[2*p].aw_ready;
       if (core_req[2*p].w_valid && core_rsp[2*p].w_ready) begin
-        if (!sbuf_in_burst[p] && sbuf_last_line[p] != sbuf_accept_line[p] &&
-            !is_device(sbuf_last_line[p] << LineOffW)) begin
+        if (!sbuf_in_burst[p] && sbuf_last_line[p] != sbuf_accept_line[p] && !is_device(
+                sbuf_last_line[p] << LineOffW
+            )) begin
           sbuf_accepts[p].push_back(cycle);
           if (sbuf_accepts[p].size() > 256) void'(sbuf_accepts[p].pop_front());
         end
@@ -283,8 +284,12 @@ task automatic sbuf_wait_drained();
       if (!pair_on[p]) continue;
       u_apb.read(pair_reg(p, OffStatus), status);
       if (status[26:16] != '0)
-        fail($sformatf("pair %0d still holds %0d lines %0d cycles after its program ended", p,
-                       status[26:16], SbufDrainLimit));
+        fail($sformatf(
+             "pair %0d still holds %0d lines %0d cycles after its program ended",
+             p,
+             status[26:16],
+             SbufDrainLimit
+             ));
     end
     dump_ports();
     finish_test();
@@ -377,21 +382,30 @@ task automatic sbuf_detect_sweep_test();
   check_memory();
   read_counters();
   sbuf_check_order = 0;
-  $display("%0d detections, %0d bytes drained between a detection and its restart checked, %0d drained bytes checked for order",
-           shots, checked_bytes, sbuf_order_checked[0]);
+  $display(
+      "%0d detections, %0d bytes drained between a detection and its restart checked, %0d drained bytes checked for order",
+      shots, checked_bytes, sbuf_order_checked[0]);
   if (shots == 0) fail("no forced mismatch rolled pair 0 back");
   text = sbuf_missing(covered, SbufDetectFirst, SbufDetectLast, missing);
   $display("offsets %0d..%0d from a new-line store's arrival seen fewer than %0d times:%s",
            SbufDetectFirst, SbufDetectLast, SbufDetectHits, text);
   if (missing != 0)
-    fail($sformatf("%0d offsets from a new-line store's arrival had fewer than %0d detections:%s",
-                   missing, SbufDetectHits, text));
+    fail($sformatf(
+         "%0d offsets from a new-line store's arrival had fewer than %0d detections:%s",
+         missing,
+         SbufDetectHits,
+         text
+         ));
   text = sbuf_missing(accepted, accept_first, SbufAcceptLast, missing);
   $display("offsets %0d..%0d from a new-line first beat's acceptance seen fewer than %0d times:%s",
            accept_first, SbufAcceptLast, SbufDetectHits, text);
   if (missing != 0)
-    fail($sformatf("%0d offsets from a new-line first beat's acceptance had fewer than %0d detections:%s",
-                   missing, SbufDetectHits, text));
+    fail($sformatf(
+         "%0d offsets from a new-line first beat's acceptance had fewer than %0d detections:%s",
+         missing,
+         SbufDetectHits,
+         text
+         ));
   if (sbuf_order_checked[0] == 0) fail("no drained byte of pair 0 was checked for order");
 endtask
 
@@ -468,8 +482,8 @@ endfunction
 // cycles from a main core's last accepted W beat to its marker
 localparam int unsigned SbufMarkerGaps = 8;
 
-longint unsigned sbuf_last_beat  [NumPairs];
-int unsigned     sbuf_marker_gap [NumPairs] [SbufMarkerGaps];
+longint unsigned sbuf_last_beat [NumPairs];
+int unsigned     sbuf_marker_gap[NumPairs] [SbufMarkerGaps];
 
 always @(posedge clk) begin
   for (int p = 0; p < NumPairs; p++) begin
@@ -551,7 +565,8 @@ task automatic sbuf_marker_sweep_test();
     begin
       string text;
       text = "";
-      for (int g = 0; g < SbufMarkerGaps; g++) text = {text, $sformatf(" %0d", sbuf_marker_gap[p][g])};
+      for (int g = 0; g < SbufMarkerGaps; g++)
+      text = {text, $sformatf(" %0d", sbuf_marker_gap[p][g])};
       $display("pair %0d: markers 0..%0d cycles behind the last beat of the epoch's last store:%s",
                p, SbufMarkerGaps - 1, text);
     end
@@ -560,8 +575,8 @@ task automatic sbuf_marker_sweep_test();
       fail($sformatf("pair %0d: no epoch ended behind a store with marker delay %0d", p, d));
     for (int g = 1; g <= SbufMarkerDelays; g++)
     if (sbuf_marker_gap[p][g] == 0)
-      fail($sformatf("pair %0d: no marker %0d cycles behind the last beat of its epoch's last store",
-                     p, g));
+      fail($sformatf(
+           "pair %0d: no marker %0d cycles behind the last beat of its epoch's last store", p, g));
     if (sbuf_order_checked[p] == 0) fail($sformatf("pair %0d: no drained byte was checked", p));
     if (refs[p].rollbacks != 0) fail($sformatf("pair %0d rolled back with no upset", p));
     if (writes_at_limit) begin
