@@ -625,15 +625,17 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        is the one input-to-output path, listed in the port timing table.
      - not yet built: W ready keeps its earlier form (see Port timing).
        ``make ports`` finds W ready the only output not driven from a
-       register. The port rule checks of every top-level run (a device
-       write's or atomic's first beat never in the cycle of its AW, a
-       cacheable one only in the 4 KB page of the previous AW, a write
-       taken in its arrival cycle only 3 counts below the limit, no store
-       in the epoch of a device write, no B before the last beat of its
-       write, at most 64 R beats owed when a read is taken, no transfer
-       before the release of reset, no unknown handshake) passed on every
-       row of ``make test`` on both builds, where they saw 2,530,504 first beats taken in
-       the cycle of their AW and 7,407 device writes.
+       register. The port rule checks of every top-level run passed on
+       every row of ``make test`` on both builds, where they saw 2,530,504
+       first beats taken in the cycle of their AW and 7,407 device writes.
+       They check that a main core's device write or atomic never has its
+       first beat taken in the cycle of its AW and a cacheable write only
+       in the 4 KB page of the previous AW, that a write taken in its
+       arrival cycle has a count 3 below the limit, that no store is taken
+       in the epoch of a device write, that no B comes before the last
+       beat of its write and at most 64 R beats are owed when a read is
+       taken, that nothing is taken before the release of reset, and that
+       no handshake is unknown.
        release_store_rate on both builds (1 beat per cycle within a line
        and across lines, one cycle more at a new page, 3 cycles of lookup
        for a run of single stores to new lines), also with ``+refused``
