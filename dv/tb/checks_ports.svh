@@ -1,6 +1,6 @@
 // port rules of every core, checked in every top-level run
 localparam int unsigned PortFaultsShown = 8;
-localparam int unsigned PortReleaseEdges = 2;
+localparam int unsigned PortReleaseEdges = 3;
 localparam int unsigned PortArrivalMargin = 3;
 localparam int unsigned PortPageOffW = 12;
 localparam int unsigned PortReadBeats = 64;
@@ -123,7 +123,7 @@ always @(posedge clk) begin
     w_hs  = core_req[c].w_valid && core_rsp[c].w_ready;
     held  = !rst_n || port_edges <= PortReleaseEdges;
 
-    // Reset: nothing is accepted until the synchronized release at the second edge after rst_ni rises
+    // Reset: nothing is accepted until the synchronized release at the third edge after rst_ni rises
     if (held && (aw_hs || w_hs || (core_req[c].ar_valid && core_rsp[c].ar_ready) ||
                  (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready)))
       port_fail($sformatf("core %0d transfer accepted before the release of reset", c));
