@@ -153,13 +153,16 @@ module tb_top;
     end
   end
 
-  // nothing is accepted while reset is asserted, each port reported once
+  // nothing is accepted while reset is asserted, each port reported once. The first edge is
+  // left out: from a random start a register whose reset comes from a synchronizer stage that
+  // already reads low sees no reset edge, and the simulator clears it only at that first edge,
+  // where silicon holds it cleared from the assertion on.
   bit reset_flagged[NumCores+1];
 
   initial for (int i = 0; i <= NumCores; i++) reset_flagged[i] = 0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && cycle != 0) begin
       for (int c = 0; c < NumCores; c++) begin
         if (!reset_flagged[c] && (core_rsp[c].aw_ready !== 1'b0 || core_rsp[c].w_ready !== 1'b0 ||
             core_rsp[c].ar_ready !== 1'b0 || ctrl_out[c].ckpt_ready !== 1'b0))
