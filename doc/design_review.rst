@@ -604,8 +604,9 @@ same way, by cases taken from the known-issues list and from the new rules.
      - The synchronizer has three stages. The release takes effect at the
        third edge, and the ready registers leave reset from the second
        stage at the second edge. The first stage drives no other register.
-     - the synchronizer case of tb_lib, first_cycle and ras_reset_mid on
-       both builds, passed
+     - the synchronizer case of tb_lib, and first_cycle, ras_reset_mid,
+       the escalation runs and every run with reset in its name on both
+       builds, passed
 
 Review of the store buffer state split and port timing
 ======================================================

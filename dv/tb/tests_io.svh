@@ -716,18 +716,18 @@ task automatic io_log_ecc_test(bit double_bit);
   if (fault_n !== 1'b0) fail("fault_n not asserted after the uncorrectable I/O log error");
   io_expect_record(7 * 0 + RasSrcIoLog, ErrIoLogEcc, 2, 0);
 
-  // the block's cycle counter starts at the synchronized release, one or two cycles after
-  // the testbench sees rst_n high, so two cycles of slack are allowed
+  // the block's cycle counter starts at the synchronized release, two or three cycles after
+  // the testbench sees rst_n high, so three cycles of slack are allowed
   u_apb.read(RegRasBase + ApbAddrW'(32 * RasSrcIoLog + 16), stamp);
   $display("I/O log error stamped %0d, NMI at %0d, fault_n at %0d (reset released at %0d)",
            stamp, nmi_at, fault_at, io_release_cycle);
-  if (nmi_at > io_release_cycle + stamp + FatalNmiCycles + 2)
+  if (nmi_at > io_release_cycle + stamp + FatalNmiCycles + 3)
     fail($sformatf(
          "NMI %0d cycles after the stamped detection, more than %0d",
          nmi_at - io_release_cycle - stamp,
          FatalNmiCycles
          ));
-  if (fault_at > io_release_cycle + stamp + FatalFaultCycles + 2)
+  if (fault_at > io_release_cycle + stamp + FatalFaultCycles + 3)
     fail($sformatf(
          "fault_n %0d cycles after the stamped detection, more than %0d",
          fault_at - io_release_cycle - stamp,

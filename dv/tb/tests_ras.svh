@@ -68,7 +68,8 @@
 
   always @(posedge clk) begin
     rst_q <= rst_n;
-    if (rst_n && !rst_q) release_cycle = cycle + 1;
+    // the release takes effect at the third edge after rst_n rises (Reset)
+    if (rst_n && !rst_q) release_cycle = cycle + 2;
     for (int p = 0; p < NumPairs; p++) begin
       if (rst_n && nmi[p] && !nmi_q[p] && nmi_rise[p] == 0) nmi_rise[p] = cycle;
       if (rst_n && !nmi[p] && nmi_q[p] && nmi_fall[p] == 0) nmi_fall[p] = cycle;
