@@ -187,7 +187,7 @@ module eb_drain_once_props
         ShFree: if (state != LnFree) lines_ok = 1'b0;
         ShOpen: begin
           if (state != LnOpen) lines_ok = 1'b0;
-          if ((eb_sbuf.lines[l].owner != owner_q[l]) || (eb_sbuf.lines[l].epoch != epoch_q[l])) begin
+          if ((eb_sbuf.lines[l].owner != owner_q[l]) || (eb_sbuf.lines[l].parity != epoch_q[l][0])) begin
             lines_ok = 1'b0;
           end
         end

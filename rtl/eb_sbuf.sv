@@ -80,6 +80,7 @@ module eb_sbuf
   localparam int unsigned OutCntW = $clog2(OutDepth + 2);
 
   line_t [NumLines-1:0] lines;
+  logic [NumPairs-1:0] newest;
   alloc_req_t alloc_req;
   batch_t [NumPairs-1:0] commit_batch;
   logic pick_valid;
@@ -150,6 +151,7 @@ module eb_sbuf
       .free_line_i        (free_line),
       .bank_wr_i          (bank_wr),
       .lines_o            (lines),
+      .newest_o           (newest),
       .alloc_late_o       (alloc_late),
       .tag_wr_o           (tag_wr)
   );
@@ -345,6 +347,7 @@ module eb_sbuf
       .fwd_unpin_valid_i  (fwd_unpin_valid_i),
       .fwd_unpin_i        (fwd_unpin_i),
       .lines_i            (lines),
+      .newest_i           (newest),
       .commit_i           (commit_q),
       .commit_epoch_i     (commit_epoch_q),
       .discard_i          (discard_q),

@@ -48,10 +48,11 @@ module eb_sbuf_atom
   localparam int unsigned NumWatch = 2 * NumPairs;
   localparam int unsigned WatchW = $clog2(NumWatch);
 
+  // an open copy keeps the parity of its epoch, like the line state
   typedef struct packed {
-    logic   open;
-    pair_t  owner;
-    epoch_t epoch;
+    logic  open;
+    pair_t owner;
+    logic  parity;
   } copy_t;
 
   typedef struct packed {
@@ -163,7 +164,7 @@ module eb_sbuf_atom
     for (int w = 0; w < NumWays; w++) begin
       if (pair_bit(discard, copy[w].owner)) res[w].open = 1'b0;
       for (int p = 0; p < NumPairs; p++) begin
-        if ((copy[w].owner == pair_t'(p)) && commit[p] && (epoch[p] == copy[w].epoch)) begin
+        if ((copy[w].owner == pair_t'(p)) && commit[p] && (epoch[p][0] == copy[w].parity)) begin
           res[w].open = 1'b0;
         end
       end
@@ -171,7 +172,7 @@ module eb_sbuf_atom
         res[w] = '{
             open: alloc.tag == line[LineAddrW-1:SetW],
             owner: alloc.pair,
-            epoch: alloc.epoch
+            parity: alloc.epoch[0]
         };
       end
     end
@@ -191,7 +192,7 @@ module eb_sbuf_atom
               open: (state_i[w].state == LnOpen) && !tag_i[w].uncorr &&
                     (tag_i[w].tag == watch_q[i].line[LineAddrW-1:SetW]),
               owner: state_i[w].owner,
-              epoch: state_i[w].epoch
+              parity: state_i[w].parity
           };
         end
         watch_d[i].pend  = 1'b0;
@@ -266,7 +267,7 @@ module eb_sbuf_atom
               alloc_hit(alloc_late_q, res_line_q[p], pair_t'(q), commit_epoch_i[q]);
           for (int w = 0; w < NumWays; w++) begin
             if (watch_q[p].ready && watch_q[p].copy[w].open && (watch_q[p].copy[w].owner == pair_t'(q)) &&
-                (watch_q[p].copy[w].epoch == commit_epoch_i[q])) begin
+                (watch_q[p].copy[w].parity == commit_epoch_i[q][0])) begin
               holds = 1'b1;
             end
           end
@@ -305,7 +306,7 @@ module eb_sbuf_atom
       for (int w = 0; w < NumWays; w++) begin
         for (int q = 0; q < NumPairs; q++) begin
           if ((p != q) && held_q[p] && lock[w].open && (lock[w].owner == pair_t'(q)) &&
-              !late_discard_i[q] && !(late_commit_i[q] && (late_epoch_i[q] == lock[w].epoch)))
+              !late_discard_i[q] && !(late_commit_i[q] && (late_epoch_i[q][0] == lock[w].parity)))
           begin
             defer_d[q] = 1'b1;
           end

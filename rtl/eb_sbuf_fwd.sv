@@ -16,6 +16,7 @@ module eb_sbuf_fwd
     input  trk_t         fwd_unpin_i,
 
     input line_t   [NumLines-1:0]                 lines_i,
+    input logic    [NumPairs-1:0]                 newest_i,
     input logic    [NumPairs-1:0]                 commit_i,
     input epoch_t  [NumPairs-1:0]                 commit_epoch_i,
     input logic    [NumPairs-1:0]                 discard_i,
@@ -123,11 +124,9 @@ module eb_sbuf_fwd
     end
   end
 
-  function automatic logic epoch_newer(epoch_t a, epoch_t b);
-    epoch_t diff;
-    diff = a - b;
-    return (diff != '0) && !diff[EpochW-1];
-  endfunction
+  // of the reader's two open copies, the one of its newest epoch
+  logic f1_newest;
+  assign f1_newest = pair_bit(newest_i, f1_q.pair);
 
   // The line state takes a commit or a discard a cycle after the ports, in the cycle the set is
   // read here, so the view applies it: such a line counts as committed, newer than every copy
@@ -138,15 +137,15 @@ module eb_sbuf_fwd
     for (int w = 0; w < NumWays; w++) begin
       line_state_e state;
       pair_t owner;
-      epoch_t epoch;
+      logic parity;
       state = lines_i[line_index(f1_q.set, way_t'(w))].state;
       owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
-      epoch = '0;
+      parity = '0;
       for (int p = 0; p < NumPairs; p++) begin
-        if (pair_t'(p) == owner) epoch = commit_epoch_i[p];
+        if (pair_t'(p) == owner) parity = commit_epoch_i[p][0];
       end
       committing[w] = (state == LnOpen) && pair_bit(commit_i, owner) &&
-          (epoch == lines_i[line_index(f1_q.set, way_t'(w))].epoch);
+          (parity == lines_i[line_index(f1_q.set, way_t'(w))].parity);
       dropped[w] = (state == LnOpen) && pair_bit(discard_i, owner) && !committing[w];
     end
   end
@@ -192,13 +191,9 @@ module eb_sbuf_fwd
         end else if (f2_d.settled[i] && f2_d.settled[j]) begin
           f2_d.newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
         end else if (!f2_d.settled[i] && !f2_d.settled[j]) begin
-          f2_d.newer[i][j] = epoch_newer(
-            lines_i[line_index(
-              f1_q.set, way_t'(i)
-            )].epoch,
-            lines_i[line_index(
-              f1_q.set, way_t'(j))].epoch
-          );
+          // only the reader's own open lines take part, and two of them differ in parity
+          f2_d.newer[i][j] = (lines_i[line_index(f1_q.set, way_t'(i))].parity == f1_newest) &&
+              (lines_i[line_index(f1_q.set, way_t'(j))].parity != f1_newest);
         end else begin
           f2_d.newer[i][j] = !f2_d.settled[i];
         end

@@ -254,7 +254,7 @@ module eb_sbuf_lookup
       l2_d.settled[w] = state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
       l2_d.same[w] = (state != LnFree) && tag_match;
       l2_d.hit[w] = (state == LnOpen) && (owner == l1_q.pair) && tag_match &&
-          (lines_i[line_index(l1_q.set, way_t'(w))].epoch == l1_q.epoch);
+          (lines_i[line_index(l1_q.set, way_t'(w))].parity == l1_q.epoch[0]);
       l2_d.blocking[w] = (state == LnCommitted) && (owner != l1_q.pair);
       for (int p = 0; p < NumPairs; p++) begin
         if ((state == LnOpen) && (owner == pair_t'(p))) l2_d.open_pairs[p] = 1'b1;

@@ -41,7 +41,8 @@ module eb_sbuf_order
     output line_cnt_t [NumPairs-1:0] undrained_o
 );
 
-  localparam int unsigned NumEpochs = 2 ** EpochW;
+  // the two uncommitted epochs of a pair differ in parity
+  localparam int unsigned NumEpochs = 2;
   localparam int unsigned CandCntW = $clog2(CandDepth + 1);
   localparam int unsigned BatchNumW = $clog2(NumBatches + 1);
 
@@ -58,10 +59,10 @@ module eb_sbuf_order
   always_comb begin
     open_cnt_d = open_cnt_q;
     for (int p = 0; p < NumPairs; p++) begin
-      commit_lines[p] = open_cnt_q[p][commit_epoch_i[p]];
-      if (commit_i[p]) open_cnt_d[p][commit_epoch_i[p]] = '0;
+      commit_lines[p] = open_cnt_q[p][commit_epoch_i[p][0]];
+      if (commit_i[p]) open_cnt_d[p][commit_epoch_i[p][0]] = '0;
       if (alloc_q.valid && (alloc_q.pair == pair_t'(p))) begin
-        open_cnt_d[p][alloc_q.epoch] = open_cnt_d[p][alloc_q.epoch] + 1'b1;
+        open_cnt_d[p][alloc_q.epoch[0]] = open_cnt_d[p][alloc_q.epoch[0]] + 1'b1;
       end
       if (discard_i[p]) open_cnt_d[p] = '0;
     end
@@ -86,15 +87,14 @@ module eb_sbuf_order
   batch_t [NumPairs-1:0] tail_d;
   logic [NumPairs-1:0][BatchNumW-1:0] nbatch_q;
   logic [NumPairs-1:0][BatchNumW-1:0] nbatch_d;
-  // a batch is open, kept as a flag for the candidate search
-  logic [NumPairs-1:0] any_batch_q;
 
   // candidate search, one new candidate per cycle over all pairs
   typedef struct packed {
-    logic  valid;
-    pair_t pair;
-    set_t  set;
-    logic  front;
+    logic      valid;
+    pair_t     pair;
+    line_idx_t line;
+    logic      front;
+    batch_t    batch;
   } search_t;
 
   typedef struct packed {
@@ -108,6 +108,8 @@ module eb_sbuf_order
 
   search_t s2_q;
   pick_t s3_q;
+  way_mask_t [NumSets-1:0] front_ways;
+  way_mask_t [NumSets-1:0] batch_ways;
   logic [NumSets-1:0] front_vec;
   logic [NumSets-1:0] batch_vec;
   logic front_any;
@@ -134,22 +136,22 @@ module eb_sbuf_order
 
   always_comb begin
     for (int s = 0; s < NumSets; s++) begin
-      front_vec[s] = 1'b0;
-      batch_vec[s] = 1'b0;
       for (int w = 0; w < NumWays; w++) begin
-        if (drain_ready(
-                lines_i[s*NumWays+w].state,
-                lines_i[s*NumWays+w].older,
-                lines_i[s*NumWays+w].owner,
-                lines_i[s*NumWays+w].written,
-                search_q
-            )) begin
-          if (lines_i[s*NumWays+w].front) front_vec[s] = 1'b1;
-          if (lines_i[s*NumWays+w].batch == search_head_q) batch_vec[s] = 1'b1;
-        end
+        logic ready;
+        ready = drain_ready(
+            lines_i[s*NumWays+w].state,
+            lines_i[s*NumWays+w].older,
+            lines_i[s*NumWays+w].owner,
+            lines_i[s*NumWays+w].written,
+            search_q
+        );
+        front_ways[s][w] = ready && lines_i[s*NumWays+w].front;
+        batch_ways[s][w] = ready && (lines_i[s*NumWays+w].batch == search_head_q);
       end
+      front_vec[s] = |front_ways[s];
+      batch_vec[s] = |batch_ways[s];
       // the sets in the second and third stages have not been marked yet
-      if ((s2_q.valid && (s2_q.pair == search_q) && (s2_q.set == set_t'(s))) ||
+      if ((s2_q.valid && (s2_q.pair == search_q) && (s2_q.line[LineIdxW-1:WayW] == set_t'(s))) ||
           (s3_q.valid && (s3_q.pair == search_q) && (s3_q.line[LineIdxW-1:WayW] == set_t'(s))))
       begin
         front_vec[s] = 1'b0;
@@ -185,47 +187,28 @@ module eb_sbuf_order
 
   assign s1_req = search_valid_q && (front_any || batch_any) && pair_bit(room, search_q);
 
-  // second stage picks the way from the live state
-  logic pick_valid;
-  line_idx_t pick_line;
-  batch_t pick_batch;
-  batch_t s2_head;
-  logic s2_batches;
+  // The way is chosen in the first stage. A committed line stays ready until its pick, its batch
+  // stays the head while it is counted there, and a front line keeps its flag, so the choice
+  // holds in the second stage.
+  set_t s1_set;
+  way_mask_t s1_ways;
+  way_t s1_way;
+  assign s1_set  = front_any ? front_set : batch_set;
+  assign s1_ways = front_any ? front_ways[front_set] : batch_ways[batch_set];
   always_comb begin
-    s2_head    = '0;
-    s2_batches = 1'b0;
-    for (int p = 0; p < NumPairs; p++) begin
-      if (pair_t'(p) == s2_q.pair) begin
-        s2_head    = head_q[p];
-        s2_batches = any_batch_q[p];
-      end
+    s1_way = '0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      if (s1_ways[w]) s1_way = way_t'(w);
     end
   end
 
-  always_comb begin
-    pick_valid = 1'b0;
-    pick_line  = '0;
-    pick_batch = '0;
-    for (int w = NumWays - 1; w >= 0; w--) begin
-      line_idx_t idx;
-      idx = line_index(s2_q.set, way_t'(w));
-      if (s2_q.valid && drain_ready(
-              lines_i[idx].state,
-              lines_i[idx].older,
-              lines_i[idx].owner,
-              lines_i[idx].written,
-              s2_q.pair
-          ) && (s2_q.front ?
-                lines_i[idx].front : ((lines_i[idx].batch == s2_head) && s2_batches))) begin
-        pick_valid = 1'b1;
-        pick_line  = idx;
-        pick_batch = lines_i[idx].batch;
-      end
-    end
-  end
+  // a front line's batch is read from its own state
+  batch_t pick_batch;
+  assign pick_batch = s2_q.front ? lines_i[s2_q.line].batch : s2_q.batch;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s3_q <= '0;
-    else s3_q <= '{valid: pick_valid, pair: s2_q.pair, line: pick_line, batch: pick_batch};
+    else s3_q <= '{valid: s2_q.valid, pair: s2_q.pair, line: s2_q.line, batch: pick_batch};
   end
 
   // The pick marks the line from the third stage, to keep the set read of the second stage off
@@ -302,7 +285,7 @@ module eb_sbuf_order
           tail_d[p]   = tail_q[p] + 1'b1;
           nbatch_d[p] = nbatch_d[p] + 1'b1;
         end
-        batch_cnt_d[p][commit_batch_o[p]] = batch_sum[commit_epoch_i[p]];
+        batch_cnt_d[p][commit_batch_o[p]] = batch_sum[commit_epoch_i[p][0]];
       end
     end
   end
@@ -315,7 +298,6 @@ module eb_sbuf_order
       head_q <= '0;
       tail_q <= '0;
       nbatch_q <= '0;
-      any_batch_q <= '0;
     end else begin
       cq_q <= cq_d;
       cq_cnt_q <= cq_cnt_d;
@@ -323,7 +305,6 @@ module eb_sbuf_order
       head_q <= head_d;
       tail_q <= tail_d;
       nbatch_q <= nbatch_d;
-      for (int p = 0; p < NumPairs; p++) any_batch_q[p] <= nbatch_d[p] != '0;
     end
   end
 
@@ -340,8 +321,9 @@ module eb_sbuf_order
       s2_q <= '{
           valid: s1_req,
           pair: search_q,
-          set: front_any ? front_set : batch_set,
-          front: front_any
+          line: line_index(s1_set, s1_way),
+          front: front_any,
+          batch: search_head_q
       };
       for (int p = 0; p < NumPairs; p++) want[p] = nbatch_d[p] != '0;
       next = rr_pair(want, next_pair(search_q));
@@ -360,6 +342,7 @@ module eb_sbuf_order
   end
 
   // free picker
+  way_mask_t [NumSets-1:0] freeing_ways;
   logic [NumSets-1:0] freeing_vec;
   logic freeing_any;
   set_t freeing_set;
@@ -368,10 +351,10 @@ module eb_sbuf_order
 
   always_comb begin
     for (int s = 0; s < NumSets; s++) begin
-      freeing_vec[s] = 1'b0;
       for (int w = 0; w < NumWays; w++) begin
-        if (lines_i[s*NumWays+w].state == LnFreeing) freeing_vec[s] = 1'b1;
+        freeing_ways[s][w] = lines_i[s*NumWays+w].state == LnFreeing;
       end
+      freeing_vec[s] = |freeing_ways[s];
       if (fs2_valid_q && (fs2_set_q == set_t'(s))) freeing_vec[s] = 1'b0;
     end
   end
@@ -397,14 +380,15 @@ module eb_sbuf_order
   // a lookup pinning this set in this or the last cycle keeps its lines
   // the quota event leaves one cycle after the line state, to keep the pin check off the port
   free_evt_t free_d;
+  way_mask_t fs2_ways;
+  assign fs2_ways = freeing_ways[fs2_set_q];
+
   always_comb begin
     free_valid_o = 1'b0;
     free_line_o = '0;
     free_d = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
-      if (fs2_valid_q && (lines_i[line_index(
-              fs2_set_q, way_t'(w)
-          )].state == LnFreeing) && !(pin_valid_i && (pin_set_i == fs2_set_q)) &&
+      if (fs2_valid_q && fs2_ways[w] && !(pin_valid_i && (pin_set_i == fs2_set_q)) &&
               !(pin_late_valid_i && (pin_late_set_i == fs2_set_q))) begin
         free_valid_o = 1'b1;
         free_line_o  = line_index(fs2_set_q, way_t'(w));
@@ -432,7 +416,7 @@ module eb_sbuf_order
       line_cnt_t [NumEpochs-1:0] sum;
       base = undrained_q[p] - LineCntW'(free_o.valid && (free_o.pair == pair_t'(p)));
       for (int e = 0; e < NumEpochs; e++) sum[e] = base + open_cnt_q[p][e];
-      undrained_d[p] = commit_i[p] ? sum[commit_epoch_i[p]] : base;
+      undrained_d[p] = commit_i[p] ? sum[commit_epoch_i[p][0]] : base;
     end
   end
 
@@ -442,11 +426,17 @@ module eb_sbuf_order
   end
   assign undrained_o = undrained_q;
 
+  `EB_ASSERT(ChosenLineReady,
+             s2_q.valid |-> drain_ready(lines_i[s2_q.line].state, lines_i[s2_q.line].older,
+                                        lines_i[s2_q.line].owner, lines_i[s2_q.line].written,
+                                        s2_q.pair) &&
+                 (s2_q.front ? lines_i[s2_q.line].front :
+                               (lines_i[s2_q.line].batch == s2_q.batch)))
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_checks
     `EB_ASSERT(CandQueueBound, cq_cnt_q[p] <= CandCntW'(CandDepth))
     `EB_ASSERT(PopOnlyAvail, (drain_pop_i && (drain_pop_pair_i == pair_t'(p))) |-> drain_avail_o[p])
     `EB_ASSERT(BatchBound, nbatch_q[p] <= BatchNumW'(NumBatches))
-    `EB_ASSERT(BatchFlag, any_batch_q[p] == (nbatch_q[p] != '0))
   end
 
 endmodule

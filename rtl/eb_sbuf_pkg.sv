@@ -34,16 +34,34 @@ package eb_sbuf_pkg;
   typedef logic [NumWays-1:0] way_mask_t;
   typedef logic [BatchW-1:0] batch_t;
 
+  // A pair has at most two uncommitted epochs, and they are consecutive, so an open line keeps
+  // only the low bit of its epoch number.
   typedef struct packed {
     line_state_e state;
     pair_t       owner;
-    epoch_t      epoch;
-    way_mask_t   same;
+    logic        parity;
+    batch_t      batch;
+    logic        front;
+    logic        written;
+  } line_reg_t;
+
+  // a line as its readers see it; older is formed from the same-tag links of its set
+  typedef struct packed {
+    line_state_e state;
+    pair_t       owner;
+    logic        parity;
     way_mask_t   older;
     batch_t      batch;
     logic        front;
     logic        written;
   } line_t;
+
+  // Same-tag links and commit order of a set, one bit for each pair of ways a < b. Links are
+  // symmetric, and of two committed copies one is the older, so each pair needs one bit of each.
+  typedef struct packed {
+    logic [NumWays-1:0][NumWays-1:0] same;
+    logic [NumWays-1:0][NumWays-1:0] first;
+  } set_links_t;
 
   typedef logic [TagCodeW-1:0] tag_code_t;
 

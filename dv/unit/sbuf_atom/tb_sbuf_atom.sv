@@ -127,7 +127,7 @@ module tb_sbuf_atom;
       ln = view[{a[SetW-1:0], way_t'(w)}];
       if (ln.state == LnOpen && int'(ln.owner) == owner &&
           view_tags[{a[SetW-1:0], way_t'(w)}] == a[LineAddrW-1:SetW] &&
-          (any_epoch || ln.epoch == epoch))
+          (any_epoch || ln.parity == epoch[0]))
         return 1'b1;
     end
     return 1'b0;
@@ -258,7 +258,7 @@ module tb_sbuf_atom;
       prev_tags = tags;
       for (int l = 0; l < NumLines; l++) begin
         if (prev_lines[l].state == LnOpen && late_commit[prev_lines[l].owner] &&
-            late_epoch[prev_lines[l].owner] == prev_lines[l].epoch)
+            late_epoch[prev_lines[l].owner][0] == prev_lines[l].parity)
           prev_lines[l].state = LnCommitted;
       end
       prev_grant = grant;
@@ -300,7 +300,7 @@ module tb_sbuf_atom;
     // after that; each commit names the pair's open epoch, which then moves on
     for (int l = 0; l < NumLines; l++) begin
       if (lines[l].state == LnOpen && late_commit[lines[l].owner] &&
-          late_epoch[lines[l].owner] == lines[l].epoch)
+          late_epoch[lines[l].owner][0] == lines[l].parity)
         lines[l].state = LnCommitted;
     end
     late_commit = commit;
@@ -318,7 +318,7 @@ module tb_sbuf_atom;
       ln = '0;
       ln.state = LnOpen;
       ln.owner = pend_alloc[1].pair;
-      ln.epoch = pend_alloc[1].epoch;
+      ln.parity = pend_alloc[1].epoch[0];
       lines[{pend_alloc[1].set, pend_alloc[1].way}] = ln;
       tags[{pend_alloc[1].set, pend_alloc[1].way}] = pend_alloc[1].tag;
     end
@@ -336,13 +336,13 @@ module tb_sbuf_atom;
           ln = '0;
           ln.state = ($urandom_range(0, 2) == 0) ? LnFree : LnOpen;
           ln.owner = pair_t'($urandom_range(0, NumPairs - 1));
-          ln.epoch = epoch_t'(open_epoch[ln.owner]);
+          ln.parity = open_epoch[ln.owner][0];
           tag = tag_t'($urandom_range(1, 2));
           if (ln.state != LnOpen) begin
             if (lines[{set_t'(s), way_t'(w)}].state != LnOpen) lines[{set_t'(s), way_t'(w)}] = ln;
           end else if (!alloc.valid) begin
             alloc = '{valid: 1'b1, pair: ln.owner, set: set_t'(s), way: way_t'(w), tag: tag,
-                      epoch: ln.epoch, same: '0, beat: '0};
+                      epoch: epoch_t'(open_epoch[ln.owner]), same: '0, beat: '0};
           end
         end
       end
