@@ -78,38 +78,38 @@ module eb_sbuf_bank
   logic rmw_pending;
   assign rmw_pending = op_q.valid && op_q.rmw;
 
-  // entries and discards of the granted and the merging pair
+  // Entries of the granted and the merging pair. Both take their line image from one mux of
+  // the queue heads, so no plain write is granted while a read-modify-write merges.
   set_t flush_set;
   tag_t flush_tag;
   logic flush_rmw;
   line_img_t flush_img;
   line_meta_t flush_meta;
-  line_img_t merge_ent;
   line_meta_t merge_meta;
+  pair_t img_pair;
   logic wb_discard;
   logic op_discard;
+  assign img_pair = rmw_pending ? op_q.pair : flush_pair;
   always_comb begin
     flush_set = '0;
     flush_tag = '0;
     flush_rmw = 1'b0;
     flush_img = '0;
     flush_meta = '0;
-    merge_ent = '0;
     merge_meta = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == flush_pair) begin
         flush_set = flush_ent_i[p].set;
         flush_tag = flush_ent_i[p].tag;
         flush_rmw = flush_ent_i[p].rmw;
-        flush_img = flush_ent_i[p].img;
         flush_meta = '{
             tag: flush_ent_i[p].tag,
             first: flush_ent_i[p].first,
             last: flush_ent_i[p].last
         };
       end
+      if (pair_t'(p) == img_pair) flush_img = flush_ent_i[p].img;
       if (pair_t'(p) == op_q.pair) begin
-        merge_ent  = flush_ent_i[p].img;
         merge_meta = '{
             tag: flush_ent_i[p].tag,
             first: flush_ent_i[p].first,
@@ -135,7 +135,7 @@ module eb_sbuf_bank
                              (wb_q.valid && (wb_q.pair == pair_t'(p)));
     assign flush_ok[p] = flush_req_i[p] && !discard_i[p] && !flush_busy_o[p] && !set_blocked(
         flush_ent_i[p].set, rmw_pending, op_q.set
-    );
+    ) && !(rmw_pending && !flush_ent_i[p].rmw);
   end
 
   // round robin over pairs
@@ -334,7 +334,7 @@ module eb_sbuf_bank
   // merge the flush entry over the stored line
   always_comb begin
     line_img_t ent;
-    ent = merge_ent;
+    ent = flush_img;
     wb_d = '0;
     wb_d.pair = op_q.pair;
     wb_d.set = op_q.set;
@@ -366,5 +366,6 @@ module eb_sbuf_bank
   `EB_ASSERT(NoGrantOnWriteBack, wb_q.valid |-> !(drain_gnt_o || fwd_gnt_o || flush_gnt))
   `EB_ASSERT(ClassPtrOneHot, $onehot(class_ptr_q))
   `EB_ASSERT(NoFlushOnDiscard, flush_gnt |-> !pair_bit(discard_i, flush_pair))
+  `EB_ASSERT(NoPlainWriteOnMerge, flush_gnt && rmw_pending |-> flush_rmw)
 
 endmodule

@@ -47,7 +47,9 @@ module eb_sbuf_fwd
 );
 
   localparam int unsigned NumSrc = NumWays + 1;
-  localparam int unsigned GatherSrc = NumWays;
+  // a way's rank is the number of read ways it is newer than; the gather register ranks above all
+  localparam int unsigned RankW = $clog2(NumSrc);
+  localparam logic [RankW-1:0] GatherRank = RankW'(NumWays);
 
   typedef struct packed {
     logic  valid;
@@ -62,9 +64,7 @@ module eb_sbuf_fwd
     set_t                          set;
     tag_t                          tag;
     trk_t                          trk;
-    way_mask_t                     rd;
-    logic                          gather_hit;
-    logic [NumSrc-1:0][NumSrc-1:0] newer;
+    logic [NumWays-1:0][RankW-1:0] rank;
     pair_t [NumWays-1:0]           owner;
     way_mask_t                     settled;
   } f2_t;
@@ -75,9 +75,12 @@ module eb_sbuf_fwd
   logic f1_free;
   f2_t f2_q;
   f2_t f2_d;
+  way_mask_t f2_rd;
   way_mask_t pend_q;
   way_mask_t wait_q;
-  line_img_t [NumSrc-1:0] img_q;
+  // overlay built as the bank words arrive, with the rank of the source of each byte
+  line_img_t acc_q;
+  logic [LineBytes-1:0][RankW-1:0] acc_rank_q;
   set_ways_t [NumPins-1:0] pins_q;
 
   logic f1_stall;
@@ -152,7 +155,10 @@ module eb_sbuf_fwd
 
   // set view and layer order
   always_comb begin
+    logic [NumWays-1:0][NumWays-1:0] newer;
+    newer = '0;
     f2_d = '0;
+    f2_rd = '0;
     f2_d.valid = 1'b1;
     f2_d.set = f1_q.set;
     f2_d.tag = f1_q.tag;
@@ -163,7 +169,6 @@ module eb_sbuf_fwd
         f1_stall = 1'b1;
       end
     end
-    f2_d.gather_hit = f1_gather_hit;
     for (int w = 0; w < NumWays; w++) begin
       line_state_e state;
       pair_t owner;
@@ -177,28 +182,33 @@ module eb_sbuf_fwd
     end
     // a line not yet written still holds the previous occupant's bank word
     for (int w = 0; w < NumWays; w++) begin
-      f2_d.rd[w] = contrib[w] && lines_i[line_index(f1_q.set, way_t'(w))].written;
+      f2_rd[w] = contrib[w] && lines_i[line_index(f1_q.set, way_t'(w))].written;
     end
-    if (f2_d.gather_hit && !f1_gather_rmw) f2_d.rd[f1_gather_way] = 1'b0;
+    if (f1_gather_hit && !f1_gather_rmw) f2_rd[f1_gather_way] = 1'b0;
     for (int i = 0; i < NumWays; i++) begin
       for (int j = 0; j < NumWays; j++) begin
         if (committing[i] && committing[j]) begin
-          f2_d.newer[i][j] = f2_d.owner[j] < f2_d.owner[i];
+          newer[i][j] = f2_d.owner[j] < f2_d.owner[i];
         end else if (committing[i]) begin
-          f2_d.newer[i][j] = f2_d.settled[j];
+          newer[i][j] = f2_d.settled[j];
         end else if (committing[j]) begin
-          f2_d.newer[i][j] = !f2_d.settled[i];
+          newer[i][j] = !f2_d.settled[i];
         end else if (f2_d.settled[i] && f2_d.settled[j]) begin
-          f2_d.newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
+          newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
         end else if (!f2_d.settled[i] && !f2_d.settled[j]) begin
           // only the reader's own open lines take part, and two of them differ in parity
-          f2_d.newer[i][j] = (lines_i[line_index(f1_q.set, way_t'(i))].parity == f1_newest) &&
+          newer[i][j] = (lines_i[line_index(f1_q.set, way_t'(i))].parity == f1_newest) &&
               (lines_i[line_index(f1_q.set, way_t'(j))].parity != f1_newest);
         end else begin
-          f2_d.newer[i][j] = !f2_d.settled[i];
+          newer[i][j] = !f2_d.settled[i];
         end
       end
-      f2_d.newer[GatherSrc][i] = 1'b1;
+    end
+    for (int i = 0; i < NumWays; i++) begin
+      f2_d.rank[i] = '0;
+      for (int j = 0; j < NumWays; j++) begin
+        if (f2_rd[j] && newer[i][j]) f2_d.rank[i] = f2_d.rank[i] + 1'b1;
+      end
     end
   end
 
@@ -223,25 +233,26 @@ module eb_sbuf_fwd
   assign way_owner_o = f2_q.owner;
   assign way_settled_o = f2_q.settled;
 
-  // overlay, newest byte wins
-  fwd_overlay_t overlay;
+  // Overlay, newest byte wins. The read ways are ordered, so their ranks differ, and a byte
+  // is taken from an arriving word whose rank is above the byte's present source.
+  line_img_t acc_d;
+  logic [LineBytes-1:0][RankW-1:0] acc_rank_d;
   always_comb begin
-    logic [NumSrc-1:0] present;
-    present = {f2_q.gather_hit, f2_q.rd};
-    overlay = '0;
-    overlay.tag = f2_q.trk;
+    way_mask_t arrive;
+    for (int w = 0; w < NumWays; w++) begin
+      arrive[w] = wait_q[w] && bank_rd_i[w].valid && (bank_rd_i[w].src == SrcFwd);
+    end
+    acc_d = acc_q;
+    acc_rank_d = acc_rank_q;
     for (int b = 0; b < LineBytes; b++) begin
-      logic [NumSrc-1:0] has;
-      for (int c = 0; c < NumSrc; c++) has[c] = present[c] && img_q[c].mask[b];
-      for (int c = 0; c < NumSrc; c++) begin
-        logic beaten;
-        beaten = 1'b0;
-        for (int d = 0; d < NumSrc; d++) begin
-          if (has[d] && f2_q.newer[d][c]) beaten = 1'b1;
+      for (int w = 0; w < NumWays; w++) begin
+        if (arrive[w] && bank_rd_i[w].img.mask[b] &&
+            (!acc_d.mask[b] || (f2_q.rank[w] > acc_rank_d[b]))) begin
+          acc_d.data[b*8+:8] = bank_rd_i[w].img.data[b*8+:8];
+          acc_d.mask[b] = 1'b1;
+          acc_rank_d[b] = f2_q.rank[w];
         end
-        if (has[c] && !beaten) overlay.data[b*8+:8] = overlay.data[b*8+:8] | img_q[c].data[b*8+:8];
       end
-      overlay.mask[b] = |has;
     end
   end
 
@@ -252,7 +263,8 @@ module eb_sbuf_fwd
       f2_q <= '0;
       pend_q <= '0;
       wait_q <= '0;
-      img_q <= '0;
+      acc_q <= '0;
+      acc_rank_q <= '0;
       fwd_ov_valid_o <= 1'b0;
       fwd_ov_o <= '0;
     end else begin
@@ -263,21 +275,20 @@ module eb_sbuf_fwd
         skid_q <= lk_in;
       end
       fwd_ov_valid_o <= f2_done;
-      if (f2_done) fwd_ov_o <= overlay;
+      if (f2_done) fwd_ov_o <= '{tag: f2_q.trk, data: acc_q.data, mask: acc_q.mask};
       if (f1_adv) begin
         f2_q <= f2_d;
-        pend_q <= f2_d.rd;
+        pend_q <= f2_rd;
         wait_q <= '0;
-        img_q[GatherSrc] <= f1_gather_img;
+        acc_q.data <= f1_gather_img.data;
+        acc_q.mask <= f1_gather_hit ? f1_gather_img.mask : '0;
+        acc_rank_q <= {LineBytes{GatherRank}};
       end else begin
         if (f2_done) f2_q.valid <= 1'b0;
         pend_q <= pend_q & ~bank_gnt_i;
         wait_q <= pend_q & bank_gnt_i;
-        for (int w = 0; w < NumWays; w++) begin
-          if (wait_q[w] && bank_rd_i[w].valid && (bank_rd_i[w].src == SrcFwd)) begin
-            img_q[w] <= bank_rd_i[w].img;
-          end
-        end
+        acc_q <= acc_d;
+        acc_rank_q <= acc_rank_d;
       end
     end
   end
