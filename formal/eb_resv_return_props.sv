@@ -13,7 +13,6 @@ module eb_resv_return_props
     input alloc_evt_t                alloc_i,
     input free_evt_t                 free_i,
     input logic       [NumPairs-1:0] discard_i,
-    input logic       [NumPairs-1:0] may_alloc_o,
     input logic       [NumPairs-1:0] reclaim_close_o
 );
 
@@ -48,10 +47,10 @@ module eb_resv_return_props
     end
   end
 
-  // the store buffer allocates only where permitted, for at most two open epochs of a pair, and
-  // frees only committed lines
+  // the store buffer allocates only where its registered copy of the permission allows, for at
+  // most two open epochs of a pair, and frees only committed lines
   always_comb begin
-    if (alloc_i.valid) assume (live && may_alloc_o[alloc_i.pair]);
+    if (alloc_i.valid) assume (live && eb_quota.may_alloc[alloc_i.pair]);
     assume (eb_quota.alloc_no_slot == '0);
     for (int p = 0; p < NumPairs; p++) begin
       if (free_i.valid && (free_i.pair == pair_t'(p))) begin
@@ -122,7 +121,6 @@ module eb_resv_return_props
       if (eb_quota.committed_q[p] > eb_quota.count_q[p]) counts_ok = 1'b0;
       if (eb_quota.open_total_q[p] > eb_quota.count_q[p]) counts_ok = 1'b0;
       if (eb_quota.open_cnt_q[p][0] > eb_quota.open_total_q[p]) counts_ok = 1'b0;
-      if (eb_quota.borrow_only_q[p] && !eb_quota.may_alloc_q[p]) counts_ok = 1'b0;
     end
     if (total > NumLines) counts_ok = 1'b0;
   end
@@ -166,6 +164,5 @@ bind eb_quota eb_resv_return_props u_resv_return_props (
     .alloc_i        (alloc_i),
     .free_i         (free_i),
     .discard_i      (discard_i),
-    .may_alloc_o    (may_alloc_o),
     .reclaim_close_o(reclaim_close_o)
 );

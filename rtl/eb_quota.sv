@@ -2,7 +2,9 @@
 
 module eb_quota
   import eb_pkg::*;
-(
+#(
+    localparam int unsigned NumCases = 3
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -22,8 +24,14 @@ module eb_quota
     input epoch_t [NumPairs-1:0] commit_epoch_i,
     input logic   [NumPairs-1:0] discard_i,
 
+    // Permission for an allocation two cycles on, after the store buffer's boundary register, in
+    // three cases of the allocation made in the cycle between: none, the pair's own or another
+    // pair's. Reserved and pool grants come apart from borrowing, which the store buffer also
+    // stops for a cycle after a set-full refusal.
+    output logic      [NumPairs-1:0][NumCases-1:0] may_alloc_o,
+    output logic      [NumPairs-1:0][NumCases-1:0] may_borrow_o,
+
     // results
-    output logic      [NumPairs-1:0] may_alloc_o,
     output logic      [NumPairs-1:0] wm_close_o,
     output logic      [NumPairs-1:0] reclaim_close_o,
     output line_cnt_t [NumPairs-1:0] lines_o
@@ -58,11 +66,18 @@ module eb_quota
   line_cnt_t [NumPairs-1:0]               borrowed_d;
   logic      [NumPairs-1:0]               active_q;
 
-  // permission and reclaim
-  logic      [NumPairs-1:0]               may_alloc_q;
-  logic      [NumPairs-1:0]               may_alloc_d;
-  logic      [NumPairs-1:0]               borrow_only_q;
-  logic      [NumPairs-1:0]               borrow_only_d;
+  // permission and reclaim; the second copies are the ones the store buffer uses now
+  logic      [NumPairs-1:0][NumCases-1:0] grant_d;
+  logic      [NumPairs-1:0][NumCases-1:0] grant_q;
+  logic      [NumPairs-1:0][NumCases-1:0] grant_used_q;
+  logic      [NumPairs-1:0][NumCases-1:0] borrow_d;
+  logic      [NumPairs-1:0][NumCases-1:0] borrow_q;
+  logic      [NumPairs-1:0][NumCases-1:0] borrow_used_q;
+  logic                                   alloc_q;
+  pair_t                                  alloc_pair_q;
+  logic                                   set_full_q;
+  logic      [NumPairs-1:0]               may_alloc;
+  logic      [NumPairs-1:0]               borrow_only;
   logic      [NumPairs-1:0]               starved_q;
   logic      [NumPairs-1:0]               starved_d;
 
@@ -159,7 +174,7 @@ module eb_quota
       count_d[p] = count_q[p] + line_cnt_t'(alloc_taken[p]) - line_cnt_t'(free_hit[p]) - dropped[p];
 
       // a pair's borrowed lines are paid back first by its frees and discards
-      borrow_sum = borrowed_q[p] + line_cnt_t'(alloc_taken[p] && borrow_only_q[p]);
+      borrow_sum = borrowed_q[p] + line_cnt_t'(alloc_taken[p] && borrow_only[p]);
       if (borrow_sum > dropped[p] + line_cnt_t'(free_hit[p])) begin
         borrowed_d[p] = borrow_sum - dropped[p] - line_cnt_t'(free_hit[p]);
       end else begin
@@ -186,27 +201,36 @@ module eb_quota
     alloc_inflight = alloc_i.valid;
   end
 
-  // permission, counting the allocation made in this cycle
-  logic [NumPairs-1:0] resv_ok;
-  logic [NumPairs-1:0] shared_ok;
-  logic [NumPairs-1:0] borrow_ok;
-  logic                any_free;
+  // the permission in use now, by the case of the last cycle's allocation
+  logic set_full;
+  always_comb begin
+    set_full = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (refuse_i[p] && (refuse_reason_i[p] == RefuseSetFull)) set_full = 1'b1;
+    end
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [1:0] k;
+      k = !alloc_q ? 2'd0 : (alloc_pair_q == pair_t'(p)) ? 2'd1 : 2'd2;
+      may_alloc[p] = grant_used_q[p][k] || (borrow_used_q[p][k] && !set_full_q);
+      borrow_only[p] = !grant_used_q[p][k] && borrow_used_q[p][k] && !set_full_q;
+    end
+  end
+
+  // Permission, counting the allocation made in this cycle and, by case, one more in the next.
+  // Another pair's allocation is counted as if it lands above its reservation.
   logic                reclaim;
   logic                starving;
 
   assign reclaim  = |starved_q;
 
-  // borrowing stops on the starved state of the next cycle, because the permission registered
-  // now is used by an allocation in that cycle
+  // borrowing stops on the starved state of the next cycle; a starvation that a refusal of the
+  // next cycle starts is covered by the store buffer's stop after a set-full refusal
   assign starving = |starved_d;
 
   always_comb begin
-    any_free = alloc_inflight ? (count_sum < TotalLines - sum_t'(1)) : (count_sum < TotalLines);
-
     for (int p = 0; p < NumPairs; p++) begin
       sum_t      pool_sum;
       logic      pool_step;
-      logic      pool_ok;
       line_cnt_t borrow_inflight;
 
       pool_sum = sum_t'(count_q[p]);
@@ -219,17 +243,30 @@ module eb_quota
       // the pool sum rises by one if this cycle's allocation is ours or lands above a reservation
       pool_step = alloc_i.valid &&
           ((alloc_i.pair == pair_t'(p)) || occ_grows[in_build(alloc_i.pair)]);
-      pool_ok = pool_step ? (pool_sum < TotalLines - sum_t'(1)) : (pool_sum < TotalLines);
 
-      borrow_inflight = borrowed_q[p] + line_cnt_t'(alloc_hit[p] && borrow_only_q[p]);
+      borrow_inflight = borrowed_q[p] + line_cnt_t'(alloc_hit[p] && borrow_only[p]);
 
-      resv_ok[p] = (count_inflight[p] < Reserved) && any_free;
-      shared_ok[p] = (count_inflight[p] < cfg_i[p].line_limit) && pool_ok;
-      borrow_ok[p] = cfg_i[p].borrow_en && !starving &&
-                     (borrow_inflight < cfg_i[p].borrow_limit) && any_free;
-
-      may_alloc_d[p] = active_i[p] && (resv_ok[p] || shared_ok[p] || borrow_ok[p]);
-      borrow_only_d[p] = active_i[p] && borrow_ok[p] && !resv_ok[p] && !shared_ok[p];
+      for (int k = 0; k < NumCases; k++) begin
+        sum_t      held;
+        sum_t      pool;
+        line_cnt_t own;
+        line_cnt_t borrowed;
+        logic      any_free;
+        logic      resv_ok;
+        logic      shared_ok;
+        logic      borrow_ok;
+        held = count_sum + sum_t'(alloc_inflight) + sum_t'(k != 0);
+        pool = pool_sum + sum_t'(pool_step) + sum_t'(k != 0);
+        own = count_inflight[p] + line_cnt_t'(k == 1);
+        borrowed = borrow_inflight + line_cnt_t'(k == 1);
+        any_free = held < TotalLines;
+        resv_ok = (own < Reserved) && any_free;
+        shared_ok = (own < cfg_i[p].line_limit) && (pool < TotalLines);
+        borrow_ok = cfg_i[p].borrow_en && !starving && (borrowed < cfg_i[p].borrow_limit) &&
+                    any_free;
+        grant_d[p][k] = active_i[p] && (resv_ok || shared_ok);
+        borrow_d[p][k] = active_i[p] && borrow_ok;
+      end
     end
   end
 
@@ -289,8 +326,13 @@ module eb_quota
       count_q         <= '0;
       borrowed_q      <= '0;
       active_q        <= '0;
-      may_alloc_q     <= '0;
-      borrow_only_q   <= '0;
+      grant_q         <= '0;
+      grant_used_q    <= '0;
+      borrow_q        <= '0;
+      borrow_used_q   <= '0;
+      alloc_q         <= 1'b0;
+      alloc_pair_q    <= '0;
+      set_full_q      <= 1'b0;
       starved_q       <= '0;
       wm_resv_cap_q   <= '0;
       wm_shared_cap_q <= '0;
@@ -305,8 +347,13 @@ module eb_quota
       count_q         <= count_d;
       borrowed_q      <= borrowed_d;
       active_q        <= active_i;
-      may_alloc_q     <= may_alloc_d;
-      borrow_only_q   <= borrow_only_d;
+      grant_q         <= grant_d;
+      grant_used_q    <= grant_q;
+      borrow_q        <= borrow_d;
+      borrow_used_q   <= borrow_q;
+      alloc_q         <= alloc_i.valid;
+      alloc_pair_q    <= alloc_i.pair;
+      set_full_q      <= set_full;
       starved_q       <= starved_d;
       wm_resv_cap_q   <= wm_resv_cap_d;
       wm_shared_cap_q <= wm_shared_cap_d;
@@ -316,7 +363,8 @@ module eb_quota
     end
   end
 
-  assign may_alloc_o = may_alloc_q;
+  assign may_alloc_o = grant_q;
+  assign may_borrow_o = borrow_q;
   assign wm_close_o = wm_close_q;
   assign lines_o = count_q;
 
@@ -327,7 +375,7 @@ module eb_quota
   end
 
   // checks
-  `EB_ASSERT(AllocPermitted, alloc_i.valid |-> may_alloc_q[alloc_i.pair])
+  `EB_ASSERT(AllocPermitted, alloc_i.valid |-> may_alloc[alloc_i.pair])
   `EB_ASSERT(AllocPairValid, alloc_i.valid |-> (int'(alloc_i.pair) < NumPairs))
   `EB_ASSERT(FreePairValid, free_i.valid |-> (int'(free_i.pair) < NumPairs))
   `EB_ASSERT(LinesWithinBuffer, count_sum <= TotalLines)
@@ -343,13 +391,15 @@ module eb_quota
         FreeOfCommitted,
         free_hit[p] |-> (committed_q[p] + moved[p] + line_cnt_t'(alloc_to_committed[p])) != '0)
     `EB_ASSERT(OwnLimitByAlloc,
-               alloc_taken[p] && !borrow_only_q[p] |->
+               alloc_taken[p] && !borrow_only[p] |->
                (count_q[p] < Reserved) || (count_q[p] < $past(
-                   cfg_i[p].line_limit
+                   cfg_i[p].line_limit, 2
                )))
     `EB_ASSERT(BorrowLimitByAlloc,
-               alloc_taken[p] && borrow_only_q[p] |-> borrowed_q[p] < $past(cfg_i[p].borrow_limit))
-    `EB_ASSERT(NoBorrowWhileStarved, alloc_taken[p] && borrow_only_q[p] |-> starved_q == '0)
+               alloc_taken[p] && borrow_only[p] |-> borrowed_q[p] < $past(
+                   cfg_i[p].borrow_limit, 2
+               ))
+    `EB_ASSERT(NoBorrowWhileStarved, alloc_taken[p] && borrow_only[p] |-> starved_q == '0)
   end
 
 endmodule

@@ -28,8 +28,9 @@ module eb_sbuf
     input logic   [NumPairs-1:0] discard_i,
     input logic   [NumPairs-1:0] active_i,
 
-    // quota
-    input  logic       [NumPairs-1:0] may_alloc_i,
+    // quota, by the case of the allocation in the cycle before use: none, own, another pair's
+    input  logic       [NumPairs-1:0][2:0] may_alloc_i,
+    input  logic       [NumPairs-1:0][2:0] may_borrow_i,
     output alloc_evt_t                alloc_o,
     output free_evt_t                 free_o,
 
@@ -111,6 +112,46 @@ module eb_sbuf
   // A write response frees a line a cycle after the port, because it reaches every line register.
   logic drain_free_valid_q;
   line_idx_t drain_free_q;
+
+  // Pair activity and allocation permission are taken from registers too. The permission then
+  // follows the allocation of the cycle before, and borrowing waits a cycle after a set-full
+  // refusal, which may start a starvation that the quota has not seen.
+  logic [NumPairs-1:0] active_q;
+  logic [NumPairs-1:0][2:0] may_alloc_q;
+  logic [NumPairs-1:0][2:0] may_borrow_q;
+  logic alloc_last_q;
+  pair_t alloc_last_pair_q;
+  logic set_full_q;
+  logic [NumPairs-1:0] may_alloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      may_alloc_q <= '0;
+      may_borrow_q <= '0;
+      alloc_last_q <= 1'b0;
+      alloc_last_pair_q <= '0;
+      set_full_q <= 1'b0;
+    end else begin
+      active_q <= active_i;
+      may_alloc_q <= may_alloc_i;
+      may_borrow_q <= may_borrow_i;
+      alloc_last_q <= alloc_o.valid;
+      alloc_last_pair_q <= alloc_o.pair;
+      set_full_q <= 1'b0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (refuse_o[p] && (refuse_reason_o[p] == RefuseSetFull)) set_full_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [1:0] k;
+      k = !alloc_last_q ? 2'd0 : (alloc_last_pair_q == pair_t'(p)) ? 2'd1 : 2'd2;
+      may_alloc[p] = may_alloc_q[p][k] || (may_borrow_q[p][k] && !set_full_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -281,8 +322,8 @@ module eb_sbuf
       .discard_i      (discard_i),
       .late_commit_i  (commit_q),
       .late_discard_i (discard_q),
-      .active_i       (active_i),
-      .may_alloc_i    (may_alloc_i),
+      .active_i       (active_q),
+      .may_alloc_i    (may_alloc),
       .free_pend_i    (free_pend),
       .free_pend_set_i(free_pend_set),
       .free_next_i    (free_next_valid),

@@ -67,7 +67,8 @@ module eb_top
   logic [NumPairs-1:0] active;
 
   // quota
-  logic [NumPairs-1:0] may_alloc;
+  logic [NumPairs-1:0][2:0] may_alloc;
+  logic [NumPairs-1:0][2:0] may_borrow;
   logic [NumPairs-1:0] wm_close;
   logic [NumPairs-1:0] reclaim_close;
   line_cnt_t [NumPairs-1:0] lines;
@@ -363,6 +364,7 @@ module eb_top
       .discard_i         (discard),
       .active_i          (active),
       .may_alloc_i       (may_alloc),
+      .may_borrow_i      (may_borrow),
       .alloc_o           (alloc_evt),
       .free_o            (free_evt),
       .fwd_lk_valid_i    (fwd_lk_valid),
@@ -414,6 +416,7 @@ module eb_top
       .commit_epoch_i (commit_epoch),
       .discard_i      (discard),
       .may_alloc_o    (may_alloc),
+      .may_borrow_o   (may_borrow),
       .wm_close_o     (wm_close),
       .reclaim_close_o(reclaim_close),
       .lines_o        (lines)

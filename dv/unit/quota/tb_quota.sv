@@ -16,7 +16,8 @@ module tb_quota;
   logic       [NumPairs-1:0] commit;
   epoch_t     [NumPairs-1:0] commit_epoch;
   logic       [NumPairs-1:0] discard;
-  logic       [NumPairs-1:0] may_alloc;
+  logic       [NumPairs-1:0][2:0] may_alloc;
+  logic       [NumPairs-1:0][2:0] may_borrow;
   logic       [NumPairs-1:0] wm_close;
   logic       [NumPairs-1:0] reclaim_close;
   line_cnt_t  [NumPairs-1:0] lines;
@@ -34,6 +35,7 @@ module tb_quota;
       .commit_epoch_i (commit_epoch),
       .discard_i      (discard),
       .may_alloc_o    (may_alloc),
+      .may_borrow_o   (may_borrow),
       .wm_close_o     (wm_close),
       .reclaim_close_o(reclaim_close),
       .lines_o        (lines)
@@ -54,8 +56,14 @@ module tb_quota;
   int m_bor[NumPairs];
   int m_act[NumPairs];
   int m_starved[NumPairs];
-  int m_may[NumPairs];
-  int m_bonly[NumPairs];
+  // Permission by the case of the allocation in the cycle before use (none, own, another pair's):
+  // the quota's outputs, and the copies the store buffer's boundary register holds.
+  int m_grant[NumPairs][3];
+  int m_borrow[NumPairs][3];
+  int m_grant_used[NumPairs][3];
+  int m_borrow_used[NumPairs][3];
+  int m_alloc_last;
+  int m_set_full_last;
   int m_w1_resv[NumPairs];
   int m_w1_shared[NumPairs];
   int m_w1_count[NumPairs];
@@ -97,7 +105,23 @@ module tb_quota;
     return (a > b) ? a : b;
   endfunction
 
+  // the store buffer's view: the case of the last allocation, and no borrowing in the cycle
+  // after a set-full refusal
+  function automatic int used_case(int p);
+    return (m_alloc_last < 0) ? 0 : (m_alloc_last == p) ? 1 : 2;
+  endfunction
+
+  function automatic int eff_may(int p);
+    return m_grant_used[p][used_case(p)] || (m_borrow_used[p][used_case(p)] && !m_set_full_last);
+  endfunction
+
+  function automatic int eff_bonly(int p);
+    return !m_grant_used[p][used_case(p)] && m_borrow_used[p][used_case(p)] && !m_set_full_last;
+  endfunction
+
   task automatic model_reset();
+    m_alloc_last = -1;
+    m_set_full_last = 0;
     for (int p = 0; p < NumPairs; p++) begin
       m_open_cnt[p] = '{0, 0};
       m_open_ep[p] = '{0, 0};
@@ -105,8 +129,10 @@ module tb_quota;
       m_bor[p] = 0;
       m_act[p] = 0;
       m_starved[p] = 0;
-      m_may[p] = 0;
-      m_bonly[p] = 0;
+      m_grant[p] = '{0, 0, 0};
+      m_borrow[p] = '{0, 0, 0};
+      m_grant_used[p] = '{0, 0, 0};
+      m_borrow_used[p] = '{0, 0, 0};
       m_w1_resv[p] = 0;
       m_w1_shared[p] = 0;
       m_w1_count[p] = 0;
@@ -126,9 +152,13 @@ module tb_quota;
     any_starved = 0;
     for (int p = 0; p < NumPairs; p++) any_starved |= m_starved[p];
     for (int p = 0; p < NumPairs; p++) begin
-      if (may_alloc[p] !== 1'(m_may[p])) begin
-        $error("cycle %0d pair %0d may_alloc %b expected %0d", cycle, p, may_alloc[p], m_may[p]);
-        errors++;
+      for (int k = 0; k < 3; k++) begin
+        if (may_alloc[p][k] !== 1'(m_grant[p][k]) || may_borrow[p][k] !== 1'(m_borrow[p][k]))
+        begin
+          $error("cycle %0d pair %0d case %0d may_alloc %b may_borrow %b expected %0d %0d", cycle,
+                 p, k, may_alloc[p][k], may_borrow[p][k], m_grant[p][k], m_borrow[p][k]);
+          errors++;
+        end
       end
       if (wm_close[p] !== 1'(m_wm[p])) begin
         $error("cycle %0d pair %0d wm_close %b expected %0d", cycle, p, wm_close[p], m_wm[p]);
@@ -154,8 +184,10 @@ module tb_quota;
     int total;
     int any_free;
     int starving;
-    int n_may[NumPairs];
-    int n_bonly[NumPairs];
+    int n_grant[NumPairs][3];
+    int n_borrow[NumPairs][3];
+    int bonly[NumPairs];
+    int set_full;
     int n_starved[NumPairs];
     int n_w1_resv[NumPairs];
     int n_w1_shared[NumPairs];
@@ -165,6 +197,15 @@ module tb_quota;
     total = 0;
     starving = 0;
     a_pair = alloc.valid ? int'(alloc.pair) : -1;
+    set_full = 0;
+    for (int p = 0; p < NumPairs; p++) begin
+      bonly[p] = eff_bonly(p);
+      if (refuse[p] && refuse_reason[p] == RefuseSetFull) set_full = 1;
+    end
+    if (alloc.valid && !eff_may(a_pair)) begin
+      $error("cycle %0d pair %0d stimulus allocated without permission", cycle, a_pair);
+      errors++;
+    end
     for (int q = 0; q < NumPairs; q++) begin
       cnt[q]   = m_count(q);
       occ[q]   = (m_act[q] && cnt[q] < ResvLines) ? ResvLines : cnt[q];
@@ -183,7 +224,7 @@ module tb_quota;
       rivals = 0;
       for (int q = 0; q < NumPairs; q++) begin
         if (q != a_pair) pool += occ[q];
-        if (q != a_pair && may_alloc[q] && cnt[q] >= ResvLines) rivals++;
+        if (q != a_pair && eff_may(q) && cnt[q] >= ResvLines) rivals++;
       end
       if (pool == NumLines - 1 && rivals > 0) cov_pool_race++;
     end
@@ -209,24 +250,31 @@ module tb_quota;
       starving |= n_starved[p];
     end
 
-    // permission with the allocation of this cycle counted
+    // permission with the allocation of this cycle counted, and by case one more in the next
+    // cycle, another pair's as if above its reservation
     for (int p = 0; p < NumPairs; p++) begin
-      int own;
-      int pool;
-      int bor;
-      int r_ok, s_ok, b_ok;
-      own  = cnt[p] + (a_pair == p ? 1 : 0);
-      pool = cnt[p];
-      for (int q = 0; q < NumPairs; q++) if (q != p) pool += occ[q];
-      if (a_pair == p || (a_pair >= 0 && grows[a_pair])) pool += 1;
-      bor = m_bor[p] + ((a_pair == p && m_bonly[p]) ? 1 : 0);
-      r_ok = own < ResvLines && any_free;
-      s_ok = own < int'(cfg[p].line_limit) && pool < NumLines;
-      b_ok = cfg[p].borrow_en && !starving && bor < int'(cfg[p].borrow_limit) && any_free;
-      n_may[p] = active[p] && (r_ok || s_ok || b_ok);
-      n_bonly[p] = active[p] && b_ok && !r_ok && !s_ok;
-      if (m_act[p] && own >= ResvLines && own < int'(cfg[p].line_limit) && !s_ok && !b_ok)
-        cov_refused_shared++;
+      for (int k = 0; k < 3; k++) begin
+        int own;
+        int pool;
+        int bor;
+        int free_k;
+        int r_ok, s_ok, b_ok;
+        own  = cnt[p] + (a_pair == p ? 1 : 0) + (k == 1 ? 1 : 0);
+        pool = cnt[p];
+        for (int q = 0; q < NumPairs; q++) if (q != p) pool += occ[q];
+        if (a_pair == p || (a_pair >= 0 && grows[a_pair])) pool += 1;
+        if (k != 0) pool += 1;
+        bor = m_bor[p] + ((a_pair == p && bonly[p]) ? 1 : 0) + (k == 1 ? 1 : 0);
+        free_k = (total + (alloc.valid ? 1 : 0) + (k != 0 ? 1 : 0)) < NumLines;
+        r_ok = own < ResvLines && free_k;
+        s_ok = own < int'(cfg[p].line_limit) && pool < NumLines;
+        b_ok = cfg[p].borrow_en && !starving && bor < int'(cfg[p].borrow_limit) && free_k;
+        n_grant[p][k] = active[p] && (r_ok || s_ok);
+        n_borrow[p][k] = active[p] && b_ok;
+        if (k == 0 && m_act[p] && own >= ResvLines && own < int'(cfg[p].line_limit) && !s_ok &&
+            !b_ok)
+          cov_refused_shared++;
+      end
     end
 
     // starvation and watermark capacities from the counts at the start of the cycle
@@ -307,7 +355,7 @@ module tb_quota;
         end
         m_com[p] -= 1;
       end
-      m_bor[p] = imax(m_bor[p] + ((taken && m_bonly[p]) ? 1 : 0) - dropped - freed, 0);
+      m_bor[p] = imax(m_bor[p] + ((taken && bonly[p]) ? 1 : 0) - dropped - freed, 0);
     end
 
     for (int p = 0; p < NumPairs; p++) begin
@@ -317,10 +365,14 @@ module tb_quota;
       m_w1_shared[p] = n_w1_shared[p];
       m_wm[p] = n_wm[p];
       m_starved[p] = n_starved[p];
-      m_may[p] = n_may[p];
-      m_bonly[p] = n_bonly[p];
+      m_grant_used[p] = m_grant[p];
+      m_borrow_used[p] = m_borrow[p];
+      m_grant[p] = n_grant[p];
+      m_borrow[p] = n_borrow[p];
       m_act[p] = active[p];
     end
+    m_alloc_last = a_pair;
+    m_set_full_last = set_full;
   endtask
 
   // stimulus of one cycle, shaped by the phase
@@ -369,7 +421,7 @@ module tb_quota;
     ph_commit_pct = $urandom_range(8, 1);
     ph_free_pct   = (kind == 2) ? 5 : $urandom_range(90, 20);
     ph_discard_pm = $urandom_range(8, 0);
-    ph_toggle_pm  = (kind == 4) ? 3 : 0;
+    ph_toggle_pm  = (kind == 4) ? 6 : 0;
     ph_refuse_pm  = $urandom_range(30, 5);
   endtask
 
@@ -394,7 +446,7 @@ module tb_quota;
     // allocation by the store buffer stand-in, only where permitted; a refused write waits until
     // its set frees a way or quota returns
     for (int p = 0; p < NumPairs; p++) begin
-      if (!may_alloc[p]) continue;
+      if (!eff_may(p)) continue;
       if (s_wait[p]) begin
         if ($urandom_range(99, 0) < ((s_reason[p] == RefuseQuota) ? 50 : 4)) cand.push_back(p);
       end else if ($urandom_range(99, 0) < ph_alloc_pct[p]) begin
@@ -497,7 +549,7 @@ module tb_quota;
     if (alloc.valid) begin
       int p;
       p = int'(alloc.pair);
-      if (m_bonly[p]) cov_borrow++;
+      if (eff_bonly(p)) cov_borrow++;
       else if (m_count(p) < ResvLines) cov_resv++;
       else cov_shared++;
     end
@@ -521,7 +573,8 @@ module tb_quota;
       @(negedge clk);
       cycle++;
       for (int p = 0; p < NumPairs; p++) begin
-        if (may_alloc[p] !== 1'b0 || wm_close[p] !== 1'b0 || reclaim_close[p] !== 1'b0 ||
+        if (may_alloc[p] !== '0 || may_borrow[p] !== '0 || wm_close[p] !== 1'b0 ||
+            reclaim_close[p] !== 1'b0 ||
             lines[p] !== '0) begin
           $error("cycle %0d pair %0d outputs not idle in reset", cycle, p);
           errors++;

@@ -49,7 +49,8 @@ module tb_sbuf;
   epoch_t       [NumPairs-1:0] commit_epoch;
   logic         [NumPairs-1:0] discard;
   logic         [NumPairs-1:0] active;
-  logic         [NumPairs-1:0] may_alloc;
+  logic         [NumPairs-1:0][2:0] may_alloc;
+  logic         [NumPairs-1:0][2:0] may_borrow;
   alloc_evt_t                  alloc;
   free_evt_t                   free;
   logic                        fwd_lk_valid;
@@ -91,6 +92,7 @@ module tb_sbuf;
       .discard_i         (discard),
       .active_i          (active),
       .may_alloc_i       (may_alloc),
+      .may_borrow_i      (may_borrow),
       .alloc_o           (alloc),
       .free_o            (free),
       .fwd_lk_valid_i    (fwd_lk_valid),
@@ -430,6 +432,7 @@ module tb_sbuf;
       drain_free_valid <= 1'b0;
       drain_line_ready <= 1'b0;
       may_alloc <= '0;
+      may_borrow <= '0;
       if (wr_ready != '0) fail("write accepted in reset");
       if (fwd_lk_ready) fail("fwd lookup accepted in reset");
       if (drain_pick_ready) fail("drain pick accepted in reset");
@@ -772,9 +775,13 @@ module tb_sbuf;
       wr_n[p].epoch = epoch_t'(discard_n[p] ? (last_commit[p] + 1) % 16 : cur_epoch[p]);
     end
 
-    // quota
+    // quota, by the case of the allocation in the cycle before use: none, own, another pair's
     for (int p = 0; p < NumPairs; p++) begin
-      may_alloc[p] <= (line_cnt[p] + (accepted_new[p] ? 1 : 0) < quota_limit) && !quota_block[p];
+      for (int k = 0; k < 3; k++) begin
+        may_alloc[p][k] <= (line_cnt[p] + (accepted_new[p] ? 1 : 0) + ((k == 1) ? 1 : 0) <
+                            quota_limit) && !quota_block[p];
+      end
+      may_borrow[p] <= '0;
       if (gen_random && ($urandom_range(0, 3000) == 0)) quota_block[p] = !quota_block[p];
     end
 
@@ -1919,6 +1926,7 @@ module tb_sbuf;
     discard = '0;
     active = '1;
     may_alloc = '0;
+    may_borrow = '0;
     fwd_lk_valid = 1'b0;
     fwd_lk = '0;
     fwd_unpin_valid = 1'b0;
