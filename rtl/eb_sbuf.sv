@@ -227,14 +227,19 @@ module eb_sbuf
     else pin_q <= pin;
   end
 
-  // line locks and reservations
+  // One set-indexed port of the line state serves the atomic unit's set reads and fwd, which
+  // waits for a cycle while the atomic unit reads.
   logic atom_tag_req;
   set_t atom_tag_set;
+  logic atom_state_re;
   set_t atom_state_set;
-  line_t [NumWays-1:0] atom_state;
+  set_t fwd_state_set;
+  set_t state_set;
+  line_t [NumWays-1:0] set_state;
 
-  for (genvar w = 0; w < NumWays; w++) begin : g_atom_state
-    assign atom_state[w] = lines[line_index(atom_state_set, way_t'(w))];
+  assign state_set = atom_state_re ? atom_state_set : fwd_state_set;
+  for (genvar w = 0; w < NumWays; w++) begin : g_set_state
+    assign set_state[w] = lines[line_index(state_set, way_t'(w))];
   end
 
   eb_sbuf_atom u_atom (
@@ -252,8 +257,9 @@ module eb_sbuf
       .tag_req_o     (atom_tag_req),
       .tag_set_o     (atom_tag_set),
       .tag_i         (lk_tags),
+      .state_re_o    (atom_state_re),
       .state_set_o   (atom_state_set),
-      .state_i       (atom_state),
+      .state_i       (set_state),
       .alloc_i       (alloc_req),
       .commit_i      (commit_i),
       .commit_epoch_i(commit_epoch_i),
@@ -387,7 +393,9 @@ module eb_sbuf
       .fwd_ov_o           (fwd_ov_o),
       .fwd_unpin_valid_i  (fwd_unpin_valid_i),
       .fwd_unpin_i        (fwd_unpin_i),
-      .lines_i            (lines),
+      .state_set_o        (fwd_state_set),
+      .state_i            (set_state),
+      .state_busy_i       (atom_state_re),
       .newest_i           (newest),
       .commit_i           (commit_q),
       .commit_epoch_i     (commit_epoch_q),

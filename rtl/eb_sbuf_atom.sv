@@ -26,6 +26,7 @@ module eb_sbuf_atom
     input  tag_rd_t [NumWays-1:0] tag_i,
 
     // set-indexed port of the line state, read in the cycle the tags arrive
+    output logic                   state_re_o,
     output set_t                   state_set_o,
     input  line_t   [NumWays-1:0] state_i,
 
@@ -151,6 +152,7 @@ module eb_sbuf_atom
 
   assign tag_req_o = read_valid;
   assign tag_set_o = watch_q[read_watch].line[SetW-1:0];
+  assign state_re_o = read_q;
   assign state_set_o = read_line_q[SetW-1:0];
 
   // verilator lint_off UNUSEDSIGNAL

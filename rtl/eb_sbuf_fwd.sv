@@ -15,7 +15,11 @@ module eb_sbuf_fwd
     input  logic         fwd_unpin_valid_i,
     input  trk_t         fwd_unpin_i,
 
-    input line_t   [NumLines-1:0]                 lines_i,
+    // line state of the first stage's set, through a port shared with the atomic unit, which
+    // holds it while busy
+    output set_t                                  state_set_o,
+    input  line_t  [NumWays-1:0]                  state_i,
+    input  logic                                  state_busy_i,
     input logic    [NumPairs-1:0]                 newest_i,
     input logic    [NumPairs-1:0]                 commit_i,
     input epoch_t  [NumPairs-1:0]                 commit_epoch_i,
@@ -141,14 +145,14 @@ module eb_sbuf_fwd
       line_state_e state;
       pair_t owner;
       logic parity;
-      state = lines_i[line_index(f1_q.set, way_t'(w))].state;
-      owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
+      state = state_i[w].state;
+      owner = state_i[w].owner;
       parity = '0;
       for (int p = 0; p < NumPairs; p++) begin
         if (pair_t'(p) == owner) parity = commit_epoch_i[p][0];
       end
       committing[w] = (state == LnOpen) && pair_bit(commit_i, owner) &&
-          (parity == lines_i[line_index(f1_q.set, way_t'(w))].parity);
+          (parity == state_i[w].parity);
       dropped[w] = (state == LnOpen) && pair_bit(discard_i, owner) && !committing[w];
     end
   end
@@ -172,8 +176,8 @@ module eb_sbuf_fwd
     for (int w = 0; w < NumWays; w++) begin
       line_state_e state;
       pair_t owner;
-      state = lines_i[line_index(f1_q.set, way_t'(w))].state;
-      owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
+      state = state_i[w].state;
+      owner = state_i[w].owner;
       f2_d.owner[w] = owner;
       f2_d.settled[w] = (state inside {LnCommitted, LnDrain, LnReleased, LnFreeing}) ||
           committing[w];
@@ -182,7 +186,7 @@ module eb_sbuf_fwd
     end
     // a line not yet written still holds the previous occupant's bank word
     for (int w = 0; w < NumWays; w++) begin
-      f2_rd[w] = contrib[w] && lines_i[line_index(f1_q.set, way_t'(w))].written;
+      f2_rd[w] = contrib[w] && state_i[w].written;
     end
     if (f1_gather_hit && !f1_gather_rmw) f2_rd[f1_gather_way] = 1'b0;
     for (int i = 0; i < NumWays; i++) begin
@@ -194,11 +198,11 @@ module eb_sbuf_fwd
         end else if (committing[j]) begin
           newer[i][j] = !f2_d.settled[i];
         end else if (f2_d.settled[i] && f2_d.settled[j]) begin
-          newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
+          newer[i][j] = state_i[i].older[j];
         end else if (!f2_d.settled[i] && !f2_d.settled[j]) begin
           // only the reader's own open lines take part, and two of them differ in parity
-          newer[i][j] = (lines_i[line_index(f1_q.set, way_t'(i))].parity == f1_newest) &&
-              (lines_i[line_index(f1_q.set, way_t'(j))].parity != f1_newest);
+          newer[i][j] = (state_i[i].parity == f1_newest) &&
+              (state_i[j].parity != f1_newest);
         end else begin
           newer[i][j] = !f2_d.settled[i];
         end
@@ -212,17 +216,13 @@ module eb_sbuf_fwd
     end
   end
 
-  assign f1_adv = f1_q.valid && !f1_stall && (!f2_q.valid || f2_done);
+  assign f1_adv = f1_q.valid && !f1_stall && !state_busy_i && (!f2_q.valid || f2_done);
+  assign state_set_o = f1_q.set;
 
   // tag errors, once per lookup
-  line_t [NumWays-1:0] f1_ways;
-  for (genvar w = 0; w < NumWays; w++) begin : g_f1_ways
-    assign f1_ways[w] = lines_i[line_index(f1_q.set, way_t'(w))];
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag_err_o <= '0;
-    else tag_err_o <= tag_errors(tag_i, f1_ways, f1_q.set, f1_adv);
+    else tag_err_o <= tag_errors(tag_i, state_i, f1_q.set, f1_adv);
   end
   assign pin_o = '{valid: f1_adv, set: f1_q.set, ways: contrib};
 
