@@ -647,14 +647,16 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        permission lets several pairs take the one spare pool line.
      - data corruption
      - A line allocated in the cycle of its pair's discard is dropped with it.
-       The marker's flush waits behind the beats of its epoch. The quota unit
-       counts the allocation of the current cycle against the pool before it
-       registers the next permission.
+       The marker's flush waits behind the beats of its epoch. The store
+       buffer registers the permission at its boundary, and the quota unit
+       counts the allocation of the current cycle and gives the permission
+       for each case of the allocation in the cycle between (none, own,
+       another pair's), which the store buffer selects.
      - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf, and
        tb_quota, which checks that the pool is never overdrawn and counts
        allocations of the last pool line while another pair above its
-       reservation could also allocate (287 and 727 on its two seeds),
-       passed
+       reservation could also allocate (532 and 306 on its two seeds),
+       passed. sbuf_pool_race at the top level, passed
    * - SR-4
      - In the cycle of an allocation fwd reads the old tag row, matches the
        freed line's tag and layers the previous occupant's bytes into a load.

@@ -1326,13 +1326,33 @@ Field      Bits  Meaning
 =========  ====  ================================================================
 state      3     free, open, committed, draining, released or freeing
 owner      2     pair that wrote the line
-epoch      4     epoch of the line while it is open
-same       4     other ways of the set that hold the same tag
-older      4     same-tag ways committed before this line, cleared as they are freed
+parity     1     low bit of the line's epoch number while it is open
 batch      3     commit batch of the owner, for the drain order
 front      1     the line moves to the front of its owner's drain order
 written    1     the bank word holds this line
 =========  ====  ================================================================
+
+A pair has at most two uncommitted epochs, and their numbers follow each
+other, so the parity tells them apart for commit, discard and the lookup's
+hit. Of a pair's two open copies of a line, fwd takes the one whose parity is
+that of the pair's newest allocation as the newer.
+
+Each set also keeps two bits for each pair of its ways (12 bits a set):
+
+=====  ===================================================================
+Bit    Meaning
+=====  ===================================================================
+same   both ways hold lines of the same tag, set by an allocation and
+       cleared when either line is freed or discarded
+first  the lower way was committed before the higher one, written when
+       either line commits
+=====  ===================================================================
+
+A line's older copies are the committed ways of the same tag that were
+committed before it. Copies committed in the same cycle are ordered by pair,
+the lower pair's first. A line drains only when it has no older copy, and fwd
+layers committed copies in the same order. The written span of every line is
+also kept by way from every bank write, for the drain candidates.
 
 Tag RAMs
 --------
@@ -1361,7 +1381,9 @@ Word    Contents
 ======  ==================================================================
 
 A flush writes the whole word, merging the byte mask and the span over the
-stored ones in a read-modify-write. The first bank write of a line sets its
+stored ones in a read-modify-write. While a bank merges a read-modify-write,
+it grants no plain flush write, because both take the line image from the
+same read of the flush queue heads. The first bank write of a line sets its
 written bit, and fwd and the drain pick skip a line that is not written,
 because its bank word still holds the previous occupant. The drain takes the
 address, the span and the data of a line from the word it reads. A drain
@@ -1420,7 +1442,12 @@ earliest.
 A lookup whose set sees an allocation, a free, a commit or a discard while it
 is in flight is repeated. A set read of a new line or reservation of a shared
 atomic takes the lookup's tag port for one cycle, and no new lookup starts in
-that cycle.
+that cycle. In the next cycle it reads the set's line state through the port
+that fwd uses, and fwd's first stage waits for that cycle.
+
+Pair activity (for the set rule) and the quota's permission are taken from
+registers at the store buffer's boundary, a cycle after the quota unit gives
+them (see Quota).
 
 While a pair writes a line, the lookup also looks up the next line (the
 following 64-byte address, in the same epoch) in a cycle that no waiting beat
@@ -1448,8 +1475,7 @@ Quota
 =====
 
 A pair's line count covers its open, committed and draining lines. An
-allocation is permitted when any of these grants holds, counting an
-allocation made in the same cycle:
+allocation is permitted when any of these grants holds:
 
 ===========  ===================================================================
 Grant        Condition
@@ -1461,6 +1487,26 @@ pool         count below PAIR_LINE_LIMIT, and the lines held by all pairs stay
 borrowed     PAIR_BORROW.borrow_en set, borrowed lines below borrow_limit, no
              pair starved, and a line of the buffer is free
 ===========  ===================================================================
+
+The quota unit registers its permission, and the store buffer registers it
+again at its boundary, so a permission is used two cycles after the counts it
+was formed from. The quota unit counts the allocation of the cycle in which
+it forms the permission, and gives the permission for three cases of the
+allocation in the cycle between, one of which the store buffer selects:
+
+=========  =============================================================
+Case       Counted in addition
+=========  =============================================================
+none       nothing
+own        one line of the pair itself, also against its borrow limit
+other      one line of another pair, as if above that pair's reservation
+=========  =============================================================
+
+Reserved and pool grants and the borrow grant are given apart. The store
+buffer takes no borrow grant in the cycle after any set-full refusal, which
+may start a starvation that the permission in use has not seen. The block
+allocates at most one line a cycle, so no case leaves a line uncounted and no
+two pairs take the last line of the pool.
 
 A reservation is idle while its pair is inactive (disabled or fenced). Only the
 lines that an inactive pair still holds count against the pool, so its unused

@@ -41,7 +41,7 @@ misses, each detailed under Known issues, are:
 |---|---|---|
 | Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
 | Layout of every block on this RTL | eb_fwd passes; the rebuilt eb_sbuf and the small build not yet laid out, the other units laid out only on earlier RTL | `make pnr` |
-| Store buffer within about 250,000 cells | 304,462 cells, 480 MHz met with 158 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
+| Store buffer within about 250,000 cells | 248,922 cells (34,913 registers), 480 MHz met with 160 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
 | W ready as a registered bit and a line compare | not built, W ready still formed through the store buffer's acceptance | `make ports` |
 | `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
 
@@ -257,14 +257,26 @@ might close. With setup still 706 ps short the run was stopped before detailed r
 hold repair.
 
 The store buffer was then rebuilt with its tags in RAM (interface specification, Store buffer
-storage). Each line keeps 22 bits in flops, the tags sit in two tag RAMs of one SECDED word per
-way, and the atomic unit and the drain order no longer read line state over every set. `make
-synth-unit UNIT=eb_sbuf` gives 304,462 cells (43,872 registers, area 74,733 um^2) with 158 ps
-to spare by its estimate, against 623,894 cells before. It maps to 36 macros: five per bank for
-the 720-bit bank word (two fakeram7_256x256, fakeram_256x128, fakeram_256x64 and
-fakeram7_256x32) and 16 fakeregfile_128x64 for the tag RAMs, two for each way of each. The
-layout has not been run on this RTL, and `syn/pnr/sbuf_macros.tcl` still places the 16 macros
-of the earlier banks.
+storage). The tags sit in two tag RAMs of one SECDED word per way, and the atomic unit and the
+drain order no longer read line state over every set. That build gave 304,462 cells (43,872
+registers, area 74,733 um^2) with 158 ps to spare, against 623,894 cells before.
+
+The line state was then cut to 11 bits a line in flops and 12 bits a set. An open line keeps
+the parity of its epoch in place of the 4-bit epoch, and the same-tag masks and older masks of
+the four lines of a set became one same bit and one commit-order bit for each pair of ways, so
+the commit compare and the older masks are no longer formed line by line. The drain order picks
+the way in its first search stage instead of reading the set's line state again, fwd builds
+its overlay as the bank words arrive instead of holding five line images, each bank takes its
+flush and merge image from one mux of the flush queue heads, and the atomic unit and fwd share
+one set-indexed port of the line state. `make synth-unit UNIT=eb_sbuf` now gives 248,922 cells
+(34,913 registers, area 67,145 um^2) with 160 ps to spare by its estimate, which includes the
+boundary registers of pair activity and allocation permission. By module the line state fell
+from about 120,000 to 81,000 cells, the drain order from 43,000 to 38,000, the atomic unit's
+port from the top level into the shared port, and fwd from 16,000 to 14,000. It maps to 36
+macros: five per bank for the 720-bit bank word (two fakeram7_256x256, fakeram_256x128,
+fakeram_256x64 and fakeram7_256x32) and 16 fakeregfile_128x64 for the tag RAMs, two for each
+way of each. The layout has not been run on this RTL, and `syn/pnr/sbuf_macros.tcl` still
+places the 16 macros of the earlier banks.
 
 On earlier RTL the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
 which estimates the clock missed by 364 ps) was stopped in the hold repair after the clock tree.
@@ -306,7 +318,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.7% lines (2,636 of 2,644), 98.7% branches (1,681 of 1,703); small 98.0% lines (2,585 of 2,639), 91.6% branches (1,553 of 1,695); 165 runs with the unit tests, all passing; cover points 126 of 157 (large) and 136 of 155 (small) models, every point hit by a run of one build or listed in `dv/cover/known_unhit.txt`; the former MeetDiscardAndAllocation is the assertion `NoAllocAtOwnDiscard_A` of eb_top | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 44 rows (M12 left with its line, the drain's former intake check; M42 to M45 drawn over the rebuilt store buffer): 39 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and the rebuilt eb_sbuf 158 ps (304,462 cells) on its present RTL with the earlier SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and eb_sbuf 160 ps (248,922 cells) and eb_quota 161 ps (3,584 cells) on their present RTL with the present SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 8 ps by the layout estimate: 707,785 cells, 129,120 registers, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
 | Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 66,248 um^2 (earlier RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
@@ -334,8 +346,7 @@ The last results, from one run of `make regress`:
 |---|---|
 | Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
 | Layout not closed | The rebuilt eb_sbuf (36 macros) and the small build have not been laid out on this RTL, and only eb_fwd has been laid out with the present SDC on its present RTL (see Layout). The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
-| Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 304,462 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
-| Store buffer boundary registers incomplete | The store buffer registers the write responses of the drain at its boundary, but not the write beat, pair activity or allocation permission, which still reach thousands of its registers. Its entries carry no discard count. A line allocated in the cycle of its pair's discard is dropped with the discard instead, which the state split cases of tb_sbuf and sbuf_detect_sweep exercise (design review SR-3). |
+| Store buffer boundary registers incomplete | The store buffer registers the write responses of the drain, pair activity and allocation permission at its boundary, but not the write beat, which still reaches thousands of its registers. Its entries carry no discard count. A line allocated in the cycle of its pair's discard is dropped with the discard instead, which the state split cases of tb_sbuf and sbuf_detect_sweep exercise (design review SR-3). |
 | W ready not yet a registered bit and a line compare | The store buffer has no head request, registered ready or gather line output, so a main core's W ready is still formed through the store buffer's acceptance of the beat (gather line compare and lookup ready), and the checker's through its skew FIFO room (design review SR-1). Every other output is driven from a register, and `make ports` finds W ready the only exception, with paths from the same core's AW valid, address, user and lock alone. release_store_rate measures this form at one beat per cycle within a line. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
