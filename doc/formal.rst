@@ -48,7 +48,9 @@ firewall proof up to 750 s, which is why the limit of each proof is 1,200 s.
 Since the store buffer takes commit and discard from registers, the
 single-drain proof has taken 396 s alone at a load average of about 25 and
 1,911 s at a load average of about 40. On the rebuilt store buffer, with its bank writes cut,
-it took 964 s alone at a load average of 15 to 40.
+it took 964 s alone at a load average of 15 to 40. With the line state's
+epoch parity and the epoch rule above it took 128 s alone, and the
+reservation-return file with the store buffer's registered permission 3.3 s.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression
@@ -102,7 +104,12 @@ free as well, so the drain pick may find a committed line written or not. The
 store buffer takes a write response from a register a cycle after the port,
 and the shadow ends a hand-over at that register. That an allocation only takes a free line is the
 lookup's own check (``AllocIntoFree`` in the RTL) and is asserted in
-simulation (``AllocIntoFree_A``).
+simulation (``AllocIntoFree_A``). Epoch numbers are assumed to follow the
+epoch unit: a commit names the pair's oldest uncommitted epoch, a discard
+leaves that epoch, and a new line belongs to it or to the next one, never to
+the epoch that commits in the same cycle. The line state keeps only the
+parity of an open line's epoch, so without this rule a free commit would
+close a line of another epoch of the same parity.
 
 Reservation return
 ------------------
@@ -120,8 +127,12 @@ refusal by the set rule or by quota does not starve a pair. The store buffer
 reports the refusal of a presented write to the quota unit as a level with its
 reason (``refuse_i``, ``refuse_reason_i``), and both inputs are free in the
 proof. The starved state and the allocation permission are both registered,
-and the borrow permission is computed from the starved state of the next
-cycle, because an allocation in that cycle uses it. The proof checks:
+and the store buffer registers the permission again at its boundary. The
+borrow permission is computed from the starved state of the next cycle, and
+the store buffer takes no borrow grant in the cycle after a set-full refusal,
+which covers a starvation that the refusal of that cycle starts. The proof
+assumes allocations only where the store buffer's copy of the permission
+allows, as the quota unit forms it from the same registers. The proof checks:
 
 * while a pair is starved, no pair's borrowed count rises,
 * while a pair is starved, every pair holding borrowed lines is asked to close

@@ -81,6 +81,31 @@ module eb_drain_once_props
     assume (!inj_i.arm);
   end
 
+  // Epochs follow the epoch unit: a commit names the pair's oldest uncommitted epoch, which a
+  // discard leaves, and a new line is of that epoch or the next, never of the one committing.
+  epoch_t [NumPairs-1:0] base_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (commit_i[p]) base_q[p] <= base_q[p] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      if (commit_i[p]) assume (commit_epoch_i[p] == base_q[p]);
+      if (eb_sbuf.alloc_req.valid && (eb_sbuf.alloc_req.pair == pair_t'(p))) begin
+        assume ((eb_sbuf.alloc_req.epoch == base_q[p]) ||
+                (eb_sbuf.alloc_req.epoch == base_q[p] + 1'b1));
+        assume (!(commit_i[p] && (eb_sbuf.alloc_req.epoch == base_q[p])));
+      end
+    end
+  end
+
   // the cut banks grant only the drain read that was asked for
   always_comb begin
     assume ((eb_sbuf.drain_gnt & ~eb_sbuf.drain_req) == '0);
