@@ -161,7 +161,6 @@ module eb_sbuf_fwd
   always_comb begin
     logic [NumWays-1:0][NumWays-1:0] newer;
     newer = '0;
-    f2_d = '0;
     f2_rd = '0;
     f2_d.valid = 1'b1;
     f2_d.set = f1_q.set;

@@ -317,7 +317,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
 | Line and branch coverage | 90% of each, per build | large 99.7% lines (2,636 of 2,644), 98.7% branches (1,681 of 1,703); small 98.0% lines (2,585 of 2,639), 91.6% branches (1,553 of 1,695); 165 runs with the unit tests, all passing; cover points 126 of 157 (large) and 136 of 155 (small) models, every point hit by a run of one build or listed in `dv/cover/known_unhit.txt`; the former MeetDiscardAndAllocation is the assertion `NoAllocAtOwnDiscard_A` of eb_top | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 44 rows (M12 left with its line, the drain's former intake check; M42 to M45 drawn over the rebuilt store buffer): 39 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 43 rows (M12 left with its line, the drain's former intake check, and M29 with its line, the default of fwd's set view; M42 to M45 drawn over the rebuilt store buffer): 38 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and eb_sbuf 160 ps (248,922 cells) and eb_quota 161 ps (3,584 cells) on their present RTL with the present SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 8 ps by the layout estimate: 707,785 cells, 129,120 registers, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
