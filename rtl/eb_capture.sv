@@ -40,10 +40,15 @@ module eb_capture
     output logic close_margin_o,
 
     // main writes into the store buffer
-    output logic   sb_wr_head_o,
-    output logic   sb_wr_valid_o,
-    output sb_wr_t sb_wr_o,
-    input  logic   sb_wr_ready_i,
+    output logic       sb_head_valid_o,
+    output sb_head_t   sb_head_o,
+    output logic       sb_perm_o,
+    output logic       sb_wait_o,
+    output logic       sb_wr_valid_o,
+    output sb_wr_t     sb_wr_o,
+    input  logic       sb_wr_ready_i,
+    input  line_addr_t sb_wr_line_i,
+    input  epoch_t     sb_wr_epoch_i,
 
     // requests towards compare
     output logic    cmp_wr_valid_o,
@@ -393,6 +398,12 @@ module eb_capture
                              ((aw_head.cls == ClsAtomShared) ||
                               (store_close_i && (aw_head.cls == ClsCache))) && !front_clear;
 
+  // a cacheable beat is taken when the head write's line is in the pair's gather register
+  logic sb_line_hit;
+
+  assign sb_line_hit = sb_wr_ready_i && (aw_head.aw.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
+                       (epoch_i == sb_wr_epoch_i);
+
   always_comb begin
     axi_rsp_o.w_ready = 1'b0;
     if (w_head_valid && w_room && !fence_clear_i) begin
@@ -405,7 +416,7 @@ module eb_capture
       end else if (Checker) begin
         axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i;
       end else if (w_to_sb) begin
-        axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i && sb_wr_ready_i;
+        axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i && sb_line_hit;
       end else begin
         axi_rsp_o.w_ready = aw_fifo_valid && retire_ok && cmp_wr_ready_i && io_req_ready_i;
       end
@@ -446,8 +457,26 @@ module eb_capture
           len: aw_head.aw.len
       };
 
-  assign sb_wr_head_o = w_head_valid && w_to_sb;
-  assign sb_wr_valid_o = w_live && w_to_sb && axi_req_i.w_valid && cmp_wr_ready_i;
+  assign sb_wr_valid_o = w_live && w_to_sb && axi_req_i.w_valid && cmp_wr_ready_i && sb_line_hit;
+  assign sb_wait_o = w_live && w_to_sb && axi_req_i.w_valid && cmp_wr_ready_i && !sb_line_hit;
+
+  // The head write asks for its line while the gather register holds another. An arriving aw
+  // is classified in full here, because the request goes to a register of the store buffer.
+  req_class_e sb_head_cls;
+  logic sb_head_ok;
+  logic sb_head_front;
+
+  assign sb_head_cls = aw_fifo_valid ? aw_fifo_head.cls : aw_cls;
+  assign sb_head_ok = aw_fifo_valid ? (aw_fifo_head.err == ErrNone) :
+                      (axi_req_i.aw_valid && aw_room && (aw_err == ErrNone));
+  assign sb_head_front = store_close_i && (beat_q == '0) && !front_clear;
+  assign sb_head_valid_o = !Checker && sb_head_ok && (sb_head_cls == ClsCache) && !halt_i &&
+                           retire_ok && w_room && !fence_clear_i && !sb_head_front && !sb_line_hit;
+  assign sb_head_o = '{addr: beat_addr, epoch: epoch_i};
+
+  // the store buffer allocates only while a write may retire, from registered state alone
+  assign sb_perm_o = !Checker && retire_ok && !halt_i && !fence_clear_i &&
+                     (!store_close_i || front_clear);
   assign sb_wr_o = '{
           addr: beat_addr,
           data: axi_req_i.w.data,
@@ -461,7 +490,7 @@ module eb_capture
       if (Checker) begin
         cmp_wr_valid_o = 1'b1;
       end else if (w_to_sb) begin
-        cmp_wr_valid_o = sb_wr_ready_i;
+        cmp_wr_valid_o = sb_line_hit;
       end
     end
     if (w_io_want) begin
@@ -806,9 +835,11 @@ module eb_capture
   `EB_ASSERT(a_w_stable,
              axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> axi_req_i.w_valid && $stable
              (axi_req_i.w))
-  `EB_ASSERT(
-      a_one_accept,
-      sb_wr_valid_o && sb_wr_ready_i |-> cmp_wr_valid_o && cmp_wr_ready_i && axi_rsp_o.w_ready)
+  `EB_ASSERT(a_one_accept,
+             sb_wr_valid_o |-> cmp_wr_valid_o && cmp_wr_ready_i && axi_rsp_o.w_ready)
+  `EB_ASSERT(a_sb_line_taken, sb_wr_valid_o |-> sb_wr_ready_i &&
+                              (sb_wr_o.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
+                              (sb_wr_o.epoch == sb_wr_epoch_i))
   `EB_ASSERT(a_io_one_user, !(w_io_want && ar_io_valid))
   `EB_ASSERT(a_one_read_alloc, !(ar_pop && w_rd_alloc))
   `EB_ASSERT(a_io_write_registered,
@@ -825,6 +856,6 @@ module eb_capture
              |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))
   `EB_ASSERT(
       a_halt_no_dispatch,
-      halt_i |-> !sb_wr_valid_o && !cmp_wr_valid_o && !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)
+      halt_i |-> !sb_wr_valid_o && !sb_head_valid_o && !cmp_wr_valid_o && !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)
 
 endmodule

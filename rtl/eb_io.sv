@@ -64,6 +64,7 @@ module eb_io
     output logic   amo_wr_valid_o,
     output sb_wr_t amo_wr_o,
     input  logic   amo_wr_ready_i,
+    output logic   amo_wr_head_o,
 
     // shared atomics: line lock, reservation and the close behind the access
     output logic       lock_req_o,
@@ -256,6 +257,7 @@ module eb_io
       .amo_wr_valid_o (amo_wr_valid_o),
       .amo_wr_o       (amo_wr_o),
       .amo_wr_ready_i (amo_wr_ready_i),
+      .amo_wr_head_o  (amo_wr_head_o),
       .lock_req_o     (lock_req_o),
       .lock_line_o    (lock_line_o),
       .lock_release_o (lock_release_o),

@@ -49,6 +49,7 @@ module eb_io_head
     output logic   amo_wr_valid_o,
     output sb_wr_t amo_wr_o,
     input  logic   amo_wr_ready_i,
+    output logic   amo_wr_head_o,
 
     // shared atomics: line lock, reservation and the close behind the access
     output logic       lock_req_o,
@@ -220,6 +221,10 @@ module eb_io_head
   assign sh_write = (state_q == HShWrite) && !halt_i;
   assign amo_wr_valid_o = ((state_q == HWrite) && req_head_i && !halt_i && wr_en_q) || sh_pre ||
                           sh_write;
+  // the store buffer allocates for the head's write only in these states
+  assign amo_wr_head_o = !halt_i && (((state_q == HWrite) && wr_en_q) || (state_q == HShPre) ||
+                                     (state_q == HShWrite));
+
   always_comb begin
     amo_wr_o = '{addr: addr_q, data: wr_data_q, strb: wr_strb_q, epoch: io_req_i.epoch};
     if (sh_pre || sh_write) begin

@@ -29,9 +29,14 @@ module eb_pair
     output logic      inj_done_o,
 
     // store buffer
-    output logic    sb_wr_valid_o,
-    output sb_wr_t  sb_wr_o,
-    input  logic    sb_wr_ready_i,
+    output logic       sb_head_valid_o,
+    output sb_head_t   sb_head_o,
+    output logic       sb_perm_o,
+    output logic       sb_wr_valid_o,
+    output sb_wr_t     sb_wr_o,
+    input  logic       sb_wr_ready_i,
+    input  line_addr_t sb_wr_line_i,
+    input  epoch_t     sb_wr_epoch_i,
     input  logic    refuse_i,
     input  refuse_e refuse_reason_i,
     output logic    flush_o,
@@ -172,11 +177,16 @@ module eb_pair
   logic amo_rd_valid;
   rd_req_t amo_rd;
   logic amo_rsp_take;
-  logic cap_wr_head;
+  logic cap_head_valid;
+  sb_head_t cap_head;
+  logic cap_perm;
+  logic cap_wait;
   logic cap_wr_valid;
   sb_wr_t cap_wr;
   logic amo_wr_valid;
   sb_wr_t amo_wr;
+  logic amo_wr_ready;
+  logic amo_wr_head;
 
   // main core towards compare
   logic main_wr_valid;
@@ -240,10 +250,15 @@ module eb_pair
       .read_behind_o     (main_behind),
       .close_front_o     (close_front),
       .close_margin_o    (close_margin),
-      .sb_wr_head_o      (cap_wr_head),
+      .sb_head_valid_o   (cap_head_valid),
+      .sb_head_o         (cap_head),
+      .sb_perm_o         (cap_perm),
+      .sb_wait_o         (cap_wait),
       .sb_wr_valid_o     (cap_wr_valid),
       .sb_wr_o           (cap_wr),
       .sb_wr_ready_i     (sb_wr_ready_i),
+      .sb_wr_line_i      (sb_wr_line_i),
+      .sb_wr_epoch_i     (sb_wr_epoch_i),
       .cmp_wr_valid_o    (main_wr_valid),
       .cmp_wr_o          (main_wr),
       .cmp_wr_ready_i    (main_wr_ready),
@@ -305,10 +320,15 @@ module eb_pair
       .read_behind_o     (chk_behind),
       .close_front_o     (),
       .close_margin_o    (),
-      .sb_wr_head_o      (),
+      .sb_head_valid_o   (),
+      .sb_head_o         (),
+      .sb_perm_o         (),
+      .sb_wait_o         (),
       .sb_wr_valid_o     (),
       .sb_wr_o           (),
       .sb_wr_ready_i     (1'b0),
+      .sb_wr_line_i      ('0),
+      .sb_wr_epoch_i     ('0),
       .cmp_wr_valid_o    (chk_wr_valid),
       .cmp_wr_o          (chk_wr),
       .cmp_wr_ready_i    (chk_wr_ready),
@@ -480,7 +500,7 @@ module eb_pair
       .store_close_o  (store_close),
       .close_front_o  (io_close_front),
       .commit_defer_o (io_commit_defer),
-      .store_i        (sb_wr_valid_o && sb_wr_ready_i),
+      .store_i        (sb_wr_valid_o),
       .store_epoch_i  (sb_wr_o.epoch),
       .dwr_valid_o    (dwr_valid_o),
       .dwr_o          (dwr_o),
@@ -503,7 +523,8 @@ module eb_pair
       .amo_rsp_take_o (amo_rsp_take),
       .amo_wr_valid_o (amo_wr_valid),
       .amo_wr_o       (amo_wr),
-      .amo_wr_ready_i (sb_wr_ready_i),
+      .amo_wr_ready_i (amo_wr_ready),
+      .amo_wr_head_o  (amo_wr_head),
       .lock_req_o     (lock_req_o),
       .lock_line_o    (lock_line_o),
       .lock_release_o (lock_release_o),
@@ -530,14 +551,19 @@ module eb_pair
   assign cap_rsp_valid = rd_rsp_valid_i && !amo_rsp_take;
   assign rd_rsp_ready_o = amo_rsp_take || cap_rsp_ready;
 
-  // a private atomic's write and the capture's writes never meet, atomics serialize the pair; the
-  // beat is chosen by the capture's head and not by a valid, so the buffer's ready for the core
-  // stays free of w valid
-  assign sb_wr_valid_o = amo_wr_valid || cap_wr_valid;
-  assign sb_wr_o = cap_wr_head ? cap_wr : amo_wr;
+  // An atomic's write uses the port like a core write: a head request until the gather register
+  // holds its line, then the beat. It never meets a capture write, because atomics serialize
+  // the pair.
+  assign amo_wr_ready = sb_wr_ready_i && (amo_wr.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
+                        (amo_wr.epoch == sb_wr_epoch_i);
+  assign sb_head_valid_o = cap_head_valid || (amo_wr_valid && !amo_wr_ready);
+  assign sb_head_o = cap_head_valid ? cap_head : '{addr: amo_wr.addr, epoch: amo_wr.epoch};
+  assign sb_perm_o = cap_perm || amo_wr_head;
+  assign sb_wr_valid_o = cap_wr_valid || (amo_wr_valid && amo_wr_ready);
+  assign sb_wr_o = cap_wr_valid ? cap_wr : amo_wr;
 
   // main request waiting for a line, for fwd or for the i/o unit
-  assign main_blocked = (cap_wr_valid && !sb_wr_ready_i) || (cap_rd_valid && !cap_rd_ready) ||
+  assign main_blocked = cap_wait || (cap_rd_valid && !cap_rd_ready) ||
                         (io_req_valid && !io_req_ready);
 
   // control ports of both cores
@@ -561,9 +587,9 @@ module eb_pair
     ctrl_chk_o.restore_data = restore_data_chk_i;
   end
 
-  `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && cap_wr_head))
-  `EB_ASSERT(WriteOneAcceptance_A,
-             (cap_wr_valid && sb_wr_ready_i) |-> (main_wr_valid && main_wr_ready))
+  `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && (cap_head_valid || cap_wr_valid || cap_wait)))
+  `EB_ASSERT(WriteOneAcceptance_A, cap_wr_valid |-> (main_wr_valid && main_wr_ready))
+  `EB_ASSERT(AtomicWriteAllowed_A, amo_wr_valid |-> amo_wr_head)
   `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)
   `EB_ASSERT(ChkWriteRetireOk_A, (chk_wr_valid && chk_wr_ready) |-> retire_ok_chk)
   `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)

@@ -362,6 +362,12 @@ package eb_pkg;
     epoch_t epoch;
   } sb_wr_t;
 
+  // a pair's next write that needs a store buffer line, at the address of its first beat
+  typedef struct packed {
+    addr_t  addr;
+    epoch_t epoch;
+  } sb_head_t;
+
   // why an allocation was refused
   typedef enum logic [1:0] {
     RefuseNone     = 2'd0,

@@ -10,12 +10,17 @@ module eb_sbuf
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // main-core write beats
-    input  logic    [NumPairs-1:0] wr_valid_i,
-    input  sb_wr_t  [NumPairs-1:0] wr_i,
-    output logic    [NumPairs-1:0] wr_ready_o,
-    output logic    [NumPairs-1:0] refuse_o,
-    output refuse_e [NumPairs-1:0] refuse_reason_o,
+    // write port of each pair
+    input  logic       [NumPairs-1:0] head_valid_i,
+    input  sb_head_t   [NumPairs-1:0] head_i,
+    input  logic       [NumPairs-1:0] perm_i,
+    input  logic       [NumPairs-1:0] wr_valid_i,
+    input  sb_wr_t     [NumPairs-1:0] wr_i,
+    output logic       [NumPairs-1:0] wr_ready_o,
+    output line_addr_t [NumPairs-1:0] wr_line_o,
+    output epoch_t     [NumPairs-1:0] wr_epoch_o,
+    output logic       [NumPairs-1:0] refuse_o,
+    output refuse_e    [NumPairs-1:0] refuse_reason_o,
 
     // gather registers
     input  logic   [NumPairs-1:0] flush_i,
@@ -221,11 +226,47 @@ module eb_sbuf
       .commit_defer_o(lock_defer_o)
   );
 
+  // discard counts, and the head requests in their boundary register
+  typedef struct packed {
+    logic      valid;
+    disc_cnt_t cnt;
+    sb_head_t  head;
+  } head_ent_t;
+
+  disc_cnt_t [NumPairs-1:0] disc_cnt_q;
+  head_ent_t [NumPairs-1:0] head_q;
+  logic [NumPairs-1:0] req_valid;
+  sb_head_t [NumPairs-1:0] req;
+  logic [NumPairs-1:0] beat_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_cnt_q <= '0;
+      head_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (discard_i[p]) disc_cnt_q[p] <= disc_cnt_q[p] + 1'b1;
+        head_q[p] <= '{valid: head_valid_i[p], cnt: disc_cnt_q[p], head: head_i[p]};
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_req
+    assign req_valid[p] = head_q[p].valid && (head_q[p].cnt == disc_cnt_q[p]) && !discard_i[p];
+    assign req[p] = head_q[p].head;
+    assign beat_last[p] = wr_valid_i[p] &&
+                          (wr_i[p].addr[LineOffW-1:BeatOffW] == BeatIdxW'(BeatsPerLine - 1));
+  end
+
   // gather registers and flush queues
   logic [NumPairs-1:0] need;
   logic [NumPairs-1:0] room;
-  logic [NumPairs-1:0] new_line_ready;
+  logic [NumPairs-1:0] steady;
   logic [NumPairs-1:0] inflight;
+  logic [NumPairs-1:0] take;
+  line_addr_t [NumPairs-1:0] take_line;
+  epoch_t [NumPairs-1:0] take_epoch;
+  logic [NumPairs-1:0] cancel;
   gather_t [NumPairs-1:0] swap;
   gather_t [NumPairs-1:0] gather;
   gather_t [NumPairs-1:0][FlushDepth-1:0] queue;
@@ -239,13 +280,23 @@ module eb_sbuf
         .wr_valid_i    (wr_valid_i[p]),
         .wr_i          (wr_i[p]),
         .wr_ready_o    (wr_ready_o[p]),
+        .wr_line_o     (wr_line_o[p]),
+        .wr_epoch_o    (wr_epoch_o[p]),
+        .req_valid_i   (head_valid_i[p]),
+        .req_i         (head_i[p]),
         .need_o        (need[p]),
         .room_o        (room[p]),
-        .ready_i       (new_line_ready[p]),
+        .steady_o      (steady[p]),
+        .disc_cnt_i    (disc_cnt_q[p]),
         .flush_i       (flush_i[p]),
-        .discard_i     (discard_q[p]),
+        .discard_i     (discard_i[p]),
+        .late_discard_i(discard_q[p]),
         .inflight_i    (inflight[p]),
         .swap_i        (swap[p]),
+        .take_i        (take[p]),
+        .take_line_i   (take_line[p]),
+        .take_epoch_i  (take_epoch[p]),
+        .cancel_i      (cancel[p]),
         .gather_o      (gather[p]),
         .queue_o       (queue[p]),
         .pop_i         (flush_pop[p]),
@@ -261,13 +312,22 @@ module eb_sbuf
   eb_sbuf_lookup u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .wr_valid_i     (PairSlots'(wr_valid_i)),
-      .wr_i           (wr_i),
+      .wr_valid_i     (PairSlots'(req_valid)),
+      .wr_i           (req),
       .need_i         (need),
       .room_i         (room),
+      .steady_i       (steady),
+      .perm_i         (perm_i),
+      .disc_cnt_i     (disc_cnt_q),
       .inflight_o     (inflight),
       .swap_o         (swap),
-      .ready_o        (new_line_ready),
+      .head_valid_i   (head_valid_i),
+      .head_i         (head_i),
+      .beat_last_i    (beat_last),
+      .take_o         (take),
+      .take_line_o    (take_line),
+      .take_epoch_o   (take_epoch),
+      .cancel_o       (cancel),
       .lines_i        (lines),
       .tag_re_o       (lk_tag_re),
       .tag_set_o      (lk_tag_set),

@@ -7,22 +7,34 @@ module eb_sbuf_gather
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic   wr_valid_i,
-    input  sb_wr_t wr_i,
-    output logic   wr_ready_o,
-    output logic   need_o,
-    output logic   room_o,
+    // a beat is presented only while ready_o is high, for line_o in epoch_o
+    input  logic       wr_valid_i,
+    input  sb_wr_t     wr_i,
+    output logic       wr_ready_o,
+    output line_addr_t wr_line_o,
+    output epoch_t     wr_epoch_o,
 
-    // the lookup takes the beat for a new line, whether or not it is presented
-    input logic ready_i,
+    // head request of the pair in this cycle
+    input  logic     req_valid_i,
+    input  sb_head_t req_i,
+    output logic     need_o,
+    output logic     room_o,
+    output logic     steady_o,
 
-    input logic flush_i,
+    input disc_cnt_t disc_cnt_i,
+    input logic      flush_i,
+    input logic      discard_i,
     // discard of the pair, a cycle after the port
-    input logic discard_i,
-    input logic inflight_i,
+    input logic      late_discard_i,
+    input logic      inflight_i,
 
-    // line from the lookup, takes the presented beat
-    input gather_t swap_i,
+    // line from the lookup in this cycle, the line it swaps in next cycle, and a swap of this
+    // cycle shown on the port but withdrawn
+    input gather_t    swap_i,
+    input logic       take_i,
+    input line_addr_t take_line_i,
+    input epoch_t     take_epoch_i,
+    input logic       cancel_i,
 
     // flush queue towards the way banks
     output gather_t                    gather_o,
@@ -43,26 +55,29 @@ module eb_sbuf_gather
   logic [QueueCntW-1:0] count_d;
   logic flush_pend_q;
   logic flush_pend_d;
+  disc_cnt_t flush_cnt_q;
 
-  line_addr_t beat_line;
-  beat_idx_t beat_idx;
-  logic line_hit;
-  logic hit;
+  // beat boundary register
+  logic beat_valid_q;
+  disc_cnt_t beat_cnt_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the line and epoch of a beat are checked against the gather register, not used
+  sb_wr_t beat_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // write port registers: the line that a beat presented in this cycle merges into
+  logic port_valid_q;
+  logic port_valid_d;
+  line_addr_t port_line_q;
+  line_addr_t port_line_d;
+  epoch_t port_epoch_q;
+  epoch_t port_epoch_d;
+
+  logic beat_live;
+  logic flush_live;
   logic push;
   gather_t push_ent;
   gather_t merged;
-
-  assign beat_line = wr_i.addr[AddrW-1:LineOffW];
-  assign beat_idx = wr_i.addr[LineOffW-1:BeatOffW];
-  // ready does not wait for valid, so that the core's w ready never depends on its w valid
-  // the register is dropped at the end of a discard cycle, so a beat of the renumbered epoch
-  // must not merge into it then
-  assign line_hit = gather_q.valid && !discard_i && ({gather_q.tag, gather_q.set} == beat_line) &&
-                    (gather_q.epoch == wr_i.epoch);
-  assign hit = wr_valid_i && line_hit;
-  assign wr_ready_o = line_hit || ready_i;
-  assign room_o = count_q < QueueCntW'(FlushDepth);
-  assign need_o = wr_valid_i && !hit && room_o;
 
   function automatic gather_t merge_beat(gather_t ent, data_t data, strb_t strb, beat_idx_t idx);
     gather_t res;
@@ -78,30 +93,39 @@ module eb_sbuf_gather
     return res;
   endfunction
 
-  always_comb begin
-    merged = merge_beat(gather_q, wr_i.data, wr_i.strb, beat_idx);
-    gather_d = hit ? merged : gather_q;
-    push = 1'b0;
-    push_ent = gather_d;
+  // an entry from before a discard of the pair writes nothing
+  assign beat_live = beat_valid_q && (beat_cnt_q == disc_cnt_i) && !discard_i;
+  assign flush_live = flush_pend_q && (flush_cnt_q == disc_cnt_i) && !discard_i;
 
-    // a new line pushes the old one out
+  assign room_o = count_q < QueueCntW'(FlushDepth);
+  assign steady_o = !flush_i && !flush_pend_q;
+  assign need_o = req_valid_i && room_o &&
+                  !(port_valid_q && (req_i.addr[AddrW-1:LineOffW] == port_line_q) &&
+                    (req_i.epoch == port_epoch_q));
+
+  always_comb begin
+    merged = gather_q;
+    if (beat_live) begin
+      merged = merge_beat(gather_q, beat_q.data, beat_q.strb, beat_q.addr[LineOffW-1:BeatOffW]);
+    end
+    gather_d = merged;
+    push = 1'b0;
+    push_ent = merged;
+
+    // a new line pushes the old one out, with the beat of the last cycle
     if (swap_i.valid) begin
       push = gather_q.valid;
-      push_ent = gather_q;
       gather_d = swap_i;
       gather_d.valid = 1'b1;
-      gather_d.first = beat_idx;
-      gather_d.last = beat_idx;
       gather_d.img = '0;
-      gather_d = merge_beat(gather_d, wr_i.data, wr_i.strb, beat_idx);
-    end else if (flush_pend_q && gather_q.valid &&
+    end else if (flush_live && gather_q.valid &&
                  (count_q + QueueCntW'(inflight_i) < QueueCntW'(FlushDepth))) begin
       push = 1'b1;
-      push_ent = gather_d;
       gather_d.valid = 1'b0;
     end
 
-    flush_pend_d = flush_i || (flush_pend_q && gather_q.valid && !(push && !swap_i.valid));
+    // the line that a swap pushes out is the one an epoch-end flush is for
+    flush_pend_d = !swap_i.valid && (flush_i || (flush_live && gather_q.valid && !push));
 
     // queue, pop then push
     queue_d = queue_q;
@@ -116,12 +140,25 @@ module eb_sbuf_gather
       count_d = count_d + 1'b1;
     end
 
-    if (discard_i) begin
+    if (late_discard_i) begin
       gather_d = '0;
       queue_d = '0;
       count_d = '0;
       flush_pend_d = 1'b0;
     end
+  end
+
+  // the port shows the line of the next cycle, a held line one cycle before its swap
+  always_comb begin
+    port_valid_d = gather_d.valid && !flush_pend_d;
+    port_line_d  = {gather_d.tag, gather_d.set};
+    port_epoch_d = gather_d.epoch;
+    if (take_i) begin
+      port_valid_d = 1'b1;
+      port_line_d  = take_line_i;
+      port_epoch_d = take_epoch_i;
+    end
+    if (discard_i || late_discard_i) port_valid_d = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,24 +167,51 @@ module eb_sbuf_gather
       queue_q <= '0;
       count_q <= '0;
       flush_pend_q <= 1'b0;
+      flush_cnt_q <= '0;
+      beat_valid_q <= 1'b0;
+      beat_cnt_q <= '0;
+      beat_q <= '0;
+      port_valid_q <= 1'b0;
+      port_line_q <= '0;
+      port_epoch_q <= '0;
     end else begin
       gather_q <= gather_d;
       queue_q <= queue_d;
       count_q <= count_d;
       flush_pend_q <= flush_pend_d;
+      if (flush_i) flush_cnt_q <= disc_cnt_i;
+      beat_valid_q <= wr_valid_i && !late_discard_i;
+      beat_cnt_q <= disc_cnt_i;
+      if (wr_valid_i) beat_q <= wr_i;
+      port_valid_q <= port_valid_d;
+      port_line_q <= port_line_d;
+      port_epoch_q <= port_epoch_d;
     end
   end
 
-  assign gather_o = gather_q;
+  assign wr_ready_o = port_valid_q && !cancel_i;
+  assign wr_line_o = port_line_q;
+  assign wr_epoch_o = port_epoch_q;
+
+  // fwd sees the beat of the last cycle as part of the gather register
+  assign gather_o = merged;
   assign queue_o = queue_q;
-  assign gather_valid_o = (gather_q.valid || (count_q != '0)) && !discard_i;
+  assign gather_valid_o = (gather_q.valid || (count_q != '0)) && !late_discard_i;
   assign gather_epoch_o = (count_q != '0) ? queue_q[0].epoch : gather_q.epoch;
 
   `EB_ASSERT(QueueNoOverflow, push |-> (count_q - QueueCntW'(pop_i) < QueueCntW'(FlushDepth)))
   `EB_ASSERT(PopOnlyValid, pop_i |-> (count_q != '0))
-  `EB_ASSERT(SwapOnlyPresented, swap_i.valid |-> wr_valid_i && !hit)
-  `EB_ASSERT(AcceptedBeatTaken, wr_valid_i && wr_ready_o |-> hit || swap_i.valid)
   `EB_ASSERT(HeadValid, (count_q != '0) |-> queue_q[0].valid)
-  `EB_ASSERT(NoSwapOnDiscard, discard_i |-> !swap_i.valid && !pop_i)
+  `EB_ASSERT(NoSwapOnDiscard, late_discard_i |-> !swap_i.valid && !pop_i)
+  `EB_ASSERT(BeatOnReady, wr_valid_i |-> wr_ready_o)
+  `EB_ASSERT(BeatForPortLine,
+             wr_valid_i |-> (wr_i.addr[AddrW-1:LineOffW] == port_line_q) &&
+                            (wr_i.epoch == port_epoch_q))
+  `EB_ASSERT(BeatMergesOwnLine,
+             beat_live |-> gather_q.valid && ({gather_q.tag, gather_q.set} ==
+                                              beat_q.addr[AddrW-1:LineOffW]) &&
+                           (gather_q.epoch == beat_q.epoch))
+  `EB_ASSERT(SwapTakesPortLine,
+             swap_i.valid && wr_valid_i |-> {swap_i.tag, swap_i.set} == wr_i.addr[AddrW-1:LineOffW])
 
 endmodule

@@ -7,13 +7,25 @@ module eb_sbuf_lookup
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic    [PairSlots-1:0] wr_valid_i,
-    input  sb_wr_t  [ NumPairs-1:0] wr_i,
-    input  logic    [NumPairs-1:0] need_i,
-    input  logic    [NumPairs-1:0] room_i,
-    output logic    [NumPairs-1:0] inflight_o,
-    output gather_t [NumPairs-1:0] swap_o,
-    output logic    [NumPairs-1:0] ready_o,
+    // head requests from the boundary register
+    input  logic      [PairSlots-1:0] wr_valid_i,
+    input  sb_head_t  [ NumPairs-1:0] wr_i,
+    input  logic      [NumPairs-1:0] need_i,
+    input  logic      [NumPairs-1:0] room_i,
+    input  logic      [NumPairs-1:0] steady_i,
+    input  logic      [NumPairs-1:0] perm_i,
+    input  disc_cnt_t [NumPairs-1:0] disc_cnt_i,
+    output logic      [NumPairs-1:0] inflight_o,
+    output gather_t   [NumPairs-1:0] swap_o,
+
+    // head requests of this cycle, which take a held result in the next cycle
+    input  logic       [NumPairs-1:0] head_valid_i,
+    input  sb_head_t   [NumPairs-1:0] head_i,
+    input  logic       [NumPairs-1:0] beat_last_i,
+    output logic       [NumPairs-1:0] take_o,
+    output line_addr_t [NumPairs-1:0] take_line_o,
+    output epoch_t     [NumPairs-1:0] take_epoch_o,
+    output logic       [NumPairs-1:0] cancel_o,
 
     input line_t [NumLines-1:0] lines_i,
 
@@ -53,19 +65,21 @@ module eb_sbuf_lookup
   } decision_e;
 
   typedef struct packed {
-    logic   valid;
-    logic   ahead;
-    logic   dirty;
-    pair_t  pair;
-    set_t   set;
-    tag_t   tag;
-    epoch_t epoch;
+    logic      valid;
+    logic      ahead;
+    logic      dirty;
+    disc_cnt_t cnt;
+    pair_t     pair;
+    set_t      set;
+    tag_t      tag;
+    epoch_t    epoch;
   } req_t;
 
   typedef struct packed {
     logic                valid;
     logic                ahead;
     logic                dirty;
+    disc_cnt_t           cnt;
     pair_t               pair;
     set_t                set;
     tag_t                tag;
@@ -82,6 +96,7 @@ module eb_sbuf_lookup
     logic      valid;
     logic      ahead;
     logic      dirty;
+    disc_cnt_t cnt;
     pair_t     pair;
     set_t      set;
     tag_t      tag;
@@ -98,6 +113,7 @@ module eb_sbuf_lookup
   typedef struct packed {
     logic       valid;
     logic       alloc;
+    disc_cnt_t  cnt;
     set_t       set;
     tag_t       tag;
     epoch_t     epoch;
@@ -105,6 +121,14 @@ module eb_sbuf_lookup
     way_mask_t  same;
     line_addr_t next;
   } hold_t;
+
+  // held result taken in the cycle after its head request, with the request's first beat
+  typedef struct packed {
+    logic      valid;
+    disc_cnt_t cnt;
+    beat_idx_t beat;
+    hold_t     hold;
+  } take_t;
 
   req_t l1_q;
   view_t l2_q;
@@ -183,7 +207,7 @@ module eb_sbuf_lookup
            (front_valid && (front_set == set));
   endfunction
 
-  // demand lookups: a presented beat for a line the pair does not hold
+  // demand lookups: a head request for a line the pair does not hold
   logic [NumPairs-1:0] hold_hit;
   logic [NumPairs-1:0] hold_match;
   logic [NumPairs-1:0] ahead_match;
@@ -198,14 +222,20 @@ module eb_sbuf_lookup
   assign l0_req   = need_i & ~inflight_q & ~refused_q & ~late_discard_i;
   assign l0_ahead = hold_match | ahead_match;
 
+  // a demand lookup starts from the head request of this cycle, which only reads the tags
+  line_addr_t [NumPairs-1:0] head_line;
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_demand
-    // a held allocation without quota leaves the beat to the lookup, which refuses it
-    assign hold_hit[p] = hold_q[p].valid && (wr_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
-                         (wr_i[p].epoch == hold_q[p].epoch) && (!hold_q[p].alloc || may_alloc_i[p]);
-    assign hold_match[p] = hold_hit[p] && wr_valid_i[p];
+    assign head_line[p] = head_i[p].addr[AddrW-1:LineOffW];
+    // a held allocation without quota leaves the request to the lookup, which refuses it
+    assign hold_hit[p] = hold_q[p].valid && (head_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
+                         (head_i[p].epoch == hold_q[p].epoch) &&
+                         (!hold_q[p].alloc || may_alloc_i[p]);
+    assign hold_match[p] = hold_hit[p] && head_valid_i[p];
     // the lookahead for this line is already in the pipeline
-    assign ahead_match[p] = ahead_fly_q[p] && wr_valid_i[p] && (wr_line[p] == ahead_line_q[p]) &&
-                            (wr_i[p].epoch == ahead_epoch_q[p]);
+    assign ahead_match[p] = ahead_fly_q[p] && head_valid_i[p] &&
+                            (head_line[p] == ahead_line_q[p]) &&
+                            (head_i[p].epoch == ahead_epoch_q[p]);
   end
 
   // beats that no held or coming lookahead result serves
@@ -218,8 +248,8 @@ module eb_sbuf_lookup
     demand_epoch = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == demand_pair) begin
-        demand_line  = wr_line[p];
-        demand_epoch = wr_i[p].epoch;
+        demand_line  = head_line[p];
+        demand_epoch = head_i[p].epoch;
       end
     end
   end
@@ -239,6 +269,7 @@ module eb_sbuf_lookup
       free_pend_i,
       free_set
     ) || (alloc_late_q && (alloc_late_set_q == l1_q.set));
+    l2_d.cnt = l1_q.cnt;
     l2_d.pair = l1_q.pair;
     l2_d.set = l1_q.set;
     l2_d.tag = l1_q.tag;
@@ -329,6 +360,7 @@ module eb_sbuf_lookup
       free_pend_i,
       free_set
     );
+    l3_d.cnt = l2_q.cnt;
     l3_d.pair = l2_q.pair;
     l3_d.set = l2_q.set;
     l3_d.tag = l2_q.tag;
@@ -355,7 +387,7 @@ module eb_sbuf_lookup
     end
   end
 
-  // apply, unless the set changed under the request or the beat moved on
+  // apply, unless the set changed under the request or the request moved on
   beat_idx_t l3_wr_beat;
   epoch_t l3_wr_epoch;
   logic l3_wr_valid;
@@ -364,17 +396,20 @@ module eb_sbuf_lookup
   logic l3_live;
   logic l3_apply;
   logic l3_alloc;
+  logic l3_fresh;
   line_addr_t l3_next;
 
   always_comb begin
     l3_wr_beat  = '0;
     l3_wr_epoch = '0;
     l3_wr_valid = 1'b0;
+    l3_fresh    = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == l3_q.pair) begin
         l3_wr_beat  = wr_i[p].addr[LineOffW-1:BeatOffW];
         l3_wr_epoch = wr_i[p].epoch;
         l3_wr_valid = wr_valid_i[p];
+        l3_fresh    = (l3_q.cnt == disc_cnt_i[p]) && !discard_i[p];
       end
     end
   end
@@ -383,93 +418,139 @@ module eb_sbuf_lookup
   assign l3_next = {l3_q.tag, l3_q.set} + 1'b1;
 
   // commits, discards and quota arrive late, so they gate the result last
-  logic l3_live_early;
   logic l3_settled;
-  logic l3_alloc_maybe;
-  logic l3_front_maybe;
-  logic [NumPairs-1:0] l3_ready;
+  logic l3_live_early;
+  logic [NumPairs-1:0] go_d;
+  logic [NumPairs-1:0] go_q;
   logic [NumPairs-1:0] l3_take;
 
-  assign l3_settled = l3_q.valid && !l3_q.ahead && !l3_q.dirty && l3_q.present && !l3_free_q;
+  assign l3_settled = l3_q.valid && !l3_q.ahead && !l3_q.dirty && l3_q.present && !l3_free_q &&
+                      l3_fresh;
   assign l3_live_early = l3_settled && l3_wr_valid && (l3_wr_epoch == l3_q.epoch);
   assign l3_live = l3_live_early && !any_epoch_event;
 
-  // the held results give way to what this result may do before the beat is seen, so no pair's
-  // acceptance depends on another pair's beat
-  assign l3_alloc_maybe = l3_settled && (l3_q.dec == DecAlloc);
-  assign l3_front_maybe = l3_settled && (l3_q.dec == DecRefuse) && (l3_q.reason != RefuseQuota);
+  // A hit or an allocation is chosen in the cycle before it is applied, while its head request
+  // is still presented, so the write port shows the new line in the cycle of the swap. Quota
+  // and permission are checked again when it is applied, and a result that fails then is
+  // withdrawn from the port in the same cycle.
+  for (genvar p = 0; p < NumPairs; p++) begin : g_go
+    assign go_d[p] = l3_d.valid && !l3_d.ahead && !l3_d.dirty && l3_d.present &&
+                     (l3_d.pair == pair_t'(p)) && (l3_d.dec != DecRefuse) &&
+                     ((l3_d.dec != DecAlloc) || may_alloc_i[p]) &&
+                     !(free_next_i && (free_next_set_i == l2_q.set)) &&
+                     (l3_d.cnt == disc_cnt_i[p]) && !discard_i[p] && perm_i[p] &&
+                     head_valid_i[p] && (head_line[p] == {l3_d.tag, l3_d.set}) &&
+                     (head_i[p].epoch == l3_d.epoch) && !port_epoch_event;
+    assign l3_take[p] = go_q[p] && l3_q.valid && (l3_q.pair == pair_t'(p)) && l3_fresh &&
+                        perm_i[p] && ((l3_q.dec != DecAlloc) || may_alloc_i[p]);
+  end
 
-  // quota is checked again here, because the stage-two check cannot see an allocation made by
-  // the request one stage ahead
-  for (genvar p = 0; p < NumPairs; p++) begin : g_l3_ready
-    assign l3_ready[p] = l3_settled && (l3_q.pair == pair_t'(p)) &&
-                         (wr_i[p].epoch == l3_q.epoch) && !any_epoch_event &&
-                         (l3_q.dec != DecRefuse) && !((l3_q.dec == DecAlloc) && !may_alloc_i[p]);
-    assign l3_take[p] = l3_ready[p] && wr_valid_i[p];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) go_q <= '0;
+    else go_q <= go_d;
   end
 
   assign l3_apply = |l3_take;
   assign l3_alloc = l3_apply && (l3_q.dec == DecAlloc);
 
-  // take a held result when the first beat of its line arrives; a demand allocation goes first
-  // held hits of every pair are taken at once, a held allocation only on its pair's turn, so the
-  // one allocation of a cycle is known before any beat is seen
+  // A held result is chosen in the cycle its head request arrives and taken from a register in
+  // the next, so no input reaches an allocation. The choice gives way to what the deciding
+  // lookup and this cycle's events may do in either cycle.
+  logic l3_next_alloc;
+  logic l3_next_front;
+  logic [NumPairs-1:0] next_hit;
   logic [NumPairs-1:0] take_ready;
-  logic [NumPairs-1:0] take_sel;
-  logic take_valid;
+  take_t [NumPairs-1:0] take_q;
+  logic [NumPairs-1:0] take_live;
+  logic [NumPairs-1:0] take_allocs;
   logic take_alloc;
   alloc_req_t take_req;
 
+  assign l3_next_alloc = l3_d.valid && !l3_d.ahead && !l3_d.dirty && (l3_d.dec == DecAlloc);
+  assign l3_next_front = l3_d.valid && !l3_d.ahead && !l3_d.dirty && (l3_d.dec == DecRefuse) &&
+                         (l3_d.reason != RefuseQuota);
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
-    assign take_ready[p] = hold_hit[p] && room_i[p] && !inflight_q[p] && !refused_q[p] &&
-                           !global_change && !hold_free_q[p] &&
-                           !(l3_alloc_maybe && (hold_q[p].alloc || (l3_q.set == hold_q[p].set))) &&
-                           !(l3_front_maybe && (l3_q.set == hold_q[p].set)) &&
+    logic set_busy;
+    assign next_hit[p] = hold_q[p].valid && head_valid_i[p] &&
+                         (head_i[p].addr[AddrW-1:LineOffW] == {hold_q[p].tag, hold_q[p].set}) &&
+                         (head_i[p].epoch == hold_q[p].epoch) &&
+                         (!hold_q[p].alloc || may_alloc_i[p]);
+    assign set_busy = held_set_event(
+        hold_q[p].set,
+        alloc_req_o.valid,
+        alloc_req_o.set,
+        free_pend_i,
+        free_set,
+        front_o.valid,
+        front_o.set
+    ) || (free_next_i && (free_next_set_i == hold_q[p].set)) ||
+        (l3_next_alloc && (hold_q[p].alloc || (l3_d.set == hold_q[p].set))) ||
+        (l3_next_front && (l3_d.set == hold_q[p].set));
+    assign take_ready[p] = next_hit[p] && room_i[p] && steady_i[p] && perm_i[p] &&
+                           !inflight_q[p] && !refused_q[p] && !take_q[p].valid &&
+                           !demand_req[p] && !global_change && !port_epoch_event &&
+                           !hold_free_q[p] && !set_busy &&
+                           (hold_q[p].cnt == disc_cnt_i[p]) && !discard_i[p] &&
                            (!hold_q[p].alloc || (turn_q == pair_t'(p)));
-    assign take_sel[p] = take_ready[p] && need_i[p];
+    assign take_live[p] = take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p]) && !discard_i[p] &&
+                          perm_i[p] && (!take_q[p].hold.alloc || may_alloc_i[p]);
+    assign take_allocs[p] = take_live[p] && take_q[p].hold.alloc;
+    assign take_o[p] = take_ready[p] || go_d[p];
+    assign take_line_o[p] = go_d[p] ? {l3_d.tag, l3_d.set} : {hold_q[p].tag, hold_q[p].set};
+    assign take_epoch_o[p] = go_d[p] ? l3_d.epoch : hold_q[p].epoch;
+    assign cancel_o[p] = (take_q[p].valid && !take_live[p]) || (go_q[p] && !l3_take[p]);
   end
 
-  assign take_valid = |take_sel;
+  assign take_alloc = |take_allocs;
 
   always_comb begin
-    take_alloc = 1'b0;
-    take_req   = '0;
+    take_req = '0;
     for (int p = 0; p < NumPairs; p++) begin
-      if (pair_t'(p) == turn_q) begin
-        take_alloc = take_sel[p] && hold_q[p].alloc;
+      if (take_allocs[p]) begin
         take_req = '{
             valid: 1'b1,
-            pair: turn_q,
-            set: hold_q[p].set,
-            way: hold_q[p].way,
-            tag: hold_q[p].tag,
-            epoch: hold_q[p].epoch,
-            same: hold_q[p].same,
-            beat: wr_i[p].addr[LineOffW-1:BeatOffW]
+            pair: pair_t'(p),
+            set: take_q[p].hold.set,
+            way: take_q[p].hold.way,
+            tag: take_q[p].hold.tag,
+            epoch: take_q[p].hold.epoch,
+            same: take_q[p].hold.same,
+            beat: take_q[p].beat
         };
       end
     end
   end
 
-  // a beat is accepted when it opens the line of its demand lookup or of a held result
-  assign ready_o = l3_ready | take_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        take_q[p] <= '{
+            valid: take_ready[p],
+            cnt: disc_cnt_i[p],
+            beat: head_i[p].addr[LineOffW-1:BeatOffW],
+            hold: hold_q[p]
+        };
+      end
+    end
+  end
 
-  // the turn goes first to a beat that waited for it, then to a pair at the last beat of its line,
-  // and stays while its pair still holds an allocation
+  // the turn goes first to a request that waited for it, then to a pair at the last beat of its
+  // line, and stays while its pair still holds an allocation
   always_comb begin
     logic [NumPairs-1:0] holders;
     logic [NumPairs-1:0] waiting;
-    logic [NumPairs-1:0] soon;
     for (int p = 0; p < NumPairs; p++) begin
       holders[p] = hold_d[p].valid && hold_d[p].alloc;
-      waiting[p] = hold_match[p] && hold_q[p].alloc && !take_sel[p];
-      soon[p] = wr_valid_i[p] && (wr_i[p].addr[LineOffW-1:BeatOffW] == BeatIdxW'(BeatsPerLine - 1));
+      waiting[p] = next_hit[p] && hold_q[p].alloc && !take_ready[p];
     end
     turn_d = turn_q;
     if ((waiting & holders) != '0) begin
       turn_d = rr_pair(waiting & holders, next_pair(turn_q));
-    end else if ((soon & holders) != '0) begin
-      turn_d = rr_pair(soon & holders, next_pair(turn_q));
+    end else if ((beat_last_i & holders) != '0) begin
+      turn_d = rr_pair(beat_last_i & holders, next_pair(turn_q));
     end else if (!pair_bit(holders, turn_q) && (holders != '0)) begin
       turn_d = rr_pair(holders, next_pair(turn_q));
     end
@@ -505,8 +586,8 @@ module eb_sbuf_lookup
     alloc_o.pair  = l3_q.pair;
     alloc_o.epoch = l3_q.epoch;
     for (int p = 0; p < NumPairs; p++) begin
-      if (!l3_alloc && take_sel[p] && hold_q[p].alloc) begin
-        alloc_o = '{valid: 1'b1, pair: pair_t'(p), epoch: hold_q[p].epoch};
+      if (!l3_alloc && take_allocs[p]) begin
+        alloc_o = '{valid: 1'b1, pair: pair_t'(p), epoch: take_q[p].hold.epoch};
       end
     end
     for (int p = 0; p < NumPairs; p++) begin
@@ -517,14 +598,18 @@ module eb_sbuf_lookup
         swap_o[p].tag   = l3_q.tag;
         swap_o[p].epoch = l3_q.epoch;
         swap_o[p].rmw   = l3_q.dec == DecHit;
+        swap_o[p].first = l3_wr_beat;
+        swap_o[p].last  = l3_wr_beat;
       end
-      if (take_sel[p]) begin
+      if (take_live[p]) begin
         swap_o[p].valid = 1'b1;
-        swap_o[p].set   = hold_q[p].set;
-        swap_o[p].way   = hold_q[p].way;
-        swap_o[p].tag   = hold_q[p].tag;
-        swap_o[p].epoch = hold_q[p].epoch;
-        swap_o[p].rmw   = !hold_q[p].alloc;
+        swap_o[p].set   = take_q[p].hold.set;
+        swap_o[p].way   = take_q[p].hold.way;
+        swap_o[p].tag   = take_q[p].hold.tag;
+        swap_o[p].epoch = take_q[p].hold.epoch;
+        swap_o[p].rmw   = !take_q[p].hold.alloc;
+        swap_o[p].first = take_q[p].beat;
+        swap_o[p].last  = take_q[p].beat;
       end
     end
   end
@@ -548,10 +633,10 @@ module eb_sbuf_lookup
         ahead_target[p] = l3_next;
         ahead_target_epoch[p] = l3_q.epoch;
       end
-      if (take_sel[p]) begin
+      if (take_live[p]) begin
         ahead_cand[p] = 1'b1;
-        ahead_target[p] = hold_q[p].next;
-        ahead_target_epoch[p] = hold_q[p].epoch;
+        ahead_target[p] = take_q[p].hold.next;
+        ahead_target_epoch[p] = take_q[p].hold.epoch;
       end
       if (late_discard_i[p]) ahead_cand[p] = 1'b0;
     end
@@ -579,7 +664,7 @@ module eb_sbuf_lookup
   // lookahead state and held results
   logic l3_hold;
   assign l3_hold = l3_q.valid && l3_q.ahead && !l3_q.dirty && (l3_q.dec != DecRefuse) &&
-                   !global_change &&
+                   l3_fresh && !global_change &&
                    !held_set_event(
       l3_q.set,
       alloc_req_o.valid,
@@ -608,7 +693,7 @@ module eb_sbuf_lookup
               free_set,
               front_o.valid,
               front_o.set
-          ) || take_sel[p] || (hold_q[p].alloc && !may_alloc_i[p])) begin
+          ) || take_ready[p] || (hold_q[p].alloc && !may_alloc_i[p])) begin
         hold_d[p].valid = 1'b0;
       end
       if (l3_q.valid && l3_q.ahead && current) begin
@@ -617,6 +702,7 @@ module eb_sbuf_lookup
           hold_d[p] = '{
               valid: 1'b1,
               alloc: l3_q.dec == DecAlloc,
+              cnt: l3_q.cnt,
               set: l3_q.set,
               tag: l3_q.tag,
               epoch: l3_q.epoch,
@@ -682,7 +768,10 @@ module eb_sbuf_lookup
     assign refuse_o[p] = refused_q[p] && presented_match[p];
     assign refuse_reason_o[p] = refuse_o[p] ? reason_q[p] : RefuseNone;
   end
-  assign inflight_o = inflight_q;
+  // a held result taken in this cycle needs a flush queue entry like a lookup in flight
+  for (genvar p = 0; p < NumPairs; p++) begin : g_inflight
+    assign inflight_o[p] = inflight_q[p] || take_q[p].valid;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -716,6 +805,7 @@ module eb_sbuf_lookup
             valid: 1'b1,
             ahead: 1'b0,
             dirty: 1'b0,
+            cnt: disc_cnt_i[demand_pair],
             pair: demand_pair,
             set: demand_line[SetW-1:0],
             tag: demand_line[LineAddrW-1-:TagW],
@@ -726,6 +816,7 @@ module eb_sbuf_lookup
             valid: ahead_valid,
             ahead: 1'b1,
             dirty: 1'b0,
+            cnt: disc_cnt_i[ahead_pair],
             pair: ahead_pair,
             set: ahead_line[SetW-1:0],
             tag: ahead_line[LineAddrW-1-:TagW],
@@ -765,23 +856,23 @@ module eb_sbuf_lookup
   `EB_ASSERT(AllocAfterAlloc,
              alloc_req_o.valid && alloc_late_q |-> alloc_req_o.set != alloc_late_set_q)
   `EB_ASSERT(RefuseHasReason, |refuse_o |-> |refused_q)
-  `EB_ASSERT(TakeWithoutDemand, (take_sel & (inflight_q | demand_req)) == '0)
-  `EB_ASSERT(OneSwapPerPair, (l3_take & take_sel) == '0)
+  `EB_ASSERT(TakeWithoutDemand, (take_live & (inflight_q | demand_req)) == '0)
+  `EB_ASSERT(OneSwapPerPair, (l3_take & take_live) == '0)
   `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_alloc))
+  `EB_ASSERT(OneHeldAlloc, $onehot0(take_allocs))
   `EB_ASSERT(HeldWayFree, take_alloc |-> lines_i[line_index(take_req.set, take_req.way
                           )].state == LnFree)
   `EB_ASSERT(FreeSeenEarly, l3_free_q == (free_pend_i && (free_set == l3_q.set)))
   `EB_ASSERT(NoSwapOnLateEvent, any_epoch_event |-> (swap_o == '0) && !alloc_req_o.valid)
-  `EB_COVER(HeldTaken, take_valid)
-  `EB_COVER(HeldTakenTogether, $countones(take_sel) > 1)
+  `EB_COVER(HeldTaken, |take_live)
+  `EB_COVER(HeldTakenTogether, $countones(take_live) > 1)
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take_check
     `EB_ASSERT(HeldFreeSeenEarly, hold_free_q[p] == (free_pend_i && (free_set == hold_q[p].set)))
-    `EB_ASSERT(HeldAllocOnTurn,
-               take_sel[p] && hold_q[p].alloc |-> take_alloc && (turn_q == pair_t'(p)))
+    `EB_ASSERT(HeldAllocOnTurn, take_ready[p] && hold_q[p].alloc |-> turn_q == pair_t'(p))
     `EB_ASSERT(HeldHitOpen,
-               take_sel[p] && !hold_q[p].alloc |-> lines_i[line_index(
-                   hold_q[p].set, hold_q[p].way
+               take_live[p] && !take_q[p].hold.alloc |-> lines_i[line_index(
+                   take_q[p].hold.set, take_q[p].hold.way
                )].state == LnOpen)
   end
 

@@ -50,9 +50,14 @@ module eb_top
   pair_stat_t [NumPairs-1:0] pair_stat;
 
   // store buffer
+  logic [NumPairs-1:0] sb_head_valid;
+  sb_head_t [NumPairs-1:0] sb_head;
+  logic [NumPairs-1:0] sb_perm;
   logic [NumPairs-1:0] sb_wr_valid;
   sb_wr_t [NumPairs-1:0] sb_wr;
   logic [NumPairs-1:0] sb_wr_ready;
+  line_addr_t [NumPairs-1:0] sb_wr_line;
+  epoch_t [NumPairs-1:0] sb_wr_epoch;
   logic [NumPairs-1:0] refuse;
   refuse_e [NumPairs-1:0] refuse_reason;
   logic [NumPairs-1:0] flush;
@@ -243,9 +248,14 @@ module eb_top
         .fw_i                (fw),
         .inj_i               (inj),
         .inj_done_o          (pair_inj_done[p]),
+        .sb_head_valid_o     (sb_head_valid[p]),
+        .sb_head_o           (sb_head[p]),
+        .sb_perm_o           (sb_perm[p]),
         .sb_wr_valid_o       (sb_wr_valid[p]),
         .sb_wr_o             (sb_wr[p]),
         .sb_wr_ready_i       (sb_wr_ready[p]),
+        .sb_wr_line_i        (sb_wr_line[p]),
+        .sb_wr_epoch_i       (sb_wr_epoch[p]),
         .refuse_i            (refuse[p]),
         .refuse_reason_i     (refuse_reason[p]),
         .flush_o             (flush[p]),
@@ -350,9 +360,14 @@ module eb_top
   eb_sbuf u_sbuf (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .head_valid_i      (sb_head_valid),
+      .head_i            (sb_head),
+      .perm_i            (sb_perm),
       .wr_valid_i        (sb_wr_valid),
       .wr_i              (sb_wr),
       .wr_ready_o        (sb_wr_ready),
+      .wr_line_o         (sb_wr_line),
+      .wr_epoch_o        (sb_wr_epoch),
       .refuse_o          (refuse),
       .refuse_reason_o   (refuse_reason),
       .flush_i           (flush),
@@ -573,8 +588,8 @@ module eb_top
   `EB_ASSERT_CLK(ActiveNotFenced_A, (active & fenced) == '0, clk_i, rst_n)
   `EB_ASSERT_CLK(DiscardHalts_A, (discard & ~halt) == '0, clk_i, rst_n)
 
-  // a halted pair offers no write, and halt rises with the discard, so no line of a pair is
-  // allocated in the cycle of its discard
+  // the store buffer drops every request and result of a pair in the cycle of its discard, so no
+  // line of a pair is allocated then
   for (genvar p = 0; p < NumPairs; p++) begin : g_discard_alloc
     `EB_ASSERT_CLK(NoAllocAtOwnDiscard_A,
                    !(discard[p] && alloc_evt.valid && (alloc_evt.pair == pair_t'(p))), clk_i, rst_n)

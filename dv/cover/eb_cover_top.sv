@@ -157,8 +157,8 @@ module eb_cover_sbuf
     input logic       [NumPairs-1:0] lock_defer_i,
     input logic       [NumPairs-1:0] res_valid_i,
     input logic       [NumPairs-1:0] refuse_i,
-    input logic       [NumPairs-1:0] wr_valid_i,
-    input sb_wr_t     [NumPairs-1:0] wr_i
+    input logic       [NumPairs-1:0] head_valid_i,
+    input sb_head_t   [NumPairs-1:0] head_i
 );
 
   logic discard_flush;
@@ -177,8 +177,8 @@ module eb_cover_sbuf
       for (int q = 0; q < NumPairs; q++) begin
         if (p != q) begin
           lock_contended |= lock_req_i[p] && lock_held_i[q] && (lock_line_i[p] == lock_line_i[q]);
-          refused_same_set |= refuse_i[p] && refuse_i[q] && wr_valid_i[p] && wr_valid_i[q]
-              && (wr_i[p].addr[LineOffW+:SetW] == wr_i[q].addr[LineOffW+:SetW]);
+          refused_same_set |= refuse_i[p] && refuse_i[q] && head_valid_i[p] && head_valid_i[q]
+              && (head_i[p].addr[LineOffW+:SetW] == head_i[q].addr[LineOffW+:SetW]);
         end
       end
     end
@@ -206,6 +206,6 @@ bind eb_sbuf eb_cover_sbuf u_cover_sbuf (
     .lock_defer_i  (lock_defer_o),
     .res_valid_i   (res_valid_o),
     .refuse_i      (refuse_o),
-    .wr_valid_i    (wr_valid_i),
-    .wr_i          (wr_i)
+    .head_valid_i  (head_valid_i),
+    .head_i        (head_i)
 );

@@ -680,7 +680,7 @@ always @(posedge clk) begin
         if (rate_excluded) rate_skipped[kind]++;
         else begin
           rate_hist[kind][waited < RateWaits ? waited : RateWaits-1]++;
-          if (waited > (kind == RatePage ? 1 : 0)) rate_slow[kind].push_back(rate_present);
+          if (waited > (kind == RateSame ? 0 : 1)) rate_slow[kind].push_back(rate_present);
         end
       end
       rate_prev_line = rate_line;
@@ -771,8 +771,8 @@ task automatic release_store_rate_test();
     if (stores == 0) fail($sformatf("test setup: no %s store was measured", names[k]));
   end
 
-  // one beat per cycle within a line and across lines from a held lookup, and a new page
-  // costs one cycle
+  // one beat per cycle within a line, and a store to the next line, held or in a new page,
+  // takes one cycle more (Acceptance)
   if (rate_slow[RateSame].size() != 0)
     fail($sformatf("%0d stores to the gather line waited, first presented at %0d",
                    rate_slow[RateSame].size(), rate_slow[RateSame][0]));
@@ -783,7 +783,7 @@ task automatic release_store_rate_test();
     $display("%s: %0d slow stores, %0d of them away from a commit", names[k], rate_slow[k].size(),
              late);
     if (late != 0)
-      fail($sformatf("%0d %s stores away from a commit waited longer than %0d cycles", late,
-                     names[k], k == RatePage ? 1 : 0));
+      fail($sformatf("%0d %s stores away from a commit waited longer than 1 cycle", late,
+                     names[k]));
   end
 endtask

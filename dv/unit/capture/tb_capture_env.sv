@@ -34,9 +34,15 @@ module tb_capture_env
   logic      idle;
   logic      close_front;
   logic      close_margin;
+  logic      sb_head_valid;
+  sb_head_t  sb_head;
+  logic      sb_perm;
+  logic      sb_wait;
   logic      sb_wr_valid;
   sb_wr_t    sb_wr;
   logic      sb_wr_ready;
+  line_addr_t sb_line;
+  epoch_t    sb_epoch;
   logic      cmp_wr_valid;
   cmp_wr_t   cmp_wr;
   logic      cmp_wr_ready;
@@ -92,9 +98,15 @@ module tb_capture_env
       .idle_o         (idle),
       .close_front_o  (close_front),
       .close_margin_o (close_margin),
+      .sb_head_valid_o(sb_head_valid),
+      .sb_head_o      (sb_head),
+      .sb_perm_o      (sb_perm),
+      .sb_wait_o      (sb_wait),
       .sb_wr_valid_o  (sb_wr_valid),
       .sb_wr_o        (sb_wr),
       .sb_wr_ready_i  (sb_wr_ready),
+      .sb_wr_line_i   (sb_line),
+      .sb_wr_epoch_i  (sb_epoch),
       .cmp_wr_valid_o (cmp_wr_valid),
       .cmp_wr_o       (cmp_wr),
       .cmp_wr_ready_i (cmp_wr_ready),
@@ -464,6 +476,11 @@ module tb_capture_env
     retire_ok_nx = chance(retire_pct) && !halt_nx;
     // near the limit only the permission for an unmoved count is given
     retire_any_nx = retire_ok_nx && (retire_pct >= 100 || chance(50));
+    // the store buffer shows a requested line in its gather register after a while
+    if (sb_head_valid && chance(sb_pct)) begin
+      sb_line  = sb_head.addr[AddrW-1:LineOffW];
+      sb_epoch = sb_head.epoch;
+    end
     sb_wr_ready = chance(sb_pct);
     cmp_wr_ready = chance(cmp_pct);
     cmp_rd_ready = chance(cmp_pct);
@@ -1499,6 +1516,8 @@ module tb_capture_env
     fence_clear = 0;
     fence_clear_nx = 0;
     front_clear = 1;
+    sb_line = '0;
+    sb_epoch = '0;
     held_model = 0;
     margin_exp = 0;
     store_close = 0;

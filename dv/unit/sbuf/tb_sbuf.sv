@@ -75,12 +75,42 @@ module tb_sbuf;
   logic                        inj_done;
   err_evt_t                    ecc;
 
+  // The beats wait at the port as a core's would. A beat is handed to the buffer only while the
+  // port shows its line, and until then it asks for the line as the pair's head request.
+  logic       [NumPairs-1:0] port_ready;
+  line_addr_t [NumPairs-1:0] port_line;
+  epoch_t     [NumPairs-1:0] port_epoch;
+  logic       [NumPairs-1:0] port_hit;
+  logic       [NumPairs-1:0] head_valid;
+  sb_head_t   [NumPairs-1:0] head;
+  logic       [NumPairs-1:0] perm;
+  epoch_t     [NumPairs-1:0] last_epoch;
+
+  // a core may not retire in the cycle its epoch moves on, so nothing is allocated then
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPairs; p++) last_epoch[p] <= wr[p].epoch;
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_port
+    assign port_hit[p] = port_ready[p] && (wr[p].addr[AddrW-1:LineOffW] == port_line[p]) &&
+                         (wr[p].epoch == port_epoch[p]);
+    assign wr_ready[p] = port_hit[p];
+    assign head_valid[p] = wr_valid[p] && !port_hit[p];
+    assign head[p] = '{addr: wr[p].addr, epoch: wr[p].epoch};
+    assign perm[p] = wr[p].epoch == last_epoch[p];
+  end
+
   eb_sbuf u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .wr_valid_i        (wr_valid),
+      .head_valid_i      (head_valid),
+      .head_i            (head),
+      .perm_i            (perm),
+      .wr_valid_i        (wr_valid & port_hit),
       .wr_i              (wr),
-      .wr_ready_o        (wr_ready),
+      .wr_ready_o        (port_ready),
+      .wr_line_o         (port_line),
+      .wr_epoch_o        (port_epoch),
       .refuse_o          (refuse),
       .refuse_reason_o   (refuse_reason),
       .flush_i           (flush),
@@ -466,9 +496,50 @@ module tb_sbuf;
       end
     end
 
+    // a new line enters the model when it is allocated for the pair's waiting beat, which is
+    // accepted in the same cycle or later
+    for (int p = 0; p < NumPairs; p++) accepted_new[p] = 0;
+    if (alloc.valid) begin
+      int p;
+      longint laddr;
+      longint key;
+      p = int'(alloc.pair);
+      n_allocs++;
+      laddr = longint'(wr[p].addr[AddrW-1:LineOffW]);
+      key = open_key(p, int'(alloc.epoch), laddr);
+      if (!wr_valid[p] || (alloc.epoch != wr[p].epoch) || open_map.exists(key)) begin
+        fail("alloc event without a new line in the model");
+      end else begin
+        mline_t nl;
+        bit [NumPairs-1:0] holders;
+        int nopen;
+        nopen = open_lines_in_set(set_of(laddr), holders);
+        if (((Ways - nopen) <= others_needing(p, holders)) && (cycle - active_changed > 4)) begin
+          fail($sformatf("pair %0d allocated against the set rule in set %0d", p, set_of(laddr)));
+        end
+        nl.pair = p;
+        nl.epoch = int'(alloc.epoch);
+        nl.laddr = laddr;
+        nl.data = '0;
+        nl.mask = '0;
+        nl.st = StOpen;
+        nl.seq = 0;
+        nl.pins = 0;
+        nl.released = 0;
+        nl.freeable = 0;
+        nl.bad = 0;
+        nl.gone_at = 0;
+        ml.push_back(nl);
+        open_map[key] = ml.size() - 1;
+        open_list.push_back(ml.size() - 1);
+        open_cnt[p]++;
+        line_cnt[p]++;
+        accepted_new[p] = 1;
+      end
+    end
+
     // accepted beats
     for (int p = 0; p < NumPairs; p++) begin
-      accepted_new[p] = 0;
       if (wr_valid[p] && wr_ready[p]) begin
         longint laddr;
         longint key;
@@ -479,49 +550,18 @@ module tb_sbuf;
         key   = open_key(p, int'(wr[p].epoch), laddr);
         n_beats++;
         if (!open_map.exists(key)) begin
-          mline_t nl;
-          bit [NumPairs-1:0] holders;
-          int nopen;
-          nopen = open_lines_in_set(set_of(laddr), holders);
-          if (((Ways - nopen) <= others_needing(p, holders)) && (cycle - active_changed > 4)) begin
-            fail($sformatf("pair %0d allocated against the set rule in set %0d", p, set_of(laddr)));
-          end
-          nl.pair = p;
-          nl.epoch = int'(wr[p].epoch);
-          nl.laddr = laddr;
-          nl.data = '0;
-          nl.mask = '0;
-          nl.st = StOpen;
-          nl.seq = 0;
-          nl.pins = 0;
-          nl.released = 0;
-          nl.freeable = 0;
-          nl.bad = 0;
-          nl.gone_at = 0;
-          ml.push_back(nl);
-          id = ml.size() - 1;
-          open_map[key] = id;
-          open_list.push_back(id);
-          open_cnt[p]++;
-          line_cnt[p]++;
-          accepted_new[p] = 1;
-          if (!(alloc.valid && (int'(alloc.pair) == p) && (alloc.epoch == wr[p].epoch))) begin
-            fail($sformatf("pair %0d new line %0h without an alloc event", p, laddr));
-          end
-        end
-        id = open_map[key];
-        for (int b = 0; b < StrbW; b++) begin
-          if (wr[p].strb[b]) begin
-            ml[id].data[(beat*StrbW+b)*8+:8] = wr[p].data[b*8+:8];
-            ml[id].mask[beat*StrbW+b] = 1'b1;
+          fail($sformatf("pair %0d new line %0h without an alloc event", p, laddr));
+        end else begin
+          id = open_map[key];
+          for (int b = 0; b < StrbW; b++) begin
+            if (wr[p].strb[b]) begin
+              ml[id].data[(beat*StrbW+b)*8+:8] = wr[p].data[b*8+:8];
+              ml[id].mask[beat*StrbW+b] = 1'b1;
+            end
           end
         end
         wr_valid_n[p] = 1'b0;
       end
-    end
-    if (alloc.valid) begin
-      n_allocs++;
-      if (!accepted_new[alloc.pair]) fail("alloc event without a new line in the model");
     end
 
     // refusals are checked against the model
@@ -1195,9 +1235,10 @@ module tb_sbuf;
       $display(
           "target: %0d pairs stream %0d consecutive lines each, %0d stalled cycles after the first line",
           pairs, 32, total);
-      if ((pass == 0) && (total != 0)) fail("one pair streaming consecutive lines stalled");
+      // the first beat of each new line waits the one cycle of its swap
+      if ((pass == 0) && (total > 31)) fail("one pair streaming consecutive lines stalled");
       // four pairs need one new line per cycle between them, which the lookup serves exactly
-      if ((pass == 1) && (total * 20 > beats)) begin
+      if ((pass == 1) && ((total - pairs * 31) * 20 > beats)) begin
         fail($sformatf("pairs streaming together stalled %0d cycles for %0d beats", total, beats));
       end
       for (int p = 0; p < pairs; p++) req_marker[p] = 1;
@@ -1300,7 +1341,8 @@ module tb_sbuf;
     wait_accept(0, waited);
     $display("lookahead: %s in the next line's set, its first beat waited %0d cycles", ev.name(),
              waited);
-    if ((ev == EvNone) && (waited != 0)) fail("held lookahead result not taken");
+    // a held result swaps the line in one cycle, a lookup takes three
+    if ((ev == EvNone) && (waited != 1)) fail("held lookahead result not taken");
     if ((ev != EvNone) && (waited < 3)) fail($sformatf("held result taken after %s", ev.name()));
     for (int p = 0; p < NumPairs; p++) req_marker[p] = 1;
     quiesce(20000);
@@ -1378,7 +1420,7 @@ module tb_sbuf;
       for (int p = 0; p < NumPairs; p++) begin
         if (took_at[p] < 0) begin
           fail($sformatf("held round %0d: pair %0d first beat not taken", round, p));
-        end else if (waited[p] != 0) begin
+        end else if (waited[p] != 1) begin
           fail($sformatf("held round %0d: pair %0d waited %0d cycles", round, p, waited[p]));
         end else if (took_at[p] != took_at[0]) begin
           fail($sformatf("held round %0d: pair %0d taken apart from pair 0", round, p));
@@ -1719,6 +1761,31 @@ module tb_sbuf;
     end
   endtask
 
+  // SR-3: a discard in every cycle from the head request of a held line to the merge of its
+  // first beat; neither line of the epoch may stay
+  task automatic sr3_discard_held_directed();
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int delay = 0; delay < 6; delay++) begin
+      longint la;
+      la = (longint'(delay + 20) << SetW) | longint'(delay + 80);
+      for (int k = 0; k < 4; k++) beat_q[0].push_back(random_beat(0, la, k));
+      while (beat_q[0].size() != 0) @(negedge clk_i);
+      wait_cycles(8);
+      beat_q[0].push_back(random_beat(0, la + 1, 0));
+      wait_cycles(delay);
+      req_discard[0] = 1;
+      wait_cycles(30);
+      if (open_cnt[0] != 0) begin
+        fail($sformatf("open lines left after a discard %0d cycles into a held line", delay));
+      end
+      quiesce(5000);
+      if (line_cnt[0] != 0) fail($sformatf("stale line left by a discard %0d cycles in", delay));
+    end
+  endtask
+
   // SR-3: the marker in every cycle around the epoch's last beat; the committed line must hold
   // every beat of its epoch
   task automatic sr3_marker_directed();
@@ -1951,6 +2018,7 @@ module tb_sbuf;
     discard_directed();
     commit_discard_directed();
     sr3_discard_lookup_directed();
+    sr3_discard_held_directed();
     sr3_marker_directed();
     sr4_fwd_alloc_directed();
     sr4_atomic_line_directed();
