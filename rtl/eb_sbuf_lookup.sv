@@ -243,13 +243,17 @@ module eb_sbuf_lookup
   assign demand_valid = (|demand_req) && !stall_i;
   assign demand_pair  = rr_pair(demand_req, rr_ptr_q);
 
+  disc_cnt_t demand_cnt;
+
   always_comb begin
     demand_line  = '0;
     demand_epoch = '0;
+    demand_cnt   = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == demand_pair) begin
         demand_line  = head_line[p];
         demand_epoch = head_i[p].epoch;
+        demand_cnt   = disc_cnt_i[p];
       end
     end
   end
@@ -650,13 +654,17 @@ module eb_sbuf_lookup
                      demand_valid ? demand_line[SetW-1:0] : ahead_line[SetW-1:0];
   assign ahead_pair  = rr_pair(ahead_cand, ahead_ptr_q);
 
+  disc_cnt_t ahead_cnt;
+
   always_comb begin
     ahead_line  = '0;
     ahead_epoch = '0;
+    ahead_cnt   = '0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == ahead_pair) begin
         ahead_line  = ahead_target[p];
         ahead_epoch = ahead_target_epoch[p];
+        ahead_cnt   = disc_cnt_i[p];
       end
     end
   end
@@ -805,7 +813,7 @@ module eb_sbuf_lookup
             valid: 1'b1,
             ahead: 1'b0,
             dirty: 1'b0,
-            cnt: disc_cnt_i[demand_pair],
+            cnt: demand_cnt,
             pair: demand_pair,
             set: demand_line[SetW-1:0],
             tag: demand_line[LineAddrW-1-:TagW],
@@ -816,7 +824,7 @@ module eb_sbuf_lookup
             valid: ahead_valid,
             ahead: 1'b1,
             dirty: 1'b0,
-            cnt: disc_cnt_i[ahead_pair],
+            cnt: ahead_cnt,
             pair: ahead_pair,
             set: ahead_line[SetW-1:0],
             tag: ahead_line[LineAddrW-1-:TagW],
