@@ -623,10 +623,11 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
      - W ready is a registered bit per core ANDed with a compare of the
        arriving or queued AW's line against the gather line. That compare
        is the one input-to-output path, listed in the port timing table.
-     - not yet built: W ready keeps its earlier form (see Port timing).
-       release_store_rate measures the present form on both builds,
-       passed, and ``make ports`` finds W ready the only output not
-       driven from a register
+     - release_store_rate on both builds (one beat per cycle to the gather
+       line, one cycle more for the next line or a new page), passed, and
+       ``make ports``, which finds W ready the only output not driven from a
+       register, with paths from the same core's AW valid, address bits 39:6,
+       user and lock alone
    * - SR-2
      - A tag row of four ways spans two SECDED words. A double-bit upset in
        one word makes the next allocation in the set rewrite another pair's
@@ -646,12 +647,16 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        flush can overtake the epoch's last beat, and a registered quota
        permission lets several pairs take the one spare pool line.
      - data corruption
-     - A line allocated in the cycle of its pair's discard is dropped with it.
-       The marker's flush waits behind the beats of its epoch. The quota unit
+     - Every entry of the store buffer's write port boundary, lookup pipeline
+       and held results carries its pair's discard count and is dropped
+       before it writes any state when the count is stale or its pair is
+       discarded in that cycle. The marker's flush passes through the beats'
+       boundary register behind the epoch's last beat. The quota unit
        counts the allocation of the current cycle against the pool before it
        registers the next permission.
-     - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf, and
-       tb_quota, which checks that the pool is never overdrawn and counts
+     - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf,
+       sbuf_detect_sweep and the NoAllocAtOwnDiscard_A assertion of the top
+       level, and tb_quota, which checks that the pool is never overdrawn and counts
        allocations of the last pool line while another pair above its
        reservation could also allocate (287 and 727 on its two seeds),
        passed

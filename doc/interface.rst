@@ -207,12 +207,15 @@ just arrived is taken at once only when that count is at least 3 below the
 limit. The last two instructions of an epoch, a request in the first cycle
 after a new limit and a request that must be the first instruction of its
 epoch (see below) therefore wait one cycle after they arrive. A write
-beat is accepted in one cycle when it merges into the pair's gather register. A beat
-for another line waits for the buffer lookup, which serves one new line per
-cycle for all pairs in round robin. The first beat of a cacheable write can be
+beat whose line is in the pair's gather register is accepted in the cycle it
+is presented, and the first beat of a cacheable write to that line can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
-as the core's previous AW, and one cycle later otherwise. The first beat of a
-device write or atomic is accepted one cycle after its AW at the earliest. A
+as the core's previous AW. A write to another line first asks the store buffer
+for its line (see Store buffer write port). Its first beat is accepted one
+cycle after its AW when a held lookahead result serves it, and three cycles
+after its AW when it waits for a lookup, which serves one new line per cycle for
+all pairs in round robin. The first beat of a device write or atomic is
+accepted one cycle after its AW at the earliest. A
 read is accepted only while the core's outstanding R beats (accepted reads
 whose last beat has not been returned), including its own, stay at or below
 64. The checker's requests are accepted when they can be compared with the
@@ -1396,10 +1399,10 @@ flip the next tag written into the lookup's or fwd's tag RAM.
 Store buffer lookup
 ===================
 
-A write beat for a line that is not in the pair's gather register needs a
-lookup of its set. The lookup takes three cycles after the beat is presented
+A write for a line that is not in the pair's gather register needs a lookup
+of its set. The lookup starts from the pair's head request, takes three cycles
 and serves one new line per cycle for all pairs, in round robin among the
-beats that wait. Its result is one of these:
+requests that wait. Its result is one of these:
 
 ==========  ==============================================================
 Result      Condition
@@ -1411,9 +1414,8 @@ refuse      set full, set rule or quota (the epoch closes in front)
 
 The store buffer takes a commit or a discard into its line state in the cycle
 after the epoch unit signals it, and the rules of this section that name a
-commit or a discard refer to that cycle. No beat that needs a lookup or a held
-result is accepted in it. A line allocated in the cycle of its pair's discard
-is discarded with it. Reads see a committed line from the cycle after its
+commit or a discard refer to that cycle. No line is swapped into a gather
+register in it. Reads see a committed line from the cycle after its
 commit, and the drain is offered it five cycles after the commit at the
 earliest.
 
@@ -1423,11 +1425,12 @@ atomic takes the lookup's tag port for one cycle, and no new lookup starts in
 that cycle.
 
 While a pair writes a line, the lookup also looks up the next line (the
-following 64-byte address, in the same epoch) in a cycle that no waiting beat
-wants, and holds the result for that pair. When the first beat of that line
-arrives, it is accepted in its first cycle from the held result. A held result
-is dropped, and the beat then waits for the normal lookup, when any of these
-occurs before the beat is accepted:
+following 64-byte address, in the same epoch) in a cycle that no waiting request
+wants, and holds the result for that pair. When the head request for that
+line arrives, the gather register takes the held line in the next cycle, and
+the line's first beat is accepted then. A held result is dropped, and the
+request then waits for the normal lookup, when any of these occurs before the
+line is taken:
 
 * an allocation, a free or a refused allocation in its set,
 * a commit or a discard of any pair,
@@ -1435,14 +1438,59 @@ occurs before the beat is accepted:
 * for a held allocation, the pair's quota no longer permitting one.
 
 The block allocates at most one line per cycle. A held result that would
-allocate waits one cycle when the lookup of a waiting beat ends with an
-allocation in that cycle, and it is taken only on its pair's turn. The turn is
-decided a cycle ahead. It goes to a pair whose first beat waited for it, then to
-a pair that presents the last beat of a line, and otherwise stays with a pair
-that still holds an allocation. Held results that hit the pair's own open line
-are taken by every pair in the same cycle. A result of refuse is not held. A
-pair that stores to consecutive lines is therefore accepted at one beat per
-cycle across line boundaries.
+allocate waits one cycle when the lookup of a waiting request may end with an
+allocation in the cycle it would be taken, and it is taken only on its pair's
+turn. The turn is decided a cycle ahead. It goes to a pair whose head request
+waited for it, then to a pair that presents the last beat of a line, and
+otherwise stays with a pair that still holds an allocation. Held results that
+hit the pair's own open line are taken by every pair in the same cycle. A
+result of refuse is not held. A pair that stores to consecutive lines is
+therefore accepted at one beat per cycle within a line and one cycle more at
+each line boundary.
+
+Store buffer write port
+=======================
+
+Each pair has one write port into the store buffer, shared by the main core's
+cacheable writes and the I/O unit's atomic writes. The port shows the line of
+the pair's gather register from registers, and beats are presented only for
+that line:
+
+=======================  ===  ==========================================================
+Signal                   Dir  Meaning
+=======================  ===  ==========================================================
+``head_valid_i``,        in   the pair's next write that needs a line, with the address
+``head_i``                    of its first beat and its epoch
+``perm_i``               in   the pair may retire a write in this cycle
+``wr_ready_o``           out  a beat for ``wr_line_o`` in ``wr_epoch_o`` presented in this
+                              cycle is taken
+``wr_line_o``,           out  line and epoch of the gather register
+``wr_epoch_o``
+``wr_valid_i``, ``wr_i`` in   a beat, presented only while ``wr_ready_o`` is high and for
+                              that line and epoch
+=======================  ===  ==========================================================
+
+The capture unit sends a head request for a plain cacheable write at the head
+of its AW queue, or arriving, whose line and epoch are not those of the port.
+The request is also held in a boundary register of the store buffer, whose
+copy the refusals and the last stage of the lookup compare. A held result or
+the result of a lookup is chosen in the cycle before it is applied, while its
+head request is presented, and is applied from registers: the gather register
+takes the new line, the old one goes to its flush queue, and the port shows
+the new line in the same cycle. A result is applied only while ``perm_i`` is
+high, so no line is allocated for a write that a marker then moves into the
+next epoch. A result that loses its quota or permission in the cycle it is
+applied is not applied, and ``wr_ready_o`` is low in that cycle.
+
+An accepted beat enters a boundary register and merges into the gather
+register in the next cycle, and fwd sees it from that cycle. The epoch-end
+flush passes through the same boundary behind the epoch's last beat, so it
+cannot overtake it. Each pair has a discard count of two bits, advanced by
+every discard of the pair. Every entry of the boundary registers, of the
+lookup pipeline and of the held results carries the count of the cycle it was
+made in. An entry whose count is stale, or that meets a discard of its pair,
+is dropped before it writes any state, so no line is allocated or swapped in
+for a pair in the cycle of its discard.
 
 Quota
 =====

@@ -42,7 +42,6 @@ misses, each detailed under Known issues, are:
 | Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
 | Layout of every block on this RTL | eb_fwd passes; the rebuilt eb_sbuf and the small build not yet laid out, the other units laid out only on earlier RTL | `make pnr` |
 | Store buffer within about 250,000 cells | 304,462 cells, 480 MHz met with 158 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
-| W ready as a registered bit and a line compare | not built, W ready still formed through the store buffer's acceptance | `make ports` |
 | `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
 
 ## Builds
@@ -335,8 +334,8 @@ The last results, from one run of `make regress`:
 | Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
 | Layout not closed | The rebuilt eb_sbuf (36 macros) and the small build have not been laid out on this RTL, and only eb_fwd has been laid out with the present SDC on its present RTL (see Layout). The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
 | Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 304,462 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
-| Store buffer boundary registers incomplete | The store buffer registers the write responses of the drain at its boundary, but not the write beat, pair activity or allocation permission, which still reach thousands of its registers. Its entries carry no discard count. A line allocated in the cycle of its pair's discard is dropped with the discard instead, which the state split cases of tb_sbuf and sbuf_detect_sweep exercise (design review SR-3). |
-| W ready not yet a registered bit and a line compare | The store buffer has no head request, registered ready or gather line output, so a main core's W ready is still formed through the store buffer's acceptance of the beat (gather line compare and lookup ready), and the checker's through its skew FIFO room (design review SR-1). Every other output is driven from a register, and `make ports` finds W ready the only exception, with paths from the same core's AW valid, address, user and lock alone. release_store_rate measures this form at one beat per cycle within a line. |
+| Store buffer boundary registers incomplete | The store buffer registers the drain's write responses, the pairs' head requests and their write beats at its boundary, and every entry of its write port, lookup pipeline and held results carries its pair's discard count (design review SR-3, tb_sbuf and sbuf_detect_sweep passed). Pair activity and allocation permission are not yet registered and still reach thousands of its registers. A demand lookup reads the tags from the head request of its cycle, and a held result is chosen from it, so that input reaches the lookup's first registers and the tag RAM's read address, though no allocation and no output. The line state still also drops a line allocated in its pair's discard cycle, which the discard counts have made unreachable. |
+| A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
