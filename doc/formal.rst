@@ -49,8 +49,8 @@ Since the store buffer takes commit and discard from registers, the
 single-drain proof has taken 396 s alone at a load average of about 25 and
 1,911 s at a load average of about 40. On the rebuilt store buffer, with its bank writes cut,
 it took 964 s alone at a load average of 15 to 40. With the line state's
-epoch parity and the epoch rule above it took 128 s alone, and the
-reservation-return file with the store buffer's registered permission 3.3 s.
+epoch parity and the epoch rule above it took 109 s alone, and the
+reservation-return file with the store buffer's registered permission 2.6 s.
 
 The proofs read copies of the RTL in which ``$onehot(x)``, which the formal
 front end lacks, is replaced by the exact expression

@@ -270,9 +270,9 @@ flush and merge image from one mux of the flush queue heads, and the atomic unit
 one set-indexed port of the line state. With the registered write port and the boundary
 registers of pair activity and allocation permission, `make synth-unit UNIT=eb_sbuf` gives
 247,916 cells (36,183 registers, area 67,522 um^2) with 201 ps to spare by its estimate. In the
-synthesis's grouping of cells by module the line state fell from 119,706 to 82,782 cells
-(20,527 to 14,387 registers), the drain order from 43,475 to 36,472, the atomic unit from 13,036
-to 5,385 and fwd from 16,017 to 14,348 (4,096 to 1,974 registers). It maps to 36
+synthesis's grouping of cells by module the line state fell from 119,706 to 83,079 cells
+(20,527 to 14,387 registers), the drain order from 43,475 to 36,166, the atomic unit from 13,036
+to 5,318 and fwd from 16,017 to 14,120 (4,096 to 1,974 registers). It maps to 36
 macros: five per bank for the 720-bit bank word (two fakeram7_256x256, fakeram_256x128,
 fakeram_256x64 and fakeram7_256x32) and 16 fakeregfile_128x64 for the tag RAMs, two for each
 way of each. The layout has not been run on this RTL, and `syn/pnr/sbuf_macros.tcl` still
