@@ -636,26 +636,22 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
      - W ready is a registered bit per core ANDed with a compare of the
        arriving or queued AW's line against the gather line. That compare
        is the one input-to-output path, listed in the port timing table.
-     - not yet built: W ready keeps its earlier form (see Port timing).
-       ``make ports`` finds W ready the only output not driven from a
-       register. The port rule checks of every top-level run passed on
-       every row of ``make test`` on both builds, where they saw 2,530,504
-       first beats taken in the cycle of their AW and 7,407 device writes.
-       They check that a main core's device write or atomic never has its
-       first beat taken in the cycle of its AW and a cacheable write only
-       in the 4 KB page of the previous AW, that a write taken in its
-       arrival cycle has a count 3 below the limit, that no store is taken
-       in the epoch of a device write, that no B comes before the last
-       beat of its write and at most 64 R beats are owed when a read is
-       taken, that nothing is taken before the release of reset, and that
-       no handshake is unknown.
-       release_store_rate on both builds (1 beat per cycle within a line
-       and across lines, one cycle more at a new page, 3 cycles of lookup
-       for a run of single stores to new lines), also with ``+refused``
-       (refused writes to the gather line taken in the cycle of their
-       AW), passed. release_lookup_rate on the large build (four pairs
-       storing to new lines, one new line in every cycle owed one away
-       from commits and frees), passed
+     - ``make ports``, which finds W ready the only output not driven from a
+       register, with paths from the same core's AW valid, address bits 39:6,
+       user and lock alone. The port rule checks of every top-level run,
+       which check that a main core's device write or atomic never has its
+       first beat taken in the cycle of its AW and a cacheable write only in
+       the 4 KB page of the previous AW, that a write taken in its arrival
+       cycle has a count 3 below the limit, that no store is taken in the
+       epoch of a device write, that no B comes before the last beat of its
+       write and at most 64 R beats are owed when a read is taken, that
+       nothing is taken before the release of reset, and that no handshake
+       is unknown. release_store_rate on both builds (one beat per cycle to
+       the gather line, one cycle more for the next line or a new page, and
+       the lookup wait of a run of single stores to new lines), also with
+       ``+refused`` (refused writes to the gather line taken in the cycle of
+       their AW), and release_lookup_rate on the large build (four pairs
+       storing to new lines)
    * - SR-2
      - A tag row of four ways spans two SECDED words. A double-bit upset in
        one word makes the next allocation in the set rewrite another pair's
@@ -675,23 +671,29 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        flush can overtake the epoch's last beat, and a registered quota
        permission lets several pairs take the one spare pool line.
      - data corruption
-     - A line allocated in the cycle of its pair's discard is dropped with it.
-       The marker's flush waits behind the beats of its epoch. The quota unit
-       counts the allocation of the current cycle against the pool before it
-       registers the next permission.
-     - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf, and
-       tb_quota, which checks that the pool is never overdrawn and counts
+     - Every entry of the store buffer's write port boundary, lookup pipeline
+       and held results carries its pair's discard count and is dropped
+       before it writes any state when the count is stale or its pair is
+       discarded in that cycle. The marker's flush passes through the beats'
+       boundary register behind the epoch's last beat. The store buffer
+       registers the quota permission at its boundary, and the quota unit
+       counts the allocation of the current cycle and gives the permission
+       for each case of the allocation in the cycle between (none, own,
+       another pair's), which the store buffer selects.
+     - sr3_discard_lookup_directed and sr3_marker_directed of tb_sbuf,
+       sbuf_detect_sweep and the NoAllocAtOwnDiscard_A assertion of the top
+       level, and tb_quota, which checks that the pool is never overdrawn and counts
        allocations of the last pool line while another pair above its
-       reservation could also allocate (287 and 727 on its two seeds),
-       passed. sbuf_detect_sweep on both builds, with detections 0 to 12
-       cycles after a new-line store's arrival and 2 cycles before to 8
-       after its first beat's acceptance (1 before on the stream program),
-       every drained byte from a store newer than the last one drained at
-       its address and below the count both cores have passed since the
-       last restore, and every line freed after the program, passed.
-       sbuf_marker_sweep on both builds, with markers 1 to 4 cycles behind
-       the last beat of the epoch's last store and the same drain checks,
-       passed
+       reservation could also allocate (532 and 306 on its two seeds),
+       passed. sbuf_pool_race at the top level, passed. sbuf_detect_sweep on
+       both builds, with detections 0 to 12 cycles after a new-line store's
+       arrival and 2 cycles before to 8 after its first beat's acceptance (1
+       before on the stream program), every drained byte from a store newer
+       than the last one drained at its address and below the count both
+       cores have passed since the last restore, and every line freed after
+       the program. sbuf_marker_sweep on both builds, with markers 1 to 4
+       cycles behind the last beat of the epoch's last store and the same
+       drain checks
    * - SR-4
      - In the cycle of an allocation fwd reads the old tag row, matches the
        freed line's tag and layers the previous occupant's bytes into a load.

@@ -207,12 +207,15 @@ just arrived is taken at once only when that count is at least 3 below the
 limit. The last two instructions of an epoch, a request in the first cycle
 after a new limit and a request that must be the first instruction of its
 epoch (see below) therefore wait one cycle after they arrive. A write
-beat is accepted in one cycle when it merges into the pair's gather register. A beat
-for another line waits for the buffer lookup, which serves one new line per
-cycle for all pairs in round robin. The first beat of a cacheable write can be
+beat whose line is in the pair's gather register is accepted in the cycle it
+is presented, and the first beat of a cacheable write to that line can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
-as the core's previous AW, and one cycle later otherwise. The first beat of a
-device write or atomic is accepted one cycle after its AW at the earliest. A
+as the core's previous AW. A write to another line first asks the store buffer
+for its line (see Store buffer write port). Its first beat is accepted one
+cycle after its AW when a held lookahead result serves it, and three cycles
+after its AW when it waits for a lookup, which serves one new line per cycle for
+all pairs in round robin. The first beat of a device write or atomic is
+accepted one cycle after its AW at the earliest. A
 read is accepted only while the core's outstanding R beats (accepted reads
 whose last beat has not been returned), including its own, stay at or below
 64. The checker's requests are accepted when they can be compared with the
@@ -1329,13 +1332,33 @@ Field      Bits  Meaning
 =========  ====  ================================================================
 state      3     free, open, committed, draining, released or freeing
 owner      2     pair that wrote the line
-epoch      4     epoch of the line while it is open
-same       4     other ways of the set that hold the same tag
-older      4     same-tag ways committed before this line, cleared as they are freed
+parity     1     low bit of the line's epoch number while it is open
 batch      3     commit batch of the owner, for the drain order
 front      1     the line moves to the front of its owner's drain order
 written    1     the bank word holds this line
 =========  ====  ================================================================
+
+A pair has at most two uncommitted epochs, and their numbers follow each
+other, so the parity tells them apart for commit, discard and the lookup's
+hit. Of a pair's two open copies of a line, fwd takes the one whose parity is
+that of the pair's newest allocation as the newer.
+
+Each set also keeps two bits for each pair of its ways (12 bits a set):
+
+=====  ===================================================================
+Bit    Meaning
+=====  ===================================================================
+same   both ways hold lines of the same tag, set by an allocation and
+       cleared when either line is freed or discarded
+first  the lower way was committed before the higher one, written when
+       either line commits
+=====  ===================================================================
+
+A line's older copies are the committed ways of the same tag that were
+committed before it. Copies committed in the same cycle are ordered by pair,
+the lower pair's first. A line drains only when it has no older copy, and fwd
+layers committed copies in the same order. The written span of every line is
+also kept by way from every bank write, for the drain candidates.
 
 Tag RAMs
 --------
@@ -1364,7 +1387,9 @@ Word    Contents
 ======  ==================================================================
 
 A flush writes the whole word, merging the byte mask and the span over the
-stored ones in a read-modify-write. The first bank write of a line sets its
+stored ones in a read-modify-write. While a bank merges a read-modify-write,
+it grants no plain flush write, because both take the line image from the
+same read of the flush queue heads. The first bank write of a line sets its
 written bit, and fwd and the drain pick skip a line that is not written,
 because its bank word still holds the previous occupant. The drain takes the
 address, the span and the data of a line from the word it reads. A drain
@@ -1399,10 +1424,10 @@ flip the next tag written into the lookup's or fwd's tag RAM.
 Store buffer lookup
 ===================
 
-A write beat for a line that is not in the pair's gather register needs a
-lookup of its set. The lookup takes three cycles after the beat is presented
+A write for a line that is not in the pair's gather register needs a lookup
+of its set. The lookup starts from the pair's head request, takes three cycles
 and serves one new line per cycle for all pairs, in round robin among the
-beats that wait. Its result is one of these:
+requests that wait. Its result is one of these:
 
 ==========  ==============================================================
 Result      Condition
@@ -1414,23 +1439,28 @@ refuse      set full, set rule or quota (the epoch closes in front)
 
 The store buffer takes a commit or a discard into its line state in the cycle
 after the epoch unit signals it, and the rules of this section that name a
-commit or a discard refer to that cycle. No beat that needs a lookup or a held
-result is accepted in it. A line allocated in the cycle of its pair's discard
-is discarded with it. Reads see a committed line from the cycle after its
+commit or a discard refer to that cycle. No line is swapped into a gather
+register in it. Reads see a committed line from the cycle after its
 commit, and the drain is offered it five cycles after the commit at the
 earliest.
 
 A lookup whose set sees an allocation, a free, a commit or a discard while it
 is in flight is repeated. A set read of a new line or reservation of a shared
 atomic takes the lookup's tag port for one cycle, and no new lookup starts in
-that cycle.
+that cycle. In the next cycle it reads the set's line state through the port
+that fwd uses, and fwd's first stage waits for that cycle.
+
+Pair activity (for the set rule) and the quota's permission reach the lookup
+through registers at the store buffer's boundary, a cycle after its ports
+(see Quota).
 
 While a pair writes a line, the lookup also looks up the next line (the
-following 64-byte address, in the same epoch) in a cycle that no waiting beat
-wants, and holds the result for that pair. When the first beat of that line
-arrives, it is accepted in its first cycle from the held result. A held result
-is dropped, and the beat then waits for the normal lookup, when any of these
-occurs before the beat is accepted:
+following 64-byte address, in the same epoch) in a cycle that no waiting request
+wants, and holds the result for that pair. When the head request for that
+line arrives, the gather register takes the held line in the next cycle, and
+the line's first beat is accepted then. A held result is dropped, and the
+request then waits for the normal lookup, when any of these occurs before the
+line is taken:
 
 * an allocation, a free or a refused allocation in its set,
 * a commit or a discard of any pair,
@@ -1438,21 +1468,65 @@ occurs before the beat is accepted:
 * for a held allocation, the pair's quota no longer permitting one.
 
 The block allocates at most one line per cycle. A held result that would
-allocate waits one cycle when the lookup of a waiting beat ends with an
-allocation in that cycle, and it is taken only on its pair's turn. The turn is
-decided a cycle ahead. It goes to a pair whose first beat waited for it, then to
-a pair that presents the last beat of a line, and otherwise stays with a pair
-that still holds an allocation. Held results that hit the pair's own open line
-are taken by every pair in the same cycle. A result of refuse is not held. A
-pair that stores to consecutive lines is therefore accepted at one beat per
-cycle across line boundaries.
+allocate waits one cycle when the lookup of a waiting request may end with an
+allocation in the cycle it would be taken, and it is taken only on its pair's
+turn. The turn is decided a cycle ahead. It goes to a pair whose head request
+waited for it, then to a pair that presents the last beat of a line, and
+otherwise stays with a pair that still holds an allocation. Held results that
+hit the pair's own open line are taken by every pair in the same cycle. A
+result of refuse is not held. A pair that stores to consecutive lines is
+therefore accepted at one beat per cycle within a line and one cycle more at
+each line boundary.
+
+Store buffer write port
+=======================
+
+Each pair has one write port into the store buffer, shared by the main core's
+cacheable writes and the I/O unit's atomic writes. The port shows the line of
+the pair's gather register from registers, and beats are presented only for
+that line:
+
+=======================  ===  ==========================================================
+Signal                   Dir  Meaning
+=======================  ===  ==========================================================
+``head_valid_i``,        in   the pair's next write that needs a line, with the address
+``head_i``                    of its first beat and its epoch
+``perm_i``               in   the pair may retire a write in this cycle
+``wr_ready_o``           out  a beat for ``wr_line_o`` in ``wr_epoch_o`` presented in this
+                              cycle is taken
+``wr_line_o``,           out  line and epoch of the gather register
+``wr_epoch_o``
+``wr_valid_i``, ``wr_i`` in   a beat, presented only while ``wr_ready_o`` is high and for
+                              that line and epoch
+=======================  ===  ==========================================================
+
+The capture unit sends a head request for a plain cacheable write at the head
+of its AW queue, or arriving, whose line and epoch are not those of the port.
+The request is also held in a boundary register of the store buffer, whose
+copy the refusals and the last stage of the lookup compare. A held result or
+the result of a lookup is chosen in the cycle before it is applied, while its
+head request is presented, and is applied from registers: the gather register
+takes the new line, the old one goes to its flush queue, and the port shows
+the new line in the same cycle. A result is applied only while ``perm_i`` is
+high, so no line is allocated for a write that a marker then moves into the
+next epoch. A result that loses its quota or permission in the cycle it is
+applied is not applied, and ``wr_ready_o`` is low in that cycle.
+
+An accepted beat enters a boundary register and merges into the gather
+register in the next cycle, and fwd sees it from that cycle. The epoch-end
+flush passes through the same boundary behind the epoch's last beat, so it
+cannot overtake it. Each pair has a discard count of two bits, advanced by
+every discard of the pair. Every entry of the boundary registers, of the
+lookup pipeline and of the held results carries the count of the cycle it was
+made in. An entry whose count is stale, or that meets a discard of its pair,
+is dropped before it writes any state, so no line is allocated or swapped in
+for a pair in the cycle of its discard.
 
 Quota
 =====
 
 A pair's line count covers its open, committed and draining lines. An
-allocation is permitted when any of these grants holds, counting an
-allocation made in the same cycle:
+allocation is permitted when any of these grants holds:
 
 ===========  ===================================================================
 Grant        Condition
@@ -1464,6 +1538,26 @@ pool         count below PAIR_LINE_LIMIT, and the lines held by all pairs stay
 borrowed     PAIR_BORROW.borrow_en set, borrowed lines below borrow_limit, no
              pair starved, and a line of the buffer is free
 ===========  ===================================================================
+
+The quota unit registers its permission, and the store buffer registers it
+again at its boundary, so a permission is used two cycles after the counts it
+was formed from. The quota unit counts the allocation of the cycle in which
+it forms the permission, and gives the permission for three cases of the
+allocation in the cycle between, one of which the store buffer selects:
+
+=========  =============================================================
+Case       Counted in addition
+=========  =============================================================
+none       nothing
+own        one line of the pair itself, also against its borrow limit
+other      one line of another pair, as if above that pair's reservation
+=========  =============================================================
+
+Reserved and pool grants and the borrow grant are given apart. The store
+buffer takes no borrow grant in the cycle after any set-full refusal, which
+may start a starvation that the permission in use has not seen. The block
+allocates at most one line a cycle, so no case leaves a line uncounted and no
+two pairs take the last line of the pool.
 
 A reservation is idle while its pair is inactive (disabled or fenced). Only the
 lines that an inactive pair still holds count against the pool, so its unused

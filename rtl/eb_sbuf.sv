@@ -10,12 +10,17 @@ module eb_sbuf
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // main-core write beats
-    input  logic    [NumPairs-1:0] wr_valid_i,
-    input  sb_wr_t  [NumPairs-1:0] wr_i,
-    output logic    [NumPairs-1:0] wr_ready_o,
-    output logic    [NumPairs-1:0] refuse_o,
-    output refuse_e [NumPairs-1:0] refuse_reason_o,
+    // write port of each pair
+    input  logic       [NumPairs-1:0] head_valid_i,
+    input  sb_head_t   [NumPairs-1:0] head_i,
+    input  logic       [NumPairs-1:0] perm_i,
+    input  logic       [NumPairs-1:0] wr_valid_i,
+    input  sb_wr_t     [NumPairs-1:0] wr_i,
+    output logic       [NumPairs-1:0] wr_ready_o,
+    output line_addr_t [NumPairs-1:0] wr_line_o,
+    output epoch_t     [NumPairs-1:0] wr_epoch_o,
+    output logic       [NumPairs-1:0] refuse_o,
+    output refuse_e    [NumPairs-1:0] refuse_reason_o,
 
     // gather registers
     input  logic   [NumPairs-1:0] flush_i,
@@ -28,8 +33,9 @@ module eb_sbuf
     input logic   [NumPairs-1:0] discard_i,
     input logic   [NumPairs-1:0] active_i,
 
-    // quota
-    input  logic       [NumPairs-1:0] may_alloc_i,
+    // quota, by the case of the allocation in the cycle before use: none, own, another pair's
+    input  logic       [NumPairs-1:0][2:0] may_alloc_i,
+    input  logic       [NumPairs-1:0][2:0] may_borrow_i,
     output alloc_evt_t                alloc_o,
     output free_evt_t                 free_o,
 
@@ -80,6 +86,7 @@ module eb_sbuf
   localparam int unsigned OutCntW = $clog2(OutDepth + 2);
 
   line_t [NumLines-1:0] lines;
+  logic [NumPairs-1:0] newest;
   alloc_req_t alloc_req;
   batch_t [NumPairs-1:0] commit_batch;
   logic pick_valid;
@@ -110,6 +117,46 @@ module eb_sbuf
   // A write response frees a line a cycle after the port, because it reaches every line register.
   logic drain_free_valid_q;
   line_idx_t drain_free_q;
+
+  // Pair activity and allocation permission are taken from registers too. The permission then
+  // follows the allocation of the cycle before, and borrowing waits a cycle after a set-full
+  // refusal, which may start a starvation that the quota has not seen.
+  logic [NumPairs-1:0] active_q;
+  logic [NumPairs-1:0][2:0] may_alloc_q;
+  logic [NumPairs-1:0][2:0] may_borrow_q;
+  logic alloc_last_q;
+  pair_t alloc_last_pair_q;
+  logic set_full_q;
+  logic [NumPairs-1:0] may_alloc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      may_alloc_q <= '0;
+      may_borrow_q <= '0;
+      alloc_last_q <= 1'b0;
+      alloc_last_pair_q <= '0;
+      set_full_q <= 1'b0;
+    end else begin
+      active_q <= active_i;
+      may_alloc_q <= may_alloc_i;
+      may_borrow_q <= may_borrow_i;
+      alloc_last_q <= alloc_o.valid;
+      alloc_last_pair_q <= alloc_o.pair;
+      set_full_q <= 1'b0;
+      for (int p = 0; p < NumPairs; p++) begin
+        if (refuse_o[p] && (refuse_reason_o[p] == RefuseSetFull)) set_full_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [1:0] k;
+      k = !alloc_last_q ? 2'd0 : (alloc_last_pair_q == pair_t'(p)) ? 2'd1 : 2'd2;
+      may_alloc[p] = may_alloc_q[p][k] || (may_borrow_q[p][k] && !set_full_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,6 +197,7 @@ module eb_sbuf
       .free_line_i        (free_line),
       .bank_wr_i          (bank_wr),
       .lines_o            (lines),
+      .newest_o           (newest),
       .alloc_late_o       (alloc_late),
       .tag_wr_o           (tag_wr)
   );
@@ -184,14 +232,19 @@ module eb_sbuf
     else pin_q <= pin;
   end
 
-  // line locks and reservations
+  // One set-indexed port of the line state serves the atomic unit's set reads and fwd, which
+  // waits for a cycle while the atomic unit reads.
   logic atom_tag_req;
   set_t atom_tag_set;
+  logic atom_state_re;
   set_t atom_state_set;
-  line_t [NumWays-1:0] atom_state;
+  set_t fwd_state_set;
+  set_t state_set;
+  line_t [NumWays-1:0] set_state;
 
-  for (genvar w = 0; w < NumWays; w++) begin : g_atom_state
-    assign atom_state[w] = lines[line_index(atom_state_set, way_t'(w))];
+  assign state_set = atom_state_re ? atom_state_set : fwd_state_set;
+  for (genvar w = 0; w < NumWays; w++) begin : g_set_state
+    assign set_state[w] = lines[line_index(state_set, way_t'(w))];
   end
 
   eb_sbuf_atom u_atom (
@@ -209,8 +262,9 @@ module eb_sbuf
       .tag_req_o     (atom_tag_req),
       .tag_set_o     (atom_tag_set),
       .tag_i         (lk_tags),
+      .state_re_o    (atom_state_re),
       .state_set_o   (atom_state_set),
-      .state_i       (atom_state),
+      .state_i       (set_state),
       .alloc_i       (alloc_req),
       .commit_i      (commit_i),
       .commit_epoch_i(commit_epoch_i),
@@ -221,11 +275,47 @@ module eb_sbuf
       .commit_defer_o(lock_defer_o)
   );
 
+  // discard counts, and the head requests in their boundary register
+  typedef struct packed {
+    logic      valid;
+    disc_cnt_t cnt;
+    sb_head_t  head;
+  } head_ent_t;
+
+  disc_cnt_t [NumPairs-1:0] disc_cnt_q;
+  head_ent_t [NumPairs-1:0] head_q;
+  logic [NumPairs-1:0] req_valid;
+  sb_head_t [NumPairs-1:0] req;
+  logic [NumPairs-1:0] beat_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_cnt_q <= '0;
+      head_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (discard_i[p]) disc_cnt_q[p] <= disc_cnt_q[p] + 1'b1;
+        head_q[p] <= '{valid: head_valid_i[p], cnt: disc_cnt_q[p], head: head_i[p]};
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_req
+    assign req_valid[p] = head_q[p].valid && (head_q[p].cnt == disc_cnt_q[p]) && !discard_i[p];
+    assign req[p] = head_q[p].head;
+    assign beat_last[p] = wr_valid_i[p] &&
+                          (wr_i[p].addr[LineOffW-1:BeatOffW] == BeatIdxW'(BeatsPerLine - 1));
+  end
+
   // gather registers and flush queues
   logic [NumPairs-1:0] need;
   logic [NumPairs-1:0] room;
-  logic [NumPairs-1:0] new_line_ready;
+  logic [NumPairs-1:0] steady;
   logic [NumPairs-1:0] inflight;
+  logic [NumPairs-1:0] take;
+  line_addr_t [NumPairs-1:0] take_line;
+  epoch_t [NumPairs-1:0] take_epoch;
+  logic [NumPairs-1:0] cancel;
   gather_t [NumPairs-1:0] swap;
   gather_t [NumPairs-1:0] gather;
   gather_t [NumPairs-1:0][FlushDepth-1:0] queue;
@@ -239,13 +329,23 @@ module eb_sbuf
         .wr_valid_i    (wr_valid_i[p]),
         .wr_i          (wr_i[p]),
         .wr_ready_o    (wr_ready_o[p]),
+        .wr_line_o     (wr_line_o[p]),
+        .wr_epoch_o    (wr_epoch_o[p]),
+        .req_valid_i   (head_valid_i[p]),
+        .req_i         (head_i[p]),
         .need_o        (need[p]),
         .room_o        (room[p]),
-        .ready_i       (new_line_ready[p]),
+        .steady_o      (steady[p]),
+        .disc_cnt_i    (disc_cnt_q[p]),
         .flush_i       (flush_i[p]),
-        .discard_i     (discard_q[p]),
+        .discard_i     (discard_i[p]),
+        .late_discard_i(discard_q[p]),
         .inflight_i    (inflight[p]),
         .swap_i        (swap[p]),
+        .take_i        (take[p]),
+        .take_line_i   (take_line[p]),
+        .take_epoch_i  (take_epoch[p]),
+        .cancel_i      (cancel[p]),
         .gather_o      (gather[p]),
         .queue_o       (queue[p]),
         .pop_i         (flush_pop[p]),
@@ -261,13 +361,22 @@ module eb_sbuf
   eb_sbuf_lookup u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .wr_valid_i     (PairSlots'(wr_valid_i)),
-      .wr_i           (wr_i),
+      .wr_valid_i     (PairSlots'(req_valid)),
+      .wr_i           (req),
       .need_i         (need),
       .room_i         (room),
+      .steady_i       (steady),
+      .perm_i         (perm_i),
+      .disc_cnt_i     (disc_cnt_q),
       .inflight_o     (inflight),
       .swap_o         (swap),
-      .ready_o        (new_line_ready),
+      .head_valid_i   (head_valid_i),
+      .head_i         (head_i),
+      .beat_last_i    (beat_last),
+      .take_o         (take),
+      .take_line_o    (take_line),
+      .take_epoch_o   (take_epoch),
+      .cancel_o       (cancel),
       .lines_i        (lines),
       .tag_re_o       (lk_tag_re),
       .tag_set_o      (lk_tag_set),
@@ -279,8 +388,8 @@ module eb_sbuf
       .discard_i      (discard_i),
       .late_commit_i  (commit_q),
       .late_discard_i (discard_q),
-      .active_i       (active_i),
-      .may_alloc_i    (may_alloc_i),
+      .active_i       (active_q),
+      .may_alloc_i    (may_alloc),
       .free_pend_i    (free_pend),
       .free_pend_set_i(free_pend_set),
       .free_next_i    (free_next_valid),
@@ -344,7 +453,10 @@ module eb_sbuf
       .fwd_ov_o           (fwd_ov_o),
       .fwd_unpin_valid_i  (fwd_unpin_valid_i),
       .fwd_unpin_i        (fwd_unpin_i),
-      .lines_i            (lines),
+      .state_set_o        (fwd_state_set),
+      .state_i            (set_state),
+      .state_busy_i       (atom_state_re),
+      .newest_i           (newest),
       .commit_i           (commit_q),
       .commit_epoch_i     (commit_epoch_q),
       .discard_i          (discard_q),

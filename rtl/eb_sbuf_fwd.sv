@@ -15,7 +15,12 @@ module eb_sbuf_fwd
     input  logic         fwd_unpin_valid_i,
     input  trk_t         fwd_unpin_i,
 
-    input line_t   [NumLines-1:0]                 lines_i,
+    // line state of the first stage's set, through a port shared with the atomic unit, which
+    // holds it while busy
+    output set_t                                  state_set_o,
+    input  line_t  [NumWays-1:0]                  state_i,
+    input  logic                                  state_busy_i,
+    input logic    [NumPairs-1:0]                 newest_i,
     input logic    [NumPairs-1:0]                 commit_i,
     input epoch_t  [NumPairs-1:0]                 commit_epoch_i,
     input logic    [NumPairs-1:0]                 discard_i,
@@ -46,7 +51,9 @@ module eb_sbuf_fwd
 );
 
   localparam int unsigned NumSrc = NumWays + 1;
-  localparam int unsigned GatherSrc = NumWays;
+  // a way's rank is the number of read ways it is newer than; the gather register ranks above all
+  localparam int unsigned RankW = $clog2(NumSrc);
+  localparam logic [RankW-1:0] GatherRank = RankW'(NumWays);
 
   typedef struct packed {
     logic  valid;
@@ -61,9 +68,7 @@ module eb_sbuf_fwd
     set_t                          set;
     tag_t                          tag;
     trk_t                          trk;
-    way_mask_t                     rd;
-    logic                          gather_hit;
-    logic [NumSrc-1:0][NumSrc-1:0] newer;
+    logic [NumWays-1:0][RankW-1:0] rank;
     pair_t [NumWays-1:0]           owner;
     way_mask_t                     settled;
   } f2_t;
@@ -74,9 +79,12 @@ module eb_sbuf_fwd
   logic f1_free;
   f2_t f2_q;
   f2_t f2_d;
+  way_mask_t f2_rd;
   way_mask_t pend_q;
   way_mask_t wait_q;
-  line_img_t [NumSrc-1:0] img_q;
+  // overlay built as the bank words arrive, with the rank of the source of each byte
+  line_img_t acc_q;
+  logic [LineBytes-1:0][RankW-1:0] acc_rank_q;
   set_ways_t [NumPins-1:0] pins_q;
 
   logic f1_stall;
@@ -123,11 +131,9 @@ module eb_sbuf_fwd
     end
   end
 
-  function automatic logic epoch_newer(epoch_t a, epoch_t b);
-    epoch_t diff;
-    diff = a - b;
-    return (diff != '0) && !diff[EpochW-1];
-  endfunction
+  // of the reader's two open copies, the one of its newest epoch
+  logic f1_newest;
+  assign f1_newest = pair_bit(newest_i, f1_q.pair);
 
   // The line state takes a commit or a discard a cycle after the ports, in the cycle the set is
   // read here, so the view applies it: such a line counts as committed, newer than every copy
@@ -138,22 +144,24 @@ module eb_sbuf_fwd
     for (int w = 0; w < NumWays; w++) begin
       line_state_e state;
       pair_t owner;
-      epoch_t epoch;
-      state = lines_i[line_index(f1_q.set, way_t'(w))].state;
-      owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
-      epoch = '0;
+      logic parity;
+      state = state_i[w].state;
+      owner = state_i[w].owner;
+      parity = '0;
       for (int p = 0; p < NumPairs; p++) begin
-        if (pair_t'(p) == owner) epoch = commit_epoch_i[p];
+        if (pair_t'(p) == owner) parity = commit_epoch_i[p][0];
       end
       committing[w] = (state == LnOpen) && pair_bit(commit_i, owner) &&
-          (epoch == lines_i[line_index(f1_q.set, way_t'(w))].epoch);
+          (parity == state_i[w].parity);
       dropped[w] = (state == LnOpen) && pair_bit(discard_i, owner) && !committing[w];
     end
   end
 
   // set view and layer order
   always_comb begin
-    f2_d = '0;
+    logic [NumWays-1:0][NumWays-1:0] newer;
+    newer = '0;
+    f2_rd = '0;
     f2_d.valid = 1'b1;
     f2_d.set = f1_q.set;
     f2_d.tag = f1_q.tag;
@@ -164,12 +172,11 @@ module eb_sbuf_fwd
         f1_stall = 1'b1;
       end
     end
-    f2_d.gather_hit = f1_gather_hit;
     for (int w = 0; w < NumWays; w++) begin
       line_state_e state;
       pair_t owner;
-      state = lines_i[line_index(f1_q.set, way_t'(w))].state;
-      owner = lines_i[line_index(f1_q.set, way_t'(w))].owner;
+      state = state_i[w].state;
+      owner = state_i[w].owner;
       f2_d.owner[w] = owner;
       f2_d.settled[w] = (state inside {LnCommitted, LnDrain, LnReleased, LnFreeing}) ||
           committing[w];
@@ -178,46 +185,43 @@ module eb_sbuf_fwd
     end
     // a line not yet written still holds the previous occupant's bank word
     for (int w = 0; w < NumWays; w++) begin
-      f2_d.rd[w] = contrib[w] && lines_i[line_index(f1_q.set, way_t'(w))].written;
+      f2_rd[w] = contrib[w] && state_i[w].written;
     end
-    if (f2_d.gather_hit && !f1_gather_rmw) f2_d.rd[f1_gather_way] = 1'b0;
+    if (f1_gather_hit && !f1_gather_rmw) f2_rd[f1_gather_way] = 1'b0;
     for (int i = 0; i < NumWays; i++) begin
       for (int j = 0; j < NumWays; j++) begin
         if (committing[i] && committing[j]) begin
-          f2_d.newer[i][j] = f2_d.owner[j] < f2_d.owner[i];
+          newer[i][j] = f2_d.owner[j] < f2_d.owner[i];
         end else if (committing[i]) begin
-          f2_d.newer[i][j] = f2_d.settled[j];
+          newer[i][j] = f2_d.settled[j];
         end else if (committing[j]) begin
-          f2_d.newer[i][j] = !f2_d.settled[i];
+          newer[i][j] = !f2_d.settled[i];
         end else if (f2_d.settled[i] && f2_d.settled[j]) begin
-          f2_d.newer[i][j] = lines_i[line_index(f1_q.set, way_t'(i))].older[j];
+          newer[i][j] = state_i[i].older[j];
         end else if (!f2_d.settled[i] && !f2_d.settled[j]) begin
-          f2_d.newer[i][j] = epoch_newer(
-            lines_i[line_index(
-              f1_q.set, way_t'(i)
-            )].epoch,
-            lines_i[line_index(
-              f1_q.set, way_t'(j))].epoch
-          );
+          // only the reader's own open lines take part, and two of them differ in parity
+          newer[i][j] = (state_i[i].parity == f1_newest) &&
+              (state_i[j].parity != f1_newest);
         end else begin
-          f2_d.newer[i][j] = !f2_d.settled[i];
+          newer[i][j] = !f2_d.settled[i];
         end
       end
-      f2_d.newer[GatherSrc][i] = 1'b1;
+    end
+    for (int i = 0; i < NumWays; i++) begin
+      f2_d.rank[i] = '0;
+      for (int j = 0; j < NumWays; j++) begin
+        if (f2_rd[j] && newer[i][j]) f2_d.rank[i] = f2_d.rank[i] + 1'b1;
+      end
     end
   end
 
-  assign f1_adv = f1_q.valid && !f1_stall && (!f2_q.valid || f2_done);
+  assign f1_adv = f1_q.valid && !f1_stall && !state_busy_i && (!f2_q.valid || f2_done);
+  assign state_set_o = f1_q.set;
 
   // tag errors, once per lookup
-  line_t [NumWays-1:0] f1_ways;
-  for (genvar w = 0; w < NumWays; w++) begin : g_f1_ways
-    assign f1_ways[w] = lines_i[line_index(f1_q.set, way_t'(w))];
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tag_err_o <= '0;
-    else tag_err_o <= tag_errors(tag_i, f1_ways, f1_q.set, f1_adv);
+    else tag_err_o <= tag_errors(tag_i, state_i, f1_q.set, f1_adv);
   end
   assign pin_o = '{valid: f1_adv, set: f1_q.set, ways: contrib};
 
@@ -228,25 +232,26 @@ module eb_sbuf_fwd
   assign way_owner_o = f2_q.owner;
   assign way_settled_o = f2_q.settled;
 
-  // overlay, newest byte wins
-  fwd_overlay_t overlay;
+  // Overlay, newest byte wins. The read ways are ordered, so their ranks differ, and a byte
+  // is taken from an arriving word whose rank is above the byte's present source.
+  line_img_t acc_d;
+  logic [LineBytes-1:0][RankW-1:0] acc_rank_d;
   always_comb begin
-    logic [NumSrc-1:0] present;
-    present = {f2_q.gather_hit, f2_q.rd};
-    overlay = '0;
-    overlay.tag = f2_q.trk;
+    way_mask_t arrive;
+    for (int w = 0; w < NumWays; w++) begin
+      arrive[w] = wait_q[w] && bank_rd_i[w].valid && (bank_rd_i[w].src == SrcFwd);
+    end
+    acc_d = acc_q;
+    acc_rank_d = acc_rank_q;
     for (int b = 0; b < LineBytes; b++) begin
-      logic [NumSrc-1:0] has;
-      for (int c = 0; c < NumSrc; c++) has[c] = present[c] && img_q[c].mask[b];
-      for (int c = 0; c < NumSrc; c++) begin
-        logic beaten;
-        beaten = 1'b0;
-        for (int d = 0; d < NumSrc; d++) begin
-          if (has[d] && f2_q.newer[d][c]) beaten = 1'b1;
+      for (int w = 0; w < NumWays; w++) begin
+        if (arrive[w] && bank_rd_i[w].img.mask[b] &&
+            (!acc_d.mask[b] || (f2_q.rank[w] > acc_rank_d[b]))) begin
+          acc_d.data[b*8+:8] = bank_rd_i[w].img.data[b*8+:8];
+          acc_d.mask[b] = 1'b1;
+          acc_rank_d[b] = f2_q.rank[w];
         end
-        if (has[c] && !beaten) overlay.data[b*8+:8] = overlay.data[b*8+:8] | img_q[c].data[b*8+:8];
       end
-      overlay.mask[b] = |has;
     end
   end
 
@@ -257,7 +262,8 @@ module eb_sbuf_fwd
       f2_q <= '0;
       pend_q <= '0;
       wait_q <= '0;
-      img_q <= '0;
+      acc_q <= '0;
+      acc_rank_q <= '0;
       fwd_ov_valid_o <= 1'b0;
       fwd_ov_o <= '0;
     end else begin
@@ -268,21 +274,20 @@ module eb_sbuf_fwd
         skid_q <= lk_in;
       end
       fwd_ov_valid_o <= f2_done;
-      if (f2_done) fwd_ov_o <= overlay;
+      if (f2_done) fwd_ov_o <= '{tag: f2_q.trk, data: acc_q.data, mask: acc_q.mask};
       if (f1_adv) begin
         f2_q <= f2_d;
-        pend_q <= f2_d.rd;
+        pend_q <= f2_rd;
         wait_q <= '0;
-        img_q[GatherSrc] <= f1_gather_img;
+        acc_q.data <= f1_gather_img.data;
+        acc_q.mask <= f1_gather_hit ? f1_gather_img.mask : '0;
+        acc_rank_q <= {LineBytes{GatherRank}};
       end else begin
         if (f2_done) f2_q.valid <= 1'b0;
         pend_q <= pend_q & ~bank_gnt_i;
         wait_q <= pend_q & bank_gnt_i;
-        for (int w = 0; w < NumWays; w++) begin
-          if (wait_q[w] && bank_rd_i[w].valid && (bank_rd_i[w].src == SrcFwd)) begin
-            img_q[w] <= bank_rd_i[w].img;
-          end
-        end
+        acc_q <= acc_d;
+        acc_rank_q <= acc_rank_d;
       end
     end
   end
