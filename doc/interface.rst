@@ -214,12 +214,13 @@ as the core's previous AW. A write to another line first asks the store buffer
 for its line (see Store buffer write port). Its first beat is accepted one
 cycle after its AW when a held lookahead result serves it, and three cycles
 after its AW when it waits for a lookup, which serves one new line per cycle for
-all pairs in round robin. The first beat of a device write or atomic is
-accepted one cycle after its AW at the earliest. A
-read is accepted only while the core's outstanding R beats (accepted reads
-whose last beat has not been returned), including its own, stay at or below
-64. The checker's requests are accepted when they can be compared with the
-main core's (see Checker). A change of the region table or of the domain
+all pairs in round robin. The first beat of a main core's device write or
+atomic is accepted one cycle after its AW at the earliest. A read is accepted
+only while the core's outstanding R beats (accepted reads whose last beat has
+not been returned), including its own, stay at or below 64. The checker's
+requests, device writes and atomics among them, are accepted when they can be
+compared with the main core's (see Checker), and a checker's first beat can be
+taken in the cycle of its AW. A change of the region table or of the domain
 applies to every request accepted from the second cycle after the register
 write on.
 
