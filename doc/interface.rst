@@ -212,7 +212,7 @@ is presented, and the first beat of a cacheable write to that line can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
 as the core's previous AW. A write to another line first asks the store buffer
 for its line (see Store buffer write port). Its first beat is accepted one
-cycle after its AW when a held lookahead result serves it, and three cycles
+cycle after its AW when a held lookahead result serves it, and four cycles
 after its AW when it waits for a lookup, which serves one new line per cycle for
 all pairs in round robin. The first beat of a main core's device write or
 atomic is accepted one cycle after its AW at the earliest. A read is accepted
@@ -1426,9 +1426,10 @@ Store buffer lookup
 ===================
 
 A write for a line that is not in the pair's gather register needs a lookup
-of its set. The lookup starts from the pair's head request, takes three cycles
-and serves one new line per cycle for all pairs, in round robin among the
-requests that wait. Its result is one of these:
+of its set. The lookup starts from the pair's head request in the store
+buffer's boundary register, a cycle after the AW, takes three cycles and serves
+one new line per cycle for all pairs, in round robin among the requests that
+wait. Its result is one of these:
 
 ==========  ==============================================================
 Result      Condition
@@ -1616,7 +1617,7 @@ Drain port use while committed data waits                90% of write beats
 Healthy pair's drained bytes per 10,000 cycles           within 5% of weight share
 Fatal error to NMI / fault_n                             24 / 48 cycles
 Write acceptance, one pair, within a line                1 beat per cycle
-Write acceptance, one pair, consecutive lines            1 beat per cycle
+Write acceptance, one pair, consecutive lines            1 beat per cycle, one cycle more at each new line
 New-line lookups, all pairs                              1 per cycle
 =======================================================  ==========================
 
@@ -1635,12 +1636,13 @@ third line meets a set, so the rule alone allows about 0.8 lines per cycle.
 A second bound holds whatever the number of active pairs. A core presents its
 next request only after the previous one is accepted (rule K1), and a beat for
 a line that the pair does not hold and that no held lookahead result serves
-waits three cycles for the lookup. One pair therefore gets at most one such
-line every four cycles, 0.25 beats per cycle for single-beat stores. A pair
+waits four cycles, one for the head request's boundary register and three for
+the lookup. One pair therefore gets at most one such line every five cycles,
+0.2 beats per cycle for single-beat stores. A pair
 whose weight share is above that, such as 4/7 of the port in use case 2, does
 not reach its share with single-beat stores to scattered lines. Stores that
 fill lines, or that walk through consecutive lines, are limited by neither
-bound.
+bound, and lose one cycle at each new line.
 
 Protocol models
 ===============

@@ -621,7 +621,8 @@ localparam int unsigned RateWaits = 5;
 localparam int unsigned RateSameLine = 2048;
 localparam int unsigned RateStride = 128;
 localparam int unsigned RateWalk = 4096;
-localparam int unsigned RateLookupCycles = 3;
+// the head request's boundary register and three cycles of lookup (Store buffer lookup)
+localparam int unsigned RateLookupCycles = 4;
 
 int              rate_core;
 bit              rate_waiting;
@@ -883,7 +884,7 @@ task automatic release_store_rate_test();
                      rate_refused_slow.size(), rate_refused_slow[0]));
   end
 
-  // a line that no held result serves is accepted when its lookup ends, three cycles after
+  // a line that no held result serves is accepted when its lookup ends, four cycles after
   // the beat is presented
   begin
     int unsigned late;
@@ -1126,7 +1127,7 @@ task automatic release_lookup_rate_test();
     $display("new lines by wait of 0..%0d+ cycles:%s, %0d at an epoch end", LookupHist - 1, text,
              lookup_skipped);
   end
-  // a cycle owes a new line while a beat has waited the three cycles of its lookup, unless a
+  // a cycle owes a new line while a beat has waited the four cycles of its lookup, unless a
   // commit or a free in the set of a waiting beat may have repeated or held its lookup
   begin
     int unsigned owed, owed_taken;
@@ -1155,7 +1156,7 @@ task automatic release_lookup_rate_test();
                      lost.size(), RateLookupCycles, lost[0]));
   end
 
-  // three cycles of lookup and a turn behind every other pair in the round robin
+  // four cycles of lookup and a turn behind every other pair in the round robin
   late = 0;
   foreach (lookup_slow[k])
     if (!lookup_slow_exempt[k] &&
