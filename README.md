@@ -39,7 +39,7 @@ misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
-| Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
+| Whole large build at 480 MHz with the 150 ps that layout needs | missed by 82 ps by the layout estimate of synthesis | `make synth` |
 | Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf pass (eb_sbuf with 1.8 ps of setup to spare at WC); eb_capture, eb_compare, eb_quota and eb_io laid out only on earlier RTL, the small build not yet laid out | `make pnr` |
 | Store buffer within about 250,000 cells | 247,916 cells (36,183 registers), 480 MHz met with 201 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
 | `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
@@ -338,8 +338,9 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Detection before the first commit | restart without restore, fence at the third | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence) | `make test` |
 | Compare skew | 32 writes | 32 writes of skew and 128 replicated read beats reached on every pair, memory equals Spike's (skew, both builds) | `make test` |
 | Manager port transactions outstanding | 32 reads and 32 writes at most, PAIR_CREDITS reads per pair | writes reach 32; each pair's reads reach its 8 credits, at most 29 at once with four pairs (mgr_outstanding, both builds); the memory model fails any run that passes 32 | `make test` |
-| Write acceptance within a line | 1 beat per cycle | 96 beats with no stall, and 32 consecutive lines with no stall for one pair (tb_sbuf) | `make test` |
-| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf) | `make test` |
+| Write acceptance within a line | 1 beat per cycle | 96 beats with no stall (tb_sbuf); 5,604 stores to the gather line with AW and W together, none waiting (release_store_rate, both builds) | `make test` |
+| Write acceptance across consecutive lines | 1 beat per cycle, one cycle more at each new line | 32 consecutive lines per pair: 31 stalled cycles for one pair, one at each line after the first, and 128 for four pairs together (tb_sbuf) | `make test` |
+| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf); at the top level 589 of the 602 cycles that owe a new line away from a commit or free take one (release_lookup_rate, listed as failing) | `make test` |
 | Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain); drain turn proved by k-induction | `make test`, `make formal` |
 | Writes waiting for lines while the manager holds AW and W ready low | no compare timeout, rollback or fence | writes waited up to 16,652 cycles against a PAIR_TIMEOUT of 4,096 with no timeout, and memory equals Spike's (mgr_hold, both builds); a checker that stops presenting still times out 4,096 cycles after its last compare (mgr_hold_timeout, both builds) | `make test` |
 | Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,020 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 194 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test`, `make regress` |
@@ -348,7 +349,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Line and branch coverage | 90% of each, per build | large 99.7% lines (2,636 of 2,644), 98.7% branches (1,681 of 1,703); small 98.0% lines (2,585 of 2,639), 91.6% branches (1,553 of 1,695); 165 runs with the unit tests, all passing; cover points 126 of 157 (large) and 136 of 155 (small) models, every point hit by a run of one build or listed in `dv/cover/known_unhit.txt`; the former MeetDiscardAndAllocation is the assertion `NoAllocAtOwnDiscard_A` of eb_top | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 43 rows (M12 left with its line, the drain's former intake check, and M29 with its line, the default of fwd's set view; M42 to M45 drawn over the rebuilt store buffer): 38 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and eb_sbuf 201 ps (247,916 cells) and eb_quota 161 ps (3,584 cells) on their present RTL with the present SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 8 ps by the layout estimate: 707,785 cells, 129,120 registers, see Known issues | `make synth` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 82 ps by the layout estimate: 652,181 cells, 121,559 registers, area 140,932 um^2, see Known issues | `make synth` |
 | Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
 | Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 66,248 um^2 (earlier RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
@@ -373,10 +374,12 @@ The last results, from one run of `make regress`:
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
+| Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 652,181 cells and 121,559 registers and misses the clock by 82 ps by its estimate of the layout, with none of the 150 ps that layout needs. The worst path runs from a main core's AW address through the capture unit's head request and the store buffer's choice of the lookup to the read address of the lookup's tag RAM (232 ps late on the path report, before repair). The next paths, in the drain order's search and the capture unit's page check, are within 4 ps. Before the registered write port the same run missed by 8 ps on the AW through the store buffer's acceptance to W ready. A variant that reads the tags from the head request's boundary register, with a lookup slot for the arriving request of a pair whose write has just ended, met the clock with 53 ps to spare by the same estimate (702,534 cells), but left the heaviest pair of use case 2 at 0.543 to 0.548 of the drained bytes against its weight share of 0.571 (uc2_contain failed in every window), so it is not in this RTL. These are the two attempts at the whole-block clock on the present architecture. |
 | Layout not closed | The small build has not been laid out on this RTL, and eb_capture, eb_compare, eb_quota and eb_io have not been laid out with the present SDC (see Layout). The rebuilt eb_sbuf passes with 1.8 ps of setup to spare at WC, and its first layout, stating a WC latency 74.8 ps above the tree it got, missed setup by 1.8 ps. The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
 | Store buffer boundary registers | The store buffer registers the drain's write responses, the pairs' head requests and write beats, pair activity and allocation permission at its boundary, and every entry of its write port, lookup pipeline and held results carries its pair's discard count (design review SR-3, tb_sbuf and sbuf_detect_sweep passed). A demand lookup reads the tags from the head request of its cycle, and a held result is chosen from it, so that input reaches the lookup's first registers and the tag RAM's read address, though no allocation and no output. The line state still also drops a line allocated in its pair's discard cycle, which the discard counts have made unreachable. |
-| A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. |
+| A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. A store to a line that no held result serves waits four cycles, one in the head request's boundary register and three of lookup, so a run of single stores to new lines is accepted at 0.200 stores per cycle (all 127 waited four cycles), against 0.25 with the three-cycle lookup before. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
+| New-line lookups of four pairs at the top level | release_lookup_rate, four pairs storing once to every line of a run, takes 0.895 new lines per cycle over its window, and 589 of the 602 cycles that owe a new line away from a commit or a free take one, against 1 per cycle. Five new lines away from a commit waited more than 7 cycles. The test is listed as failing. tb_sbuf still measures 192 lookups in 192 cycles with four pairs. The variant described under whole-block synthesis reached 1.000 of the owed cycles. |
+| W ready not from one register | A core's W ready is formed from registered state through logic (the limit permission, the skew FIFO's room, the trackers, the halt, the store buffer's registered ready and gather line, the front hold of the head write), not taken from one register ANDed with the line compare as the architecture's Port timing section describes. `make ports` finds the same core's AW valid, address bits 39:6, user and lock its only inputs of the same cycle, and the checker's W ready the same with no store buffer term. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
