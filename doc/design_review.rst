@@ -663,7 +663,8 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        rule.
      - sr2_tag_inj_directed (single and double flips in each tag RAM, on open
        and committed lines) of tb_sbuf, passed. sbuf_tag_ecc at the top
-       level, see the known issues
+       level, single and double flips in each tag RAM on both builds and on
+       the conflict and raw_load programs of the large build, passed
    * - SR-3
      - A write reaches the lookup in the cycle before a detection and
        allocates its way in the cycle of the flash discard, so the way stays

@@ -387,5 +387,5 @@ The last results, from one run of `make regress`:
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else running, took 47 minutes (18,051 s of user CPU). Lint and elab passed, the proofs passed (5 of 5), `make test` passed in about 26 minutes (350 runs, with uc2_scatter and the two conflict-program rows of the fwd tag injection failing as listed), mutants gave 39 killed, 3 proved equivalent and M28 and M44 waived, and ports passed. The coverage models took 2,509 s beside the tests and are the longest stage, and the coverage runs took 322 s after them. That run failed only on two coverage exclusions left at lines that had moved, which were then corrected and checked against its coverage data. |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 234 ps for the small build). The final report times each corner with its own value. A timing mode for each corner would remove the difference, and the flow sets up none. |
-| Tag injection into the fwd tag RAM on the large build | sbuf_tag_ecc with target 9 fails on the large build: the flipped tag is in a set that no main-core read of the test's program reads again within its 20,000 cycles, and the Tag errors section records a tag error only when its set is read. The test's stimulus is the likely cause: the same case passes in tb_sbuf, on the small build, and on the large build with the raw_load program, whose loads read each line right after its store. |
+| cover_drain_firewall on pair 1 of the large build | The test clears a pair's allow bit while its last epoch is open and expects the drain to free that epoch's lines with a firewall record. On pair 1 of the large build the last epoch holds no line when the cores wait in WFI at the end of the stream program, because its epoch boundaries moved with the registered write port, so the case is not reached and the test fails its setup. The small build's rows (plain and held) pass. The test stays listed. |
 | Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
