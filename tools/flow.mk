@@ -59,6 +59,17 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   'CTS_ARGS=$(PNR_CTS_ARGS)' 'RTLMP_ARGS=$(PNR_RTLMP_ARGS)' \
   POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_route.tcl)
 
+# Setup repair spends little on a clock that one end misses by over a tenth of the period, and
+# the repair on routed wires then makes no setup round. The small build's W ready path, timed
+# during repair from the late latency to the early one, is such an end, and its first layout
+# ended with 231 other ends short of setup. For that block the other ends are repaired anyway
+# (pnr_repair.tcl before the clock tree, global and detailed routing) at a higher price of
+# period, which the core's free room allows, and the routed repair takes any gain. laypnr's own
+# variables for these settings reach no step of the stock flow, so a hook sets them.
+PNR_REPAIR_TCL := $(abspath tools/pnr_repair.tcl)
+PNR_REPAIR_small := PRE_CTS_TCL=$(PNR_REPAIR_TCL) PRE_GLOBAL_ROUTE_TCL=$(PNR_REPAIR_TCL) \
+  PRE_DETAIL_ROUTE_TCL=$(PNR_REPAIR_TCL) PNR_ROUTED_ALL_GAINS=1
+
 # no power-up value for an unreset register, so the netlist behaves as silicon that starts unknown
 PNR_SYNTH_ARGS ?= --keep-power-up
 
@@ -81,7 +92,7 @@ endef
 define pnr_layout
 	$(PNR_FLOW) BLOCK=$(1) clean_all > /dev/null
 	$(PNR_FLOW) BLOCK=$(1) do-yosys
-	$(PNR_FLOW) BLOCK=$(1) \
+	$(PNR_FLOW) BLOCK=$(1) $(PNR_REPAIR_$(1)) \
 	  -o $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
 	  -o $(CURDIR)/build/pnr/$(1)/results/asap7/$(1)/base/1_2_yosys.sdc finish
 endef
