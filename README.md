@@ -40,7 +40,7 @@ misses, each detailed under Known issues, are:
 | Target | Best figure | Make target |
 |---|---|---|
 | Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
-| Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf pass (eb_sbuf with 1.8 ps of setup to spare at WC); eb_capture, eb_compare, eb_quota and eb_io laid out only on earlier RTL, the small build not yet laid out | `make pnr` |
+| Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf pass (eb_sbuf with 1.8 ps of setup to spare at WC); eb_capture, eb_compare, eb_quota and eb_io laid out only on earlier RTL, the small build 71.4 ps short of setup at WC at best (commit 4d55b76) | `make pnr` |
 | Store buffer within about 250,000 cells | 304,462 cells, 480 MHz met with 158 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
 | W ready as a registered bit and a line compare | not built, W ready still formed through the store buffer's acceptance | `make ports` |
 | `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
@@ -209,7 +209,10 @@ checking that every control output is known through reset and the 16 cycles afte
 
 The rows of eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain and the rebuilt eb_sbuf were
 measured with the present SDC on the RTL of commit 8fad612, each by `make pnr-BLOCK` alone,
-the units on two cores and eb_sbuf on four (`tools/pnr_excerpts.txt`). The eb_fwd row was
+the units on two cores and eb_sbuf on four (`tools/pnr_excerpts.txt`). The small build's rows
+were measured on the RTL of commit 4d55b76 by `make pnr-small` on four cores, the second with
+`PNR_EQ_BUDGET=2700`, and later changes to the store buffer, capture unit, quota and pair are
+not in them. The eb_fwd row was
 measured with the present SDC on earlier RTL, whose files and package eb_fwd uses have not
 changed since. The rows marked earlier SDC were measured with the SDC that timed the ports
 against the ideal clock edge, and on earlier RTL: since then the units that drive top-level
@@ -235,6 +238,8 @@ corner. The equivalence column gives the time of the check.
 | eb_sbuf (36 macros), second attempt, stated 412 / 233 ps | 473,455 | 94,181 | 1.8 / 510.8 | 114.1 / 27.0 | 0 | 450,712 of 450,712 | proved, 266 s | 454.9 / 256.2 | 8fad612 |
 | eb_sbuf (16 macros), first attempt, clock tree | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked | not measured | earlier, earlier SDC |
 | eb_sbuf (16 macros), second attempt, global route | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked | not measured | adfdca0, earlier SDC |
+| small (71 macros), first attempt, stated 455 / 256 ps | 486,247 | 83,994 | -71.4 / 374.5 | 92.2 / 20.3 | 0 | 464,720 of 464,720 | no answer, 1,783 s | 408.9 / 238.6 | 4d55b76 |
+| small (71 macros), second attempt, repair settings | 492,974 | 84,740 | -76.1 / 389.4 | 91.1 / 24.2 | 0 | 471,441 of 471,441 | no answer, 2,701 s | 409.0 / 238.6 | 4d55b76 |
 
 Every unit but the earlier eb_sbuf passes the layout checks in its last layout and is proved
 equal to the RTL it was laid out on. Synthesis for layout assumes no power-up value for a
@@ -300,11 +305,54 @@ Setup repair after the tree ended at -542 ps on one end, `core_rsp_o[144]`, the 
 synthesis reports from the main capture's AW FIFO read pointer. After the tree, 56,965 ends
 missed hold. The flow's repair stopped at its cap of 65,792 buffers with 4,012 ends still
 missing, and the second repair had reached a worst hold slack of -395 ps (at
-`g_pair[0].u_pair.u_compare.u_ckpt.u_sig_main.count_q[48]`) when the run was stopped. The
-layout has not been run again. On later RTL, before the store buffer's registered commit and
+`g_pair[0].u_pair.u_compare.u_ckpt.u_sig_main.count_q[48]`) when the run was stopped. It was
+not laid out again on that RTL. On later RTL, before the store buffer's registered commit and
 discard and the fixes of design review DR-51 to DR-54, the layout synthesis of the small build gives
 299,410 cells, 62,333 registers and 63 macros, and estimates the clock missed by 91 ps on the
 path from the main capture's AW queue head to `core_rsp_o[144]`.
+
+The small build was then laid out twice with the present SDC on the RTL of commit 4d55b76. The
+layout synthesis gives 344,990 cells (74,663 registers, area 72,619 um^2) and 71 macros, eight
+more than before for the store buffer's tag RAMs, and estimates the clock met with 68 ps to
+spare on the path from the main core's AW address (`core_req_i[269]`) to its W ready
+(`core_rsp_o[144]`). The floorplan step removes 8,829 cells that drive nothing, among them
+3,164 registers whose value reaches no output (256 bits of `u_fwd.info_q` among them). Both
+layouts stated the medians of eb_sbuf's second layout (455 ps at WC, 256 ps at BC) on a die of
+402 um square, and each took 8 to 9 minutes on four cores with a peak of 6.6 to 6.8 GB. They
+got the same tree, 448 to 461 ps after the clock tree step (skew 12.3 ps), and routed medians
+of 408.9 and 409.0 ps at WC and 238.6 ps at BC, within the clock uncertainty of the stated
+values. After the tree about 71,200 ends missed hold. Detailed routing ended with no
+violations in both.
+
+In the first layout the repairs added 79,844 hold buffers after the tree and 8,319 on the
+global routes. Setup repair after the tree found the W ready path 342 ps short, because during
+repair it is launched at the late latency and captured at the early one (199 ps apart). It
+took the clock to be out of reach and stopped with 145 ends short, and on the global routes it
+set that end apart. The routed design misses setup at WC by 71.4 ps on the path from bit 4 of
+the checker core's retired count (`ctrl_i[202]`) through the epoch unit's count compare to
+`limit_q`, and by 43.2 ps on the W ready path, which has 876 ps of logic against the 833 ps
+that the port delays and the uncertainty leave. The flow's own count, which times the ports
+with both latencies, is 231 setup violations. The first path carries 184 ps of hold buffers at
+its register. During repair an input is launched at the early latency at both corners, so at
+WC, against a tree of about 400 ps, every input path to a register must take about 180 ps, and
+the buffers added for the shortest input path to a register delay the longest as well. The
+equivalence check of the routed netlist ended without an answer after 1,783 s of its 1,800 s,
+having found no relation between the registers, and found 3,164 registers of the RTL without
+a partner, as many as the floorplan step removed.
+
+For the second layout, setup repair goes on with the ends within reach when one end misses by
+far, at a higher price of period, and the repair on routed wires takes any gain
+(`PNR_REPAIR_small`, see `tools/README.rst`). The repairs added 80,147 hold buffers after the
+tree and 10,887 on the global routes. The ends short of setup by the flow's count fell from
+231 to 39, and the W ready path to 30.3 ps short at WC. The worst path, from the checker core's
+AR address (`core_req_i[323]`) through the capture unit's error check to `err_q[59]`, misses by
+76.1 ps and carries 333 ps of hold buffers. Its equivalence check also ended without an answer, after 2,701 s of a budget of 2,700 s.
+
+The small build therefore needs the registered W ready of design review SR-1 for its one path
+from an input to an output. Its input paths to registers need either registers at the
+boundary, so that the hold buffers of a short input path stand on a path with slack, or a
+timing mode for each corner, so that input hold at WC is timed from the WC latency. The flow
+sets up no such mode, and the SDC keeps one virtual clock for both corners.
 
 ## Measured results
 
@@ -335,12 +383,12 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Mutants | every one killed or proved equivalent, at most two waived | 44 rows (M12 left with its line, the drain's former intake check; M42 to M45 drawn over the rebuilt store buffer): 39 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_quota 155, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and the rebuilt eb_sbuf 158 ps (304,462 cells) on its present RTL with the earlier SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 8 ps by the layout estimate: 707,785 cells, 129,120 registers, see Known issues | `make synth` |
-| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 4 ps to spare by the layout estimate, on the RTL with registered port outputs: 299,717 cells, 62,416 registers, 63 macros. The latest path runs from a main core's AW user to its W ready | `make pnr-synth-small` |
-| Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 66,248 um^2 (earlier RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
+| Clock at the ASAP7 slow corner, small build (layout synthesis) | 480 MHz (2,083 ps) | met with 68 ps to spare by the layout estimate, on the RTL of commit 4d55b76: 344,990 cells, 74,663 registers, 71 macros. The latest path runs from the main core's AW address to its W ready | `make pnr-synth-small` |
+| Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 72,619 um^2 (layout synthesis, commit 4d55b76); routed blocks in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock; W ready of the eight cores is the only output not driven from a register | `make ports` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met with the present SDC on the RTL of this repository by eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf (in its second attempt, 1.8 ps of setup to spare at WC). On earlier RTL and the earlier SDC it was met by eb_quota, eb_compare, eb_capture and eb_io, and missed by the earlier eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair). The small build has not been laid out on this RTL, see Layout | `make pnr-BLOCK` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 19,129 cycles with 21 rollbacks on the RTL with registered port outputs (299,717 cells, 62,416 registers), no unknown control output | `make pnr-gates` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met with the present SDC on the RTL of this repository by eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf (in its second attempt, 1.8 ps of setup to spare at WC). On earlier RTL and the earlier SDC it was met by eb_quota, eb_compare, eb_capture and eb_io, and missed by the earlier eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair). The small build, laid out twice on the RTL of commit 4d55b76, misses setup at WC (-71.4 ps and 231 ends short in the first layout, -76.1 ps and 39 ends in the second), with no router DRC and every net routed, and neither routed netlist was proved equal to the RTL (no answer after 1,783 and 2,701 s), see Layout | `make pnr-BLOCK` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 19,350 cycles with 21 rollbacks on the RTL of commit 4d55b76 (344,990 cells, 74,663 registers, 71 macros), no unknown control output | `make pnr-gates` |
 
 `make regress` runs the rows of `dv/tests/tests.list` that end in the word regress, which CI
 leaves out. Each repeats a CI run on a further seed, or with +halt_hold, which no longer changes
@@ -360,16 +408,16 @@ The last results, from one run of `make regress`:
 | Item | Reason |
 |---|---|
 | Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
-| Layout not closed | The small build has not been laid out on this RTL, and eb_capture, eb_compare, eb_quota and eb_io have not been laid out with the present SDC (see Layout). The rebuilt eb_sbuf passes with 1.8 ps of setup to spare at WC, and its first layout, stating a WC latency 74.8 ps above the tree it got, missed setup by 1.8 ps. The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
+| Layout not closed | The small build misses setup at WC in both of its layouts on the RTL of commit 4d55b76, on the W ready path and on input paths that hold repair padded for WC, and neither routed netlist was proved equal to the RTL. eb_capture, eb_compare, eb_quota and eb_io have not been laid out with the present SDC (see Layout). The rebuilt eb_sbuf passes with 1.8 ps of setup to spare at WC, and its first layout, stating a WC latency 74.8 ps above the tree it got, missed setup by 1.8 ps. The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. |
 | Store buffer above its cell budget | The rebuilt eb_sbuf synthesizes to 304,462 cells against about 250,000 (`make synth-unit UNIT=eb_sbuf`). Most of them are the 1,024 lines' state registers and their next-state logic, and the drain order's per-line search. |
 | Store buffer boundary registers incomplete | The store buffer registers the write responses of the drain at its boundary, but not the write beat, pair activity or allocation permission, which still reach thousands of its registers. Its entries carry no discard count. A line allocated in the cycle of its pair's discard is dropped with the discard instead, which the state split cases of tb_sbuf and sbuf_detect_sweep exercise (design review SR-3). |
-| W ready not yet a registered bit and a line compare | The store buffer has no head request, registered ready or gather line output, so a main core's W ready is still formed through the store buffer's acceptance of the beat (gather line compare and lookup ready), and the checker's through its skew FIFO room (design review SR-1). Every other output is driven from a register, and `make ports` finds W ready the only exception, with paths from the same core's AW valid, address, user and lock alone. release_store_rate measures this form at one beat per cycle within a line. |
+| W ready not yet a registered bit and a line compare | The store buffer has no head request, registered ready or gather line output, so a main core's W ready is still formed through the store buffer's acceptance of the beat (gather line compare and lookup ready), and the checker's through its skew FIFO room (design review SR-1). Every other output is driven from a register, and `make ports` finds W ready the only exception, with paths from the same core's AW valid, address, user and lock alone. release_store_rate measures this form at one beat per cycle within a line. In the small build's layouts this path misses setup at WC by 43.2 and 30.3 ps. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutants M28 and M44 waived | M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44, drawn over the rebuilt store buffer, changes the reset value of the drain output queue, whose entries are written before its count covers them; its equivalence check was stopped undecided after 540 s. M05 is proved only for the formal build. Two waived rows are the limit. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else running, took 47 minutes (18,051 s of user CPU). Lint and elab passed, the proofs passed (5 of 5), `make test` passed in about 26 minutes (350 runs, with uc2_scatter and the two conflict-program rows of the fwd tag injection failing as listed), mutants gave 39 killed, 3 proved equivalent and M28 and M44 waived, and ports passed. The coverage models took 2,509 s beside the tests and are the longest stage, and the coverage runs took 322 s after them. That run failed only on two coverage exclusions left at lines that had moved, which were then corrected and checked against its coverage data. |
-| Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 234 ps for the small build). The final report times each corner with its own value. A timing mode for each corner would remove the difference, and the flow sets up none. |
+| Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 199 ps for the small build). The final report times each corner with its own value. In the small build's layouts hold repair therefore padded input paths to registers to about 180 ps at WC, and input paths from the checker core's AR address and retired count then missed setup at WC by up to 76.1 ps. A timing mode for each corner would remove the difference, and the flow sets up none. |
 | Tag injection into the fwd tag RAM on the large build | sbuf_tag_ecc with target 9 fails on the large build: the flipped tag is in a set that no main-core read of the test's program reads again within its 20,000 cycles, and the Tag errors section records a tag error only when its set is read. The test's stimulus is the likely cause: the same case passes in tb_sbuf, on the small build, and on the large build with the raw_load program, whose loads read each line right after its store. |
 | Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
