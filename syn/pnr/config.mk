@@ -60,11 +60,11 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_A
 # than the clock uncertainty. eb_fwd and eb_csr state the medians of their first layouts with this
 # SDC. For the other blocks WC is 1.09 times the tree latency after the clock tree in their last
 # layouts and BC is 0.52 of WC, the ratios measured on eb_fwd and eb_csr. The store buffer states
-# the medians of its last layout, on the RTL before its line state was reduced.
+# the medians of its first layout on the RTL with the reduced line state.
 CLOCK_LATENCY_small = 487 253
 CLOCK_LATENCY_eb_capture = 114 59
 CLOCK_LATENCY_eb_compare = 185 96
-CLOCK_LATENCY_eb_sbuf = 455 256
+CLOCK_LATENCY_eb_sbuf = 398 238
 CLOCK_LATENCY_eb_quota = 96 50
 CLOCK_LATENCY_eb_fwd = 195 104
 CLOCK_LATENCY_eb_epoch = 109 57
