@@ -32,15 +32,16 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 ## Release
 
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
-the routed netlist and the netlist test) on the RTL of this repository, and the rebuilt store
-buffer, the small build and most units have not been laid out on it. The features of the
+the routed netlist and the netlist test) on the RTL of this repository. The small build has not
+been laid out on it, and the store buffer's layouts on it fail the report check on their stated
+clock latency. The features of the
 requirements are all built, and the tests show no known data corruption and no hang. The
 misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
 | Whole large build at 480 MHz | missed by 8 ps by the layout estimate of synthesis | `make synth` |
-| Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf pass (eb_sbuf with 1.8 ps of setup to spare at WC); eb_capture, eb_compare, eb_quota and eb_io laid out only on earlier RTL, the small build not yet laid out | `make pnr` |
+| Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd, eb_capture, eb_compare, eb_quota and eb_io pass. eb_sbuf fails only the latency check in both attempts, at best with its WC median 50.3 ps from the stated value where 50 ps is allowed, and 2.5 ps of setup to spare at WC. The small build is not yet laid out | `make pnr` |
 | Store buffer within about 250,000 cells | 247,916 cells (36,183 registers), 480 MHz met with 201 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
 | `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
 
@@ -145,23 +146,23 @@ pair parameter are laid out for pair 0, and eb_capture for the main core. `make 
 `make pnr-eb_ras` runs one block, and `make pnr-synth-small` or `make pnr-synth-eb_ras` only its
 synthesis. The tool of each step and its own options are listed in `tools/README.rst`.
 
-The SRAM macros have their pins on M4 along one edge. They are placed with a halo of 4 um at
-the sides and 2 um above and below, and `syn/pnr/macro_snap.tcl` then puts each macro in R0
-with its origin on the common grid of the M3, M4 and M5 tracks. The halo is kept on every side,
-because turning a macro to R0 can bring its pin edge next to a neighbour. The macros are joined
-to the M5 straps of the power grid through their M4 pins. The platform's register file views
+The SRAM macros have their pins on M4 along one edge. They are placed with a halo of 4 um at the
+sides and 2 um above and below, and `syn/pnr/macro_snap.tcl` then puts each macro in R0 with its
+origin on the common grid of the M3, M4 and M5 tracks. The halo is kept on every side, because
+turning a macro to R0 can bring its pin edge next to a neighbour. The macros are joined to the
+M5 straps of the power grid through their M4 pins. The platform's register file views
 (fakeregfile) leave M4 open in a 0.1 um strip along the pin edge, and the router placed wires
 there against the power pins, so eb_compare and eb_fwd ended with hundreds of violations. The
 flow reads copies of these views, made in the build folder, in which M4 is blocked over the
-whole macro as in the RAM views. The macro placer had not placed the earlier eb_sbuf's 16
-macros after 20 minutes, so `syn/pnr/sbuf_macros.tcl` places the store buffer's 36 macros for
-that block alone. The five macros of each bank stand side by side with 12 um between them for
-the wires to their west pins, banks 0 and 1 along the bottom edge and banks 2 and 3 along the
-top. The 16 tag register files stand in two columns of eight at the east edge, those of the
-lookup RAM 12 um west of those of the forward RAM, 4 um apart from each other. At the
-utilization of the other units (45 %) the die is 430.8 um square and the bank rows end 59 um
-west of the tag columns, so eb_sbuf has the floorplan settings of the other units, 45 % and a
-placement density of 0.60.
+whole macro as in the RAM views. The macro placer had not placed the earlier eb_sbuf's 16 macros
+after 20 minutes, so `syn/pnr/sbuf_macros.tcl` places the store buffer's 36 macros for that
+block alone. The five macros of each bank stand side by side with 12 um between them for the
+wires to their west pins, banks 0 and 1 along the bottom edge and banks 2 and 3 along the top.
+The 16 tag register files stand in two columns of eight at the east edge, those of the lookup
+RAM 12 um west of those of the forward RAM, 4 um apart from each other. At the utilization of
+the other units (45 %) the die is 406.7 um square and the bank rows end 35 um west of the tag
+columns (430.8 um and 59 um on RTL 8fad612), so eb_sbuf has the floorplan settings of the other
+units, 45 % and a placement density of 0.60.
 
 The clock tree is built with a skew limit of 30 ps. The tree's default limit is a tenth of the
 period, and eb_ckpt's tree with 16 macros had used 176 ps of it (14 ps with the limit). Hold is repaired by the
@@ -187,8 +188,12 @@ eb_fwd and eb_csr. Laid out again with their stated values, eb_ras, eb_epoch, eb
 eb_ckpt and eb_drain measured medians within 20.4 ps of them. eb_sbuf first stated the values
 of the small build (487 and 253 ps), the block nearest to it in die size and register count.
 It measured 412.2 and 232.8 ps, and its second layout, stating 412 and 233 ps, measured 454.9
-and 256.2 ps. The clock tree step can delay a tree towards the virtual clock's latency (see
-`tools/README.rst`), but a lower stated value gave eb_sbuf the longer tree, as it gave eb_csr.
+and 256.2 ps. On RTL d1ef845, eb_capture, eb_compare, eb_quota and eb_io measured medians within
+23.5 ps of their stated values. eb_sbuf, with its reduced line state, stated the rounded medians
+of its last layout (455 and 256 ps) and measured 397.6 and 237.7 ps, and its second layout,
+stating 398 and 238 ps, measured 448.3 and 250.7 ps. The clock tree step can delay a tree
+towards the virtual clock's latency (see `tools/README.rst`), but in both pairs of layouts a
+lower stated value gave eb_sbuf the longer tree, as it gave eb_csr.
 
 Hold repair still pads most short paths between registers, because the hold check carries the
 clock uncertainty and the margin. After the tree of eb_fwd, 6,921 ends between registers were
@@ -208,11 +213,13 @@ checking that every control output is known through reset and the 16 cycles afte
 
 The rows of eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain and the rebuilt eb_sbuf were
 measured with the present SDC on the RTL of commit 8fad612, each by `make pnr-BLOCK` alone,
-the units on two cores and eb_sbuf on four (`tools/pnr_excerpts.txt`). The eb_fwd row was
-measured with the present SDC on earlier RTL, whose files and package eb_fwd uses have not
-changed since. The rows marked earlier SDC were measured with the SDC that timed the ports
-against the ideal clock edge, and on earlier RTL: since then the units that drive top-level
-outputs register them, and eb_sbuf and eb_quota were rebuilt. Cells count every placed cell
+the units on two cores and eb_sbuf on four (`tools/pnr_excerpts.txt`). The rows of eb_capture,
+eb_compare, eb_quota and eb_io and the eb_sbuf rows marked d1ef845 were measured with the
+present SDC on the RTL of commit d1ef845, eb_sbuf on four cores while the four units ran one
+after another beside it on two. The eb_fwd row was measured with the present SDC on earlier
+RTL, whose files and package eb_fwd uses have not changed since. The rows of the earlier
+eb_sbuf were measured on earlier RTL with the SDC that timed the ports against the ideal clock
+edge. Cells count every placed cell
 but fillers (taps, ties, clock and repair buffers included), and area is that of the cells and
 macros. The tree latency is the median clock arrival at the register clock pins of each
 corner. The equivalence column gives the time of the check.
@@ -220,27 +227,30 @@ corner. The equivalence column gives the time of the check.
 | Block | Cells | Area (um^2) | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Routed nets | Equivalence | Tree latency WC / BC (ps) | RTL |
 |---|---|---|---|---|---|---|---|---|---|
 | eb_ras | 57,100 | 7,863 | 344.3 / 911.3 | 114.3 / 31.9 | 0 | 58,116 of 58,116 | proved, 9 s | 209.3 / 110.8 | 8fad612 |
-| eb_quota | 4,106 | 494 | 163.2 / 852.4 | 87.9 / 33.3 | 0 | 4,278 of 4,278 | proved, 9 s | not measured | earlier, earlier SDC |
+| eb_quota | 4,582 | 551 | 260.2 / 862.9 | 86.4 / 32.2 | 0 | 4,724 of 4,724 | proved, 23 s | 87.7 / 44.9 | d1ef845 |
 | eb_epoch | 8,381 | 1,024 | 169.7 / 516.7 | 96.4 / 32.0 | 0 | 8,224 of 8,224 | proved, 2 s | 115.4 / 58.7 | 8fad612 |
 | eb_csr | 17,881 | 2,229 | 214.6 / 565.2 | 123.9 / 32.7 | 0 | 17,300 of 17,300 | proved, 7 s | 141.9 / 72.5 | 8fad612 |
 | eb_irq | 19,239 | 2,388 | 71.2 / 508.1 | 118.6 / 29.9 | 0 | 20,267 of 20,267 | proved, 8 s | 139.7 / 72.9 | 8fad612 |
 | eb_ckpt (16 macros) | 21,173 | 10,326 | 551.6 / 997.2 | 127.9 / 25.9 | 0 | 15,465 of 15,465 | proved, 4 s | 184.0 / 97.4 | 8fad612 |
-| eb_compare (11 macros) | 37,071 | 6,383 | 76.1 / 495.2 | 125.2 / 29.7 | 0 | 35,195 of 35,195 | proved, 23 s | not measured | earlier, earlier SDC |
-| eb_capture | 15,879 | 1,851 | 49.5 / 468.0 | 50.0 / 33.2 | 0 | 16,986 of 16,986 | proved, 43 s | not measured | earlier, earlier SDC |
+| eb_compare (11 macros) | 35,216 | 6,180 | 113.3 / 522.1 | 125.8 / 32.3 | 0 | 33,089 of 33,089 | proved, 10 s | 166.0 / 89.5 | d1ef845 |
+| eb_capture | 16,127 | 1,877 | 52.1 / 469.3 | 97.2 / 33.3 | 0 | 17,252 of 17,252 | proved, 22 s | 137.5 / 69.6 | d1ef845 |
 | eb_fwd (16 macros) | 52,310 | 8,163 | 227.4 / 607.3 | 126.7 / 30.0 | 0 | 49,345 of 49,345 | proved, 45 s | 202.0 / 107.6 | earlier, files unchanged |
-| eb_io | 47,080 | 5,814 | 40.0 / 458.3 | 110.8 / 29.6 | 0 | 47,383 of 47,383 | proved, 41 s | not measured | earlier, earlier SDC |
+| eb_io | 42,515 | 5,422 | 147.4 / 540.9 | 124.4 / 32.0 | 0 | 41,917 of 41,917 | proved, 12 s | 191.5 / 102.9 | d1ef845 |
 | eb_drain | 69,264 | 8,765 | 117.5 / 509.4 | 122.7 / 31.6 | 0 | 70,291 of 70,291 | proved, 26 s | 206.6 / 110.8 | 8fad612 |
 | eb_sbuf (36 macros), first attempt, stated 487 / 253 ps | 475,239 | 94,264 | -1.8 / 531.3 | 111.7 / 26.0 | 0 | 452,519 of 452,519 | proved, 620 s | 412.2 / 232.8 | 8fad612 |
 | eb_sbuf (36 macros), second attempt, stated 412 / 233 ps | 473,455 | 94,181 | 1.8 / 510.8 | 114.1 / 27.0 | 0 | 450,712 of 450,712 | proved, 266 s | 454.9 / 256.2 | 8fad612 |
+| eb_sbuf (36 macros), reduced line state, first attempt, stated 455 / 256 ps | 387,982 | 82,696 | 1.9 / 508.7 | 104.7 / 27.1 | 0 | 365,928 of 365,928 | proved, 219 s | 397.6 / 237.7 | d1ef845 |
+| eb_sbuf (36 macros), reduced line state, second attempt, stated 398 / 238 ps | 383,374 | 82,208 | 2.5 / 507.2 | 95.8 / 26.8 | 0 | 361,349 of 361,349 | proved, 219 s | 448.3 / 250.7 | d1ef845 |
 | eb_sbuf (16 macros), first attempt, clock tree | 980,026 | 148,856 | -602.3 / not reported | 2.3 or more at both | not routed | not routed | not checked | not measured | earlier, earlier SDC |
 | eb_sbuf (16 macros), second attempt, global route | 1,101,255 | 153,316 | -706.3 / not reported | 118 ends short at WC | not routed | globally routed with overflow | not checked | not measured | adfdca0, earlier SDC |
 
-Every unit but the earlier eb_sbuf passes the layout checks in its last layout and is proved
-equal to the RTL it was laid out on. Synthesis for layout assumes no power-up value for a
-register without reset (`PNR_SYNTH_ARGS`, see `tools/README.rst`), so the netlist behaves as
-silicon that starts unknown. On earlier RTL, with assumed power-up values, the equivalence check
-had found eb_capture and eb_fwd different and ended without an answer on eb_io and eb_drain,
-because synthesis had turned register bits that no reset sets into constants.
+Every unit but eb_sbuf passes the layout checks in its last layout, and the last layout of every
+unit is proved equal to the RTL it was laid out on. eb_sbuf fails only on its stated latency.
+Synthesis for layout assumes no power-up value for a register without reset (`PNR_SYNTH_ARGS`,
+see `tools/README.rst`), so the netlist behaves as silicon that starts unknown. On earlier RTL,
+with assumed power-up values, the equivalence check had found eb_capture and eb_fwd different
+and ended without an answer on eb_io and eb_drain, because synthesis had turned register bits
+that no reset sets into constants.
 
 eb_sbuf was laid out twice and routed neither time. The first attempt, on earlier RTL, took
 617,275 synthesized cells (72,903 registers) onto a die of 515 um square at 45 % utilization.
@@ -291,7 +301,7 @@ way of each.
 On the RTL of commit 8fad612, before these cuts, the layout synthesis gave 320,170 cells (47,011 registers, area 82,827 um^2) with 157 ps to
 spare by its estimate.
 
-The rebuilt eb_sbuf was laid out twice on that RTL, and has not been laid out since the cuts. Each layout took 19 to 24 minutes on four
+The rebuilt eb_sbuf was laid out twice on that RTL. Each layout took 19 to 24 minutes on four
 cores, with a peak of 6.8 GB in detailed routing. The first layout stated the small build's tree
 latency (487 ps at WC, 253 ps at BC). After the clock tree (latency 420 to 431 ps) setup was met
 and 42,669 ends missed hold, and the repairs after the tree and on the global routes added
@@ -306,6 +316,20 @@ ps, and the repairs added 67,221 hold buffers. It passes every layout check, wit
 setup to spare at WC and 27.0 ps of hold at BC, and its medians lie 42.9 ps (WC) and 23.2 ps
 (BC) above the stated values, within the clock uncertainty. Its routed netlist was proved equal
 to the RTL in 266 s.
+
+After the cuts, on RTL d1ef845, the layout synthesis gives 272,735 cells (42,624 registers,
+area 75,414 um^2) with 157 ps to spare by its estimate, and eb_sbuf was laid out twice more,
+each time in 21 to 24 minutes on four cores up to the report check, with a peak of 6.4 GB in
+detailed routing. The first layout stated the medians of the last one, rounded to 455 and
+256 ps. Its tree came out at 413 to 422 ps after the clock tree step, and the routed design met
+every timing, routing and supply check, with 1.9 ps of setup to spare at WC on the path from
+`commit_i[3]` to the drain order's `undrained_q`. The report check failed on the WC latency
+alone, whose median of 397.6 ps lay 57.4 ps below the stated value. The second layout stated
+398 and 238 ps. Its tree came out at 458 to 468 ps, and the routed design again met every other
+check, with 2.5 ps of setup to spare at WC on the path from `head_i[145]` to the lookup's
+first registers. Its WC median of 448.3 ps lay 50.3 ps above the stated value, outside the
+50 ps that the check allows, so the report check failed again. Both routed netlists were proved
+equal to the RTL, each in 219 s.
 
 On earlier RTL the small build (279,205 cells, 56,908 registers and 63 macros from synthesis,
 which estimates the clock missed by 364 ps) was stopped in the hold repair after the clock tree.
@@ -353,7 +377,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Area at the slow corner, cells and macros | none stated | large build 148,114 um^2 (synthesis estimate); small build 66,248 um^2 (earlier RTL); routed units in the Layout table | `make synth`, `make pnr-synth-small`, `make pnr-BLOCK` |
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain; no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | `make test` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock; W ready of the eight cores is the only output not driven from a register | `make ports` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met with the present SDC on the RTL of this repository by eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd and the rebuilt eb_sbuf (in its second attempt, 1.8 ps of setup to spare at WC). On earlier RTL and the earlier SDC it was met by eb_quota, eb_compare, eb_capture and eb_io, and missed by the earlier eb_sbuf after two attempts (best: 602.3 ps short of setup after the clock tree, not routed) and by the small build after two attempts (stopped in hold repair). The small build has not been laid out on this RTL, see Layout | `make pnr-BLOCK` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met with the present SDC on the RTL of this repository by eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd, eb_capture, eb_compare, eb_quota and eb_io. eb_sbuf met each of these in both of its layouts on this RTL, with 2.5 ps of setup to spare at WC at best, but `make pnr-eb_sbuf` failed the report check both times, because its WC median lay 57.4 and then 50.3 ps from the stated latency where 50 ps is allowed. On RTL 8fad612, before its line state was reduced, it passed in its second attempt with 1.8 ps of setup to spare. On earlier RTL and the earlier SDC the earlier eb_sbuf missed it after two attempts (602.3 ps short of setup after the clock tree at best, not routed), and so did the small build (stopped in hold repair). The small build has not been laid out on this RTL, see Layout | `make pnr-BLOCK` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes in 19,129 cycles with 21 rollbacks on the RTL with registered port outputs (299,717 cells, 62,416 registers), no unknown control output | `make pnr-gates` |
 
 `make regress` runs the rows of `dv/tests/tests.list` that end in the word regress, which CI
@@ -374,7 +398,7 @@ The last results, from one run of `make regress`:
 | Item | Reason |
 |---|---|
 | Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 707,785 cells and 129,120 registers and misses the clock by 8 ps by its estimate of the layout (237 ps on earlier RTL, 492 ps before the port timing change), with none of the 150 ps that layout needs. The worst paths run from a main core's AW to its W ready through the store buffer's acceptance (158 ps late on the path report), and from the AW through the store buffer's allocation to the quota unit's borrow counts (96 ps late), both of which the store buffer's registered write port and boundary would remove (design review SR-1 and SR-3). Every unit met the clock alone when last measured. |
-| Layout not closed | The small build has not been laid out on this RTL, and eb_capture, eb_compare, eb_quota and eb_io have not been laid out with the present SDC (see Layout). The rebuilt eb_sbuf passes with 1.8 ps of setup to spare at WC, and its first layout, stating a WC latency 74.8 ps above the tree it got, missed setup by 1.8 ps. The earlier eb_sbuf was laid out twice and routed neither time (best: setup 602.3 ps short at WC after the clock tree, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
+| Layout not closed | The small build has not been laid out on this RTL. eb_sbuf was laid out twice on it and failed the report check of `make pnr-eb_sbuf` both times on its stated WC latency alone, though every slack, the router DRC, the routing, the supply and the equivalence check passed. Stating 455 ps, the rounded median of its last layout, gave a WC median of 397.6 ps (57.4 ps below), and stating 398 ps then gave 448.3 ps (50.3 ps above), where the check allows 50 ps. Its setup slack at WC was 1.9 and 2.5 ps (see Layout). On RTL 8fad612, before its line state was reduced, it passed in its second attempt with 1.8 ps of setup to spare. The earlier eb_sbuf was laid out twice and routed neither time (setup 602.3 ps short at WC after the clock tree at best, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The layout synthesis of the small build now meets the clock with 4 ps to spare by its estimate (`make pnr-synth-small`). |
 | Store buffer boundary registers | The store buffer registers the drain's write responses, the pairs' head requests and write beats, pair activity and allocation permission at its boundary, and every entry of its write port, lookup pipeline and held results carries its pair's discard count (design review SR-3, tb_sbuf and sbuf_detect_sweep passed). A demand lookup reads the tags from the head request of its cycle, and a held result is chosen from it, so that input reaches the lookup's first registers and the tag RAM's read address, though no allocation and no output. The line state still also drops a line allocated in its pair's discard cycle, which the discard counts have made unreachable. |
 | A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
