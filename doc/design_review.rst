@@ -633,9 +633,12 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        after store k retires. With W ready fully registered, each AW
        reaches an empty queue and every store takes two cycles.
      - store rate halved
-     - W ready is a registered bit per core ANDed with a compare of the
-       arriving or queued AW's line against the gather line. That compare
-       is the one input-to-output path, listed in the port timing table.
+     - W ready is formed from registered state of the core and its pair,
+       the store buffer's registered ready among it, ANDed with a compare of
+       the arriving or queued AW's line and epoch against the store buffer's
+       registered gather line. That compare is the one input-to-output path,
+       listed in the port timing table. A store to a new line takes a cycle
+       more.
      - ``make ports``, which finds W ready the only output not driven from a
        register, with paths from the same core's AW valid, address bits 39:6,
        user and lock alone. The port rule checks of every top-level run,
@@ -646,12 +649,14 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        epoch of a device write, that no B comes before the last beat of its
        write and at most 64 R beats are owed when a read is taken, that
        nothing is taken before the release of reset, and that no handshake
-       is unknown. release_store_rate on both builds (one beat per cycle to
+       is unknown, passed in every run of ``make test`` on both builds.
+       release_store_rate on both builds (one beat per cycle to
        the gather line, one cycle more for the next line or a new page, and
        the lookup wait of a run of single stores to new lines), also with
        ``+refused`` (refused writes to the gather line taken in the cycle of
-       their AW), and release_lookup_rate on the large build (four pairs
-       storing to new lines)
+       their AW), passed. release_lookup_rate on the large build (four pairs
+       storing to new lines) fails and is listed: 589 of the 602 cycles that
+       owe a new line take one
    * - SR-2
      - A tag row of four ways spans two SECDED words. A double-bit upset in
        one word makes the next allocation in the set rewrite another pair's
@@ -694,7 +699,7 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        cores have passed since the last restore, and every line freed after
        the program. sbuf_marker_sweep on both builds, with markers 1 to 4
        cycles behind the last beat of the epoch's last store and the same
-       drain checks
+       drain checks. These passed
    * - SR-4
      - In the cycle of an allocation fwd reads the old tag row, matches the
        freed line's tag and layers the previous occupant's bytes into a load.
