@@ -716,5 +716,8 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
      - sign-off missed
      - Late and early latencies per block, each checked against its own
        corner's median tree latency by the layout report check.
-     - layout report check of ``make pnr-eb_fwd`` and ``make pnr-eb_csr``,
-       passed. The other blocks are not yet laid out with it
+     - layout report check of ``make pnr-BLOCK``: the stated latencies of
+       every unit but eb_sbuf and of the small build lie within the clock
+       uncertainty of their medians, passed. eb_sbuf's two layouts on the
+       present RTL missed by 57.4 and 50.3 ps at WC, and the check failed
+       them, as it must

@@ -34,16 +34,17 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
 the routed netlist and the netlist test) on the RTL of this repository. The small build has not
 been laid out on it, and the store buffer's layouts on it fail the report check on their stated
-clock latency. The features of the
-requirements are all built, and the tests show no known data corruption and no hang. The
-misses, each detailed under Known issues, are:
+clock latency. The features of the requirements are all built, and no test has shown data
+corruption or a hang, but the capture unit's own test fails on seeds that `make test` does not
+run, for a reason not yet found (see Known issues). The misses, each detailed under Known issues,
+are:
 
 | Target | Best figure | Make target |
 |---|---|---|
 | Whole large build at 480 MHz with the 150 ps that layout needs | missed by 82 ps by the layout estimate of synthesis | `make synth` |
 | Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd, eb_capture, eb_compare, eb_quota and eb_io pass. eb_sbuf fails only the latency check in both attempts, at best with its WC median 50.3 ps from the stated value where 50 ps is allowed, and 2.5 ps of setup to spare at WC. The small build misses setup at WC by 71.4 ps at best, with its routed netlist not proved equal, on commit 4d55b76 before the registered write port | `make pnr` |
-| Store buffer within about 250,000 cells | 247,916 cells (36,183 registers), 480 MHz met with 201 ps by the synthesis estimate | `make synth-unit UNIT=eb_sbuf` |
-| `.ci/run` in 40 minutes on 8 cores | 47 minutes in a fresh clone with an empty HOME, nothing else running | `.ci/run` |
+| New-line lookups, all pairs, 1 per cycle | 589 of the 602 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
+| W ready from one register ANDed with the line compare | formed from several registers through logic and the compare; only the AW inputs of the port timing table reach it | `make ports` |
 
 ## Builds
 
@@ -117,8 +118,9 @@ mutants beside the port check. The coverage runs start as soon as their models a
 every top-level run of a build loads one compiled image. Further seeds of runs that CI makes are
 kept for `make regress`. The CPU time of each stage, which sets the length of the run on a
 machine with nothing else to do, is given below. It adds up to about 19,400 s, or about 40
-minutes of 8 cores with no core idle. In one CI run on a loaded machine, `make test` spent
-11,076 s of CPU, which would bring the total to about 43 minutes.
+minutes of 8 cores with no core idle. The last whole run, in a fresh clone with an empty HOME,
+took 32 minutes and 11,247 s of user CPU on the 8 cores of this machine while layouts ran beside
+it, of which `make test` took 5,603 s of simulator CPU over 358 runs.
 
 | Stage | CPU time | Measured on |
 |---|---|---|
@@ -456,7 +458,7 @@ The last results, from one run of `make regress`:
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutants M28 and M44 waived | M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44, drawn over the rebuilt store buffer, changes the reset value of the drain output queue, whose entries are written before its count covers them; its equivalence check was stopped undecided after 540 s. M05 is proved only for the formal build. Two waived rows are the limit. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
-| `.ci/run` takes longer than its aim | A whole run in a fresh clone with an empty HOME on the 8 cores of this machine, with nothing else running, took 47 minutes (18,051 s of user CPU). Lint and elab passed, the proofs passed (5 of 5), `make test` passed in about 26 minutes (350 runs, with uc2_scatter and the two conflict-program rows of the fwd tag injection failing as listed), mutants gave 39 killed, 3 proved equivalent and M28 and M44 waived, and ports passed. The coverage models took 2,509 s beside the tests and are the longest stage, and the coverage runs took 322 s after them. That run failed only on two coverage exclusions left at lines that had moved, which were then corrected and checked against its coverage data. |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 199 ps for the small build). The final report times each corner with its own value. In the small build's layouts hold repair therefore padded input paths to registers to about 180 ps at WC, and input paths from the checker core's AR address and retired count then missed setup at WC by up to 76.1 ps. A timing mode for each corner would remove the difference, and the flow sets up none. |
 | cover_drain_firewall on pair 1 of the large build | The test clears a pair's allow bit while its last epoch is open and expects the drain to free that epoch's lines with a firewall record. On pair 1 of the large build the last epoch holds no line when the cores wait in WFI at the end of the stream program, because its epoch boundaries moved with the registered write port, so the case is not reached and the test fails its setup. The small build's rows (plain and held) pass. The test stays listed. |
+| Capture unit test on further seeds | tb_capture fails on seeds 3, 5, 6 and 7, on this RTL and on RTL 8fad612 alike: its checker finds AW or W ready for a count that may have moved, and the capture unit's assertion a_aw_ready_permitted fires. Seeds 1 and 2, which `make test` runs, pass, and the Verilator model of seed 1 in `make coverage`, which draws another random stream, fails the same way and is listed in `dv/cover/known_failing.txt`. Whether the testbench's next-cycle permission or the capture unit is at fault has not been found. No top-level run has shown an access above its limit. |
 | Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
