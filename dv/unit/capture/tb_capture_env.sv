@@ -1491,6 +1491,9 @@ module tb_capture_env
     add_read(1, 0);
     early_rst_n = 1;
     @(negedge clk);
+    // the ready registers left reset at the last edge and took the permission given for this cycle
+    retire_ok = retire_ok_nx;
+    retire_any = retire_any_nx;
     req.ar_valid = 1;
     req.ar = ar_list[0].ar;
     rst_n = 1;
@@ -1566,6 +1569,12 @@ module tb_capture_env
     test_reset();
     epoch = epoch + 3;
     test_random(80, "random long");
+
+    // no permission once this side is done, while the clock runs on for the other side
+    retire_ok_nx = 0;
+    retire_any_nx = 0;
+    set_policy(0, 0, 0, 0, 0, 100, 100, 0, 0, 0, 0);
+    repeat (2) cycle();
     done = 1;
   end
 

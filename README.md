@@ -34,10 +34,8 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
 the routed netlist and the netlist test) on the RTL of this repository. The small build has not
 been laid out on it, and the store buffer's layouts on it fail the report check on their stated
-clock latency. The features of the requirements are all built, and no test has shown data
-corruption or a hang, but the capture unit's own test fails on seeds that `make test` does not
-run, for a reason not yet found (see Known issues). The misses, each detailed under Known issues,
-are:
+clock latency. The features of the requirements are all built, and the tests show no known data
+corruption and no hang. The misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
@@ -460,5 +458,4 @@ The last results, from one run of `make regress`:
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 199 ps for the small build). The final report times each corner with its own value. In the small build's layouts hold repair therefore padded input paths to registers to about 180 ps at WC, and input paths from the checker core's AR address and retired count then missed setup at WC by up to 76.1 ps. A timing mode for each corner would remove the difference, and the flow sets up none. |
 | cover_drain_firewall on pair 1 of the large build | The test clears a pair's allow bit while its last epoch is open and expects the drain to free that epoch's lines with a firewall record. On pair 1 of the large build the last epoch holds no line when the cores wait in WFI at the end of the stream program, because its epoch boundaries moved with the registered write port, so the case is not reached and the test fails its setup. The small build's rows (plain and held) pass. The test stays listed. |
-| Capture unit test on further seeds | tb_capture fails on seeds 3, 5, 6 and 7, on this RTL and on RTL 8fad612 alike: its checker finds AW or W ready for a count that may have moved, and the capture unit's assertion a_aw_ready_permitted fires. Seeds 1 and 2, which `make test` runs, pass, and the Verilator model of seed 1 in `make coverage`, which draws another random stream, fails the same way and is listed in `dv/cover/known_failing.txt`. Whether the testbench's next-cycle permission or the capture unit is at fault has not been found. No top-level run has shown an access above its limit. |
 | Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
