@@ -116,9 +116,10 @@ mutants beside the port check. The coverage runs start as soon as their models a
 every top-level run of a build loads one compiled image. Further seeds of runs that CI makes are
 kept for `make regress`. The CPU time of each stage, which sets the length of the run on a
 machine with nothing else to do, is given below. It adds up to about 19,400 s, or about 40
-minutes of 8 cores with no core idle. The last whole run, in a fresh clone with an empty HOME,
-took 32 minutes and 11,247 s of user CPU on the 8 cores of this machine while layouts ran beside
-it, of which `make test` took 5,603 s of simulator CPU over 358 runs.
+minutes of 8 cores with no core idle. The last whole run, in a fresh clone with an empty HOME
+and nothing else running on the 8 cores of this machine, passed in 30 minutes (11,431 s of user
+CPU). Its `make test` took 5,667 s of simulator CPU over 360 runs, of which 357 passed and the 3
+listed in `dv/tests/known_failing.txt` failed.
 
 | Stage | CPU time | Measured on |
 |---|---|---|
@@ -400,7 +401,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 
 | Target | Specification | Measured | Make target |
 |---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 284 rollbacks in 18 uc1_upset runs (large seeds 1 to 10, small seeds 1 and 2, of which `make regress` holds seeds 6 to 10 and small seed 2 and the repeats with +halt_hold) and in rollback_many_reads with eight 4-beat fills outstanding (both builds) | `make test`, `make regress` |
+| Restart after detection | 100 cycles at most | 91 cycles worst over 112 rollbacks in the uc1_upset runs of `make test` (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds), on this RTL. On earlier RTL, 91 cycles over 284 rollbacks also with the seeds of `make regress` | `make test`, `make regress` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | `make test` |
 | Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window (uc2_contain); pair 0 fenced with its record | `make test` |
 | Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay on large seeds 1 and 2 and the small build, seed 2 in `make regress`) | `make test`, `make regress` |
@@ -417,7 +418,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 | Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,020 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 194 cycles with a write response latency of 100; 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | `make test`, `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS (`doc/formal.rst`) | `make formal` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | `make planted` |
-| Line and branch coverage | 90% of each, per build | large 99.7% lines (2,636 of 2,644), 98.7% branches (1,681 of 1,703); small 98.0% lines (2,585 of 2,639), 91.6% branches (1,553 of 1,695); 165 runs with the unit tests, all passing; cover points 126 of 157 (large) and 136 of 155 (small) models, every point hit by a run of one build or listed in `dv/cover/known_unhit.txt`; the former MeetDiscardAndAllocation is the assertion `NoAllocAtOwnDiscard_A` of eb_top | `make coverage` |
+| Line and branch coverage | 90% of each, per build | large 99.7% lines (2,708 of 2,717), 98.7% branches (1,727 of 1,750); small 98.0% lines (2,659 of 2,712), 91.7% branches (1,597 of 1,742); 167 runs with the unit tests, all passing; cover points 125 of 157 (large) and 136 of 155 (small) models, every point hit by a run of one build or listed in `dv/cover/known_unhit.txt`; the former MeetDiscardAndAllocation is the assertion `NoAllocAtOwnDiscard_A` of eb_top | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 43 rows (M12 left with its line, the drain's former intake check, and M29 with its line, the default of fwd's set view; M42 to M45 drawn over the rebuilt store buffer): 38 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived | `make mutants` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) | met by every unit with 150 ps or more to spare when last measured: eb_capture 167, eb_compare 180, eb_epoch 156, eb_ckpt 157, eb_fwd 164, eb_drain 153, eb_io 171, eb_irq 156, eb_ras 152, eb_csr 152, all on earlier RTL and the earlier SDC, and eb_sbuf 201 ps (247,916 cells) and eb_quota 161 ps (3,584 cells) on their present RTL with the present SDC. The units that register their top-level outputs have not been synthesized alone since | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) | missed by 82 ps by the layout estimate: 652,181 cells, 121,559 registers, area 140,932 um^2, see Known issues | `make synth` |
@@ -431,7 +432,7 @@ clock shows about 150 ps to spare and that time is kept for the wires of layout 
 `make regress` runs the rows of `dv/tests/tests.list` that end in the word regress, which CI
 leaves out. Each repeats a CI run on a further seed, or with +halt_hold, which no longer changes
 a run (uc1_upset printed the same log with and without it on large seed 1 and small seed 1).
-The last results, from one run of `make regress`:
+The last results, from one run of `make regress` on earlier RTL (it has not been run on this RTL):
 
 | Run | Build | Seeds | Last result | Make target |
 |---|---|---|---|---|
