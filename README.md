@@ -452,7 +452,7 @@ The last results, from one run of `make regress` on earlier RTL (it has not been
 | A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. A store to a line that no held result serves waits four cycles, one in the head request's boundary register and three of lookup, so a run of single stores to new lines is accepted at 0.200 stores per cycle (all 127 waited four cycles), against 0.25 with the three-cycle lookup before. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate, four pairs storing once to every line of a run, takes 0.895 new lines per cycle over its window, and 589 of the 602 cycles that owe a new line away from a commit or a free take one, against 1 per cycle. Five new lines away from a commit waited more than 7 cycles. The test is listed as failing. tb_sbuf still measures 192 lookups in 192 cycles with four pairs. The variant described under whole-block synthesis reached 1.000 of the owed cycles. |
 | W ready not from one register | A core's W ready is formed from registered state through logic (the limit permission, the skew FIFO's room, the trackers, the halt, the store buffer's registered ready and gather line, the front hold of the head write), not taken from one register ANDed with the line compare as the architecture's Port timing section describes. `make ports` finds the same core's AW valid, address bits 39:6, user and lock its only inputs of the same cycle, and the checker's W ready the same with no store buffer term. |
-| Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | Each pair is accepted about 0.149 writes per cycle over the whole scatter program, and 0.122 over the quarter of it that `make test` runs (one request at a time under rule K1 and a three-cycle lookup for every new line), so the shares are a third each against 0.571, 0.286 and 0.143. The test stays listed. |
+| Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each in every window, against 0.571, 0.286 and 0.143. Each pair presents one request at a time under rule K1, and a store to a line that no held result serves waits four cycles, so the pairs cannot supply their shares. On earlier RTL, with a three-cycle wait, each pair was accepted about 0.149 writes per cycle over the whole program. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
 | Mutants M28 and M44 waived | M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44, drawn over the rebuilt store buffer, changes the reset value of the drain output queue, whose entries are written before its count covers them; its equivalence check was stopped undecided after 540 s. M05 is proved only for the formal build. Two waived rows are the limit. |
