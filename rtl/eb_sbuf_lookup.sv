@@ -462,7 +462,6 @@ module eb_sbuf_lookup
   // lookup and this cycle's events may do in either cycle.
   logic l3_next_alloc;
   logic l3_next_front;
-  logic [NumPairs-1:0] next_hit;
   logic [NumPairs-1:0] take_ready;
   take_t [NumPairs-1:0] take_q;
   logic [NumPairs-1:0] take_live;
@@ -476,10 +475,6 @@ module eb_sbuf_lookup
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
     logic set_busy;
-    assign next_hit[p] = hold_q[p].valid && head_valid_i[p] &&
-                         (head_i[p].addr[AddrW-1:LineOffW] == {hold_q[p].tag, hold_q[p].set}) &&
-                         (head_i[p].epoch == hold_q[p].epoch) &&
-                         (!hold_q[p].alloc || may_alloc_i[p]);
     assign set_busy = held_set_event(
         hold_q[p].set,
         alloc_req_o.valid,
@@ -491,7 +486,7 @@ module eb_sbuf_lookup
     ) || (free_next_i && (free_next_set_i == hold_q[p].set)) ||
         (l3_next_alloc && (hold_q[p].alloc || (l3_d.set == hold_q[p].set))) ||
         (l3_next_front && (l3_d.set == hold_q[p].set));
-    assign take_ready[p] = next_hit[p] && room_i[p] && steady_i[p] && perm_i[p] &&
+    assign take_ready[p] = hold_match[p] && room_i[p] && steady_i[p] && perm_i[p] &&
                            !inflight_q[p] && !refused_q[p] && !take_q[p].valid &&
                            !demand_req[p] && !global_change && !port_epoch_event &&
                            !hold_free_q[p] && !set_busy &&
@@ -548,7 +543,7 @@ module eb_sbuf_lookup
     logic [NumPairs-1:0] waiting;
     for (int p = 0; p < NumPairs; p++) begin
       holders[p] = hold_d[p].valid && hold_d[p].alloc;
-      waiting[p] = next_hit[p] && hold_q[p].alloc && !take_ready[p];
+      waiting[p] = hold_match[p] && hold_q[p].alloc && !take_ready[p];
     end
     turn_d = turn_q;
     if ((waiting & holders) != '0) begin
