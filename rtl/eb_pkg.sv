@@ -63,6 +63,8 @@ package eb_pkg;
   localparam int unsigned HaltAckLimit = 64;
   localparam int unsigned RestartLimit = 100;
   localparam int unsigned DefaultStallTimeout = 4096;
+  // discards of a pair, wrapping, carried by every register on the pair's path
+  localparam int unsigned DiscCntW = 2;
 
   // axi
   localparam int unsigned CoreIdW = 4;
@@ -119,6 +121,7 @@ package eb_pkg;
   typedef logic [DomainW-1:0] domain_t;
   typedef logic [CkptWordW-1:0] ckpt_word_t;
   typedef logic [IrqIdW-1:0] irq_id_t;
+  typedef logic [DiscCntW-1:0] disc_cnt_t;
 
   // axi encodings
   typedef enum logic [1:0] {

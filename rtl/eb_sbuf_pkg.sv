@@ -16,8 +16,6 @@ package eb_sbuf_pkg;
   localparam int unsigned NumBatches = 8;
   localparam int unsigned BatchW = $clog2(NumBatches);
   localparam int unsigned FlushDepth = 2;
-  // discards of a pair, wrapping, carried by every entry of the write port and the lookup
-  localparam int unsigned DiscCntW = 2;
   localparam int unsigned CandDepth = 4;
   localparam int unsigned NumPins = 2 ** MgrTrkW;
   // data words, then the byte mask, then the tag and written span
@@ -128,7 +126,6 @@ package eb_sbuf_pkg;
     beat_idx_t beat;
   } alloc_req_t;
 
-  typedef logic [DiscCntW-1:0] disc_cnt_t;
 
   // gather register and flush queue entry
   typedef struct packed {
