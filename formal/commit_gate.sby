@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D EB_FORMAL -I . eb_pkg.sv eb_epoch.sv eb_commit_gate_props.sv --top eb_epoch
+read_slang -D EB_FORMAL -I . eb_pkg.sv eb_epoch_marks.sv eb_epoch_next.sv eb_epoch_retire.sv eb_epoch.sv eb_commit_gate_props.sv --top eb_epoch
 prep -top eb_epoch
 flatten
 memory_map
@@ -17,5 +17,8 @@ async2sync
 [files]
 src/eb_assert.svh
 src/eb_pkg.sv
+src/eb_epoch_marks.sv
+src/eb_epoch_next.sv
+src/eb_epoch_retire.sv
 src/eb_epoch.sv
 src/eb_commit_gate_props.sv

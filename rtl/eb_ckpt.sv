@@ -11,8 +11,9 @@ module eb_ckpt
     // reset of the ready registers, released a cycle before rst_ni
     input logic early_rst_ni,
 
-    // checkpoint streams out of the cores
+    // checkpoint words taken at the port in the last cycle, and all of them before discard
     input  logic       [NumCores-1:0] ckpt_valid_i,
+    input  logic       [NumCores-1:0] ckpt_held_i,
     input  ckpt_word_t [NumCores-1:0] ckpt_data_i,
     output logic       [NumCores-1:0] ckpt_ready_o,
     output logic       [NumCores-1:0] free_o,
@@ -181,9 +182,11 @@ module eb_ckpt
     logic         ready_q;
     logic         drop_d;
     spare_state_e spare_d;
+    word_idx_t    wr_idx_d;
+    logic         room_d;
 
     assign ckpt_ready_o[c] = ready_q;
-    assign accept[c] = ckpt_valid_i[c] && ready_q && !drop_q[c] && !discard_i[P];
+    assign accept[c] = ckpt_valid_i[c] && !drop_q[c] && !discard_i[P];
     assign free_o[c] = (spare_q[c] == SpareFree) && !drop_q[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,13 +207,18 @@ module eb_ckpt
           cur_q[c] <= !cur_q[c];
         end
 
-        spare_q[c] <= spare_d;
-        drop_q[c]  <= drop_d;
-        if (restore_start_i[P] || discard_i[P] || commit_i[P]) begin
-          wr_idx_q[c] <= '0;
-        end else if (accept[c]) begin
-          wr_idx_q[c] <= (wr_idx_q[c] == LastIdx) ? '0 : wr_idx_q[c] + 1'b1;
-        end
+        spare_q[c]  <= spare_d;
+        drop_q[c]   <= drop_d;
+        wr_idx_q[c] <= wr_idx_d;
+      end
+    end
+
+    always_comb begin
+      wr_idx_d = wr_idx_q[c];
+      if (restore_start_i[P] || discard_i[P] || commit_i[P]) begin
+        wr_idx_d = '0;
+      end else if (accept[c]) begin
+        wr_idx_d = (wr_idx_q[c] == LastIdx) ? '0 : wr_idx_q[c] + 1'b1;
       end
     end
 
@@ -227,23 +235,26 @@ module eb_ckpt
         spare_d = SpareFree;
       end else if (accept[c]) begin
         spare_d = (wr_idx_q[c] == LastIdx) ? SpareFull : SpareFill;
-      end else if (drop_q[c] && !ckpt_valid_i[c]) begin
+      end else if (drop_q[c] && !ckpt_held_i[c]) begin
         drop_d = 1'b0;
       end
     end
+
+    // a word taken at the port under this cycle's ready arrives next cycle, so it is counted
+    // before the ready of the next cycle is formed
+    assign room_d = (spare_d != SpareFull)
+        && !(ready_q && (spare_d == SpareFill) && (wr_idx_d == LastIdx));
 
     // ready leaves from a register, formed from the next cycle's state
     always_ff @(posedge clk_i or negedge early_rst_ni) begin
       if (!early_rst_ni) begin
         ready_q <= 1'b0;
       end else begin
-        ready_q <= drop_d || ((spare_d != SpareFull) && !restore_next_i[P] && !rd_busy_d[P]);
+        ready_q <= drop_d || (room_d && !restore_next_i[P] && !rd_busy_d[P]);
       end
     end
 
-    `EB_ASSERT(
-        ReadyRetimed,
-        $past(rst_ni) |-> ready_q == (drop_q[c] || ((spare_q[c] != SpareFull) && !rd_issue[P])))
+    `EB_ASSERT(NoWordWhenFull, accept[c] |-> spare_q[c] != SpareFull)
 
     // write data carries no reset
     always_ff @(posedge clk_i) begin
@@ -303,8 +314,7 @@ module eb_ckpt
 
     `EB_ASSERT(NoWriteDuringRestore, !(wr_valid_q[c] && rd_issue[P]))
     `EB_ASSERT(ReadyLowWhenFull, (spare_q[c] == SpareFull && !drop_q[c]) |-> !ckpt_ready_o[c])
-    `EB_ASSERT(StreamHeld,
-               (ckpt_valid_i[c] && !ckpt_ready_o[c] && !discard_i[P]) |=> ckpt_valid_i[c])
+    `EB_ASSERT(ValidWithinHeld, ckpt_valid_i[c] |-> ckpt_held_i[c])
     `EB_ASSERT(ReadyKnown, !$isunknown(ckpt_ready_o[c]))
   end
 

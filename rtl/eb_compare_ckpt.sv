@@ -71,7 +71,7 @@ module eb_compare_ckpt
       .marker_i    (mark_main),
       .count_i     (ctrl_main_i.retired),
       .epoch_i     (epoch_main_i),
-      .word_valid_i(ctrl_main_i.ckpt_valid && ckpt_ready_main_i),
+      .word_valid_i(ctrl_main_i.ckpt_valid),
       .word_i      (ctrl_main_i.ckpt_data),
       .res_valid_o (sig_main_valid),
       .res_epoch_o (sig_main_epoch),
@@ -88,7 +88,7 @@ module eb_compare_ckpt
       .marker_i    (mark_chk),
       .count_i     (ctrl_chk_i.retired),
       .epoch_i     (epoch_chk_i),
-      .word_valid_i(ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i),
+      .word_valid_i(ctrl_chk_i.ckpt_valid),
       .word_i      (ctrl_chk_i.ckpt_data),
       .res_valid_o (sig_chk_valid),
       .res_epoch_o (sig_chk_epoch),
@@ -133,27 +133,20 @@ module eb_compare_ckpt
   // a core is also ahead while its result waits for a core that is still inside its stream
   logic main_ahead;
   logic chk_ahead;
-  logic main_word_q;
-  logic chk_word_q;
+  logic main_word;
+  logic chk_word;
 
   assign main_ahead = (sig_main_busy && !sig_chk_busy) || (sig_main_valid && !sig_chk_valid);
   assign chk_ahead  = (sig_chk_busy && !sig_main_busy) || (sig_chk_valid && !sig_main_valid);
 
   // words taken, in step with the signature taps
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_word_q <= 1'b0;
-      chk_word_q  <= 1'b0;
-    end else begin
-      main_word_q <= ctrl_main_i.ckpt_valid && ckpt_ready_main_i && !flush_i;
-      chk_word_q  <= ctrl_chk_i.ckpt_valid && ckpt_ready_chk_i && !flush_i;
-    end
-  end
+  assign main_word = ctrl_main_i.ckpt_valid && !flush_i;
+  assign chk_word  = ctrl_chk_i.ckpt_valid && !flush_i;
 
   assign pair_o = sig_pair;
   assign uneven_o = main_ahead || chk_ahead;
   assign main_ahead_o = main_ahead;
-  assign word_paired_o = (main_word_q && chk_ahead) || (chk_word_q && main_ahead);
+  assign word_paired_o = (main_word && chk_ahead) || (chk_word && main_ahead);
   assign done_o = sig_done_q;
   assign valid_o = sig_valid_q;
   assign epoch_o = sig_epoch_q;
@@ -161,11 +154,11 @@ module eb_compare_ckpt
   assign crc_eq_o = sig_crc_eq_q;
 
   // verilator lint_off UNUSEDSIGNAL
-  // halt_ack is not needed here
-  logic [1:0] halt_ack_unused;
+  // halt_ack is not needed here, and the words come in already taken
+  logic [3:0] unused;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign halt_ack_unused = {ctrl_main_i.halt_ack, ctrl_chk_i.halt_ack};
+  assign unused = {ctrl_main_i.halt_ack, ctrl_chk_i.halt_ack, ckpt_ready_main_i, ckpt_ready_chk_i};
 
   `EB_ASSERT(a_done_after_pair, done_o |-> valid_o)
   `EB_ASSERT(a_pair_both_valid, pair_o |-> sig_main_valid && sig_chk_valid)

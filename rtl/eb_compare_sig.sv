@@ -63,36 +63,16 @@ module eb_compare_sig
   logic       [         1:0] res_cnt;
   logic       [    ResW-1:0] res_data;
 
-  // taps registered ahead of the crc, which is too deep to follow the port in one cycle
-  logic       marker_q;
-  count_t     count_q;
-  epoch_t     epoch_q;
-  logic       word_valid_q;
-  ckpt_word_t word_q;
+  // the control port registers sit right in front, so the crc follows them in the same cycle
+  logic marker;
+  logic word_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      marker_q     <= 1'b0;
-      word_valid_q <= 1'b0;
-    end else begin
-      marker_q     <= marker_i && !flush_i;
-      word_valid_q <= word_valid_i && !flush_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (marker_i) begin
-      count_q <= count_i;
-      epoch_q <= epoch_i;
-    end
-    if (word_valid_i) begin
-      word_q <= word_i;
-    end
-  end
+  assign marker = marker_i && !flush_i;
+  assign word_valid = word_valid_i && !flush_i;
 
   // words that arrive with no marker waiting are the rest of a stream that a discard cut off
-  assign word_take = word_valid_q && (mark_valid || marker_q) && !flush_i;
-  assign crc_next  = crc_step(crc_q, word_q);
+  assign word_take = word_valid && (mark_valid || marker);
+  assign crc_next  = crc_step(crc_q, word_i);
   assign last_word = word_take && (word_cnt_q == WordCntW'(CkptWords - 1));
 
   // markers waiting for their stream
@@ -103,8 +83,8 @@ module eb_compare_sig
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
-      .push_valid_i(marker_q && !flush_i),
-      .push_data_i ({epoch_q, count_q}),
+      .push_valid_i(marker),
+      .push_data_i ({epoch_i, count_i}),
       .push_ready_o(mark_push_ready),
       .pop_valid_o (mark_valid),
       .pop_data_o  (mark_data),
@@ -144,10 +124,10 @@ module eb_compare_sig
     end
   end
 
-  assign busy_o = marker_q || word_valid_q || (word_cnt_q != '0) || (mark_cnt != '0)
+  assign busy_o = marker || word_valid || (word_cnt_q != '0) || (mark_cnt != '0)
       || (res_cnt != '0);
 
-  `EB_ASSERT(a_mark_room, marker_q && !flush_i |-> mark_push_ready)
+  `EB_ASSERT(a_mark_room, marker |-> mark_push_ready)
   `EB_ASSERT(a_res_room, last_word |-> res_push_ready)
   `EB_ASSERT(a_stream_has_marker, last_word |-> mark_valid)
 

@@ -94,7 +94,6 @@ module eb_epoch
   localparam int unsigned Main = 0;
   localparam int unsigned Chk = 1;
   localparam int unsigned HaltCntW = $clog2(HaltAckLimit + 1);
-  localparam int unsigned HighW = CountW - BudgetW;
 
   typedef enum logic [1:0] {
     StRun     = 2'd0,
@@ -175,20 +174,12 @@ module eb_epoch
   logic                  restart_prev_q;
   logic   [NumRoles-1:0] over_q;
 
-  // next limit pipeline
-  logic   [ BudgetW-1:0] budget_q;
-  logic   [ BudgetW-1:0] budget_eff;
-  logic   [   BudgetW:0] next_low_q;
-  logic   [   HighW-1:0] next_high_q;
+  // limit arithmetic
   count_t                next_q;
   logic   [         1:0] next_age_q;
   logic                  lim_a_we;
   logic                  lim_b_avail;
   count_t                lim_b_eff;
-
-  // margin pipeline
-  count_t                max_q;
-  count_t                margin_q;
   count_t                margin_use_q;
   logic                  margin_below_q;
   logic                  lim_a_we_q;
@@ -219,7 +210,6 @@ module eb_epoch
   assign marker_run = running ? marker : '0;
   assign both_in_a = (ahead_q[Main] == 2'd0) && (ahead_q[Chk] == 2'd0) && (&issued_q);
 
-  assign budget_eff = (budget_q == '0) ? BudgetW'(1) : budget_q;
   assign lim_b_eff = lim_b_fixed_q ? lim_b_q : next_q;
   assign lim_b_avail = lim_b_fixed_q || (mark_seen_q[0] && (next_age_q == 2'd2));
 
@@ -246,7 +236,8 @@ module eb_epoch
   assign detect = running && (mismatch_i.valid || uncorr_i || sig_bad || marker_bad || over_bad);
   assign retries_eff = commit_now ? 2'd0 : retries_q;
   assign has_ckpt_eff = has_ckpt_q || commit_now;
-  assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit - 1))
+  // the acknowledgements come through the port registers, so the count runs a cycle longer
+  assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit))
       && !((acked_q[Main] || ack[Main]) && (acked_q[Chk] || ack[Chk]));
   // with no committed checkpoint every detection is a failed replay of the first epoch
   assign fence_now = (state_q != StFenced)
@@ -269,11 +260,7 @@ module eb_epoch
   // limit was not written in between
   assign margin_ok = closable && margin_pend_q && !lim_a_we_q && margin_below_q;
 
-  // marker view after a commit in the same cycle
-  ahead_t [NumRoles-1:0] ahead_s;
-  logic   [         1:0] seen_s;
-  count_t [         1:0] mark_cnt_s;
-  logic   [         1:0] cnt_ok_s;
+  // markers
   logic   [         1:0] seen_m;
   count_t [         1:0] mark_cnt_m;
   logic   [         1:0] cnt_ok_m;
@@ -282,95 +269,27 @@ module eb_epoch
   logic                  early_role;
   count_t                early_count;
 
-  // count compares against both choices of a commit in this cycle, so the commit decision
-  // only selects among their results
-  logic   [NumRoles-1:0] off_lim_a;
-  logic   [NumRoles-1:0] off_lim_b;
-  logic   [NumRoles-1:0] below_lim_a;
-  logic   [NumRoles-1:0] below_lim_b;
-  logic   [NumRoles-1:0] at_mark_a;
-  logic   [NumRoles-1:0] at_mark_b;
-  logic                  counts_equal;
-  logic                  chk_le_main;
-  logic                  main_le_chk;
-
-  always_comb begin
-    for (int r = 0; r < NumRoles; r++) begin
-      off_lim_a[r]   = count[r] != lim_a_q;
-      off_lim_b[r]   = count[r] != lim_b_eff;
-      below_lim_a[r] = count[r] < lim_a_q;
-      below_lim_b[r] = count[r] < lim_b_eff;
-      at_mark_a[r]   = count[r] == mark_cnt_q[0];
-      at_mark_b[r]   = count[r] == mark_cnt_q[1];
-    end
-    counts_equal = count[Main] == count[Chk];
-    chk_le_main  = count[Chk] <= count[Main];
-    main_le_chk  = count[Main] <= count[Chk];
-  end
-
-  always_comb begin
-    for (int r = 0; r < NumRoles; r++) begin
-      ahead_s[r] = commit_now ? ahead_q[r] - 1'b1 : ahead_q[r];
-    end
-    seen_s = commit_now ? {1'b0, mark_seen_q[1]} : mark_seen_q;
-    mark_cnt_s = commit_now ? {mark_cnt_q[1], mark_cnt_q[1]} : mark_cnt_q;
-    cnt_ok_s = commit_now ? {1'b0, cnt_ok_q[1]} : cnt_ok_q;
-
-    seen_m = seen_s;
-    mark_cnt_m = mark_cnt_s;
-    cnt_ok_m = cnt_ok_s;
-    // a second marker before a new limit can only come from an upset core
-    marker_bad = |(marker_run & ~issued_q);
-    early_we = 1'b0;
-    early_partner = 1'b0;
-    early_role = 1'b0;
-    early_count = '0;
-
-    for (int s = 0; s < 2; s++) begin
-      logic   [NumRoles-1:0] hit;
-      logic                  role;
-      count_t                mark_count;
-      logic                  mark_equal;
-      logic                  mark_off_limit;
-      logic                  mark_below_limit;
-      logic                  partner_behind;
-      for (int r = 0; r < NumRoles; r++) begin
-        hit[r] = marker_run[r] && (ahead_s[r] == 2'(s));
-      end
-      role = hit[Chk] && !hit[Main];
-      mark_count = count[role];
-      mark_equal = (commit_now || (s == 1)) ? at_mark_b[role] : at_mark_a[role];
-      mark_off_limit = commit_now ? off_lim_b[role] : off_lim_a[role];
-      mark_below_limit = commit_now ? below_lim_b[role] : below_lim_a[role];
-      partner_behind = role ? main_le_chk : chk_le_main;
-
-      if (&hit) begin
-        seen_m[s] = 1'b1;
-        mark_cnt_m[s] = count[Main];
-        cnt_ok_m[s] = counts_equal;
-        marker_bad = marker_bad || !counts_equal;
-      end else if (|hit) begin
-        if (!seen_s[s]) begin
-          seen_m[s] = 1'b1;
-          mark_cnt_m[s] = mark_count;
-        end else begin
-          cnt_ok_m[s] = mark_equal;
-          marker_bad  = marker_bad || !mark_equal;
-        end
-      end
-
-      // an early end at wfi becomes the limit of the partner. Without a close request, above
-      // the limit or with the partner past that count the end is an upset, so the limit is kept
-      // and the marker counts or the epochs of the writes in between will differ.
-      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && mark_below_limit && close_seen_q
-          && ((&hit) || partner_behind)) begin
-        early_we = 1'b1;
-        early_role = role;
-        early_count = mark_count;
-        early_partner = !hit[!role] && (ahead_s[!role] == 2'd0) && issued_q[!role];
-      end
-    end
-  end
+  eb_epoch_marks u_marks (
+      .marker_i       (marker_run),
+      .count_i        (count),
+      .ahead_i        (ahead_q),
+      .issued_i       (issued_q),
+      .seen_i         (mark_seen_q),
+      .mark_cnt_i     (mark_cnt_q),
+      .cnt_ok_i       (cnt_ok_q),
+      .commit_i       (commit_now),
+      .lim_a_i        (lim_a_q),
+      .lim_b_i        (lim_b_eff),
+      .close_seen_i   (close_seen_q),
+      .seen_o         (seen_m),
+      .mark_cnt_o     (mark_cnt_m),
+      .cnt_ok_o       (cnt_ok_m),
+      .marker_bad_o   (marker_bad),
+      .early_we_o     (early_we),
+      .early_partner_o(early_partner),
+      .early_role_o   (early_role),
+      .early_count_o  (early_count)
+  );
 
   always_comb begin
     state_d = state_q;
@@ -495,7 +414,7 @@ module eb_epoch
     case (state_q)
       StHalt: begin
         halt_cnt_d = halt_cnt_q + 1'b1;
-        if (halt_cnt_q != '0) begin
+        if (halt_cnt_q > HaltCntW'(1)) begin
           acked_d = acked_q | ack;
         end
         // before the first commit the cores still hold their reset state, so nothing is restored
@@ -658,77 +577,20 @@ module eb_epoch
     end
   end
 
-  // increment in 16-bit pieces, each selected by the and of the pieces below it, so no carry
-  // ripples through more than one piece
-  function automatic count_t increment(count_t value);
-    count_t result;
-    logic   carry;
-    carry = 1'b1;
-    for (int piece = 0; piece < CountW / 16; piece++) begin
-      result[16*piece+:16] = carry ? value[16*piece+:16] + 16'd1 : value[16*piece+:16];
-      carry = carry && (&value[16*piece+:16]);
-    end
-    return result;
-  endfunction
-
-  // next limit, split add to keep the carry chain short
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      budget_q <= '0;
-      next_low_q <= '0;
-      next_high_q <= '0;
-      next_q <= '0;
-      next_age_q <= '0;
-    end else begin
-      budget_q <= cfg_i.budget;
-      next_low_q <= {1'b0, lim_a_q[BudgetW-1:0]} + {1'b0, budget_eff};
-      next_high_q <= lim_a_q[CountW-1:BudgetW];
-      next_q <= {
-        next_low_q[BudgetW] ? HighW'(increment(count_t'(next_high_q))) : next_high_q,
-        next_low_q[BudgetW-1:0]
-      };
-      if (lim_a_we || (cfg_i.budget != budget_q)) begin
-        next_age_q <= '0;
-      end else if (next_age_q != 2'd2) begin
-        next_age_q <= next_age_q + 1'b1;
-      end
-    end
-  end
-
-  // margin close target, three cycles behind the counts, which rise by 6 at most in that time
-  localparam int unsigned MarginShift = $clog2(CloseMargin);
-
-  logic [CountW-MarginShift-1:0] margin_sum;
-
-  assign margin_sum = (CountW - MarginShift)'(increment(max_q >> MarginShift));
-  `EB_ASSERT_INIT(MarginPowerOfTwo, CloseMargin == (1 << MarginShift))
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      max_q <= '0;
-      margin_q <= '0;
-      margin_use_q <= '0;
-      margin_below_q <= 1'b0;
-      lim_a_we_q <= 1'b0;
-    end else begin
-      margin_use_q <= margin_q;
-      margin_below_q <= margin_q < lim_a_q;
-      lim_a_we_q <= lim_a_we;
-      max_q <= (count[Main] > count[Chk]) ? count[Main] : count[Chk];
-      margin_q <= {margin_sum, max_q[MarginShift-1:0]};
-    end
-  end
-
-  // retire permission, decided a cycle ahead from the count of this cycle
-  // held: the count has not moved since, which holds while the core waits with a request that
-  // must be the oldest unretired instruction (rule K2); any: the count rose by up to 2 (rule K3).
-  // A cycle that follows a limit write, or the restart after which the count jumps, is refused.
-  function automatic logic sum_equal(count_t a, count_t k, count_t b);
-    count_t carry_in;
-    count_t carry_out;
-    carry_in  = a ^ k ^ b;
-    carry_out = (a & k) | ((a | k) & ~b);
-    return (carry_in == {carry_out[CountW-2:0], 1'b0}) && !carry_out[CountW-1];
-  endfunction
+  eb_epoch_next u_next (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .budget_i      (cfg_i.budget),
+      .lim_a_i       (lim_a_q),
+      .lim_a_we_i    (lim_a_we),
+      .count_main_i  (count[Main]),
+      .count_chk_i   (count[Chk]),
+      .next_o        (next_q),
+      .next_age_o    (next_age_q),
+      .margin_o      (margin_use_q),
+      .margin_below_o(margin_below_q),
+      .lim_a_we_q_o  (lim_a_we_q)
+  );
 
   // close request at the port, from the next state so that it keeps its cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -742,14 +604,19 @@ module eb_epoch
 
   `EB_ASSERT(CloseReqRetimed, close_req_q == (running && closed_a_q && both_in_a))
 
-  // the core decides an early end on the close request of the cycle before its marker
+  // the core decides an early end on the close request of the cycle before its marker, which
+  // reaches this unit a cycle after the core sent it
+  logic close_prev_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      close_prev_q <= 1'b0;
       close_seen_q <= 1'b0;
       restart_prev_q <= 1'b0;
       over_q <= '0;
     end else begin
-      close_seen_q   <= close_req_o;
+      close_prev_q   <= close_req_o;
+      close_seen_q   <= close_prev_q;
       restart_prev_q <= restart_q;
       for (int r = 0; r < NumRoles; r++) begin
         over_q[r] <= running && !restart_q && !restart_prev_q && !detect && (ahead_q[r] == 2'd0)
@@ -758,41 +625,32 @@ module eb_epoch
     end
   end
 
-  logic [NumRoles-1:0] below_held_q;
-  logic [NumRoles-1:0] below_any_q;
-  logic [NumRoles-1:0] settled_q;
-  logic                front_q;
-  logic                front_settled_q;
+  // retire permissions
+  logic [NumRoles-1:0] held_next;
+  logic [NumRoles-1:0] any_next;
+  logic [NumRoles-1:0] held;
+  logic [NumRoles-1:0] any;
+  logic                front;
 
-  logic [NumRoles-1:0] below_held_d;
-  logic [NumRoles-1:0] below_any_d;
-  logic [NumRoles-1:0] settled_d;
-
-  always_comb begin
-    for (int r = 0; r < NumRoles; r++) begin
-      below_held_d[r] = count[r] < limit_q[r];
-      below_any_d[r] = (count[r] < limit_q[r]) && !sum_equal(count[r], count_t'(1), limit_q[r]) &&
-          !sum_equal(count[r], count_t'(2), limit_q[r]);
-      settled_d[r] = !limit_we[r] && !restart_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      below_held_q <= '0;
-      below_any_q <= '0;
-      settled_q <= '0;
-      front_q <= 1'b0;
-      front_settled_q <= 1'b0;
-    end else begin
-      below_held_q <= below_held_d;
-      below_any_q <= below_any_d;
-      settled_q <= settled_d;
-      front_q <= ((ahead_q[Main] == 2'd0) && (count[Main] == start_a_q))
-          || ((ahead_q[Main] == 2'd1) && (count[Main] == lim_a_q));
-      front_settled_q <= !limit_we[Main] && !lim_a_we && !commit_now && !restart_q;
-    end
-  end
+  eb_epoch_retire u_retire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .count_i       (count),
+      .limit_i       (limit_q),
+      .limit_we_i    (limit_we),
+      .lim_a_we_i    (lim_a_we),
+      .commit_i      (commit_now),
+      .restart_i     (restart_q),
+      .restart_prev_i(restart_prev_q),
+      .ahead_main_i  (ahead_q[Main]),
+      .start_a_i     (start_a_q),
+      .lim_a_i       (lim_a_q),
+      .held_next_o   (held_next),
+      .any_next_o    (any_next),
+      .held_o        (held),
+      .any_o         (any),
+      .front_o       (front)
+  );
 
   // outputs
   assign limit_main_o = limit_q[Main];
@@ -803,10 +661,10 @@ module eb_epoch
   assign epoch_main_o = ep_a_q + epoch_t'(ahead_q[Main]);
   assign epoch_chk_o = ep_a_q + epoch_t'(ahead_q[Chk]);
   assign active_o = cfg_i.enable && (state_q != StFenced);
-  assign retire_ok_main_o = active_o && running && !halt_q && settled_q[Main] && below_held_q[Main];
-  assign retire_ok_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_held_q[Chk];
-  assign retire_any_main_o = active_o && running && !halt_q && settled_q[Main] && below_any_q[Main];
-  assign retire_any_chk_o = active_o && running && !halt_q && settled_q[Chk] && below_any_q[Chk];
+  assign retire_ok_main_o = active_o && running && !halt_q && held[Main];
+  assign retire_ok_chk_o = active_o && running && !halt_q && held[Chk];
+  assign retire_any_main_o = active_o && running && !halt_q && any[Main];
+  assign retire_any_chk_o = active_o && running && !halt_q && any[Chk];
 
   // the same permissions for the next cycle, for the registered readies of the core ports
   logic run_next;
@@ -815,10 +673,10 @@ module eb_epoch
   assign halt_next_o = halt_d;
   assign restart_next_o = restart_d;
   assign restore_next_o = restore_start_d;
-  assign retire_ok_main_next_o = run_next && settled_d[Main] && below_held_d[Main];
-  assign retire_ok_chk_next_o = run_next && settled_d[Chk] && below_held_d[Chk];
-  assign retire_any_main_next_o = run_next && settled_d[Main] && below_any_d[Main];
-  assign retire_any_chk_next_o = run_next && settled_d[Chk] && below_any_d[Chk];
+  assign retire_ok_main_next_o = run_next && held_next[Main];
+  assign retire_ok_chk_next_o = run_next && held_next[Chk];
+  assign retire_any_main_next_o = run_next && any_next[Main];
+  assign retire_any_chk_next_o = run_next && any_next[Chk];
   assign flush_o = flush_q;
   assign commit_o = commit_q;
   assign commit_epoch_o = commit_epoch_q;
@@ -831,7 +689,7 @@ module eb_epoch
   assign mismatch_o = mismatch_q;
 
   // the main core stands at the first instruction of its epoch
-  assign front_clear_o = retire_ok_main_o && front_settled_q && front_q;
+  assign front_clear_o = retire_ok_main_o && front;
 
   assign view_o = '{
           running: running && active_o,

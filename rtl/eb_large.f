@@ -17,6 +17,7 @@ rtl/eb_capture_page.sv
 rtl/eb_capture_rsp.sv
 rtl/eb_capture_track.sv
 rtl/eb_capture_queue.sv
+rtl/eb_ctrl_in.sv
 rtl/eb_ckpt.sv
 rtl/eb_compare.sv
 rtl/eb_compare_fifo.sv
@@ -28,6 +29,9 @@ rtl/eb_drain.sv
 rtl/eb_drain_dwrr.sv
 rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
+rtl/eb_epoch_marks.sv
+rtl/eb_epoch_next.sv
+rtl/eb_epoch_retire.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd_mrd.sv
 rtl/eb_fwd.sv

@@ -115,6 +115,10 @@ module eb_top
   line_idx_t drain_free;
   logic [NumPairs-1:0][DrainIncW-1:0] drained;
 
+  // control port inputs, registered
+  ctrl_in_t [NumCores-1:0] ctrl_reg;
+  logic [NumCores-1:0] ckpt_held;
+
   // checkpoint store
   logic [NumCores-1:0] ckpt_valid;
   ckpt_word_t [NumCores-1:0] ckpt_data;
@@ -240,8 +244,8 @@ module eb_top
         .main_rsp_o          (core_rsp_o[2*p]),
         .chk_req_i           (core_req_i[2*p+1]),
         .chk_rsp_o           (core_rsp_o[2*p+1]),
-        .ctrl_main_i         (ctrl_i[2*p]),
-        .ctrl_chk_i          (ctrl_i[2*p+1]),
+        .ctrl_main_i         (ctrl_reg[2*p]),
+        .ctrl_chk_i          (ctrl_reg[2*p+1]),
         .ctrl_main_o         (ctrl_o[2*p]),
         .ctrl_chk_o          (ctrl_o[2*p+1]),
         .cfg_i               (pair_cfg[p]),
@@ -335,9 +339,19 @@ module eb_top
 
     // checkpoint streams of both cores, counts and limits for the interrupt unit
     for (genvar r = 0; r < 2; r++) begin : g_core
-      assign ckpt_valid[2*p+r]   = ctrl_i[2*p+r].ckpt_valid;
-      assign ckpt_data[2*p+r]    = ctrl_i[2*p+r].ckpt_data;
-      assign core_retired[2*p+r] = ctrl_i[2*p+r].retired;
+      eb_ctrl_in u_ctrl_in (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_n),
+          .ctrl_i      (ctrl_i[2*p+r]),
+          .ckpt_ready_i(ckpt_ready[2*p+r]),
+          .discard_i   (discard[p]),
+          .ctrl_o      (ctrl_reg[2*p+r]),
+          .ckpt_held_o (ckpt_held[2*p+r])
+      );
+
+      assign ckpt_valid[2*p+r]   = ctrl_reg[2*p+r].ckpt_valid;
+      assign ckpt_data[2*p+r]    = ctrl_reg[2*p+r].ckpt_data;
+      assign core_retired[2*p+r] = ctrl_reg[2*p+r].retired;
       assign core_limit[2*p+r]   = ctrl_o[2*p+r].limit;
     end
 
@@ -514,6 +528,7 @@ module eb_top
       .rst_ni         (rst_n),
       .early_rst_ni   (early_rst_n),
       .ckpt_valid_i   (ckpt_valid),
+      .ckpt_held_i    (ckpt_held),
       .ckpt_data_i    (ckpt_data),
       .ckpt_ready_o   (ckpt_ready),
       .free_o         (ckpt_free),

@@ -29,12 +29,41 @@ module tb_ckpt;
   logic                      inj_done;
   err_evt_t   [NumPairs-1:0] ecc;
 
+  // the port registers of the block sit in front of the store
+  ctrl_in_t   [NumCores-1:0] port_in;
+  ctrl_in_t   [NumCores-1:0] port_reg;
+  logic       [NumCores-1:0] port_held;
+  logic       [NumCores-1:0] reg_valid;
+  ckpt_word_t [NumCores-1:0] reg_data;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_port
+    always_comb begin
+      port_in[c] = '0;
+      port_in[c].ckpt_valid = ckpt_valid[c];
+      port_in[c].ckpt_data = ckpt_data[c];
+    end
+
+    eb_ctrl_in u_ctrl_in (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .ctrl_i      (port_in[c]),
+        .ckpt_ready_i(ckpt_ready[c]),
+        .discard_i   (discard[c/2]),
+        .ctrl_o      (port_reg[c]),
+        .ckpt_held_o (port_held[c])
+    );
+
+    assign reg_valid[c] = port_reg[c].ckpt_valid;
+    assign reg_data[c]  = port_reg[c].ckpt_data;
+  end
+
   eb_ckpt dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .early_rst_ni   (early_rst_n),
-      .ckpt_valid_i   (ckpt_valid),
-      .ckpt_data_i    (ckpt_data),
+      .ckpt_valid_i   (reg_valid),
+      .ckpt_held_i    (port_held),
+      .ckpt_data_i    (reg_data),
       .ckpt_ready_o   (ckpt_ready),
       .free_o         (free),
       .done_o         (done),
@@ -78,6 +107,11 @@ module tb_ckpt;
 
   // model of the two buffers of every core
   int         m_pend_cnt    [NumCores];
+  // words taken at the port in the last cycle, the discard seen then, and the last ready
+  bit         m_reg_xfer    [NumCores];
+  bit         m_reg_stale   [NumCores];
+  ckpt_word_t m_reg_data    [NumCores];
+  bit         m_ready_prev  [NumCores];
   ckpt_word_t m_pend_data   [NumCores] [CkptWords];
   int         m_pend_flip   [NumCores] [CkptWords];
   bit         m_com_valid   [NumCores];
@@ -170,6 +204,9 @@ module tb_ckpt;
         m_pend_cnt[c] = 0;
         m_com_valid[c] = 0;
         m_drop[c] = 0;
+        m_reg_xfer[c] = 0;
+        m_reg_stale[c] = 0;
+        m_ready_prev[c] = 0;
         m_inj_wait[c] = 0;
       end
       for (int p = 0; p < NumPairs; p++) begin
@@ -217,7 +254,8 @@ module tb_ckpt;
       end
       if (!m_rs_active[p] && !restore_start[p]) begin
         bit exp_ready;
-        exp_ready = m_drop[c] || (m_pend_cnt[c] < CkptWords);
+        exp_ready = m_drop[c] || ((m_pend_cnt[c] < CkptWords) &&
+                                  !(m_ready_prev[c] && (m_pend_cnt[c] == CkptWords - 1)));
         if (ckpt_ready[c] !== exp_ready) begin
           $error("core %0d ready %0b expected %0b pend %0d drop %0b spare %0d rd %0b", c,
                  ckpt_ready[c], exp_ready, m_pend_cnt[c], m_drop[c], dut.spare_q[c],
@@ -372,7 +410,7 @@ module tb_ckpt;
       int p;
       bit accept;
       p = c / 2;
-      accept = ckpt_valid[c] && ckpt_ready[c] && !m_drop[c] && !discard[p];
+      accept = m_reg_xfer[c] && !m_reg_stale[c] && !m_drop[c] && !discard[p];
       if (commit[p]) begin
         if (m_pend_cnt[c] != CkptWords) begin
           $error("testbench committed pair %0d before both checkpoints were complete", p);
@@ -398,7 +436,7 @@ module tb_ckpt;
           $error("core %0d word accepted into a full buffer", c);
           errors++;
         end else begin
-          m_pend_data[c][m_pend_cnt[c]] = ckpt_data[c];
+          m_pend_data[c][m_pend_cnt[c]] = m_reg_data[c];
           m_pend_flip[c][m_pend_cnt[c]] = FlipNone;
           if (m_inj_wait[c]) begin
             m_pend_flip[c][m_pend_cnt[c]] = m_inj_kind[c];
@@ -407,9 +445,13 @@ module tb_ckpt;
           end
           m_pend_cnt[c]++;
         end
-      end else if (m_drop[c] && !ckpt_valid[c]) begin
+      end else if (m_drop[c] && !m_reg_xfer[c]) begin
         m_drop[c] = 0;
       end
+      m_reg_xfer[c] = ckpt_valid[c] && ckpt_ready[c];
+      m_reg_stale[c] = discard[p];
+      m_reg_data[c] = ckpt_data[c];
+      m_ready_prev[c] = ckpt_ready[c];
     end
   endtask
 
@@ -732,7 +774,7 @@ module tb_ckpt;
              restore_valid);
       errors++;
     end
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     #1;
     if (m_pend_cnt[0] != 1) begin
       $error("word in the first cycle after reset not taken");

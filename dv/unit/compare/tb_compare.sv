@@ -44,6 +44,34 @@ module tb_compare;
   err_evt_t                   mismatch;
   err_evt_t                   ecc;
 
+  // the port registers of the block sit in front of the compare unit
+  ctrl_in_t ctrl_main_reg;
+  ctrl_in_t ctrl_chk_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  logic     held_main;
+  logic     held_chk;
+  // verilator lint_on UNUSEDSIGNAL
+
+  eb_ctrl_in u_ctrl_main (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ctrl_i      (ctrl_main),
+      .ckpt_ready_i(ckpt_ready_main),
+      .discard_i   (discard),
+      .ctrl_o      (ctrl_main_reg),
+      .ckpt_held_o (held_main)
+  );
+
+  eb_ctrl_in u_ctrl_chk (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ctrl_i      (ctrl_chk),
+      .ckpt_ready_i(ckpt_ready_chk),
+      .discard_i   (discard),
+      .ctrl_o      (ctrl_chk_reg),
+      .ckpt_held_o (held_chk)
+  );
+
   eb_compare #(
       .Pair('0)
   ) dut (
@@ -72,8 +100,8 @@ module tb_compare;
       .chk_b_valid_o    (chk_b_valid),
       .chk_b_o          (chk_b),
       .chk_b_ready_i    (chk_b_ready),
-      .ctrl_main_i      (ctrl_main),
-      .ctrl_chk_i       (ctrl_chk),
+      .ctrl_main_i      (ctrl_main_reg),
+      .ctrl_chk_i       (ctrl_chk_reg),
       .ckpt_ready_main_i(ckpt_ready_main),
       .ckpt_ready_chk_i (ckpt_ready_chk),
       .epoch_main_i     (epoch_main),

@@ -70,13 +70,41 @@ module tb_epoch;
   err_evt_t          err;
   err_evt_t          own_mismatch;
 
+  // the port registers of the block sit in front of the epoch unit
+  ctrl_in_t ctrl_main_reg;
+  ctrl_in_t ctrl_chk_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  logic     held_main;
+  logic     held_chk;
+  // verilator lint_on UNUSEDSIGNAL
+
+  eb_ctrl_in u_ctrl_main (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ctrl_i      (ctrl_main),
+      .ckpt_ready_i(1'b0),
+      .discard_i   (discard),
+      .ctrl_o      (ctrl_main_reg),
+      .ckpt_held_o (held_main)
+  );
+
+  eb_ctrl_in u_ctrl_chk (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .ctrl_i      (ctrl_chk),
+      .ckpt_ready_i(1'b0),
+      .discard_i   (discard),
+      .ctrl_o      (ctrl_chk_reg),
+      .ckpt_held_o (held_chk)
+  );
+
   eb_epoch #(
       .Pair('0)
   ) dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .ctrl_main_i      (ctrl_main),
-      .ctrl_chk_i       (ctrl_chk),
+      .ctrl_main_i      (ctrl_main_reg),
+      .ctrl_chk_i       (ctrl_chk_reg),
       .limit_main_o     (limit_main),
       .limit_chk_o      (limit_chk),
       .close_req_o      (close_req),
@@ -241,7 +269,9 @@ module tb_epoch;
   longint      restore_count;
   longint      prev_limit           [2];
   longint      prev_cnt             [2];
+  longint      prev2_cnt            [2];
   bit          prev_restart;
+  bit          prev2_restart;
   int          n_no_restore;
   int          n_late_ok;
 
@@ -362,9 +392,10 @@ module tb_epoch;
     bit cond;
     int k;
 
-    // retire gates from the count of the last cycle: retire_ok for a count that has not moved
-    // since, retire_any for one that rose by up to 2; both may stay low in the cycle after a
-    // new limit and in the two cycles that start at a restart
+    // retire gates from the count of the cycle before last, which reaches the unit through the
+    // port registers: retire_ok for a count that has not moved since, retire_any for one that
+    // rose by up to 4; both may stay low in the cycle after a new limit and in the three cycles
+    // that start at a restart
     for (int r = 0; r < 2; r++) begin
       bit exp_ok;
       bit exp_any;
@@ -372,10 +403,10 @@ module tb_epoch;
       bit got_any;
       bit late_ok;
       exp_ok = (cnt[r] < limit_of(r)) && active && !halt;
-      exp_any = (prev_cnt[r] + 2 < limit_of(r)) && active && !halt;
+      exp_any = (prev2_cnt[r] + 4 < limit_of(r)) && active && !halt;
       got = (r == Main) ? retire_ok_main : retire_ok_chk;
       got_any = (r == Main) ? retire_any_main : retire_any_chk;
-      late_ok = (limit_of(r) != prev_limit[r]) || restart || prev_restart;
+      late_ok = (limit_of(r) != prev_limit[r]) || restart || prev_restart || prev2_restart;
       if (got_any === 1'b1 && !exp_ok)
         fail($sformatf("retire_any of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)
              ));
@@ -383,7 +414,7 @@ module tb_epoch;
         fail($sformatf("retire_any of core %0d is %0b, expected 1", r, got_any));
       if (got_any === 1'b1 && got !== 1'b1)
         fail($sformatf("retire_any of core %0d without retire_ok", r));
-      if (cnt[r] == prev_cnt[r]) begin
+      if (cnt[r] == prev_cnt[r] && cnt[r] == prev2_cnt[r]) begin
         if (got === 1'b1 && !exp_ok)
           fail($sformatf("retire_ok of core %0d at count %0d with limit %0d", r, cnt[r], limit_of(r)
                ));
@@ -398,7 +429,7 @@ module tb_epoch;
                     && cnt[Main] == ((committed < 0) ? 0 : end_cnt[Main][committed]))
             || (ep[Main] - int'(mk[Main]) == committed + 2 && has_end(Main, committed + 1) &&
             cnt[Main] == end_cnt[Main][committed+1]);
-        if (cnt[Main] == prev_cnt[Main]) begin
+        if (cnt[Main] == prev_cnt[Main] && cnt[Main] == prev2_cnt[Main]) begin
           if (front_clear === 1'b1 && !(exp_ok && at_front))
             fail($sformatf("front clear at count %0d, epoch %0d", cnt[Main], ep[Main]));
           if (front_clear !== 1'b1 && exp_ok && at_front && !late_ok)
@@ -406,6 +437,7 @@ module tb_epoch;
         end
       end
       prev_limit[r] = limit_of(r);
+      prev2_cnt[r]  = prev_cnt[r];
       prev_cnt[r]   = cnt[r];
       if (committed < 0 && !halt && limit_of(r) != 0)
         fail($sformatf("limit %0d of core %0d before the first commit", limit_of(r), r));
@@ -425,6 +457,7 @@ module tb_epoch;
       if (ep[r] - committed > 3 || (cst[r] == CoreRun && !halt && ep[r] - committed > 2))
         fail($sformatf("core %0d in epoch %0d with %0d committed", r, ep[r], committed));
     end
+    prev2_restart = prev_restart;
     prev_restart = restart;
     if (limit_main !== limit_chk && ep[Main] == ep[Chk] && cst[Main] == CoreRun && cst[Chk] == CoreRun
         && !halt && !mk[Main] && !mk[Chk] && !wfi_hit[Main] && !wfi_hit[Chk])
@@ -1145,7 +1178,10 @@ module tb_epoch;
     prev_limit[Chk] = 0;
     prev_cnt[Main] = 0;
     prev_cnt[Chk] = 0;
+    prev2_cnt[Main] = 0;
+    prev2_cnt[Chk] = 0;
     prev_restart = 0;
+    prev2_restart = 0;
     fault_marker = 0;
     fault_lead = 0;
     fault_over = 0;
