@@ -201,12 +201,15 @@ while the core's retired count is below its epoch limit, the pair is active
 and not halted. A write beat is offered to the store buffer only under the
 same condition, so a line is never allocated for a beat that a marker then
 moves into the next epoch. Cacheable reads are not gated by the limit. The
-block decides this permission from the count of the previous cycle. While a
-request waits at the port its count cannot move (K2), and a request that has
-just arrived is taken at once only when that count is at least 3 below the
-limit. The last two instructions of an epoch, a request in the first cycle
-after a new limit and a request that must be the first instruction of its
-epoch (see below) therefore wait one cycle after they arrive. A write
+block decides this permission from the count that the core reported two
+cycles earlier, because the count passes the control port registers first. A
+request that has stood at the port since that report finds the count
+unchanged (K2). A request that has just arrived is taken at once only when
+that count is at least 5 below the limit, since the core can retire two
+instructions in each of the two cycles in between. The last four instructions
+of an epoch, a request in the first cycle after a new limit and a request that
+must be the first instruction of its epoch (see below) therefore wait until
+the count of their own arrival has reached the block. A write
 beat whose line is in the pair's gather register is accepted in the cycle it
 is presented, and the first beat of a cacheable write to that line can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
@@ -269,6 +272,16 @@ Control port
 The control port is the block's own. ``ctrl_in_t`` runs from core to block and
 ``ctrl_out_t`` from block to core. Every signal is sampled on the rising edge
 and driven from a register.
+
+Every input of the port is registered once per core (eb_ctrl_in) before it
+takes part in a compare or decision, so the block acts on ``retired``,
+``marker``, the checkpoint words and ``halt_ack`` one cycle after the core
+sends them. Each registered marker and checkpoint word carries the pair's
+discard count. One taken in the cycle of a detection, or in the discard cycle
+that follows, is dropped, so it cannot end an epoch or start a stream of the
+replay. The checkpoint store counts a word taken under the current
+``ckpt_ready`` before it forms the next one, so ``ckpt_ready`` falls a cycle
+early when the 80th word of a stream may be on its way.
 
 Signals
 -------
