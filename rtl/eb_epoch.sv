@@ -170,9 +170,8 @@ module eb_epoch
   err_evt_t err_q, err_d;
   logic fence_rec_q, fence_rec_d;
   err_evt_t mismatch_q, mismatch_d;
-  logic                  close_seen_q;
   logic                  restart_prev_q;
-  logic   [NumRoles-1:0] over_q;
+  logic                  over_limit;
 
   // limit arithmetic
   count_t                next_q;
@@ -230,7 +229,7 @@ module eb_epoch
       && lim_b_avail;
 
   // a core above its limit in its oldest open epoch can no longer end that epoch there
-  assign over_bad = running && !restart_q && (|over_q);
+  assign over_bad = running && !restart_q && over_limit;
 
   // detection and fence
   assign detect = running && (mismatch_i.valid || uncorr_i || sig_bad || marker_bad || over_bad);
@@ -270,6 +269,8 @@ module eb_epoch
   count_t                early_count;
 
   eb_epoch_marks u_marks (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .marker_i       (marker_run),
       .count_i        (count),
       .ahead_i        (ahead_q),
@@ -280,7 +281,11 @@ module eb_epoch
       .commit_i       (commit_now),
       .lim_a_i        (lim_a_q),
       .lim_b_i        (lim_b_eff),
-      .close_seen_i   (close_seen_q),
+      .close_req_i    (close_req_q),
+      .running_i      (running),
+      .restart_i      (restart_q),
+      .detect_i       (detect),
+      .limit_i        (limit_q),
       .seen_o         (seen_m),
       .mark_cnt_o     (mark_cnt_m),
       .cnt_ok_o       (cnt_ok_m),
@@ -288,7 +293,9 @@ module eb_epoch
       .early_we_o     (early_we),
       .early_partner_o(early_partner),
       .early_role_o   (early_role),
-      .early_count_o  (early_count)
+      .early_count_o  (early_count),
+      .over_o         (over_limit),
+      .restart_prev_o (restart_prev_q)
   );
 
   always_comb begin
@@ -603,27 +610,6 @@ module eb_epoch
   end
 
   `EB_ASSERT(CloseReqRetimed, close_req_q == (running && closed_a_q && both_in_a))
-
-  // the core decides an early end on the close request of the cycle before its marker, which
-  // reaches this unit a cycle after the core sent it
-  logic close_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_prev_q <= 1'b0;
-      close_seen_q <= 1'b0;
-      restart_prev_q <= 1'b0;
-      over_q <= '0;
-    end else begin
-      close_prev_q   <= close_req_o;
-      close_seen_q   <= close_prev_q;
-      restart_prev_q <= restart_q;
-      for (int r = 0; r < NumRoles; r++) begin
-        over_q[r] <= running && !restart_q && !restart_prev_q && !detect && (ahead_q[r] == 2'd0)
-            && issued_q[r] && !marker[r] && (count[r] > limit_q[r]);
-      end
-    end
-  end
 
   // retire permissions
   logic [NumRoles-1:0] held_next;

@@ -1,6 +1,9 @@
 module eb_epoch_marks
   import eb_pkg::*;
 (
+    input logic clk_i,
+    input logic rst_ni,
+
     input logic   [1:0]      marker_i,
     input count_t [1:0]      count_i,
     input logic   [1:0][1:0] ahead_i,
@@ -11,7 +14,11 @@ module eb_epoch_marks
     input logic              commit_i,
     input count_t            lim_a_i,
     input count_t            lim_b_i,
-    input logic              close_seen_i,
+    input logic              close_req_i,
+    input logic              running_i,
+    input logic              restart_i,
+    input logic              detect_i,
+    input count_t [1:0]      limit_i,
 
     // marker slots after this cycle
     output logic   [1:0] seen_o,
@@ -23,12 +30,43 @@ module eb_epoch_marks
     output logic   early_we_o,
     output logic   early_partner_o,
     output logic   early_role_o,
-    output count_t early_count_o
+    output count_t early_count_o,
+
+    // a core past its limit in its oldest open epoch
+    output logic over_o,
+    output logic restart_prev_o
 );
 
   localparam int unsigned NumRoles = 2;
   localparam int unsigned Main = 0;
   localparam int unsigned Chk = 1;
+
+  // the core decides an early end on the close request of the cycle before its marker, which
+  // reaches this unit a cycle after the core sent it
+  logic                close_prev_q;
+  logic                close_seen_q;
+  logic                restart_prev_q;
+  logic [NumRoles-1:0] over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_prev_q <= 1'b0;
+      close_seen_q <= 1'b0;
+      restart_prev_q <= 1'b0;
+      over_q <= '0;
+    end else begin
+      close_prev_q   <= close_req_i;
+      close_seen_q   <= close_prev_q;
+      restart_prev_q <= restart_i;
+      for (int r = 0; r < NumRoles; r++) begin
+        over_q[r] <= running_i && !restart_i && !restart_prev_q && !detect_i
+            && (ahead_i[r] == 2'd0) && issued_i[r] && !marker_i[r] && (count_i[r] > limit_i[r]);
+      end
+    end
+  end
+
+  assign over_o = |over_q;
+  assign restart_prev_o = restart_prev_q;
 
   // marker view after a commit in the same cycle
   logic   [NumRoles-1:0][1:0] ahead_s;
@@ -116,7 +154,7 @@ module eb_epoch_marks
       // an early end at wfi becomes the limit of the partner. Without a close request, above
       // the limit or with the partner past that count the end is an upset, so the limit is kept
       // and the marker counts or the epochs of the writes in between will differ.
-      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && mark_below_limit && close_seen_i
+      if ((s == 0) && (|hit) && !seen_s[0] && mark_off_limit && mark_below_limit && close_seen_q
           && ((&hit) || partner_behind)) begin
         early_we_o = 1'b1;
         early_role_o = role;
