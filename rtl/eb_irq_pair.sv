@@ -138,10 +138,29 @@ module eb_irq_pair
   logic   inc_ok;
   logic   deliver;
 
+  // the counts come through the control port registers, a cycle behind the limits and the
+  // restart, so they are read against the limits of their own cycle
+  count_t limit_main_prev_q;
+  count_t limit_chk_prev_q;
+  logic   restart_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_main_prev_q <= '0;
+      limit_chk_prev_q <= '0;
+      restart_prev_q <= 1'b0;
+    end else begin
+      limit_main_prev_q <= limit_main_i;
+      limit_chk_prev_q <= limit_chk_i;
+      restart_prev_q <= view_i.restart;
+    end
+  end
+
   assign bnd = view_i.boundary;
   assign front = view_i.front || bnd_front_q;
   assign at_bnd = (retired_main_i == bnd) || (retired_chk_i == bnd);
   assign below = (limit_main_i <= bnd) && (limit_chk_i <= bnd)
+      && (limit_main_prev_q <= bnd) && (limit_chk_prev_q <= bnd)
       && (retired_main_i <= bnd) && (retired_chk_i <= bnd);
   // a core that has a read queued or presented behind the request held at the boundary may
   // already have presented the instruction at b + 1, so the interrupt then waits for a later
@@ -155,7 +174,8 @@ module eb_irq_pair
     bnd_lo_inc_q[CountW/2] ? bnd_hi_inc_q : bnd_prev_q[CountW-1:CountW/2],
     bnd_lo_inc_q[CountW/2-1:0]
   };
-  assign deliver = view_i.running && !view_i.restart && !halt_i && cand_valid_i && !take_q
+  assign deliver = view_i.running && !view_i.restart && !restart_prev_q && !halt_i && cand_valid_i
+      && !take_q
       && !ent_valid_q && !blocked_q && at_bnd && below && inc_ok;
   assign take_o = deliver;
 
@@ -208,7 +228,7 @@ module eb_irq_pair
 
     // take of the entry by each core, seen from the counts; the counts of the restart cycle
     // are still those from before the rollback
-    if (usable && !owed_q && view_i.running && !view_i.restart) begin
+    if (usable && !owed_q && view_i.running && !view_i.restart && !restart_prev_q) begin
       if (!main_seen_q && (retired_main_i >= ent_count)) begin
         main_seen_d = 1'b1;
         inside_d = (retired_main_i != ent_count) || (limit_main_i > ent_count);

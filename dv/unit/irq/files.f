@@ -3,6 +3,7 @@ rtl/eb_pkg.sv
 rtl/lib/eb_secded_enc.sv
 rtl/lib/eb_secded_dec.sv
 rtl/lib/eb_find_first.sv
+rtl/eb_ctrl_in.sv
 rtl/eb_epoch_marks.sv
 rtl/eb_epoch_next.sv
 rtl/eb_epoch_retire.sv

@@ -84,6 +84,25 @@ module tb_irq;
   err_evt_t    [NumPairs-1:0] mm;
   epoch_t      [NumCores-1:0] core_epoch;
 
+  // the port registers of the block sit in front of both units
+  ctrl_in_t [NumCores-1:0] ctrl_reg;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_port
+    // verilator lint_off PINCONNECTEMPTY
+    eb_ctrl_in u_ctrl_in (
+        .clk_i       (clk),
+        .rst_ni      (rst_n),
+        .ctrl_i      (ctrl_in[c]),
+        .ckpt_ready_i(1'b0),
+        .discard_i   (discard[c/2]),
+        .ctrl_o      (ctrl_reg[c]),
+        .ckpt_held_o ()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    assign retired[c] = ctrl_reg[c].retired;
+  end
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     // verilator lint_off PINCONNECTEMPTY
     eb_epoch #(
@@ -91,8 +110,8 @@ module tb_irq;
     ) u_epoch (
         .clk_i           (clk),
         .rst_ni          (rst_n),
-        .ctrl_main_i     (ctrl_in[2*p]),
-        .ctrl_chk_i      (ctrl_in[2*p+1]),
+        .ctrl_main_i     (ctrl_reg[2*p]),
+        .ctrl_chk_i      (ctrl_reg[2*p+1]),
         .limit_main_o    (limit[2*p]),
         .limit_chk_o     (limit[2*p+1]),
         .close_req_o     (close_req[p]),
@@ -222,6 +241,7 @@ module tb_irq;
   int     disable_left    [NumPairs];
   epoch_view_t prev_view  [NumPairs];
   longint prev_retired    [NumCores];
+  longint prev2_retired   [NumCores];
   longint prev_limit      [NumCores];
 
   // knobs
@@ -272,7 +292,6 @@ module tb_irq;
       ctrl_in[c].retired = cnt_q[c];
       ctrl_in[c].marker = mk_q[c];
       ctrl_in[c].halt_ack = ack_q[c];
-      retired[c] = cnt_q[c];
     end
   end
 
@@ -502,7 +521,9 @@ module tb_irq;
       if (cnt[2*p] != longint'(prev_view[p].boundary) &&
           cnt[2*p+1] != longint'(prev_view[p].boundary) &&
           prev_retired[2*p] != longint'(prev_view[p].boundary) &&
-          prev_retired[2*p+1] != longint'(prev_view[p].boundary))
+          prev_retired[2*p+1] != longint'(prev_view[p].boundary) &&
+          prev2_retired[2*p] != longint'(prev_view[p].boundary) &&
+          prev2_retired[2*p+1] != longint'(prev_view[p].boundary))
         fail($sformatf("pair %0d: delivery before either core reached boundary %0d", p,
                        prev_view[p].boundary));
       if (prev_view[p].front || front_bnd_prev[p] == longint'(prev_view[p].boundary)) begin
@@ -769,6 +790,7 @@ module tb_irq;
       // cores, then the environment of each pair
       sample_inputs();
       for (int c = 0; c < NumCores; c++) begin
+        prev2_retired[c] = prev_retired[c];
         prev_retired[c] = cnt[c];
         prev_limit[c] = lim_of(c);
         core_step(c);
