@@ -175,8 +175,7 @@ module eb_irq_pair
     bnd_lo_inc_q[CountW/2-1:0]
   };
   assign deliver = view_i.running && !view_i.restart && !restart_prev_q && !halt_i && cand_valid_i
-      && !take_q
-      && !ent_valid_q && !blocked_q && at_bnd && below && inc_ok;
+      && !take_q && !ent_valid_q && !blocked_q && at_bnd && below && inc_ok;
   assign take_o = deliver;
 
   // log write, with the injection applied to the stored bits; the words of a delivery are
@@ -227,11 +226,11 @@ module eb_irq_pair
     fatal_d = 1'b0;
 
     // take of the entry by each core, seen from the counts; the counts of the restart cycle
-    // are still those from before the rollback
+    // and of the cycle after it are still those from before the rollback
     if (usable && !owed_q && view_i.running && !view_i.restart && !restart_prev_q) begin
       if (!main_seen_q && (retired_main_i >= ent_count)) begin
         main_seen_d = 1'b1;
-        inside_d = (retired_main_i != ent_count) || (limit_main_i > ent_count);
+        inside_d = (retired_main_i != ent_count) || (limit_main_prev_q > ent_count);
       end
       if (!chk_seen_q && (retired_chk_i >= ent_count)) begin
         chk_seen_d = 1'b1;
