@@ -272,6 +272,10 @@ module tb_epoch;
   longint      prev2_cnt            [2];
   bit          prev_restart;
   bit          prev2_restart;
+  // markers as the unit sees them, a cycle after the core sent them
+  bit          mk_prev              [2];
+  bit          over_seen2;
+  bit          mk_ok_prev;
   int          n_no_restore;
   int          n_late_ok;
 
@@ -432,7 +436,8 @@ module tb_epoch;
         if (cnt[Main] == prev_cnt[Main] && cnt[Main] == prev2_cnt[Main]) begin
           if (front_clear === 1'b1 && !(exp_ok && at_front))
             fail($sformatf("front clear at count %0d, epoch %0d", cnt[Main], ep[Main]));
-          if (front_clear !== 1'b1 && exp_ok && at_front && !late_ok)
+          // the limit of the cycle after a marker can still be that of the ended epoch
+          if (front_clear !== 1'b1 && exp_ok && at_front && !late_ok && !mk_prev[Main])
             fail($sformatf("front clear missing at count %0d, epoch %0d", cnt[Main], ep[Main]));
         end
       end
@@ -444,14 +449,14 @@ module tb_epoch;
       if (!halt && cst[r] != CoreHalt && limit_of(r) < cnt[r] && !over_pending)
         fail($sformatf("limit %0d of core %0d below its count %0d", limit_of(r), r, cnt[r]));
       if (!halt && !restart && !extra_pending && ((r == Main) ? epoch_main : epoch_chk) !== e16(
-              ep[r] - int'(mk[r])
+              ep[r] - int'(mk[r]) - int'(mk_prev[r])
           ))
         fail($sformatf(
              "epoch of core %0d is %0d, expected %0d",
              r,
              (r == Main) ? epoch_main : epoch_chk,
              e16(
-                 ep[r] - int'(mk[r])
+                 ep[r] - int'(mk[r]) - int'(mk_prev[r])
              )
              ));
       if (ep[r] - committed > 3 || (cst[r] == CoreRun && !halt && ep[r] - committed > 2))
@@ -460,13 +465,15 @@ module tb_epoch;
     prev2_restart = prev_restart;
     prev_restart = restart;
     if (limit_main !== limit_chk && ep[Main] == ep[Chk] && cst[Main] == CoreRun && cst[Chk] == CoreRun
-        && !halt && !mk[Main] && !mk[Chk] && !wfi_hit[Main] && !wfi_hit[Chk])
+        && !halt && !mk[Main] && !mk[Chk] && !mk_prev[Main] && !mk_prev[Chk] && !wfi_hit[Main]
+        && !wfi_hit[Chk])
       fail($sformatf("cores in one epoch with limits %0d and %0d", limit_main, limit_chk));
 
-    // flush one cycle after the main marker
+    // flush one cycle after the unit sees the main marker
     if (prev_quiet && flush !== prev_mk_ok)
       fail($sformatf("flush %0b after main marker %0b", flush, prev_mk_ok));
-    prev_mk_ok = mk[Main] && !halt;
+    prev_mk_ok = mk_ok_prev && !halt;
+    mk_ok_prev = mk[Main];
     prev_quiet = !mismatch.valid && !uncorr && !fatal && !sig_bad_next && !fenced
         && !fault_marker_pending;
     if (flush) begin
@@ -476,8 +483,8 @@ module tb_epoch;
     end
 
     // close request only while the oldest open epoch has been closed
-    if (close_req && (halt || ep[Main] - int'(mk[Main]) != committed + 1
-                      || ep[Chk] - int'(mk[Chk]) != committed + 1))
+    if (close_req && (halt || ep[Main] - int'(mk[Main]) - int'(mk_prev[Main]) != committed + 1
+                      || ep[Chk] - int'(mk[Chk]) - int'(mk_prev[Chk]) != committed + 1))
       fail("close request outside the oldest open epoch");
 
     // commit
@@ -517,16 +524,17 @@ module tb_epoch;
     for (int r = 0; r < 2; r++) begin
       bit both_ended;
       both_ended = has_end(r, ep[r] - 1) && has_end(1 - r, ep[r] - 1);
-      if (mk[r] && both_ended) begin
+      if (mk_prev[r] && both_ended) begin
         if (end_cnt[r][ep[r]-1] != end_cnt[1-r][ep[r]-1]) marker_fault_seen = 1;
       end
     end
     sig_fault = cmp.sig_valid && !cmp.sig_equal && cmp.sig_epoch == e16(committed + 1) &&
         has_end(Main, committed + 1) && has_end(Chk, committed + 1);
     // a core above its limit is seen one cycle after its count
-    over_fault = over_seen;
+    over_fault = over_seen2;
+    over_seen2 = over_seen;
     over_seen = over_pending && (cnt[Main] > limit_of(Main) || cnt[Chk] > limit_of(Chk));
-    extra_fault = extra_pending && mk[Chk];
+    extra_fault = extra_pending && mk_prev[Chk];
     detect = !halt && rst_n && rb == RbIdle
         && (mismatch.valid || uncorr || marker_fault_seen || sig_fault || over_fault || extra_fault);
 
@@ -562,7 +570,7 @@ module tb_epoch;
         if (restore_start && committed < 0) begin
           fail("restore_start with no committed checkpoint");
         end else if (restore_start) begin
-          if (expect_fence || acks_at < 0 || cycle != acks_at + 1)
+          if (expect_fence || acks_at < 0 || cycle != acks_at + 2)
             fail($sformatf("restore_start at %0d, acks at %0d", cycle, acks_at));
           rb = RbRestore;
           start_at = cycle;
@@ -570,14 +578,14 @@ module tb_epoch;
           rs_err_at = restore_fail ? cycle + 40 : -1;
           done_at = -1;
           restart_due = -1;
-        end else if (acks_at >= 0 && cycle == acks_at + 1 && !expect_fence && committed < 0) begin
+        end else if (acks_at >= 0 && cycle == acks_at + 2 && !expect_fence && committed < 0) begin
           // the cores keep their reset state and restart with no restore words
           rb = RbRestore;
           start_at = cycle;
           done_at = cycle;
           restart_due = (main_idle && chk_idle) ? cycle + 1 : -1;
           n_no_restore++;
-        end else if (acks_at >= 0 && cycle == acks_at + 1 && !expect_fence) begin
+        end else if (acks_at >= 0 && cycle == acks_at + 2 && !expect_fence) begin
           fail("no restore_start after both acks");
         end
         if (acks_at < 0 && cycle >= det_at + 2 && ack[Main] && ack[Chk]) acks_at = cycle;
@@ -629,7 +637,7 @@ module tb_epoch;
       // before the first commit the first detection is already a failed replay
       expect_fence = (!cond_prev && (rollbacks == ((committed < 0) ? MaxRetries - 1 : MaxRetries)))
           || timeout_case;
-      fence_due = timeout_case ? cycle + HaltAckLimit + 1 : cycle + 1;
+      fence_due = timeout_case ? cycle + HaltAckLimit + 2 : cycle + 1;
       if (same_cycle_armed) begin
         if (!cond_prev) fail("same-cycle case without commit conditions");
         n_same_cycle++;
@@ -689,7 +697,8 @@ module tb_epoch;
           end
         end
         CoreWait: begin
-          // the limit of the marker cycle is still that of the ended epoch (rule K4)
+          // the limit of the marker cycle and of the cycle after it is still that of the ended
+          // epoch (rule K4)
           if (fault_extra && r == Chk && !halt && !mk[r] && lim == cnt[r]) begin
             // a faulty checker sends a second marker before its new limit
             fault_extra   = 0;
@@ -698,7 +707,7 @@ module tb_epoch;
           end else if (halt) begin
             cst[r] = CoreHalt;
             ack_wait[r] = 1 + (rnd() % ack_max);
-          end else if (lim > cnt[r] && !mk[r]) begin
+          end else if (lim > cnt[r] && !mk[r] && !mk_prev[r]) begin
             if (!free_seen[r] && committed < ep[r] - 1)
               fail($sformatf("core %0d got a limit with no free checkpoint buffer", r));
             if (lim_of.exists(ep[r]) && lim_of[ep[r]] != lim)
@@ -903,6 +912,8 @@ module tb_epoch;
 
       step_models();
       check_ends();
+      mk_prev[Main] = mk[Main];
+      mk_prev[Chk] = mk[Chk];
     end
   end
 
@@ -985,6 +996,8 @@ module tb_epoch;
       @(negedge clk);
       guard++;
     end
+    // the refusal comes from a registered request, a cycle after the core presents it
+    if (cnt[Main] == x && !halt) @(negedge clk);
     e = ep[Main];
     for (int d = e - 1; d <= e + 1; d++) triggered[d] = 1;
     start = (e == 0) ? 0 : (has_end(Main, e - 1) ? end_cnt[Main][e-1] : -1);
@@ -1187,6 +1200,10 @@ module tb_epoch;
     fault_over = 0;
     over_pending = 0;
     over_seen = 0;
+    over_seen2 = 0;
+    mk_prev[Main] = 0;
+    mk_prev[Chk] = 0;
+    mk_ok_prev = 0;
     fault_extra = 0;
     extra_pending = 0;
     own_due = -1;
