@@ -340,8 +340,8 @@ K4    The core ends its epoch when ``retired`` equals ``limit``, or earlier when
       WFI while ``close_req`` is high. It pulses ``marker`` and then sends its 80 checkpoint
       words (the state after its last retired instruction, taken as a snapshot) under
       ``ckpt_valid`` and ``ckpt_ready``. It retires nothing until ``limit`` is above
-      ``retired`` again, and it ignores ``limit`` in the cycle of its marker, which still
-      shows the limit of the ended epoch. A request that was already presented stays
+      ``retired`` again, and it ignores ``limit`` in the cycle of its marker and in the
+      cycle after it, which still show the limit of the ended epoch. A request that was already presented stays
       presented and belongs to the next epoch.
 K5    A checkpoint stream is not interrupted. The next marker is sent only after the
       previous stream was accepted in full.
