@@ -5,10 +5,12 @@ module eb_ckpt_miter
     input logic rst_ni,
 
     input logic       [NumCores-1:0] ckpt_valid_i,
+    input logic       [NumCores-1:0] ckpt_held_i,
     input ckpt_word_t [NumCores-1:0] ckpt_data_i,
     input logic       [NumPairs-1:0] commit_i,
     input logic       [NumPairs-1:0] discard_i,
     input logic       [NumPairs-1:0] restore_start_i,
+    input logic       [NumPairs-1:0] restore_next_i,
     input inj_cfg_t                  inj_i
 );
 
@@ -30,7 +32,9 @@ module eb_ckpt_miter
   eb_ckpt u_design (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .early_rst_ni   (rst_ni),
       .ckpt_valid_i   (ckpt_valid_i),
+      .ckpt_held_i    (ckpt_held_i),
       .ckpt_data_i    (ckpt_data_i),
       .ckpt_ready_o   (design_out.ckpt_ready),
       .free_o         (design_out.free),
@@ -38,6 +42,7 @@ module eb_ckpt_miter
       .commit_i       (commit_i),
       .discard_i      (discard_i),
       .restore_start_i(restore_start_i),
+      .restore_next_i (restore_next_i),
       .restore_valid_o(design_out.restore_valid),
       .restore_data_o (design_out.restore_data),
       .restore_done_o (design_out.restore_done),
@@ -50,7 +55,9 @@ module eb_ckpt_miter
   eb_ckpt_mutant u_mutant (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .early_rst_ni   (rst_ni),
       .ckpt_valid_i   (ckpt_valid_i),
+      .ckpt_held_i    (ckpt_held_i),
       .ckpt_data_i    (ckpt_data_i),
       .ckpt_ready_o   (mutant_out.ckpt_ready),
       .free_o         (mutant_out.free),
@@ -58,6 +65,7 @@ module eb_ckpt_miter
       .commit_i       (commit_i),
       .discard_i      (discard_i),
       .restore_start_i(restore_start_i),
+      .restore_next_i (restore_next_i),
       .restore_valid_o(mutant_out.restore_valid),
       .restore_data_o (mutant_out.restore_data),
       .restore_done_o (mutant_out.restore_done),
