@@ -208,8 +208,9 @@ unchanged (K2). A request that has just arrived is taken at once only when
 that count is at least 5 below the limit, since the core can retire two
 instructions in each of the two cycles in between. The last four instructions
 of an epoch, a request in the first cycle after a new limit and a request that
-must be the first instruction of its epoch (see below) therefore wait until
-the count of their own arrival has reached the block. A write
+must be the first instruction of its epoch (see below) therefore wait two
+cycles after they arrive, until the count reported in their first cycle at the
+port has reached the block. A write
 beat whose line is in the pair's gather register is accepted in the cycle it
 is presented, and the first beat of a cacheable write to that line can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
