@@ -8,8 +8,8 @@ set output_min 50
 
 # The ports are timed against a virtual clock that arrives as late as this block's own clock tree,
 # because the registers on the far side of every port sit behind a tree of about the same
-# latency. The layout configuration states the median tree latency of each block at the slow
-# corner (late) and at the fast corner (early).
+# latency. The layout configuration states a latency for each block at the slow corner (late) and
+# at the fast corner (early), which the layout replaces by the measured medians after the tree.
 create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_io -period $clock_period
 set_clock_uncertainty $clock_uncertainty [get_clocks {clk clk_io}]

@@ -12,15 +12,21 @@ HEADER = re.compile(r"^corner (\S+) (setup|hold)$")
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
 GRID = re.compile(r"^grid (VDD|VSS) (connected|faults: .*)$")
 COUNT = re.compile(r"^(max slew|max fanout|max cap|setup|hold) violation count (\d+)$")
-LATENCY = re.compile(r"^latency (\S+) stated (-?\d+(?:\.\d+)?) median (-?\d+(?:\.\d+)?) sinks (\d+)$")
-# a stated tree latency may differ from the measured median by the clock uncertainty of the SDC
-LATENCY_TOLERANCE = 50.0
+NUMBER = r"(-?\d+(?:\.\d+)?)"
+LATENCY = re.compile(rf"^latency (\S+) stated {NUMBER} used (-?\d+(?:\.\d+)?|none) median {NUMBER} sinks (\d+)$")
+MEASURED = re.compile(rf"^measured (WC|BC) {NUMBER} sinks (\d+)$")
+USED = re.compile(rf"^used (\S+) (?:late {NUMBER} early {NUMBER}|none)$")
+# steps after the clock tree whose repairs or reports time the ports
+LATENCY_STEPS = ("cts", "grt", "route", "final")
+# the constraints keep four decimals and the medians are set to two
+LATENCY_TOLERANCE = 0.005
 
 
 class Check:
     def __init__(self):
         self.faults = []
         self.figures = {}
+        self.report_latency = {}
 
     def fail(self, text):
         self.faults.append(text)
@@ -70,14 +76,13 @@ def corner_checks(check, path):
                 check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
                 continue
             corner = latency.group(1)
-            stated, median = float(latency.group(2)), float(latency.group(3))
-            sinks = int(latency.group(4))
-            check.figures[f"latency {corner}"] = f"stated {stated} median {median} of {sinks} sinks"
+            stated, used, median = float(latency.group(2)), latency.group(3), float(latency.group(4))
+            sinks = int(latency.group(5))
+            check.figures[f"latency {corner}"] = (f"stated {stated} used in the report {used} "
+                                                  f"routed median {median} of {sinks} sinks")
+            check.report_latency[corner] = None if used == "none" else float(used)
             if not sinks:
                 check.fail(f"no clock sink measured at corner {corner}")
-            elif abs(stated - median) > LATENCY_TOLERANCE:
-                check.fail(f"stated latency {stated} ps is {median - stated:+.1f} ps from the median "
-                           f"tree latency at corner {corner}")
             section = None
             continue
         if line.startswith("grid "):
@@ -105,6 +110,56 @@ def corner_checks(check, path):
     for name in ("nets", "grid VDD", "grid VSS"):
         if name not in check.figures and not any(name in fault for fault in check.faults):
             check.fail(f"{path.name} has no '{name}' line")
+
+
+def port_latency(check, path):
+    text = read_text(check, path)
+    if text is None:
+        check.fail("the port latency was not updated after the clock tree")
+        return
+    measured = {}
+    used = {}
+    for number, line in enumerate(text.splitlines(), 1):
+        found = MEASURED.match(line)
+        if found:
+            measured[found.group(1)] = float(found.group(2))
+            if not int(found.group(3)):
+                check.fail(f"no clock sink measured after the tree at corner {found.group(1)}")
+            continue
+        found = USED.match(line)
+        if found:
+            step = found.group(1)
+            if step in used:
+                check.fail(f"{path.name}:{number}: step {step} recorded twice")
+            used[step] = None if found.group(2) is None else (float(found.group(2)),
+                                                               float(found.group(3)))
+            continue
+        check.fail(f"{path.name}:{number}: cannot parse '{line.strip()}'")
+    for corner in CORNERS:
+        if corner not in measured:
+            check.fail(f"no median measured after the tree at corner {corner}")
+    if len(measured) < len(CORNERS):
+        return
+    late, early = measured["WC"], measured["BC"]
+    check.figures["latency measured after the tree"] = f"WC {late} BC {early}"
+    for step in LATENCY_STEPS:
+        if step not in used:
+            check.fail(f"step {step} recorded no port latency")
+        elif used[step] is None:
+            check.fail(f"step {step} had no source latency on the virtual clock")
+        else:
+            step_late, step_early = used[step]
+            check.figures[f"latency used by {step}"] = f"late {step_late} early {step_early}"
+            if abs(step_late - late) > LATENCY_TOLERANCE or abs(step_early - early) > LATENCY_TOLERANCE:
+                check.fail(f"step {step} used late {step_late} and early {step_early} ps, "
+                           f"not the measured medians {late} and {early} ps")
+    for corner, value in (("WC", late), ("BC", early)):
+        reported = check.report_latency.get(corner)
+        if reported is None:
+            check.fail(f"the final report used no measured latency at corner {corner}")
+        elif abs(reported - value) > LATENCY_TOLERANCE:
+            check.fail(f"the final report used {reported} ps at corner {corner}, "
+                       f"not the measured median {value} ps")
 
 
 def finish_counts(check, path):
@@ -193,6 +248,7 @@ def main():
     logs = run / "logs" / "asap7" / block / "base"
     check = Check()
     corner_checks(check, reports / "6_checks.rpt")
+    port_latency(check, reports / "latency.rpt")
     finish_counts(check, reports / "6_finish.rpt")
     route_drc(check, reports / "5_route_drc.rpt")
     route_metrics(check, logs / "5_2_route.json")

@@ -55,13 +55,9 @@ endif
 override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* \
   M*xp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
 
-# Clock tree latency of each block in picoseconds, the median at WC and then at BC, for the port
-# timing of the SDC. The report check fails when one differs from the measured median by more
-# than the clock uncertainty. eb_fwd and eb_csr state the medians of their first layouts with this
-# SDC. For the other blocks WC is 1.09 times the tree latency after the clock tree in their last
-# layouts and BC is 0.52 of WC, the ratios measured on eb_fwd and eb_csr. The store buffer states
-# the medians of its first layout on the RTL with the reduced line state, and the small build
-# those of the store buffer's second layout on the rebuilt RTL, the block nearest to it in die size.
+# Stated clock tree latency of each block in picoseconds, WC (late) and then BC (early). These
+# steer placement and the repairs before the tree only, because the virtual clock takes the
+# measured medians once the tree is built (latency.tcl).
 CLOCK_LATENCY_small = 455 256
 CLOCK_LATENCY_eb_capture = 114 59
 CLOCK_LATENCY_eb_compare = 185 96
@@ -96,6 +92,9 @@ export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 35
 
 # hooks after the clock tree, global route and final report
+# The flow's own repair after the tree moves into the hook, behind the latency update.
+export LATENCY_TCL = $(PNR_ROOT)/syn/pnr/latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_ROOT)/syn/pnr/cts_hold.tcl
 export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/grt_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/final_checks.tcl

@@ -1,3 +1,14 @@
+source $::env(LATENCY_TCL)
+
+# port latency from the tree
+# The flow's own repair after the tree is skipped (SKIP_CTS_REPAIR_TIMING) and run here, so that
+# it already times the ports against the measured latency.
+estimate_parasitics -placement
+update_port_latency
+repair_timing_helper
+detailed_placement
+check_placement -verbose
+
 # Hold repair again with a higher buffer cap, because the flow's own repair stops at 20 % of the
 # cells, which the larger blocks reached.
 estimate_parasitics -placement

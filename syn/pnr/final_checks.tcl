@@ -3,11 +3,18 @@ set report_file $::env(REPORTS_DIR)/6_checks.rpt
 set handle [open $report_file w]
 close $handle
 
-# Each corner is reported with its own stated latency on the virtual clock, in place of the
+source $::env(LATENCY_TCL)
+record_port_latency final
+
+# Each corner is reported with its own measured latency on the virtual clock, in place of the
 # early and late pair that bounds both corners during repair.
+lassign [port_latency] late early
+set used [dict create WC $late BC $early]
 set stated [dict create WC $::env(CLOCK_LATENCY_LATE) BC $::env(CLOCK_LATENCY_EARLY)]
 foreach corner $::env(CORNERS) {
-  set_clock_latency -source [dict get $stated $corner] [get_clocks clk_io]
+  if { [dict get $used $corner] ne "" } {
+    set_clock_latency -source [dict get $used $corner] [get_clocks clk_io]
+  }
   foreach {check delay} {setup max hold min} {
     set handle [open $report_file a]
     puts $handle "corner $corner $check"
@@ -16,34 +23,21 @@ foreach corner $::env(CORNERS) {
       -format full_clock_expanded -fields {slew cap fanout} -digits 1 >> $report_file
   }
 }
-set_clock_latency -source -late $::env(CLOCK_LATENCY_LATE) [get_clocks clk_io]
-set_clock_latency -source -early $::env(CLOCK_LATENCY_EARLY) [get_clocks clk_io]
-
-# median tree latency at the register clock pins
-# The latest arrival at a clock pin over both corners is that of WC and the earliest that of BC.
-proc median { values } {
-  set sorted [lsort -real $values]
-  set count [llength $sorted]
-  if { $count == 0 } {
-    return 0
-  }
-  set middle [expr { $count / 2 }]
-  if { $count % 2 } {
-    return [lindex $sorted $middle]
-  }
-  return [expr { ([lindex $sorted [expr { $middle - 1 }]] + [lindex $sorted $middle]) / 2.0 }]
+if { $late ne "" && $early ne "" } {
+  set_clock_latency -source -late $late [get_clocks clk_io]
+  set_clock_latency -source -early $early [get_clocks clk_io]
 }
 
-set late_arrivals {}
-set early_arrivals {}
-foreach pin [all_registers -clock_pins] {
-  lappend late_arrivals [get_property $pin arrival_max_rise]
-  lappend early_arrivals [get_property $pin arrival_min_rise]
-}
+# routed tree latency beside the values used
+lassign [tree_medians] late_median early_median sinks
 set handle [open $report_file a]
-foreach {corner arrivals} [list WC $late_arrivals BC $early_arrivals] {
-  puts $handle [format "latency %s stated %.1f median %.1f sinks %d" $corner \
-    [dict get $stated $corner] [median $arrivals] [llength $arrivals]]
+foreach {corner median} [list WC $late_median BC $early_median] {
+  set value [dict get $used $corner]
+  if { $value eq "" } {
+    set value none
+  }
+  puts $handle [format "latency %s stated %.1f used %s median %.1f sinks %d" $corner \
+    [dict get $stated $corner] $value $median $sinks]
 }
 close $handle
 

@@ -1,3 +1,6 @@
+source $::env(LATENCY_TCL)
+record_port_latency grt
+
 # Slew and load are repaired again on the global routes with a margin, because hold buffers added
 # after the last repair can drive long wires.
 estimate_parasitics -global_routing
