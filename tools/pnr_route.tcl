@@ -1,3 +1,6 @@
+source $::env(LATENCY_TCL)
+record_port_latency route
+
 # Hold and limits are repaired once more on extracted wires, because hold at the fast corner still
 # moved after the last repair on global routes. The router's report is written again with them.
 set gains {}
