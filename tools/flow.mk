@@ -66,9 +66,11 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 # (pnr_repair.tcl before the clock tree, global and detailed routing) at a higher price of
 # period, which the core's free room allows, and the routed repair takes any gain. laypnr's own
 # variables for these settings reach no step of the stock flow, so a hook sets them.
+# The small build also keeps the ports of its units from the first step on (pnr_hier.tcl).
 PNR_REPAIR_TCL := $(abspath tools/pnr_repair.tcl)
 PNR_REPAIR_small := PRE_CTS_TCL=$(PNR_REPAIR_TCL) PRE_GLOBAL_ROUTE_TCL=$(PNR_REPAIR_TCL) \
-  PRE_DETAIL_ROUTE_TCL=$(PNR_REPAIR_TCL) PNR_ROUTED_ALL_GAINS=1
+  PRE_DETAIL_ROUTE_TCL=$(PNR_REPAIR_TCL) PNR_ROUTED_ALL_GAINS=1 \
+  PRE_SYNTH_TCL=$(abspath tools/pnr_hier.tcl)
 
 # no power-up value for an unreset register, so the netlist behaves as silicon that starts unknown
 PNR_SYNTH_ARGS ?= --keep-power-up
@@ -77,13 +79,20 @@ PNR_SYNTH_ARGS ?= --keep-power-up
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 PNR_TIE_CELLS := TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
 
-# pnr_synth TOP FILELIST DIR: netlist DIR/TOP.v with its stages for the equivalence check, aiming
-# like synth.tcl at 0.928 of the period so that 150 ps are left for layout
+# The units of a build laid out whole stay modules, each built in place with the times of the
+# whole design but with nothing crossing its ports, so that every unit can be proved on its own.
+# Two places of one unit with other parameters become two modules, named by their parameters as
+# the reference names its boxes.
+pnr_keep_args = $(if $(1),--in-place --boxes-by-parameters $(addprefix --keep ,$(1)))
+
+# pnr_synth TOP FILELIST DIR [UNITS]: netlist DIR/TOP.v with its stages for the equivalence check,
+# aiming like synth.tcl at 0.928 of the period so that 150 ps are left for layout
 define pnr_synth
 	rm -rf $(3) && mkdir -p $(3)
 	gatesyn --top $(1) --threads $(PNR_CORES) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  $(foreach cell,$(PNR_DONT_USE),--dont-use '$(cell)') --tie-cells $(PNR_TIE_CELLS) \
-	  --same-polarity --figures 'aim 0.928' $(PNR_SYNTH_ARGS) --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
+	  --same-polarity --figures 'aim 0.928' $(PNR_SYNTH_ARGS) $(call pnr_keep_args,$(4)) \
+	  --sdc syn/eb.sdc --stages $(3)/stages --stat $(3)/stat.txt \
 	  -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }
 	grep 'FLOW-040' $(3)/synth.log
 endef
@@ -116,4 +125,13 @@ endef
 # pnr_equiv BLOCK TOP FILELIST: the routed netlist against the rtl, within PNR_EQ_BUDGET seconds
 define pnr_equiv
 	tools/pnr_equiv.sh $(1) $(2) $(3) $(PNR_EQ_BUDGET)
+endef
+
+# pnr_equiv_units BLOCK TOP FILELIST UNITS: the same unit by unit and the top with the units as
+# boxes, within PNR_EQ_BUDGET seconds each, on the routed netlist or (PNR_EQ_NETLIST=synth) the
+# synthesized one
+PNR_EQ_NETLIST ?= routed
+
+define pnr_equiv_units
+	PNR_EQ_NETLIST=$(PNR_EQ_NETLIST) tools/pnr_equiv_units.sh $(1) $(2) $(3) $(PNR_EQ_BUDGET) $(4)
 endef
