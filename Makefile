@@ -81,8 +81,10 @@ synth-unit:
 # layout outside ci: the small build whole, the large build unit by unit
 PNR_BLOCKS := small eb_capture eb_compare eb_sbuf eb_quota eb_fwd eb_epoch eb_ckpt eb_io eb_irq \
   eb_drain eb_ras eb_csr
+PNR_UNITS := $(filter-out small,$(PNR_BLOCKS))
 pnr_top = $(if $(filter small,$(1)),eb_top,$(1))
 pnr_list = $(if $(filter small,$(1)),rtl/eb_small.f,rtl/eb_large.f)
+pnr_units = $(if $(filter small,$(1)),$(PNR_UNITS))
 
 pnr: $(PNR_BLOCKS:%=pnr-%) pnr-gates
 
@@ -93,13 +95,14 @@ pnr-%:
 
 # the layout netlist alone, as pnr-gates needs for the small build
 pnr-synth-%:
-	$(call pnr_synth,$(call pnr_top,$*),$(call pnr_list,$*),build/pnr/$*/synth)
+	$(call pnr_synth,$(call pnr_top,$*),$(call pnr_list,$*),build/pnr/$*/synth,$(call pnr_units,$*))
 
 pnr-check-%:
 	$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
 
+# a build laid out whole is proved unit by unit
 pnr-equiv-%:
-	$(call pnr_equiv,$*,$(call pnr_top,$*),$(call pnr_list,$*))
+	$(if $(call pnr_units,$*),$(call pnr_equiv_units,$*,$(call pnr_top,$*),$(call pnr_list,$*),$(call pnr_units,$*)),$(call pnr_equiv,$*,$(call pnr_top,$*),$(call pnr_list,$*)))
 
 # the small build's netlist in a top-level test, from x
 pnr-gates: cases

@@ -42,6 +42,12 @@ export MACRO_PLACE_HALO ?= 4 2
 # their west edge sit on the M3 and M5 tracks.
 export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_snap.tcl
 
+# The small build is read with its units as modules, which synthesis kept, so that its routed
+# netlist can be proved unit by unit.
+ifeq ($(BLOCK),small)
+export OPENROAD_HIERARCHICAL = 1
+endif
+
 # The macro placer had not placed the earlier store buffer's 16 macros after 20 minutes (614,000
 # cells), so the store buffer's macros are placed by a script: the bank macros in rows along the
 # bottom and top edges, the tag register files in two columns at the east edge.
