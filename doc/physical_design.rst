@@ -226,7 +226,7 @@ small         ``make pnr-small``
 eb_capture    ``make pnr-eb_capture``
 eb_compare    ``make pnr-eb_compare``
 eb_sbuf       ``make pnr-eb_sbuf``
-eb_quota      ``make pnr-eb_quota``
+eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 28 s  406c540
 eb_fwd        ``make pnr-eb_fwd``
 eb_epoch      ``make pnr-eb_epoch``
 eb_ckpt       ``make pnr-eb_ckpt``
@@ -236,3 +236,36 @@ eb_drain      ``make pnr-eb_drain``
 eb_ras        ``make pnr-eb_ras``
 eb_csr        ``make pnr-eb_csr``
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
+
+The eb_quota row was measured on three cores while the machine carried other
+work. Cells count every placed cell but fillers.
+
+The synthesized netlist of the small build was proved unit by unit with
+``make pnr-synth-small`` and ``make pnr-equiv-small PNR_EQ_NETLIST=synth`` on
+the RTL of commit 406c540. Synthesis gave 334,865 cells (72,042 registers) and
+kept every unit as a module. Every part was proved. The times below were taken
+one part after another at a load average of about 50 from other work, so they
+are longer than on a quiet machine. Only the top's proof is guided by the
+synthesis stages, because the stages describe the whole top.
+
+==========================  ===========================  ==========
+Part                        Parameters                   Proof
+==========================  ===========================  ==========
+top                                                      5 s
+eb_capture (main core)      Checker 0, Pair 0            36 s
+eb_capture (checker)        Checker 1, Pair 0            34 s
+eb_ckpt                                                  33 s
+eb_compare                  Pair 0                       78 s
+eb_csr                                                   75 s
+eb_drain                                                 187 s
+eb_epoch                    Pair 0                       43 s
+eb_fwd                                                   185 s
+eb_io                       Pair 0                       207 s
+eb_irq                                                   56 s
+eb_quota                                                 36 s
+eb_ras                                                   106 s
+eb_sbuf                                                  1,744 s
+==========================  ===========================  ==========
+
+The store buffer's part ended 56 s inside the default budget of 1,800 s, and
+the routed netlist holds more cells than the synthesized one.
