@@ -59,6 +59,9 @@ def main():
             faults.append(f"netlist module {module} stands for two boxes, {renames[module]} and {box}")
         renames[module] = box
         parts[box] = module
+    for unit in sorted(units):
+        if not any(box_unit == unit for box_unit, _ in boxes.values()):
+            faults.append(f"unit {unit} has no box in the top reference")
     for box in boxes:
         if box not in ref_instances.values():
             faults.append(f"box {box} has no instance in the top reference")
