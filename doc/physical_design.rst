@@ -223,7 +223,7 @@ tree.
 Block         Target                     Cells      Setup WC / BC (ps)   Hold WC / BC (ps)   DRC   Measured latency WC / BC (ps)   Tree latency WC / BC (ps)   Equivalence   RTL
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 small         ``make pnr-small``
-eb_capture    ``make pnr-eb_capture``
+eb_capture    ``make pnr-eb_capture``    16,222     93.5 / 475.6         118.1 / 33.5        0     145.78 / 73.67                  137.5 / 69.5                proved, 34 s  406c540
 eb_compare    ``make pnr-eb_compare``
 eb_sbuf       ``make pnr-eb_sbuf``
 eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 28 s  406c540
@@ -237,8 +237,8 @@ eb_ras        ``make pnr-eb_ras``
 eb_csr        ``make pnr-eb_csr``
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 
-The eb_quota row was measured on three cores while the machine carried other
-work. Cells count every placed cell but fillers.
+The eb_capture and eb_quota rows were measured on three cores while the
+machine carried other work. Cells count every placed cell but fillers.
 
 The synthesized netlist of the small build was proved unit by unit with
 ``make pnr-synth-small`` and ``make pnr-equiv-small PNR_EQ_NETLIST=synth`` on
