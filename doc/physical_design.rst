@@ -244,10 +244,9 @@ The synthesized netlist of the small build was proved unit by unit with
 ``make pnr-synth-small`` and ``make pnr-equiv-small PNR_EQ_NETLIST=synth`` on
 the RTL of commit 406c540. Synthesis gave 334,865 cells (72,042 registers) and
 kept every unit as a module. Every part was proved, and ``make pnr-gates``
-passed on the same netlist. The times below were taken
-one part after another at a load average of about 50 from other work, so they
-are longer than on a quiet machine. Only the top's proof is guided by the
-synthesis stages, because the stages describe the whole top.
+passed on the same netlist. The parts ran one after another at a load average
+of about 50 from other work. Only the top's proof is guided by the synthesis
+stages, because the stages describe the whole top.
 
 ==========================  ===========================  ==========
 Part                        Parameters                   Proof
