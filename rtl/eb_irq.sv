@@ -44,20 +44,24 @@ module eb_irq
   localparam irq_id_t RasId = irq_id_t'(NumIrqs - 1);
   localparam int unsigned LogFlagBit = AddrW - 1;
 
-  // rising edges; inputs count as low during reset, so an input high in the first cycle after
-  // the release is an edge of that cycle
-  logic [NumIrqs-1:0] irq_q;
+  // rising edges, found between two registers so that no input reaches the pending logic. The
+  // inputs count as low during reset, so an input high in the first cycle after the release is
+  // an edge.
+  logic [NumIrqs-1:0] irq_in_q;
+  logic [NumIrqs-1:0] irq_prev_q;
   logic [NumIrqs-1:0] rise;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_q <= '0;
+      irq_in_q   <= '0;
+      irq_prev_q <= '0;
     end else begin
-      irq_q <= irq_i;
+      irq_in_q   <= irq_i;
+      irq_prev_q <= irq_in_q;
     end
   end
 
-  assign rise = irq_i & ~irq_q;
+  assign rise = irq_in_q & ~irq_prev_q;
 
   // pending inputs with the pair taken at their edge
   logic    [ NumIrqs-1:0] pend_q;
@@ -84,16 +88,18 @@ module eb_irq
     end
   end
 
-  // a second edge while pending is merged into the pending interrupt
+  // a second edge while pending is merged into the pending interrupt. An edge reaches arrive a
+  // cycle after the input saw it, so one that meets the clear of its input came before the choice
+  // and is merged too.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= '0;
       pend_pair_q <= '0;
       ras_pend_q <= '0;
     end else begin
-      pend_q <= arrive | (pend_q & ~clear);
+      pend_q <= (arrive | pend_q) & ~clear;
       for (int i = 0; i < NumIrqs; i++) begin
-        if (arrive[i] && (!pend_q[i] || clear[i])) begin
+        if (arrive[i] && !pend_q[i]) begin
           pend_pair_q[i] <= route_i[i].pair;
         end
       end

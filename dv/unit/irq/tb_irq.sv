@@ -182,6 +182,7 @@ module tb_irq;
   int     pend_of_input   [NumIrqs];
   int     pend_ras        [NumPairs];
   logic   [NumIrqs-1:0] irq_seen;
+  logic   [NumIrqs-1:0] irq_late;
 
   // reference log, one delivered and uncommitted interrupt per pair
   int     log_inst        [NumPairs];
@@ -354,6 +355,7 @@ module tb_irq;
       if (!insts[k].committed) insts[k].lost = 1;
     end
     irq_seen = '0;
+    irq_late = '0;
   endtask
 
   // a core drops its untaken interrupt at halt and forgets its uncommitted epochs
@@ -633,9 +635,10 @@ module tb_irq;
     return insts.size() - 1;
   endfunction
 
+  // the block registers its inputs, so an edge acts a cycle after the input shows it
   task automatic sample_inputs();
     for (int i = 0; i < NumIrqs; i++) begin
-      if (irq[i] && !irq_seen[i] && route[i].en) begin
+      if (irq_late[i] && !irq_seen[i] && route[i].en) begin
         if (pend_of_input[i] >= 0) begin
           merged_at[i] = cycle;
           route_at_merge[i] = route[i].pair;
@@ -644,7 +647,8 @@ module tb_irq;
         end
       end
     end
-    irq_seen = irq;
+    irq_seen = irq_late;
+    irq_late = irq;
     if (ras_irq) begin
       int rp = int'(ras_pair);
       if (pend_ras[rp] >= 0) ras_merged_at[rp] = cycle;
@@ -1084,7 +1088,7 @@ module tb_irq;
       end
       if (round == 13 || round == 29) begin
         reset_pulse(2 + rnd() % 3);
-        @(posedge clk);
+        repeat (2) @(posedge clk);
         #1 check_first_cycle();
         irq[0] = 1'b0;
       end
