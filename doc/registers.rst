@@ -9,11 +9,11 @@ register is 32 bits wide at a word-aligned offset. The software header
 Access
 ------
 
-A transfer completes in its first access cycle, so PREADY is high in the
-access phase with no wait states. The RAS window is the exception and takes
-one wait state. Read data is taken in the setup phase, so a counter or status
-register returns its value in that cycle. A write takes effect at the end of
-the access phase. Byte strobes (PSTRB) are honoured, and bytes whose strobe is
+The port registers every request signal before it is decoded, so a transfer
+takes one wait state and completes in its second access cycle. The RAS window
+takes two wait states. Read data is taken in the first access cycle, so a
+counter or status register returns its value of that cycle. A write takes
+effect at the end of the access phase. Byte strobes (PSTRB) are honoured, and bytes whose strobe is
 low keep their value. Reserved bits read as zero and ignore writes. PPROT is
 not checked.
 
@@ -186,8 +186,8 @@ RAS window
 ----------
 
 Offsets 0xC00 to 0xFFF are passed to the RAS unit with the low 10 address
-bits and the byte strobes. The access takes one wait state, and its read data
-and PSLVERR come from the RAS unit. A read takes its value in the first access
+bits and the byte strobes. The access takes two wait states, and its read data
+and PSLVERR come from the RAS unit. A read takes its value in the second access
 cycle, and a write takes effect at the end of that cycle, the cycle before
 PREADY. Its registers are
 listed under RAS registers.

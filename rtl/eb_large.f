@@ -23,6 +23,9 @@ rtl/eb_compare_fifo.sv
 rtl/eb_compare_pend.sv
 rtl/eb_compare_sig.sv
 rtl/eb_compare_ckpt.sv
+rtl/eb_csr_pkg.sv
+rtl/eb_csr_cfg.sv
+rtl/eb_csr_stat.sv
 rtl/eb_csr.sv
 rtl/eb_drain.sv
 rtl/eb_drain_dwrr.sv

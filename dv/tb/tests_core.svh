@@ -60,7 +60,7 @@ task automatic test_first_cycle();
          ));
   wait fork;
   if (value != IdValue) fail($sformatf("first-cycle ID read 0x%08h", value));
-  if (u_apb.last_wait != 0)
+  if (u_apb.last_wait != 1)
     fail($sformatf("first-cycle APB read took %0d wait states", u_apb.last_wait));
 
   // probes answered, then the programs run; an edge on an input that no route enables

@@ -754,9 +754,9 @@
     $display("first-cycle RAS_STATUS read took %0d cycles, 0x%08h, PSLVERR %0b", cycle - start,
              value, err);
     if (err || value != 0) fail($sformatf("first-cycle RAS_STATUS 0x%08h PSLVERR %0b", value, err));
-    // setup, access and the window's one wait state
-    if (cycle - start != 3)
-      fail($sformatf("first-cycle RAS_STATUS read took %0d cycles, expected 3", cycle - start));
+    // setup, access and the window's two wait states
+    if (cycle - start != 4)
+      fail($sformatf("first-cycle RAS_STATUS read took %0d cycles, expected 4", cycle - start));
     if (nmi !== '0 || fault_n !== 1'b1) fail("NMI or fault_n active after reset");
     read_record(SrcFifo, rec);
     if (rec.status != 0 || rec.stamp != 0) fail("record survived the reset");

@@ -282,9 +282,9 @@ module tb_csr;
         break;
       end
     end
-    if (ras && waits != 1)
+    if (ras && waits != 2)
       fail($sformatf("ras window access %h took %0d wait states", addr, waits));
-    if (!ras && waits != 0) fail($sformatf("access %h took %0d wait states", addr, waits));
+    if (!ras && waits != 1) fail($sformatf("access %h took %0d wait states", addr, waits));
     rdata = apb_rsp.prdata;
     err   = apb_rsp.pslverr;
     transfers++;
@@ -327,7 +327,9 @@ module tb_csr;
     if (!exp_err) apply_write(addr, next);
   endtask
 
-  // counters and the setup-cycle snapshot
+  // counters and the snapshot of the first access cycle, in which the block reads a registered setup
+  apb_req_t apb_prev;
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > MaxCycles) begin
@@ -342,11 +344,11 @@ module tb_csr;
     end else begin
       if (since_reset == 0 && apb_req.psel && !apb_req.penable) first_setups++;
       since_reset++;
-      if (apb_req.psel && !apb_req.penable && !apb_req.pwrite && regs.exists(
-              int'(apb_req.paddr)
+      if (apb_prev.psel && !apb_prev.penable && !apb_prev.pwrite && regs.exists(
+              int'(apb_prev.paddr)
           )) begin
         reg_desc_t d;
-        d = regs[int'(apb_req.paddr)];
+        d = regs[int'(apb_prev.paddr)];
         case (d.kind)
           KindCommits: snap = commits[d.pair];
           KindRollbacks: snap = rollbacks[d.pair];
@@ -365,7 +367,8 @@ module tb_csr;
       end
       if (ras_req.valid) begin
         ras_reqs++;
-        if (!(apb_req.psel && !apb_req.penable)) fail("ras request outside a setup phase");
+        if (!(apb_prev.psel && !apb_prev.penable && apb_req.psel && apb_req.penable))
+          fail("ras request outside the first access cycle");
         if (ras_req.addr != apb_req.paddr[RegWinW-1:0] || ras_req.write != apb_req.pwrite ||
             (apb_req.pwrite && (ras_req.wdata != apb_req.pwdata || ras_req.strb != apb_req.pstrb)))
           fail("ras request fields");
@@ -374,6 +377,7 @@ module tb_csr;
     // ras model: registers the request and answers in the cycle it acts, errs unless the window
     // is open
     ras_req_q     <= ras_req;
+    apb_prev      = rst_n ? apb_req : '0;
     if (events_on) begin
       for (int p = 0; p < NumPairs; p++) begin
         ev_commit[p]   <= ($urandom % 4) == 0;
@@ -562,14 +566,14 @@ module tb_csr;
 
     // counter wrap and the carry into the high word, preset through the hierarchy
     @(negedge clk);
-    force dut.commits_q = {NumPairs{32'hffff_fffe}};
-    force dut.rollbacks_q = {NumPairs{32'hffff_ffff}};
-    force dut.drained_lo_q = {NumPairs{32'hffff_ff00}};
-    force dut.drained_hi_q = {NumPairs{32'h0000_0007}};
-    release dut.commits_q;
-    release dut.rollbacks_q;
-    release dut.drained_lo_q;
-    release dut.drained_hi_q;
+    force dut.u_stat.commits_q = {NumPairs{32'hffff_fffe}};
+    force dut.u_stat.rollbacks_q = {NumPairs{32'hffff_ffff}};
+    force dut.u_stat.drained_lo_q = {NumPairs{32'hffff_ff00}};
+    force dut.u_stat.drained_hi_q = {NumPairs{32'h0000_0007}};
+    release dut.u_stat.commits_q;
+    release dut.u_stat.rollbacks_q;
+    release dut.u_stat.drained_lo_q;
+    release dut.u_stat.drained_hi_q;
     for (int p = 0; p < NumPairs; p++) begin
       commits[p]   = 64'hffff_fffe;
       rollbacks[p] = 64'hffff_ffff;
@@ -596,10 +600,10 @@ module tb_csr;
     // a low read in the cycle that carries into the high word
     for (int p = 0; p < NumPairs; p++) begin
       @(negedge clk);
-      force dut.drained_lo_q = {NumPairs{32'hffff_fff8}};
-      force dut.drained_hi_q = {NumPairs{32'h0000_0005}};
-      release dut.drained_lo_q;
-      release dut.drained_hi_q;
+      force dut.u_stat.drained_lo_q = {NumPairs{32'hffff_fff8}};
+      force dut.u_stat.drained_hi_q = {NumPairs{32'h0000_0005}};
+      release dut.u_stat.drained_lo_q;
+      release dut.u_stat.drained_hi_q;
       for (int q = 0; q < NumPairs; q++) drained[q] = 64'h0000_0005_ffff_fff8;
       @(negedge clk);
       pulse[p] = 1'b1;

@@ -1,6 +1,9 @@
 +incdir+rtl/include
 +define+EB_SMALL
 rtl/eb_pkg.sv
+rtl/eb_csr_pkg.sv
+rtl/eb_csr_cfg.sv
+rtl/eb_csr_stat.sv
 rtl/eb_csr.sv
 dv/unit/csr/tb_csr.sv
 dv/unit/csr_small/tb_csr_small.sv
