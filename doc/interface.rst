@@ -798,9 +798,10 @@ interrupt and the checkpoints would differ.
 Inputs
 ^^^^^^
 
-The 64 inputs are edge-triggered and sampled every cycle. A rising edge of an
-input whose IRQ_ROUTE.en is set makes it pending for the pair in
-IRQ_ROUTE.pair at that edge. A later write of the routing register neither
+The 64 inputs are edge-triggered and sampled every cycle. They are registered
+where they enter the block, so an edge acts in the cycle after it is sampled.
+A rising edge of an input whose IRQ_ROUTE.en is set in that cycle makes it
+pending for the pair in IRQ_ROUTE.pair. A later write of the routing register neither
 moves nor cancels an interrupt that is already pending. A further rising edge
 while the input is pending is merged into it and is not counted, and the
 level of an input has no effect. An edge in the cycle in which a pending
@@ -921,6 +922,14 @@ IDs and outstanding transactions
 The manager ID (``mgr_id_t``) is the pair number followed by a 5-bit tracker
 index. At most 32 reads and 32 writes are outstanding. The port accepts any
 order of responses among IDs.
+
+A read beat or a write response is registered where it enters the block and
+is acted on in the cycle after it is taken, so its tracker and read credit are
+free a cycle later. The AR register is loaded only while it is empty, so the
+read address channel offers at most one address every second cycle. The AW
+register is reloaded in the cycle its address is taken. The W channel holds a
+spare beat behind the offered one, so W ``ready`` reaches no register but
+these two, and it offers a beat every cycle.
 
 Reads
 -----
@@ -1211,7 +1220,7 @@ RAS interrupt pulse of a count threshold or bucket limit reached      t + 3
 ``fault_no`` after that NMI, unacknowledged                           t + 2 + nmi_delay + fault_delay
 ====================================================================  =============================
 
-An acknowledge takes effect at the end of the first access cycle of its APB
+An acknowledge takes effect at the end of the second access cycle of its APB
 write and stops every step due in a later cycle. For a checkpoint or committed
 line error the report reaches the RAS unit one cycle after the word leaves the
 RAM, so ``nmi_o`` and ``fault_no`` follow 3 cycles after detection. The path

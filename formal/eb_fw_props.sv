@@ -91,7 +91,6 @@ module eb_fw_props
       wr_stage_ok = 1'b0;
     end
     if (eb_drain.chk_valid_q && (int'(eb_drain.chk_q.pair) >= NumPairs)) wr_stage_ok = 1'b0;
-    if (eb_drain.aw_valid_q && (eb_drain.aw_pair_q != aw_pair)) wr_stage_ok = 1'b0;
     if (eb_drain.aw_valid_q && is_sym(eb_drain.aw_q.addr, aw_pair) && !sym_pass) wr_stage_ok = 1'b0;
   end
 

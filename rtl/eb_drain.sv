@@ -62,7 +62,6 @@ module eb_drain
   localparam int unsigned LineBufDepth = 12;
   localparam int unsigned InflightW = $clog2(LineBufDepth + 1);
   localparam int unsigned FifoCntW = $clog2(LineBufDepth + 1);
-  localparam int unsigned OwedW = $clog2(MgrWrites + 2);
 
   // bursts that may hold unsent w beats, the offered aw counted, kept low so that few beats
   // follow a firewall change
@@ -105,122 +104,106 @@ module eb_drain
     addr_t     addr;
   } wtrk_t;
 
-  typedef struct packed {
-    logic      pass;
-    pair_t     pair;
-    beat_idx_t len;
-  } worder_t;
-
   // picking
-  logic                                          room;
-  logic                                          fire;
-  logic                                          dwr_start;
-  pair_t                                         dwr_pair;
-  logic        [   InflightW-1:0]                inflight_d;
-  logic        [   InflightW-1:0]                inflight_q;
+  logic                                         room;
+  logic                                         fire;
+  logic                                         dwr_start;
+  pair_t                                        dwr_pair;
+  logic        [   InflightW-1:0]               inflight_d;
+  logic        [   InflightW-1:0]               inflight_q;
 
   // device write assembly
-  logic                                          asm_busy_q;
-  logic                                          asm_full_q;
-  pair_t                                         asm_pair_q;
-  beat_idx_t                                     asm_cnt_q;
-  wmeta_t                                        asm_meta_q;
-  burst_data_t                                   asm_data_q;
-  logic                                          asm_push;
-  logic                                          dwr_fire;
+  logic                                         asm_busy_q;
+  logic                                         asm_full_q;
+  pair_t                                        asm_pair_q;
+  beat_idx_t                                    asm_cnt_q;
+  wmeta_t                                       asm_meta_q;
+  burst_data_t                                  asm_data_q;
+  logic                                         asm_push;
+  logic                                         dwr_fire;
 
   // ingress
-  logic                                          line_fire;
-  burst_data_t                                   line_beats;
-  logic                                          line_written;
-  burst_data_t                                   buf_push_data;
-  logic                                          buf_push_ready;
-  logic                                          buf_valid;
-  burst_data_t                                   buf_head;
-  logic                                          buf_pop;
-  logic        [    FifoCntW-1:0]                buf_count;
-  logic        [BeatsPerLine-1:0]                beat_push_ready;
-  logic        [BeatsPerLine-1:0]                beat_valid;
-  logic        [BeatsPerLine-1:0][ FifoCntW-1:0] beat_count;
-  wmeta_t                                        in_meta;
+  logic                                         line_fire;
+  burst_data_t                                  line_beats;
+  logic                                         line_written;
+  burst_data_t                                  buf_push_data;
+  logic                                         buf_push_ready;
+  logic                                         buf_valid;
+  burst_data_t                                  buf_head;
+  data_t       [BeatsPerLine-1:0]               buf_data;
+  strb_t       [BeatsPerLine-1:0]               buf_strb;
+  logic                                         buf_pop;
+  logic        [    FifoCntW-1:0]               buf_count;
+  logic        [BeatsPerLine-1:0]               beat_push_ready;
+  logic        [BeatsPerLine-1:0]               beat_valid;
+  logic        [BeatsPerLine-1:0][FifoCntW-1:0] beat_count;
+  wmeta_t                                       in_meta;
 
   // commands
-  logic                                          cmd_push;
-  logic                                          cmd_push_ready;
-  logic                                          cmd_valid;
-  wmeta_t                                        cmd_head;
-  logic                                          cmd_pop;
-  logic        [    FifoCntW-1:0]                cmd_count;
+  logic                                         cmd_push;
+  logic                                         cmd_push_ready;
+  logic                                         cmd_valid;
+  wmeta_t                                       cmd_head;
+  logic                                         cmd_pop;
+  logic        [    FifoCntW-1:0]               cmd_count;
 
   // firewall check ahead of the address channel
-  logic        [  NumRegions-1:0]                head_hit;
-  logic        [  NumRegions-1:0]                head_allow;
-  logic                                          head_first_valid;
-  logic        [  RegionIdxW-1:0]                head_first_idx;
-  logic                                          head_allowed;
-  logic        [  NumRegions-1:0]                chk_hit;
-  logic        [  NumRegions-1:0]                chk_allow;
-  logic                                          chk_first_valid;
-  logic        [  RegionIdxW-1:0]                chk_first_idx;
-  logic                                          chk_allowed;
-  logic                                          chk_valid_q;
-  wmeta_t                                        chk_q;
-  logic                                          chk_allowed_q;
-  logic                                          chk_pass;
-  logic                                          chk_load;
+  logic        [  NumRegions-1:0]               head_hit;
+  logic        [  NumRegions-1:0]               head_allow;
+  logic                                         head_first_valid;
+  logic        [  RegionIdxW-1:0]               head_first_idx;
+  logic                                         head_allowed;
+  logic        [  NumRegions-1:0]               chk_hit;
+  logic        [  NumRegions-1:0]               chk_allow;
+  logic                                         chk_first_valid;
+  logic        [  RegionIdxW-1:0]               chk_first_idx;
+  logic                                         chk_allowed;
+  logic                                         chk_valid_q;
+  wmeta_t                                       chk_q;
+  logic                                         chk_allowed_q;
+  logic                                         chk_pass;
+  logic                                         chk_load;
 
   // address channel and trackers
-  logic                                          aw_valid_q;
-  mgr_ax_t                                       aw_q;
-  pair_t                                         aw_pair_q;
-  logic                                          aw_free;
-  logic                                          aw_load;
-  logic                                          aw_fire;
-  logic                                          aw_lead;
-  logic                                          drop;
-  logic        [   MgrWrites-1:0]                busy_d;
-  logic        [   MgrWrites-1:0]                busy_q;
-  wtrk_t       [   MgrWrites-1:0]                trk_q;
-  logic                                          trk_valid;
-  logic        [     MgrTrkW-1:0]                trk_idx;
+  logic                                         aw_valid_q;
+  mgr_ax_t                                      aw_q;
+  logic                                         aw_free;
+  logic                                         aw_load;
+  logic                                         aw_fire;
+  logic                                         aw_lead;
+  logic                                         drop;
+  logic        [   MgrWrites-1:0]               busy_d;
+  logic        [   MgrWrites-1:0]               busy_q;
+  wtrk_t       [   MgrWrites-1:0]               trk_q;
+  logic                                         trk_valid;
+  logic        [     MgrTrkW-1:0]               trk_idx;
 
   // data channel
-  logic                                          order_push;
-  worder_t                                       order_push_data;
-  logic                                          order_push_ready;
-  logic                                          order_valid;
-  worder_t                                       order_head;
-  logic        [    FifoCntW-1:0]                order_count;
-  logic                                          w_valid_q;
-  axi_w_t                                        w_q;
-  pair_t                                         w_pair_q;
-  logic        [   DrainIncW-1:0]                w_bytes_q;
-  logic        [   DrainIncW-1:0]                beat_bytes;
-  beat_idx_t                                     w_beat_q;
-  logic                                          w_load;
-  logic                                          w_fire;
-  logic        [       OwedW-1:0]                w_owed_q;
+  logic                                         order_push;
+  logic                                         order_pass;
+  pair_t                                        order_pair;
+  beat_idx_t                                    order_len;
+  logic        [    FifoCntW-1:0]               order_count;
+  logic                                         held_last;
 
   // responses
-  logic                                          b_fire;
-  logic                                          b_valid_q;
-  trk_t                                          b_trk_q;
-  axi_resp_e                                     b_resp_q;
-  wtrk_t                                         b_meta;
-  logic                                          b_err;
-  logic                                          free_valid_q;
-  line_idx_t                                     free_q;
-  logic        [    NumPairs-1:0]                dwr_rsp_valid_q;
-  mwr_rsp_t                                      dwr_rsp_q;
-  err_evt_t                                      err_d;
-  err_evt_t                                      err_q;
-  logic        [    NumPairs-1:0][DrainIncW-1:0] drained_d;
-  logic        [    NumPairs-1:0][DrainIncW-1:0] drained_q;
+  logic                                         b_fire;
+  logic                                         b_valid_q;
+  trk_t                                         b_trk_q;
+  axi_resp_e                                    b_resp_q;
+  wtrk_t                                        b_meta;
+  logic                                         b_err;
+  logic                                         free_valid_q;
+  line_idx_t                                    free_q;
+  logic        [    NumPairs-1:0]               dwr_rsp_valid_q;
+  mwr_rsp_t                                     dwr_rsp_q;
+  err_evt_t                                     err_d;
+  err_evt_t                                     err_q;
 
   // reads
-  logic                                          rd_err_req;
-  logic                                          rd_err_gnt;
-  err_evt_t                                      rd_err;
+  logic                                         rd_err_req;
+  logic                                         rd_err_gnt;
+  err_evt_t                                     rd_err;
 
   // a pair number past the build reads entry 0
   function automatic pair_t in_build(pair_t pair);
@@ -455,7 +438,9 @@ module eb_drain
     end
   end
 
-  // address channel, a refused burst waits for an idle channel to keep the data order
+  // Address channel. aw_ready only frees the AW register, the check stage behind it and a place
+  // in the data order. The tracker entry is written whenever a burst waits, because the entry is
+  // free. A refused burst waits for an idle channel to keep the data order.
   eb_find_first #(
       .Width(MgrWrites)
   ) u_trk_first (
@@ -466,17 +451,18 @@ module eb_drain
 
   assign aw_free = !aw_valid_q || mgr_rsp_i.aw_ready;
   assign aw_fire = aw_valid_q && mgr_rsp_i.aw_ready;
-  assign aw_lead = (order_count + FifoCntW'(aw_valid_q)) < FifoCntW'(AwLead);
+  assign aw_lead = (order_count + FifoCntW'(held_last)) < FifoCntW'(AwLead);
   assign aw_load = chk_valid_q && chk_pass && aw_free && trk_valid && aw_lead;
-  assign drop    = chk_valid_q && !chk_pass && !aw_valid_q && !b_valid_q && !rd_err_req;
+  assign drop = chk_valid_q && !chk_pass && !aw_valid_q && !b_valid_q && !rd_err_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       aw_q       <= '0;
-      aw_pair_q  <= '0;
-    end else if (aw_free) begin
-      aw_valid_q <= aw_load;
+    end else begin
+      if (aw_free) begin
+        aw_valid_q <= aw_load;
+      end
       if (aw_load) begin
         aw_q.id    <= {chk_q.pair, trk_idx};
         aw_q.addr  <= chk_q.addr;
@@ -486,15 +472,14 @@ module eb_drain
         aw_q.lock  <= 1'b0;
         aw_q.cache <= chk_q.dev ? CacheDevice : CacheNormal;
         aw_q.prot  <= ProtData;
-        aw_pair_q  <= chk_q.pair;
       end
     end
   end
 
   always_comb begin
     busy_d = busy_q;
-    if (b_fire) begin
-      busy_d[mgr_rsp_i.b.id[MgrTrkW-1:0]] = 1'b0;
+    if (b_valid_q) begin
+      busy_d[b_trk_q] = 1'b0;
     end
     if (aw_load) begin
       busy_d[trk_idx] = 1'b1;
@@ -510,7 +495,7 @@ module eb_drain
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_load) begin
+    if (chk_valid_q && trk_valid) begin
       trk_q[trk_idx].dev  <= chk_q.dev;
       trk_q[trk_idx].pair <= chk_q.pair;
       trk_q[trk_idx].line <= chk_q.line;
@@ -519,100 +504,42 @@ module eb_drain
     end
   end
 
-  // data order follows the address channel
-  assign order_push           = aw_fire || drop;
-  assign order_push_data.pass = aw_fire;
-  assign order_push_data.pair = aw_fire ? aw_pair_q : chk_q.pair;
-  assign order_push_data.len  = aw_fire ? beat_idx_t'(aw_q.len) : chk_q.len;
+  // data order follows the address channel, and a burst's beats wait for its AW to be taken
+  assign order_push = aw_load || drop;
+  assign order_pass = chk_pass;
+  assign order_pair = chk_q.pair;
+  assign order_len  = chk_q.len;
 
-  eb_fifo #(
-      .Width($bits(worder_t)),
+  always_comb begin
+    for (int k = 0; k < BeatsPerLine; k++) begin
+      buf_data[k] = buf_head[k].data;
+      buf_strb[k] = buf_head[k].strb;
+    end
+  end
+
+  eb_drain_wdata #(
       .Depth(LineBufDepth)
-  ) u_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(order_push),
-      .push_data_i (order_push_data),
-      .push_ready_o(order_push_ready),
-      .pop_valid_o (order_valid),
-      .pop_data_o  (order_head),
-      .pop_ready_i (buf_pop),
-      .count_o     (order_count)
+  ) u_wdata (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .order_push_i (order_push),
+      .order_pass_i (order_pass),
+      .order_pair_i (order_pair),
+      .order_len_i  (order_len),
+      .aw_fire_i    (aw_fire),
+      .order_count_o(order_count),
+      .held_last_o  (held_last),
+      .buf_valid_i  (buf_valid),
+      .buf_data_i   (buf_data),
+      .buf_strb_i   (buf_strb),
+      .buf_pop_o    (buf_pop),
+      .w_o          (mgr_req_o.w),
+      .w_valid_o    (mgr_req_o.w_valid),
+      .w_ready_i    (mgr_rsp_i.w_ready),
+      .drained_o    (drained_o)
   );
 
-  // data channel
-  assign w_load = !w_valid_q || mgr_rsp_i.w_ready;
-  assign w_fire = w_valid_q && mgr_rsp_i.w_ready;
-
-  eb_popcount #(
-      .Width(StrbW)
-  ) u_beat_bytes (
-      .vec_i  (buf_head[w_beat_q].strb),
-      .count_o(beat_bytes)
-  );
-
-  always_comb begin
-    buf_pop = 1'b0;
-    if (order_valid && buf_valid) begin
-      if (!order_head.pass) begin
-        buf_pop = 1'b1;
-      end else if (w_load && (w_beat_q == order_head.len)) begin
-        buf_pop = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_q       <= '0;
-      w_pair_q  <= '0;
-      w_bytes_q <= '0;
-      w_beat_q  <= '0;
-    end else if (w_load) begin
-      if (order_valid && buf_valid && order_head.pass) begin
-        w_valid_q <= 1'b1;
-        w_q.data  <= buf_head[w_beat_q].data;
-        w_q.strb  <= buf_head[w_beat_q].strb;
-        w_q.last  <= w_beat_q == order_head.len;
-        w_pair_q  <= order_head.pair;
-        w_bytes_q <= beat_bytes;
-        w_beat_q  <= (w_beat_q == order_head.len) ? '0 : w_beat_q + 1'b1;
-      end else begin
-        w_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // write bursts owed data, for the check that w follows aw
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_owed_q <= '0;
-    end else begin
-      w_owed_q <= w_owed_q + OwedW'(aw_fire) - OwedW'(w_fire && w_q.last);
-    end
-  end
-
-  // bytes drained per pair
-  always_comb begin
-    drained_d = '0;
-    if (w_fire) begin
-      drained_d[w_pair_q] = w_bytes_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drained_q <= '0;
-    end else begin
-      drained_q <= drained_d;
-    end
-  end
-
-  assign drained_o = drained_q;
-
-  // write responses
+  // write responses, registered before the tracker is freed or read
   assign b_fire = mgr_rsp_i.b_valid && mgr_req_o.b_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -726,15 +653,27 @@ module eb_drain
   // manager write channels
   assign mgr_req_o.aw       = aw_q;
   assign mgr_req_o.aw_valid = aw_valid_q;
-  assign mgr_req_o.w        = w_q;
-  assign mgr_req_o.w_valid  = w_valid_q;
   assign mgr_req_o.b_ready  = rst_ni;
+
+  // bursts owed data, for the check that w follows aw
+`ifndef EB_NO_SVA
+  localparam int unsigned OwedW = $clog2(MgrWrites + 2);
+
+  logic [OwedW-1:0] w_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_owed_q <= '0;
+    end else begin
+      w_owed_q <= w_owed_q + OwedW'(aw_fire) -
+          OwedW'(mgr_req_o.w_valid && mgr_rsp_i.w_ready && mgr_req_o.w.last);
+    end
+  end
+`endif
 
   // axi handshakes
   `EB_ASSERT(aw_stable, mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready |=> mgr_req_o.aw_valid && $stable
                         (mgr_req_o.aw))
-  `EB_ASSERT(w_stable, mgr_req_o.w_valid && !mgr_rsp_i.w_ready |=> mgr_req_o.w_valid && $stable
-                       (mgr_req_o.w))
   `EB_ASSERT(w_after_aw, mgr_req_o.w_valid |-> w_owed_q != '0)
   `EB_ASSERT(
       b_id_outstanding,
@@ -746,8 +685,6 @@ module eb_drain
   `EB_ASSERT(inflight_bound, inflight_q <= InflightW'(LineBufDepth))
   `EB_ASSERT(line_never_refused, line_valid_i |-> line_ready_o)
   `EB_ASSERT(cmd_never_full, cmd_push |-> cmd_push_ready)
-  `EB_ASSERT(order_never_full, order_push |-> order_push_ready)
-  `EB_ASSERT(order_has_data, order_valid |-> buf_valid)
   `EB_ASSERT(
       beat_bufs_lockstep,
       beat_count == {BeatsPerLine{beat_count[0]}} && (&beat_valid == |beat_valid) && (&beat_push_ready == |beat_push_ready))

@@ -109,7 +109,10 @@ module eb_drain_rd
   logic      [           7:0]                 fail_left_q;
 
   // responses
-  logic                                       r_fire;
+  logic                                       r_valid_q;
+  mgr_r_t                                     r_q;
+  logic                                       fail_send;
+  logic                                       fail_end;
   logic                                       rsp_valid_q;
   logic                                       rsp_dev_q;
   logic                                       rsp_deny_q;
@@ -197,7 +200,7 @@ module eb_drain_rd
       .idx_o  (free_idx)
   );
 
-  assign ar_free          = !ar_valid_q || ar_ready_i;
+  assign ar_free          = !ar_valid_q;
   assign ar_load          = s2_valid_q && s2_pass && ar_free && free_valid;
   assign fail_start       = s2_valid_q && !s2_pass && !fail_active_q && err_gnt_i;
   assign s2_move          = ar_load || fail_start;
@@ -254,9 +257,9 @@ module eb_drain_rd
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
-    end else if (ar_free) begin
-      ar_valid_q <= ar_load;
+    end else begin
       if (ar_load) begin
+        ar_valid_q <= 1'b1;
         ar_q.id    <= {s2_q.pair, free_idx};
         ar_q.addr  <= s2_q.req.addr;
         ar_q.len   <= s2_q.req.len;
@@ -265,6 +268,8 @@ module eb_drain_rd
         ar_q.lock  <= 1'b0;
         ar_q.cache <= s2_q.dev ? CacheDevice : CacheNormal;
         ar_q.prot  <= ProtData;
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
       end
     end
   end
@@ -272,14 +277,25 @@ module eb_drain_rd
   assign ar_valid_o = ar_valid_q;
   assign ar_o       = ar_q;
 
-  // trackers
+  // R is registered as it arrives, and every decision is taken from the register
   assign r_ready_o  = r_ready_q;
-  assign r_fire     = r_valid_i && r_ready_o;
-  assign r_trk      = r_i.id[MgrTrkW-1:0];
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_q    <= '0;
+    end else begin
+      r_valid_q <= r_valid_i && r_ready_q;
+      r_q    <= r_i;
+    end
+  end
+
+  assign r_trk = r_q.id[MgrTrkW-1:0];
+
+  // trackers
   always_comb begin
     busy_d = busy_q;
-    if (r_fire && r_i.last) begin
+    if (r_valid_q && r_q.last) begin
       busy_d[r_trk] = 1'b0;
     end
     if (ar_load) begin
@@ -310,13 +326,17 @@ module eb_drain_rd
     end else if (fail_start) begin
       r_ready_q <= 1'b0;
     end else begin
-      r_ready_q <= !fail_active_q || (fail_left_q == '0);
+      r_ready_q <= !fail_active_q || fail_end;
     end
   end
 
   `EB_ASSERT(RReadyRetimed, $past(rst_ni) |-> r_ready_q == !fail_active_q)
 
-  // slverr beats for a read the firewall refused
+  // Slverr beats for a read the firewall refused. A beat taken in the cycle of fail_start leaves
+  // the R register in the first cycle of the answer, which then waits a cycle.
+  assign fail_send = fail_active_q && !r_valid_q;
+  assign fail_end  = fail_send && (fail_left_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_active_q <= 1'b0;
@@ -330,9 +350,9 @@ module eb_drain_rd
       fail_pair_q   <= s2_q.pair;
       fail_tag_q    <= s2_q.req.tag;
       fail_left_q   <= s2_q.req.len;
-    end else if (fail_active_q) begin
+    end else if (fail_send) begin
       fail_left_q <= fail_left_q - 8'd1;
-      if (fail_left_q == '0) begin
+      if (fail_end) begin
         fail_active_q <= 1'b0;
       end
     end
@@ -347,16 +367,16 @@ module eb_drain_rd
       rsp_pair_q  <= '0;
       rsp_q       <= '0;
     end else begin
-      rsp_valid_q <= r_fire || fail_active_q;
-      rsp_deny_q  <= !r_fire && fail_active_q;
-      if (r_fire) begin
+      rsp_valid_q <= r_valid_q || fail_send;
+      rsp_deny_q  <= fail_send;
+      if (r_valid_q) begin
         rsp_dev_q  <= trk_dev_q[r_trk];
         rsp_pair_q <= trk_pair_q[r_trk];
         rsp_q.tag  <= trk_tag_q[r_trk];
-        rsp_q.data <= r_i.data;
-        rsp_q.resp <= r_i.resp;
-        rsp_q.last <= r_i.last;
-      end else if (fail_active_q) begin
+        rsp_q.data <= r_q.data;
+        rsp_q.resp <= r_q.resp;
+        rsp_q.last <= r_q.last;
+      end else if (fail_send) begin
         rsp_dev_q  <= fail_dev_q;
         rsp_pair_q <= fail_pair_q;
         rsp_q.tag  <= fail_tag_q;
@@ -380,8 +400,8 @@ module eb_drain_rd
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
       out_inc[p] = accept && (sel == PairW'(p));
-      out_dec[p] = (r_fire && r_i.last && (trk_pair_q[r_trk] == PairW'(p))) ||
-                   (fail_active_q && (fail_left_q == '0) && (fail_pair_q == PairW'(p)));
+      out_dec[p] = (r_valid_q && r_q.last && (trk_pair_q[r_trk] == PairW'(p))) ||
+                   (fail_end && (fail_pair_q == PairW'(p)));
       out_d[p] = out_q[p] + CreditCntW'(out_inc[p]) - CreditCntW'(out_dec[p]);
     end
   end
@@ -403,7 +423,7 @@ module eb_drain_rd
   `EB_ASSERT(ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o))
   `EB_ASSERT(ar_tracker_busy, ar_valid_o |-> busy_q[ar_o.id[MgrTrkW-1:0]])
   `EB_ASSERT(r_id_outstanding,
-             r_valid_i |-> busy_q[r_trk] && (r_i.id[MgrIdW-1:MgrTrkW] == trk_pair_q[r_trk]))
+             r_valid_q |-> busy_q[r_trk] && (r_q.id[MgrIdW-1:MgrTrkW] == trk_pair_q[r_trk]))
   `EB_ASSERT(tracker_alloc_free, ar_load |-> !busy_q[free_idx])
   `EB_ASSERT(credit_no_wrap, accept |-> out_q[sel] != '1)
   `EB_ASSERT(rsp_one_port, !(frd_rsp_valid_o && ird_rsp_valid_o))

@@ -27,6 +27,7 @@ rtl/eb_csr_pkg.sv
 rtl/eb_csr_cfg.sv
 rtl/eb_csr_stat.sv
 rtl/eb_csr.sv
+rtl/eb_drain_wdata.sv
 rtl/eb_drain.sv
 rtl/eb_drain_dwrr.sv
 rtl/eb_drain_fw.sv

@@ -6,5 +6,6 @@ rtl/lib/eb_popcount.sv
 rtl/eb_drain_fw.sv
 rtl/eb_drain_dwrr.sv
 rtl/eb_drain_rd.sv
+rtl/eb_drain_wdata.sv
 rtl/eb_drain.sv
 dv/unit/drain/tb_drain.sv
