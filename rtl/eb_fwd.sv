@@ -409,11 +409,6 @@ module eb_fwd
   beat_idx_t [NumPairs-1:0]              beat_line;
   logic      [NumPairs-1:0]              beat_final;
   logic      [NumPairs-1:0]              out_inflight;
-  logic      [NumPairs-1:0]              out_push;
-  logic      [NumPairs-1:0]              out_push_ready;
-  logic      [NumPairs-1:0]              out_valid;
-  rd_rsp_t   [NumPairs-1:0]              out_data;
-  logic      [NumPairs-1:0]              out_pop;
   logic      [NumPairs-1:0][OutCntW-1:0] out_count;
 
   logic                                  out_any;
@@ -505,61 +500,28 @@ module eb_fwd
     end
   end
 
-  // byte merge of the overlay over the manager data
-  rd_rsp_t merged;
-
-  always_comb begin
-    line_mask_t ov_mask;
-    line_data_t ov_data;
-    strb_t      beat_mask;
-    data_t      beat_data;
-    data_t      mem_data;
-    axi_resp_e  mem_resp;
-
-    {ov_mask, ov_data} = ov_rdata;
-    beat_mask = ov_mask[rd_beat_q*StrbW+:StrbW];
-    beat_data = ov_data[rd_beat_q*DataW+:DataW];
-    mem_data = rd_hit_q ? '0 : mem_rdata[DataW-1:0];
-
-    for (int b = 0; b < StrbW; b++) begin
-      merged.data[8*b+:8] = beat_mask[b] ? beat_data[8*b+:8] : mem_data[8*b+:8];
-    end
-    merged.id = rd_id_q;
-    mem_resp  = axi_resp_e'(mem_rdata[DataW+:RespW]);
-    if (rd_hit_q) begin
-      merged.resp = RespOkay;
-    end else if ((mem_resp == RespSlvErr) || (mem_resp == RespDecErr)) begin
-      merged.resp = RespSlvErr;
-    end else begin
-      merged.resp = mem_resp;
-    end
-    merged.last = rd_last_q;
-    merged.gen  = rd_gen_q;
-  end
-
-  for (genvar p = 0; p < NumPairs; p++) begin : gen_out
-    assign out_push[p] = rd_valid_q && (rd_pair_q == pair_t'(p)) && !discard_i[p];
-    assign out_pop[p]  = out_valid[p] && rsp_ready_i[p] && !discard_i[p];
-
-    eb_fifo #(
-        .Width($bits(rd_rsp_t)),
-        .Depth(OutDepth)
-    ) u_out (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (discard_i[p]),
-        .push_valid_i(out_push[p]),
-        .push_data_i (merged),
-        .push_ready_o(out_push_ready[p]),
-        .pop_valid_o (out_valid[p]),
-        .pop_data_o  (out_data[p]),
-        .pop_ready_i (out_pop[p]),
-        .count_o     (out_count[p])
-    );
-
-    assign rsp_valid_o[p] = out_valid[p] && !discard_i[p];
-    assign rsp_o[p] = out_data[p];
-  end
+  // byte merge and the response queues
+  eb_fwd_out #(
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_valid_i (rd_valid_q),
+      .rd_pair_i  (rd_pair_q),
+      .rd_id_i    (rd_id_q),
+      .rd_gen_i   (rd_gen_q),
+      .rd_last_i  (rd_last_q),
+      .rd_hit_i   (rd_hit_q),
+      .rd_beat_i  (rd_beat_q),
+      .ov_mask_i  (ov_rdata[OvRamW-1:LineW]),
+      .ov_data_i  (ov_rdata[LineW-1:0]),
+      .mem_rdata_i(mem_rdata),
+      .discard_i  (discard_i),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_o      (rsp_o),
+      .rsp_ready_i(rsp_ready_i),
+      .count_o    (out_count)
+  );
 
   // unpin, one tag a cycle
   logic unpin_any;
@@ -726,7 +688,6 @@ module eb_fwd
                req_valid_i[p] && req_ready_o[p] && (req_pair == pair_t'(p)) |->
                (req_info.byte_end <= byte_end_t'(LineBytes)))
     `EB_ASSERT(OrderNeverFull, order_push[p] |-> order_push_ready[p])
-    `EB_ASSERT(OutNeverFull, out_push[p] |-> out_push_ready[p])
     `EB_ASSERT(
         RspHeld,
         rsp_valid_o[p] && !rsp_ready_i[p] ##1 !discard_i[p] |-> rsp_valid_o[p] && $stable(rsp_o[p]))

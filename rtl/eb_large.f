@@ -34,6 +34,7 @@ rtl/eb_drain_fw.sv
 rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd_mrd.sv
+rtl/eb_fwd_out.sv
 rtl/eb_fwd.sv
 rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv
