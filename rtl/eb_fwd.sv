@@ -62,18 +62,17 @@ module eb_fwd
 
   // request fields kept while a tracker is busy
   typedef struct packed {
-    pair_t      pair;
-    core_id_t   id;
-    logic       gen;
-    line_addr_t line;
-    line_off_t  aligned;
-    line_off_t  wrap_mask;
-    logic [2:0] size;
-    beat_idx_t  len;
-    beat_idx_t  first;
-    beat_idx_t  last;
-    line_off_t  byte_lo;
-    byte_end_t  byte_end;
+    pair_t                      pair;
+    logic                       gen;
+    line_addr_t                 line;
+    line_off_t                  aligned;
+    logic [LineOffW-1:BeatOffW] wrap_mask;
+    logic [2:0]                 size;
+    beat_idx_t                  len;
+    beat_idx_t                  first;
+    beat_idx_t                  last;
+    line_off_t                  byte_lo;
+    byte_end_t                  byte_end;
   } trk_info_t;
 
   // tracker state
@@ -183,6 +182,7 @@ module eb_fwd
     byte_end_t one_beat;
     byte_end_t span;
     line_off_t base;
+    line_off_t wrap_mask;
 
     base = '0;
     one_beat = byte_end_t'(1) << req_sel.size;
@@ -190,7 +190,6 @@ module eb_fwd
     span = (byte_end_t'(req_sel.len[BeatIdxW-1:0]) + byte_end_t'(1)) << req_sel.size;
 
     req_info.pair = req_pair;
-    req_info.id = req_sel.id;
     req_info.gen = req_sel.gen;
     req_info.line = req_sel.addr[AddrW-1:LineOffW];
     req_info.aligned = req_sel.addr[LineOffW-1:0] & ~beat_mask;
@@ -198,18 +197,19 @@ module eb_fwd
     req_info.len = req_sel.len[BeatIdxW-1:0];
 
     if (req_sel.burst == BurstWrap) begin
-      req_info.wrap_mask = line_off_t'(span - byte_end_t'(1));
-      base = req_info.aligned & ~req_info.wrap_mask;
+      wrap_mask = line_off_t'(span - byte_end_t'(1));
+      base = req_info.aligned & ~wrap_mask;
       req_info.byte_lo = base;
       req_info.byte_end = byte_end_t'(base) + byte_end_t'(span);
     end else begin
-      req_info.wrap_mask = '1;
-      req_info.byte_lo   = req_sel.addr[LineOffW-1:0];
-      req_info.byte_end  = byte_end_t'(req_info.aligned) + byte_end_t'(span);
+      wrap_mask = '1;
+      req_info.byte_lo = req_sel.addr[LineOffW-1:0];
+      req_info.byte_end = byte_end_t'(req_info.aligned) + byte_end_t'(span);
     end
 
+    req_info.wrap_mask = wrap_mask[LineOffW-1:BeatOffW];
     req_info.first = req_info.byte_lo[LineOffW-1-:BeatIdxW];
-    req_info.last  = beat_idx_t'((req_info.byte_end - byte_end_t'(1)) >> BeatOffW);
+    req_info.last = beat_idx_t'((req_info.byte_end - byte_end_t'(1)) >> BeatOffW);
   end
 
   always_comb begin
@@ -407,6 +407,7 @@ module eb_fwd
   beat_idx_t [NumPairs-1:0]              beat_q;
   logic      [NumPairs-1:0]              beat_ready;
   beat_idx_t [NumPairs-1:0]              beat_line;
+  line_off_t [NumPairs-1:0]              wrap;
   logic      [NumPairs-1:0]              beat_final;
   logic      [NumPairs-1:0]              out_inflight;
   logic      [NumPairs-1:0][OutCntW-1:0] out_count;
@@ -417,7 +418,6 @@ module eb_fwd
 
   logic                                  rd_valid_q;
   pair_t                                 rd_pair_q;
-  core_id_t                              rd_id_q;
   logic                                  rd_gen_q;
   logic                                  rd_last_q;
   logic                                  rd_hit_q;
@@ -430,9 +430,10 @@ module eb_fwd
 
     assign head = order_head[p];
     assign step = line_off_t'(line_off_t'(beat_q[p]) << info_q[head].size);
-    assign beat_line[p] = beat_idx_t'(((info_q[head].aligned & ~info_q[head].wrap_mask) |
-                                       ((info_q[head].aligned + step) & info_q[head].wrap_mask)) >>
-                                      BeatOffW);
+    // the mask bits below a beat only reach bits that the shift drops
+    assign wrap[p] = {info_q[head].wrap_mask, BeatOffW'(0)};
+    assign beat_line[p] = beat_idx_t'(((info_q[head].aligned & ~wrap[p]) |
+                                       ((info_q[head].aligned + step) & wrap[p])) >> BeatOffW);
     assign order = beat_line[p] - info_q[head].first;
     assign beat_final[p] = (beat_q[p] == info_q[head].len);
     assign out_inflight[p] = rd_valid_q && (rd_pair_q == pair_t'(p));
@@ -492,7 +493,6 @@ module eb_fwd
   always_ff @(posedge clk_i) begin
     if (out_issue) begin
       rd_pair_q <= out_pair;
-      rd_id_q   <= info_q[out_tag].id;
       rd_gen_q  <= info_q[out_tag].gen;
       rd_last_q <= beat_final[in_build(out_pair)];
       rd_hit_q  <= hit_q[out_tag];
@@ -508,7 +508,7 @@ module eb_fwd
       .rst_ni     (rst_ni),
       .rd_valid_i (rd_valid_q),
       .rd_pair_i  (rd_pair_q),
-      .rd_id_i    (rd_id_q),
+      .rd_id_i    (rd_id),
       .rd_gen_i   (rd_gen_q),
       .rd_last_i  (rd_last_q),
       .rd_hit_i   (rd_hit_q),
@@ -640,43 +640,45 @@ module eb_fwd
     end
   end
 
-  // manager error records, one for the first failing beat of each read
-  logic     [NumTrk-1:0] err_seen_q;
-  logic                  rsp_err;
-  err_evt_t              err_d;
-  err_evt_t              err_q;
+  // The core id of a read reaches no output and is kept for the capture unit's order check in
+  // simulation only.
+  core_id_t rd_id;
 
-  // the drain answers a read that its firewall refused with slverr and records it itself
-  assign rsp_err = rsp_valid_q && !rsp_deny_q && !err_seen_q[rsp_q.tag] &&
-                   ((rsp_q.resp == RespSlvErr) || (rsp_q.resp == RespDecErr));
+`ifndef EB_NO_SVA
+  core_id_t [NumTrk-1:0] id_q;
+  core_id_t              rd_id_q;
 
-  always_comb begin
-    err_d = '0;
-    if (rsp_err) begin
-      err_d.valid = 1'b1;
-      err_d.kind  = ErrMgrResp;
-      err_d.pair  = info_q[rsp_q.tag].pair;
-      err_d.addr  = {info_q[rsp_q.tag].line, info_q[rsp_q.tag].first, BeatOffW'(0)};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_seen_q <= '0;
-      err_q      <= '0;
-    end else begin
-      err_q <= err_d;
-      for (int t = 0; t < NumTrk; t++) begin
-        if (trk_alloc[t]) begin
-          err_seen_q[t] <= 1'b0;
-        end else if (rsp_err && (rsp_q.tag == trk_t'(t))) begin
-          err_seen_q[t] <= 1'b1;
-        end
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTrk; t++) begin
+      if (trk_alloc[t]) begin
+        id_q[t] <= req_sel.id;
       end
     end
+    if (out_issue) begin
+      rd_id_q <= id_q[out_tag];
+    end
   end
 
-  assign err_o = err_q;
+  assign rd_id = rd_id_q;
+`else
+  assign rd_id = '0;
+`endif
+
+  // manager error records, one for the first failing beat of each read
+  eb_fwd_err #(
+      .NumTrk(NumTrk)
+  ) u_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .trk_alloc_i(trk_alloc),
+      .rsp_valid_i(rsp_valid_q),
+      .rsp_deny_i (rsp_deny_q),
+      .rsp_tag_i  (rsp_q.tag),
+      .rsp_resp_i (rsp_q.resp),
+      .rsp_pair_i (info_q[rsp_q.tag].pair),
+      .rsp_addr_i ({info_q[rsp_q.tag].line, info_q[rsp_q.tag].first, BeatOffW'(0)}),
+      .err_o      (err_o)
+  );
 
   // checks
   for (genvar p = 0; p < NumPairs; p++) begin : gen_checks
@@ -705,7 +707,7 @@ module eb_fwd
   `EB_ASSERT(UnpinOfBusy, (trk_unpin_emit & ~busy_q) == '0)
   `EB_ASSERT(FreeAfterUnpin, (trk_free & unpin_pend_q) == '0)
   `EB_ASSERT(AllocOfIdle, (trk_alloc & busy_q) == '0)
-  `EB_ASSERT(ErrOfIssued, rsp_err |-> busy_q[rsp_q.tag] && mrd_out_q[rsp_q.tag])
+  `EB_ASSERT(ErrOfIssued, u_err.fail |-> busy_q[rsp_q.tag] && mrd_out_q[rsp_q.tag])
 
 
 endmodule

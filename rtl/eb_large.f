@@ -35,6 +35,7 @@ rtl/eb_drain_rd.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd_mrd.sv
 rtl/eb_fwd_out.sv
+rtl/eb_fwd_err.sv
 rtl/eb_fwd.sv
 rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv

@@ -11,5 +11,6 @@ rtl/lib/eb_popcount.sv
 rtl/lib/eb_rr_arb.sv
 rtl/eb_fwd_mrd.sv
 rtl/eb_fwd_out.sv
+rtl/eb_fwd_err.sv
 rtl/eb_fwd.sv
 dv/unit/fwd/tb_fwd.sv
