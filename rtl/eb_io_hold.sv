@@ -37,7 +37,19 @@ module eb_io_hold
   typedef logic [IoHoldCntW-1:0] cnt_t;
   typedef logic [IoHoldBeats-1:0] mask_t;
 
-  io_hold_t [IoHoldBeats-1:0] beat_q;
+  // a held write lies inside one line, so only the low bits of its burst length are kept
+  typedef struct packed {
+    addr_t      addr;
+    beat_idx_t  len;
+    logic [2:0] size;
+    axi_burst_e burst;
+    data_t      data;
+    strb_t      strb;
+    logic       last;
+    epoch_t     epoch;
+  } hold_beat_t;
+
+  hold_beat_t [IoHoldBeats-1:0] beat_q;
   mask_t valid_q;
   mask_t rel_q;
   ptr_t head_q;
@@ -92,7 +104,7 @@ module eb_io_hold
 
   always_comb begin
     dwr_o.addr  = beat_q[head_q].addr;
-    dwr_o.len   = beat_q[head_q].len;
+    dwr_o.len   = 8'(beat_q[head_q].len);
     dwr_o.size  = beat_q[head_q].size;
     dwr_o.burst = beat_q[head_q].burst;
     dwr_o.data  = beat_q[head_q].data;
@@ -165,7 +177,14 @@ module eb_io_hold
 
   always_ff @(posedge clk_i) begin
     if (push_i && !discard_i) begin
-      beat_q[tail_q] <= push_beat_i;
+      beat_q[tail_q].addr  <= push_beat_i.addr;
+      beat_q[tail_q].len   <= push_beat_i.len[BeatIdxW-1:0];
+      beat_q[tail_q].size  <= push_beat_i.size;
+      beat_q[tail_q].burst <= push_beat_i.burst;
+      beat_q[tail_q].data  <= push_beat_i.data;
+      beat_q[tail_q].strb  <= push_beat_i.strb;
+      beat_q[tail_q].last  <= push_beat_i.last;
+      beat_q[tail_q].epoch <= push_beat_i.epoch;
     end
   end
 
@@ -245,11 +264,13 @@ module eb_io_hold
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  // only the commit event of the view and the tag of a write answer are used
+  // only the commit event of the view, the tag of a write answer and the low bits of a burst
+  // length are used
   logic unused;
   // verilator lint_on UNUSEDSIGNAL
-  assign unused = ^{view_i, dwr_rsp_i.resp};
+  assign unused = ^{view_i, dwr_rsp_i.resp, push_beat_i.len[7:BeatIdxW]};
 
+  `EB_ASSERT(HeldInLine, push_i |-> 32'(push_beat_i.len) < BeatsPerLine)
   `EB_ASSERT(PushRoom, push_i |-> (cnt_q != cnt_t'(IoHoldBeats)) || discard_i)
   `EB_ASSERT(CountMatches, $countones(valid_q) == 32'(cnt_q))
   `EB_ASSERT(ReleasedPrefix, $countones(rel_q) == 32'(rel_cnt_q))
