@@ -419,6 +419,7 @@ module eb_fwd
   logic                                  rd_valid_q;
   pair_t                                 rd_pair_q;
   logic                                  rd_gen_q;
+  core_id_t                              rd_id;
   logic                                  rd_last_q;
   logic                                  rd_hit_q;
   beat_idx_t                             rd_beat_q;
@@ -642,8 +643,6 @@ module eb_fwd
 
   // The core id of a read reaches no output and is kept for the capture unit's order check in
   // simulation only.
-  core_id_t rd_id;
-
 `ifndef EB_NO_SVA
   core_id_t [NumTrk-1:0] id_q;
   core_id_t              rd_id_q;
