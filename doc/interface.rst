@@ -928,8 +928,8 @@ is acted on in the cycle after it is taken, so its tracker and read credit are
 free a cycle later. The AR register is loaded only while it is empty, so the
 read address channel offers at most one address every second cycle. The AW
 register is reloaded in the cycle its address is taken. The W channel holds a
-spare beat behind the offered one, so W ``ready`` reaches no register but
-these two, and it offers a beat every cycle.
+spare beat behind the offered one, so that W ``ready`` moves only the beat
+registers and the drained byte count, and it offers a beat every cycle.
 
 Reads
 -----
