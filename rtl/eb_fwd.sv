@@ -62,18 +62,17 @@ module eb_fwd
 
   // request fields kept while a tracker is busy
   typedef struct packed {
-    pair_t      pair;
-    core_id_t   id;
-    logic       gen;
-    line_addr_t line;
-    line_off_t  aligned;
-    line_off_t  wrap_mask;
-    logic [2:0] size;
-    beat_idx_t  len;
-    beat_idx_t  first;
-    beat_idx_t  last;
-    line_off_t  byte_lo;
-    byte_end_t  byte_end;
+    pair_t                      pair;
+    logic                       gen;
+    line_addr_t                 line;
+    line_off_t                  aligned;
+    logic [LineOffW-1:BeatOffW] wrap_mask;
+    logic [2:0]                 size;
+    beat_idx_t                  len;
+    beat_idx_t                  first;
+    beat_idx_t                  last;
+    line_off_t                  byte_lo;
+    byte_end_t                  byte_end;
   } trk_info_t;
 
   // tracker state
@@ -183,6 +182,7 @@ module eb_fwd
     byte_end_t one_beat;
     byte_end_t span;
     line_off_t base;
+    line_off_t wrap_mask;
 
     base = '0;
     one_beat = byte_end_t'(1) << req_sel.size;
@@ -190,7 +190,6 @@ module eb_fwd
     span = (byte_end_t'(req_sel.len[BeatIdxW-1:0]) + byte_end_t'(1)) << req_sel.size;
 
     req_info.pair = req_pair;
-    req_info.id = req_sel.id;
     req_info.gen = req_sel.gen;
     req_info.line = req_sel.addr[AddrW-1:LineOffW];
     req_info.aligned = req_sel.addr[LineOffW-1:0] & ~beat_mask;
@@ -198,18 +197,19 @@ module eb_fwd
     req_info.len = req_sel.len[BeatIdxW-1:0];
 
     if (req_sel.burst == BurstWrap) begin
-      req_info.wrap_mask = line_off_t'(span - byte_end_t'(1));
-      base = req_info.aligned & ~req_info.wrap_mask;
+      wrap_mask = line_off_t'(span - byte_end_t'(1));
+      base = req_info.aligned & ~wrap_mask;
       req_info.byte_lo = base;
       req_info.byte_end = byte_end_t'(base) + byte_end_t'(span);
     end else begin
-      req_info.wrap_mask = '1;
-      req_info.byte_lo   = req_sel.addr[LineOffW-1:0];
-      req_info.byte_end  = byte_end_t'(req_info.aligned) + byte_end_t'(span);
+      wrap_mask = '1;
+      req_info.byte_lo = req_sel.addr[LineOffW-1:0];
+      req_info.byte_end = byte_end_t'(req_info.aligned) + byte_end_t'(span);
     end
 
+    req_info.wrap_mask = wrap_mask[LineOffW-1:BeatOffW];
     req_info.first = req_info.byte_lo[LineOffW-1-:BeatIdxW];
-    req_info.last  = beat_idx_t'((req_info.byte_end - byte_end_t'(1)) >> BeatOffW);
+    req_info.last = beat_idx_t'((req_info.byte_end - byte_end_t'(1)) >> BeatOffW);
   end
 
   always_comb begin
@@ -407,13 +407,9 @@ module eb_fwd
   beat_idx_t [NumPairs-1:0]              beat_q;
   logic      [NumPairs-1:0]              beat_ready;
   beat_idx_t [NumPairs-1:0]              beat_line;
+  line_off_t [NumPairs-1:0]              wrap;
   logic      [NumPairs-1:0]              beat_final;
   logic      [NumPairs-1:0]              out_inflight;
-  logic      [NumPairs-1:0]              out_push;
-  logic      [NumPairs-1:0]              out_push_ready;
-  logic      [NumPairs-1:0]              out_valid;
-  rd_rsp_t   [NumPairs-1:0]              out_data;
-  logic      [NumPairs-1:0]              out_pop;
   logic      [NumPairs-1:0][OutCntW-1:0] out_count;
 
   logic                                  out_any;
@@ -422,8 +418,8 @@ module eb_fwd
 
   logic                                  rd_valid_q;
   pair_t                                 rd_pair_q;
-  core_id_t                              rd_id_q;
   logic                                  rd_gen_q;
+  core_id_t                              rd_id;
   logic                                  rd_last_q;
   logic                                  rd_hit_q;
   beat_idx_t                             rd_beat_q;
@@ -435,9 +431,10 @@ module eb_fwd
 
     assign head = order_head[p];
     assign step = line_off_t'(line_off_t'(beat_q[p]) << info_q[head].size);
-    assign beat_line[p] = beat_idx_t'(((info_q[head].aligned & ~info_q[head].wrap_mask) |
-                                       ((info_q[head].aligned + step) & info_q[head].wrap_mask)) >>
-                                      BeatOffW);
+    // the mask bits below a beat only reach bits that the shift drops
+    assign wrap[p] = {info_q[head].wrap_mask, BeatOffW'(0)};
+    assign beat_line[p] = beat_idx_t'(((info_q[head].aligned & ~wrap[p]) |
+                                       ((info_q[head].aligned + step) & wrap[p])) >> BeatOffW);
     assign order = beat_line[p] - info_q[head].first;
     assign beat_final[p] = (beat_q[p] == info_q[head].len);
     assign out_inflight[p] = rd_valid_q && (rd_pair_q == pair_t'(p));
@@ -497,7 +494,6 @@ module eb_fwd
   always_ff @(posedge clk_i) begin
     if (out_issue) begin
       rd_pair_q <= out_pair;
-      rd_id_q   <= info_q[out_tag].id;
       rd_gen_q  <= info_q[out_tag].gen;
       rd_last_q <= beat_final[in_build(out_pair)];
       rd_hit_q  <= hit_q[out_tag];
@@ -505,61 +501,28 @@ module eb_fwd
     end
   end
 
-  // byte merge of the overlay over the manager data
-  rd_rsp_t merged;
-
-  always_comb begin
-    line_mask_t ov_mask;
-    line_data_t ov_data;
-    strb_t      beat_mask;
-    data_t      beat_data;
-    data_t      mem_data;
-    axi_resp_e  mem_resp;
-
-    {ov_mask, ov_data} = ov_rdata;
-    beat_mask = ov_mask[rd_beat_q*StrbW+:StrbW];
-    beat_data = ov_data[rd_beat_q*DataW+:DataW];
-    mem_data = rd_hit_q ? '0 : mem_rdata[DataW-1:0];
-
-    for (int b = 0; b < StrbW; b++) begin
-      merged.data[8*b+:8] = beat_mask[b] ? beat_data[8*b+:8] : mem_data[8*b+:8];
-    end
-    merged.id = rd_id_q;
-    mem_resp  = axi_resp_e'(mem_rdata[DataW+:RespW]);
-    if (rd_hit_q) begin
-      merged.resp = RespOkay;
-    end else if ((mem_resp == RespSlvErr) || (mem_resp == RespDecErr)) begin
-      merged.resp = RespSlvErr;
-    end else begin
-      merged.resp = mem_resp;
-    end
-    merged.last = rd_last_q;
-    merged.gen  = rd_gen_q;
-  end
-
-  for (genvar p = 0; p < NumPairs; p++) begin : gen_out
-    assign out_push[p] = rd_valid_q && (rd_pair_q == pair_t'(p)) && !discard_i[p];
-    assign out_pop[p]  = out_valid[p] && rsp_ready_i[p] && !discard_i[p];
-
-    eb_fifo #(
-        .Width($bits(rd_rsp_t)),
-        .Depth(OutDepth)
-    ) u_out (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (discard_i[p]),
-        .push_valid_i(out_push[p]),
-        .push_data_i (merged),
-        .push_ready_o(out_push_ready[p]),
-        .pop_valid_o (out_valid[p]),
-        .pop_data_o  (out_data[p]),
-        .pop_ready_i (out_pop[p]),
-        .count_o     (out_count[p])
-    );
-
-    assign rsp_valid_o[p] = out_valid[p] && !discard_i[p];
-    assign rsp_o[p] = out_data[p];
-  end
+  // byte merge and the response queues
+  eb_fwd_out #(
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_valid_i (rd_valid_q),
+      .rd_pair_i  (rd_pair_q),
+      .rd_id_i    (rd_id),
+      .rd_gen_i   (rd_gen_q),
+      .rd_last_i  (rd_last_q),
+      .rd_hit_i   (rd_hit_q),
+      .rd_beat_i  (rd_beat_q),
+      .ov_mask_i  (ov_rdata[OvRamW-1:LineW]),
+      .ov_data_i  (ov_rdata[LineW-1:0]),
+      .mem_rdata_i(mem_rdata),
+      .discard_i  (discard_i),
+      .rsp_valid_o(rsp_valid_o),
+      .rsp_o      (rsp_o),
+      .rsp_ready_i(rsp_ready_i),
+      .count_o    (out_count)
+  );
 
   // unpin, one tag a cycle
   logic unpin_any;
@@ -678,43 +641,43 @@ module eb_fwd
     end
   end
 
-  // manager error records, one for the first failing beat of each read
-  logic     [NumTrk-1:0] err_seen_q;
-  logic                  rsp_err;
-  err_evt_t              err_d;
-  err_evt_t              err_q;
+  // The core id of a read reaches no output and is kept for the capture unit's order check in
+  // simulation only.
+`ifndef EB_NO_SVA
+  core_id_t [NumTrk-1:0] id_q;
+  core_id_t              rd_id_q;
 
-  // the drain answers a read that its firewall refused with slverr and records it itself
-  assign rsp_err = rsp_valid_q && !rsp_deny_q && !err_seen_q[rsp_q.tag] &&
-                   ((rsp_q.resp == RespSlvErr) || (rsp_q.resp == RespDecErr));
-
-  always_comb begin
-    err_d = '0;
-    if (rsp_err) begin
-      err_d.valid = 1'b1;
-      err_d.kind  = ErrMgrResp;
-      err_d.pair  = info_q[rsp_q.tag].pair;
-      err_d.addr  = {info_q[rsp_q.tag].line, info_q[rsp_q.tag].first, BeatOffW'(0)};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_seen_q <= '0;
-      err_q      <= '0;
-    end else begin
-      err_q <= err_d;
-      for (int t = 0; t < NumTrk; t++) begin
-        if (trk_alloc[t]) begin
-          err_seen_q[t] <= 1'b0;
-        end else if (rsp_err && (rsp_q.tag == trk_t'(t))) begin
-          err_seen_q[t] <= 1'b1;
-        end
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTrk; t++) begin
+      if (trk_alloc[t]) begin
+        id_q[t] <= req_sel.id;
       end
     end
+    if (out_issue) begin
+      rd_id_q <= id_q[out_tag];
+    end
   end
 
-  assign err_o = err_q;
+  assign rd_id = rd_id_q;
+`else
+  assign rd_id = '0;
+`endif
+
+  // manager error records, one for the first failing beat of each read
+  eb_fwd_err #(
+      .NumTrk(NumTrk)
+  ) u_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .trk_alloc_i(trk_alloc),
+      .rsp_valid_i(rsp_valid_q),
+      .rsp_deny_i (rsp_deny_q),
+      .rsp_tag_i  (rsp_q.tag),
+      .rsp_resp_i (rsp_q.resp),
+      .rsp_pair_i (info_q[rsp_q.tag].pair),
+      .rsp_addr_i ({info_q[rsp_q.tag].line, info_q[rsp_q.tag].first, BeatOffW'(0)}),
+      .err_o      (err_o)
+  );
 
   // checks
   for (genvar p = 0; p < NumPairs; p++) begin : gen_checks
@@ -726,7 +689,6 @@ module eb_fwd
                req_valid_i[p] && req_ready_o[p] && (req_pair == pair_t'(p)) |->
                (req_info.byte_end <= byte_end_t'(LineBytes)))
     `EB_ASSERT(OrderNeverFull, order_push[p] |-> order_push_ready[p])
-    `EB_ASSERT(OutNeverFull, out_push[p] |-> out_push_ready[p])
     `EB_ASSERT(
         RspHeld,
         rsp_valid_o[p] && !rsp_ready_i[p] ##1 !discard_i[p] |-> rsp_valid_o[p] && $stable(rsp_o[p]))
@@ -744,7 +706,7 @@ module eb_fwd
   `EB_ASSERT(UnpinOfBusy, (trk_unpin_emit & ~busy_q) == '0)
   `EB_ASSERT(FreeAfterUnpin, (trk_free & unpin_pend_q) == '0)
   `EB_ASSERT(AllocOfIdle, (trk_alloc & busy_q) == '0)
-  `EB_ASSERT(ErrOfIssued, rsp_err |-> busy_q[rsp_q.tag] && mrd_out_q[rsp_q.tag])
+  `EB_ASSERT(ErrOfIssued, u_err.fail |-> busy_q[rsp_q.tag] && mrd_out_q[rsp_q.tag])
 
 
 endmodule

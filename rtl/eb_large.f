@@ -24,7 +24,11 @@ rtl/eb_compare_fifo.sv
 rtl/eb_compare_pend.sv
 rtl/eb_compare_sig.sv
 rtl/eb_compare_ckpt.sv
+rtl/eb_csr_pkg.sv
+rtl/eb_csr_cfg.sv
+rtl/eb_csr_stat.sv
 rtl/eb_csr.sv
+rtl/eb_drain_wdata.sv
 rtl/eb_drain.sv
 rtl/eb_drain_dwrr.sv
 rtl/eb_drain_fw.sv
@@ -34,6 +38,8 @@ rtl/eb_epoch_next.sv
 rtl/eb_epoch_retire.sv
 rtl/eb_epoch.sv
 rtl/eb_fwd_mrd.sv
+rtl/eb_fwd_out.sv
+rtl/eb_fwd_err.sv
 rtl/eb_fwd.sv
 rtl/eb_io_alu.sv
 rtl/eb_io_hold.sv
