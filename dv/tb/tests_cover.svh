@@ -79,13 +79,18 @@ endtask
 // the region of a pair loses its allow bit while the pair's last epoch is open: that epoch
 // commits afterwards and the drain frees each of its lines unissued with a firewall record
 task automatic cover_drain_firewall_test();
-  int unsigned pair;
+  int unsigned pair, stable;
   logic [31:0] status;
   logic [31:0] last;
-  longint unsigned beats_before, start;
+  longint unsigned beats_before, start, markers_at_end;
   ras_rec_t rec;
   pair = first_pair_arg();
   select_pairs("stream", NumPairs);
+
+  // the other pairs run a shorter program, so that none of them is still filling the buffer
+  // when the pair reaches its end: a watermark or reclaim close in WFI would end the last
+  // epoch early and drain its lines before the allow bit is cleared
+  for (int p = 0; p < NumPairs; p++) if (p != int'(pair)) program_of[p] = "basic";
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
   start_run();
   set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
@@ -96,14 +101,25 @@ task automatic cover_drain_firewall_test();
   // the cores wait in WFI at the end of the program, so only the open epoch keeps lines
   while (ctrl_in[2*pair].retired < traces[pair].n || ctrl_in[2*pair+1].retired < traces[pair].n)
     @(posedge clk);
-  start = cycle;
-  last  = 32'hffff_ffff;
+  repeat (8) @(posedge clk);
+  markers_at_end = markers_seen[2*pair];
+
+  // the clear follows as soon as the earlier epochs have drained, while no marker has ended
+  // the last one
+  start  = cycle;
+  last   = 32'hffff_ffff;
+  stable = 0;
   do begin
     status = last;
-    repeat (500) @(posedge clk);
+    repeat (32) @(posedge clk);
     u_apb.read(pair_reg(pair, OffStatus), last);
-  end while (last[26:16] != status[26:16] && cycle - start < 20000);
-  $display("[%0d] pair %0d waits in WFI with %0d open lines", cycle, pair, last[26:16]);
+    stable = (last[26:16] == status[26:16]) ? stable + 1 : 0;
+  end while (stable < 4 && last[26:16] != 0 && markers_seen[2*pair] == markers_at_end &&
+             cycle - start < 20000);
+  $display("[%0d] pair %0d waits in WFI with %0d open lines, %0d markers since its end", cycle,
+           pair, last[26:16], markers_seen[2*pair] - markers_at_end);
+  if (markers_seen[2*pair] != markers_at_end)
+    fail("test setup: the last epoch ended in WFI before the allow bit was cleared");
   if (last[26:16] == 0) fail("test setup: the open epoch holds no line");
 
   u_apb.write(RegFwBase + ApbAddrW'(16 * pair + 8), 32'h0);
