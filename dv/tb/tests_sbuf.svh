@@ -296,14 +296,35 @@ task automatic sbuf_wait_drained();
   end
 endtask
 
+// bytes of a pair's program that two stores write with the same value, where a drained byte
+// cannot tell a discarded store from an older one
+function automatic int unsigned sbuf_shared_values(int unsigned p);
+  int unsigned shared;
+  shared = 0;
+  foreach (refs[p].hist[addr]) begin
+    bit seen[byte unsigned];
+    if (is_irq_log(addr)) continue;
+    for (int h = 0; h < refs[p].hist[addr].size(); h++) begin
+      byte unsigned value;
+      value = refs[p].hist[addr][h] & 8'hff;
+      if (seen.exists(value)) begin
+        shared++;
+        break;
+      end
+      seen[value] = 1;
+    end
+  end
+  return shared;
+endfunction
+
 task automatic sbuf_detect_sweep_test();
   string prog, text;
   int unsigned covered[int];
   int unsigned accepted[int];
   longint unsigned checked_bytes;
-  int unsigned shots, tries, missing, missing_accept;
+  int unsigned shots, tries, missing, missing_accept, shared;
   int accept_first;
-  if (!$value$plusargs("prog=%s", prog)) prog = "scatter";
+  if (!$value$plusargs("prog=%s", prog)) prog = "scatter_unique";
 
   // a first beat accepted in its arrival cycle, as a held lookahead result allows, is never
   // accepted two cycles after a detection, because the halted core presents nothing new
@@ -312,6 +333,12 @@ task automatic sbuf_detect_sweep_test();
   program_of[0] = prog;
   budget[0] = 256;
   start_run();
+  shared = sbuf_shared_values(0);
+  if (shared != 0) begin
+    fail($sformatf("test setup: program %s writes %0d bytes with a value that another store to the byte also writes",
+                   prog, shared));
+    return;
+  end
   sbuf_watch = 1;
   sbuf_keep_bytes = 1;
   sbuf_check_order = 1;

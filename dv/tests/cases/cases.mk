@@ -34,6 +34,11 @@ CASES_DEF_scatter_150 := -DROUNDS=150
 CASES_SRC_stream_half := stream.c
 CASES_DEF_stream_half := -DSTREAM_KB=192
 
+# every store of the scatter walk writes bytes that no other store to its address writes
+CASES_PROGRAMS += scatter_unique
+CASES_SRC_scatter_unique := scatter.c
+CASES_DEF_scatter_unique := -DUNIQUE_VALUES
+
 # device accesses, atomics and interrupts
 CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
 CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock

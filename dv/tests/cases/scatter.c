@@ -9,6 +9,10 @@
 #define FIRST_LINE (0x100000 / 64)
 #define SD_ADD(p, s) "sd " p ", 0(" p ")\n\tadd " p ", " p ", " s "\n\t"
 
+// with UNIQUE_VALUES each store writes 16 * (round % 16) + pointer into every byte, so two
+// stores that meet at one address always differ in every byte
+#define SD_VALUE(p, s) "sd %5, 0(" p ")\n\tadd " p ", " p ", " s "\n\tadd %5, %5, %11\n\t"
+
 extern char eb_base[];
 
 static volatile uint64_t result[2];
@@ -26,6 +30,24 @@ int main(void) {
   uint64_t p8 = base + 64ull * 8923, s8 = 64ull * 59;
   uint64_t p9 = base + 64ull * 10039, s9 = 64ull * 67;
 
+#ifdef UNIQUE_VALUES
+  const uint64_t lanes = 0x0101010101010101ull;
+  for (int r = 0; r < ROUNDS; r++) {
+    uint64_t value = (uint64_t)(16 * (r & 15)) * lanes;
+
+    // two statements of five pointers, because an asm takes at most 30 operands
+    __asm__ volatile(SD_VALUE("%0", "%6") SD_VALUE("%1", "%7") SD_VALUE("%2", "%8")
+                         SD_VALUE("%3", "%9") SD_VALUE("%4", "%10")
+                     : "+r"(p0), "+r"(p1), "+r"(p2), "+r"(p3), "+r"(p4), "+r"(value)
+                     : "r"(s0), "r"(s1), "r"(s2), "r"(s3), "r"(s4), "r"(lanes)
+                     : "memory");
+    __asm__ volatile(SD_VALUE("%0", "%6") SD_VALUE("%1", "%7") SD_VALUE("%2", "%8")
+                         SD_VALUE("%3", "%9") SD_VALUE("%4", "%10")
+                     : "+r"(p5), "+r"(p6), "+r"(p7), "+r"(p8), "+r"(p9), "+r"(value)
+                     : "r"(s5), "r"(s6), "r"(s7), "r"(s8), "r"(s9), "r"(lanes)
+                     : "memory");
+  }
+#else
   for (int r = 0; r < ROUNDS; r++) {
     __asm__ volatile(SD_ADD("%0", "%10") SD_ADD("%1", "%11") SD_ADD("%2", "%12")
                          SD_ADD("%3", "%13") SD_ADD("%4", "%14") SD_ADD("%5", "%15")
@@ -37,6 +59,7 @@ int main(void) {
                        "r"(s8), "r"(s9)
                      : "memory");
   }
+#endif
   result[0] = p0 ^ p9;
   return 0;
 }
