@@ -104,6 +104,9 @@ module eb_axi_mem
       bit older;
       older = 0;
       for (int j = 0; j < i; j++) if (ar_q[j].ax.id == ar_q[i].ax.id) older = 1;
+      if (is_device(longint'(ar_q[i].ax.addr)) &&
+          devices.held(longint'(ar_q[i].ax.addr), ar_q[i].generation))
+        continue;
       if (!older && ar_q[i].due <= cycle && (i == ar_q.size() - 1 || !chance(30))) return i;
     end
     return -1;

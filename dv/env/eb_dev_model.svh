@@ -13,6 +13,10 @@ class eb_dev_model;
   int unsigned stale_answers[NumPairs];
   longint unsigned stale_cycle[NumPairs];
 
+  // answers to reads of an earlier start are held back while set; a later read with the same
+  // ID then waits behind the held one, as AXI orders them
+  bit hold_stale[NumPairs];
+
   localparam logic [DataW-1:0] StaleAnswer = {StrbW{8'he7}};
 
   function new();
@@ -23,6 +27,7 @@ class eb_dev_model;
       generation[p] = 0;
       stale_answers[p] = 0;
       stale_cycle[p] = 0;
+      hold_stale[p] = 0;
     end
   endfunction
 
@@ -44,6 +49,12 @@ class eb_dev_model;
     stale_answers[p]++;
     stale_cycle[p] = cycle;
     return StaleAnswer;
+  endfunction
+
+  function bit held(longint unsigned addr, int unsigned issued_in);
+    int p;
+    p = pair_of(addr);
+    return p >= 0 && hold_stale[p] && issued_in != generation[p];
   endfunction
 
   function int unsigned generation_of(longint unsigned addr);

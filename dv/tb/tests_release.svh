@@ -199,7 +199,62 @@ endtask
 bit release_stale_watch;
 mgr_id_t release_dev_ids[NumPairs][$];
 
-initial release_stale_watch = 0;
+// manager reads by ID, and the held read's ID once its answer has come
+localparam int unsigned ReleaseReuseReads = 2 * (1 << MgrTrkW);
+int unsigned release_ids_out[mgr_id_t];
+longint unsigned release_id_issued[mgr_id_t];
+longint unsigned release_pair_reads[NumPairs];
+bit release_new_dev[mgr_id_t];
+mgr_id_t release_held_id;
+bit release_held_known;
+int unsigned release_held_reused;
+int unsigned release_reuse_faults;
+
+initial begin
+  release_stale_watch = 0;
+  release_held_known = 0;
+  release_held_reused = 0;
+  release_reuse_faults = 0;
+  for (int p = 0; p < NumPairs; p++) release_pair_reads[p] = 0;
+end
+
+// a read keeps its manager ID until its last beat, also across a discard or fence_clear of its
+// pair (Requests that meet), so no AR names an ID whose read is still outstanding
+always @(posedge clk) begin
+  if (!rst_n) begin
+    release_ids_out.delete();
+    release_new_dev.delete();
+  end else begin
+    if (mgr_rsp.r_valid && mgr_req.r_ready && mgr_rsp.r.last &&
+        release_ids_out.exists(mgr_rsp.r.id) && release_ids_out[mgr_rsp.r.id] != 0) begin
+      release_ids_out[mgr_rsp.r.id]--;
+      if (release_new_dev.exists(mgr_rsp.r.id)) release_new_dev.delete(mgr_rsp.r.id);
+    end
+    if (mgr_req.ar_valid && mgr_rsp.ar_ready) begin
+      mgr_id_t id;
+      id = mgr_req.ar.id;
+      if (release_stale_watch && release_ids_out.exists(id) && release_ids_out[id] != 0) begin
+        release_reuse_faults++;
+        if (release_reuse_faults <= 4)
+          fail($sformatf(
+               "manager read at 0x%0h takes ID 0x%0h, whose read issued at cycle %0d has not had its last beat",
+               mgr_req.ar.addr,
+               id,
+               release_id_issued[id]
+               ));
+      end
+      release_ids_out[id] = release_ids_out.exists(id) ? release_ids_out[id] + 1 : 1;
+      release_id_issued[id] = cycle;
+      if (int'(id >> MgrTrkW) < NumPairs) release_pair_reads[id>>MgrTrkW]++;
+      if (release_stale_watch && is_device(longint'(mgr_req.ar.addr)) &&
+          devices.generation_of(longint'(mgr_req.ar.addr)) != 0)
+        release_new_dev[id] = 1;
+      if (release_stale_watch && release_held_known && id == release_held_id &&
+          devices.stale_answers[id>>MgrTrkW] != 0)
+        release_held_reused++;
+    end
+  end
+end
 
 always @(posedge clk)
   if (release_stale_watch && mgr_req.ar_valid && mgr_rsp.ar_ready &&
@@ -216,6 +271,11 @@ always @(posedge clk)
              c,
              core_rsp[c].r.id
              ));
+
+function automatic bit release_new_dev_out(int unsigned pair);
+  foreach (release_new_dev[id]) if (int'(id >> MgrTrkW) == int'(pair)) return 1;
+  return 0;
+endfunction
 
 task automatic release_stale_io_test();
   int unsigned pair, target, shots, reads_before;
@@ -250,6 +310,10 @@ task automatic release_stale_io_test();
   end
   issued = cycle;
   reads_before = io_dev_reads_seen[pair];
+  devices.hold_stale[pair] = 1;
+  release_held_id = release_dev_ids[pair][target];
+  release_held_known = 1;
+  release_held_reused = 0;
   $display("[%0d] pair %0d device read %0d issued, answered after %0d cycles", cycle, pair, target,
            devices.read_latency);
 
@@ -314,34 +378,47 @@ task automatic release_stale_io_test();
   core_run[2*pair+1] = 1;
   $display("[%0d] pair %0d runs again, fence_clear at %0d", cycle, pair, cleared);
 
-  start = cycle;
-  while (io_dev_reads_seen[pair] == 0 && cycle - start < 20000) @(posedge clk);
-  rerun_read = cycle;
-  while (refs[pair].io.returns == 0 && cycle - start < 40000) @(posedge clk);
-  rerun_answer = cycle;
-  start = cycle;
-  while (devices.stale_answers[pair] == 0 && cycle - start < 4 * devices.read_latency)
-    @(posedge clk);
-  $display("stale answer at %0d (issued %0d, fence at %0d, clear at %0d), first read of the new run issued at %0d and answered at %0d",
-           devices.stale_cycle[pair], issued, fenced, cleared, rerun_read, rerun_answer);
-  if (release_dev_ids[pair].size() > target + 1)
-    $display("manager IDs: held read 0x%0h, first read of the new run 0x%0h",
-             release_dev_ids[pair][target], release_dev_ids[pair][target+1]);
-
-  // the rest of the program runs at the memory's latency
+  // the new run's reads go at the memory's latency, while the held answer waits until the run
+  // has issued twice as many reads as the pair has IDs and one of its device reads is
+  // outstanding, so a block that had freed the held read's ID would have reused it by then
   devices.read_latency = 0;
+  reads_before = release_pair_reads[pair];
+  start = cycle;
+  rerun_read = 0;
+  while (cycle - start < 40000 &&
+         (release_pair_reads[pair] - reads_before < ReleaseReuseReads || !release_new_dev_out(pair))) begin
+    if (rerun_read == 0 && io_dev_reads_seen[pair] != 0) rerun_read = cycle;
+    @(posedge clk);
+  end
+  if (release_pair_reads[pair] - reads_before < ReleaseReuseReads || !release_new_dev_out(pair)) begin
+    fail($sformatf(
+         "test setup: the new run issued %0d reads in %0d cycles, none of them a device read still outstanding at the end",
+         release_pair_reads[pair] - reads_before, cycle - start));
+    return;
+  end
+  rerun_answer = cycle;
+  devices.hold_stale[pair] = 0;
+  start = cycle;
+  while (devices.stale_answers[pair] == 0 && cycle - start < 2000) @(posedge clk);
+  $display("stale answer on ID 0x%0h at %0d (issued %0d, fence at %0d, clear at %0d, given at %0d after %0d reads of the new run), first device read of the new run issued at %0d",
+           release_held_id, devices.stale_cycle[pair], issued, fenced, cleared, rerun_answer,
+           release_pair_reads[pair] - reads_before, rerun_read);
   if (devices.stale_answers[pair] != 1)
     fail($sformatf("the device read held over fence_clear was answered %0d times at the port",
                    devices.stale_answers[pair]));
-  else if (devices.stale_cycle[pair] <= rerun_read)
-    $display("note: the stale answer came before the new run issued its first device read");
 
   wait_done();
   check_memory();
   refs[pair].io.final_check();
   release_stale_watch = 0;
+  release_held_known = 0;
   if (devices.stale_answers[pair] != 1)
     fail($sformatf("the held device read was answered %0d times", devices.stale_answers[pair]));
+  $display("ID 0x%0h of the held read taken by %0d later reads", release_held_id,
+           release_held_reused);
+  if (release_held_reused == 0)
+    fail($sformatf("test setup: no read after the stale answer took ID 0x%0h again",
+                   release_held_id));
 endtask
 
 // interrupt order and edges at delivery
