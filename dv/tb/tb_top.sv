@@ -888,6 +888,7 @@ module tb_top;
   `EB_TEST("sbuf_fwd_alloc", sbuf_fwd_alloc_test())
   `EB_TEST("sbuf_atomic_drain", sbuf_atomic_drain_test())
   `EB_TEST("sbuf_tag_ecc", sbuf_tag_ecc_test())
+  `EB_TEST("sbuf_tag_writeback", sbuf_tag_writeback_test())
 
   `undef EB_TEST
 

@@ -1072,3 +1072,140 @@ task automatic sbuf_tag_ecc_test();
   $display("tag RAM %0d %s flip recorded with severity %0d for pair %0d", target,
            double_bit ? "double" : "single", rec.status[3:2], owner);
 endtask
+
+// reads of each set by the main cores since a tag flip was placed: new-line writes, for which
+// the write lookup reads the set, and reads, for which fwd reads it. The flipped line is live
+// until its drain is issued.
+bit              tagwb_watch;
+longint unsigned tagwb_reads   [NumSets] [$];
+longint unsigned tagwb_drain_at[longint unsigned];
+longint unsigned tagwb_last_line[NumPairs];
+
+initial tagwb_watch = 0;
+
+function automatic longint unsigned tagwb_set_of(longint unsigned addr);
+  return (addr >> LineOffW) % NumSets;
+endfunction
+
+function automatic void tagwb_clear();
+  for (int s = 0; s < NumSets; s++) tagwb_reads[s].delete();
+  tagwb_drain_at.delete();
+endfunction
+
+function automatic int unsigned tagwb_live_reads(longint unsigned line);
+  longint unsigned last_cycle;
+  int unsigned reads;
+  last_cycle = tagwb_drain_at.exists(line) ? tagwb_drain_at[line] : cycle;
+  reads = 0;
+  foreach (tagwb_reads[tagwb_set_of(line << LineOffW)][k])
+    if (tagwb_reads[tagwb_set_of(line << LineOffW)][k] < last_cycle) reads++;
+  return reads;
+endfunction
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int p = 0; p < NumPairs; p++) tagwb_last_line[p] = '1;
+  end else begin
+    for (int p = 0; p < NumPairs; p++) begin
+      longint unsigned addr;
+      if (core_req[2*p].aw_valid && core_rsp[2*p].aw_ready) begin
+        addr = longint'(core_req[2*p].aw.addr);
+        if (tagwb_watch && !is_device(addr) && (addr >> LineOffW) != tagwb_last_line[p])
+          tagwb_reads[tagwb_set_of(addr)].push_back(cycle);
+        tagwb_last_line[p] = addr >> LineOffW;
+      end
+      if (core_req[2*p].ar_valid && core_rsp[2*p].ar_ready) begin
+        addr = longint'(core_req[2*p].ar.addr);
+        if (tagwb_watch && !is_device(addr)) tagwb_reads[tagwb_set_of(addr)].push_back(cycle);
+      end
+    end
+    if (tagwb_watch && mgr_req.aw_valid && mgr_rsp.aw_ready &&
+        !tagwb_drain_at.exists(longint'(mgr_req.aw.addr) >> LineOffW))
+      tagwb_drain_at[longint'(mgr_req.aw.addr)>>LineOffW] = cycle;
+  end
+end
+
+// single-bit tag upsets, one at a time: each is recorded once when its set is first read and
+// the corrected tag is written back, so the reads that follow record nothing more. Every pair
+// of the conflict program allocates and frees lines in the same set, so write-backs meet
+// allocations in their set and ways freed and taken again after the read (Tag errors)
+task automatic sbuf_tag_writeback_test();
+  int unsigned target, bit_pos, flips, placed, recorded, reads, reads_after;
+  longint unsigned count_before, start;
+  string prog;
+  logic [31:0] value;
+  ras_rec_t rec;
+  bit done;
+  if (!$value$plusargs("target=%d", target)) target = InjTagWr;
+  if (!$value$plusargs("bit=%d", bit_pos)) bit_pos = 5;
+  if (!$value$plusargs("flips=%d", flips)) flips = 1;
+  if (!$value$plusargs("prog=%s", prog)) prog = "conflict";
+  select_pairs(prog, NumPairs);
+  for (int p = 0; p < NumPairs; p++) budget[p] = 128;
+  start_run();
+  set_ras_policy(0, 1'b0, 16'hffff, 16'hffff);
+  clear_marks();
+  start_cores();
+  while (ctrl_in[0].retired < 200) @(posedge clk);
+
+  placed = 0;
+  recorded = 0;
+  reads_after = 0;
+  while (placed < flips && !programs_done()) begin
+    u_apb.write(rec_reg(SrcSbuf, OffErrStatus), 32'h3);
+    u_apb.read(rec_reg(SrcSbuf, OffErrCount), value);
+    count_before = value[15:0];
+    inject(inj_target_e'(target), 0, 1'b0, 1'b0, (bit_pos + 7 * placed) % 34);
+    wait_injected(4000, done);
+    if (!done) break;
+    placed++;
+    tagwb_clear();
+    tagwb_watch = 1;
+
+    // a flip whose line is freed before any read of its set is never recorded
+    start = cycle;
+    value = '0;
+    while (!value[0] && cycle - start < 2000 && !programs_done()) begin
+      repeat (4) @(posedge clk);
+      u_apb.read(rec_reg(SrcSbuf, OffErrStatus), value);
+    end
+    if (!value[0]) begin
+      tagwb_watch = 0;
+      $display("[%0d] flip %0d was not recorded in %0d cycles", cycle, placed, cycle - start);
+      continue;
+    end
+    read_record(SrcSbuf, rec);
+    expect_record(rec, SrcSbuf, ErrSbufEcc, SevCorrected);
+    recorded++;
+
+    // later reads of the set while the line lives add nothing
+    repeat (300) @(posedge clk);
+    tagwb_watch = 0;
+    reads = tagwb_live_reads(rec.addr >> LineOffW);
+    if (reads > 1) reads_after += reads - 1;
+    read_record(SrcSbuf, rec);
+    $display("flip %0d in set %0d, line 0x%0h: %0d reads of the set while the line was live since the flip",
+             placed, tagwb_set_of(rec.addr), rec.addr & ~64'(LineBytes - 1), reads);
+    if (rec.count[15:0] != count_before + 1 || rec.status[1])
+      fail($sformatf(
+           "flip %0d: ERR_COUNT went from %0d to %0d with overflow %0b over %0d reads of set %0d, where one upset is recorded once",
+           placed,
+           count_before,
+           rec.count[15:0],
+           rec.status[1],
+           reads,
+           tagwb_set_of(rec.addr)
+           ));
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  for (int p = 0; p < NumPairs; p++)
+  if (pair_on[p] && refs[p].rollbacks != 0)
+    fail($sformatf("pair %0d rolled back for a corrected tag", p));
+  if (nmi != '0 || fault_n !== 1'b1) fail("NMI or fault_n raised for a corrected tag");
+  $display("tag RAM %0d: %0d flips placed, %0d recorded, %0d reads of their sets after the first",
+           target, placed, recorded, reads_after);
+  if (recorded == 0) fail("test setup: no flip was recorded");
+  if (reads_after == 0) fail("test setup: no flipped set was read again while its line was live");
+endtask
