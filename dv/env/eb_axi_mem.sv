@@ -102,11 +102,11 @@ module eb_axi_mem
     if (mgr_hold_r) return -1;
     for (int i = 0; i < ar_q.size(); i++) begin
       bit older;
+      longint unsigned addr;
       older = 0;
       for (int j = 0; j < i; j++) if (ar_q[j].ax.id == ar_q[i].ax.id) older = 1;
-      if (is_device(longint'(ar_q[i].ax.addr)) &&
-          devices.held(longint'(ar_q[i].ax.addr), ar_q[i].generation))
-        continue;
+      addr = longint'(ar_q[i].ax.addr);
+      if (is_device(addr) && devices.held(addr, ar_q[i].generation)) continue;
       if (!older && ar_q[i].due <= cycle && (i == ar_q.size() - 1 || !chance(30))) return i;
     end
     return -1;

@@ -106,8 +106,8 @@ task automatic cover_drain_firewall_test();
 
   // the clear follows as soon as the earlier epochs have drained, while no marker has ended
   // the last one
-  start  = cycle;
-  last   = 32'hffff_ffff;
+  start = cycle;
+  last = 32'hffff_ffff;
   stable = 0;
   do begin
     status = last;

@@ -211,9 +211,9 @@ int unsigned release_held_reused;
 int unsigned release_reuse_faults;
 
 initial begin
-  release_stale_watch = 0;
-  release_held_known = 0;
-  release_held_reused = 0;
+  release_stale_watch  = 0;
+  release_held_known   = 0;
+  release_held_reused  = 0;
   release_reuse_faults = 0;
   for (int p = 0; p < NumPairs; p++) release_pair_reads[p] = 0;
 end
@@ -225,14 +225,17 @@ always @(posedge clk) begin
     release_ids_out.delete();
     release_new_dev.delete();
   end else begin
-    if (mgr_rsp.r_valid && mgr_req.r_ready && mgr_rsp.r.last &&
-        release_ids_out.exists(mgr_rsp.r.id) && release_ids_out[mgr_rsp.r.id] != 0) begin
-      release_ids_out[mgr_rsp.r.id]--;
-      if (release_new_dev.exists(mgr_rsp.r.id)) release_new_dev.delete(mgr_rsp.r.id);
+    if (mgr_rsp.r_valid && mgr_req.r_ready && mgr_rsp.r.last) begin
+      mgr_id_t id;
+      id = mgr_rsp.r.id;
+      if (release_ids_out.exists(id) && release_ids_out[id] != 0) release_ids_out[id]--;
+      if (release_new_dev.exists(id)) release_new_dev.delete(id);
     end
     if (mgr_req.ar_valid && mgr_rsp.ar_ready) begin
       mgr_id_t id;
-      id = mgr_req.ar.id;
+      longint unsigned addr;
+      id   = mgr_req.ar.id;
+      addr = longint'(mgr_req.ar.addr);
       if (release_stale_watch && release_ids_out.exists(id) && release_ids_out[id] != 0) begin
         release_reuse_faults++;
         if (release_reuse_faults <= 4)
@@ -243,11 +246,10 @@ always @(posedge clk) begin
                release_id_issued[id]
                ));
       end
-      release_ids_out[id] = release_ids_out.exists(id) ? release_ids_out[id] + 1 : 1;
+      release_ids_out[id]   = release_ids_out.exists(id) ? release_ids_out[id] + 1 : 1;
       release_id_issued[id] = cycle;
       if (int'(id >> MgrTrkW) < NumPairs) release_pair_reads[id>>MgrTrkW]++;
-      if (release_stale_watch && is_device(longint'(mgr_req.ar.addr)) &&
-          devices.generation_of(longint'(mgr_req.ar.addr)) != 0)
+      if (release_stale_watch && is_device(addr) && devices.generation_of(addr) != 0)
         release_new_dev[id] = 1;
       if (release_stale_watch && release_held_known && id == release_held_id &&
           devices.stale_answers[id>>MgrTrkW] != 0)
@@ -278,6 +280,7 @@ function automatic bit release_new_dev_out(int unsigned pair);
 endfunction
 
 task automatic release_stale_io_test();
+  bit enough;
   int unsigned pair, target, shots, reads_before;
   longint unsigned issued, fenced, cleared, start, rerun_read, rerun_answer;
   logic [31:0] status;
@@ -385,40 +388,45 @@ task automatic release_stale_io_test();
   reads_before = release_pair_reads[pair];
   start = cycle;
   rerun_read = 0;
-  while (cycle - start < 40000 &&
-         (release_pair_reads[pair] - reads_before < ReleaseReuseReads || !release_new_dev_out(pair))) begin
-    if (rerun_read == 0 && io_dev_reads_seen[pair] != 0) rerun_read = cycle;
+  do begin
     @(posedge clk);
-  end
-  if (release_pair_reads[pair] - reads_before < ReleaseReuseReads || !release_new_dev_out(pair)) begin
+    if (rerun_read == 0 && io_dev_reads_seen[pair] != 0) rerun_read = cycle;
+    enough = release_pair_reads[pair] - reads_before >= ReleaseReuseReads;
+    enough = enough && release_new_dev_out(pair);
+  end while (!enough && cycle - start < 40000);
+  if (!enough) begin
     fail($sformatf(
          "test setup: the new run issued %0d reads in %0d cycles, none of them a device read still outstanding at the end",
-         release_pair_reads[pair] - reads_before, cycle - start));
+         release_pair_reads[pair] - reads_before,
+         cycle - start
+         ));
     return;
   end
   rerun_answer = cycle;
   devices.hold_stale[pair] = 0;
   start = cycle;
   while (devices.stale_answers[pair] == 0 && cycle - start < 2000) @(posedge clk);
-  $display("stale answer on ID 0x%0h at %0d (issued %0d, fence at %0d, clear at %0d, given at %0d after %0d reads of the new run), first device read of the new run issued at %0d",
-           release_held_id, devices.stale_cycle[pair], issued, fenced, cleared, rerun_answer,
-           release_pair_reads[pair] - reads_before, rerun_read);
+  $display(
+      "stale answer on ID 0x%0h at %0d (issued %0d, fence at %0d, clear at %0d, given at %0d after %0d reads of the new run), first device read of the new run issued at %0d",
+      release_held_id, devices.stale_cycle[pair], issued, fenced, cleared, rerun_answer,
+      release_pair_reads[pair] - reads_before, rerun_read);
   if (devices.stale_answers[pair] != 1)
-    fail($sformatf("the device read held over fence_clear was answered %0d times at the port",
-                   devices.stale_answers[pair]));
+    fail($sformatf(
+         "the device read held over fence_clear was answered %0d times at the port",
+         devices.stale_answers[pair]
+         ));
 
   wait_done();
   check_memory();
   refs[pair].io.final_check();
   release_stale_watch = 0;
-  release_held_known = 0;
+  release_held_known  = 0;
   if (devices.stale_answers[pair] != 1)
     fail($sformatf("the held device read was answered %0d times", devices.stale_answers[pair]));
   $display("ID 0x%0h of the held read taken by %0d later reads", release_held_id,
            release_held_reused);
   if (release_held_reused == 0)
-    fail($sformatf("test setup: no read after the stale answer took ID 0x%0h again",
-                   release_held_id));
+    fail($sformatf("test setup: no read after the stale answer took ID 0x%0h", release_held_id));
 endtask
 
 // interrupt order and edges at delivery

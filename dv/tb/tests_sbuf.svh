@@ -335,8 +335,11 @@ task automatic sbuf_detect_sweep_test();
   start_run();
   shared = sbuf_shared_values(0);
   if (shared != 0) begin
-    fail($sformatf("test setup: program %s writes %0d bytes with a value that another store to the byte also writes",
-                   prog, shared));
+    fail($sformatf(
+         "test setup: program %s writes %0d bytes with a value that another store to the byte also writes",
+         prog,
+         shared
+         ));
     return;
   end
   sbuf_watch = 1;
@@ -1077,8 +1080,8 @@ endtask
 // the write lookup reads the set, and reads, for which fwd reads it. The flipped line is live
 // until its drain is issued.
 bit              tagwb_watch;
-longint unsigned tagwb_reads   [NumSets] [$];
-longint unsigned tagwb_drain_at[longint unsigned];
+longint unsigned tagwb_reads    [ NumSets]         [$];
+longint unsigned tagwb_drain_at [longint unsigned];
 longint unsigned tagwb_last_line[NumPairs];
 
 initial tagwb_watch = 0;
@@ -1097,8 +1100,10 @@ function automatic int unsigned tagwb_live_reads(longint unsigned line);
   int unsigned reads;
   last_cycle = tagwb_drain_at.exists(line) ? tagwb_drain_at[line] : cycle;
   reads = 0;
-  foreach (tagwb_reads[tagwb_set_of(line << LineOffW)][k])
-    if (tagwb_reads[tagwb_set_of(line << LineOffW)][k] < last_cycle) reads++;
+  foreach (tagwb_reads[tagwb_set_of(
+      line<<LineOffW
+  )][k])
+  if (tagwb_reads[tagwb_set_of(line<<LineOffW)][k] < last_cycle) reads++;
   return reads;
 endfunction
 
@@ -1119,8 +1124,9 @@ always @(posedge clk) begin
         if (tagwb_watch && !is_device(addr)) tagwb_reads[tagwb_set_of(addr)].push_back(cycle);
       end
     end
-    if (tagwb_watch && mgr_req.aw_valid && mgr_rsp.aw_ready &&
-        !tagwb_drain_at.exists(longint'(mgr_req.aw.addr) >> LineOffW))
+    if (tagwb_watch && mgr_req.aw_valid && mgr_rsp.aw_ready && !tagwb_drain_at.exists(
+            longint'(mgr_req.aw.addr) >> LineOffW
+        ))
       tagwb_drain_at[longint'(mgr_req.aw.addr)>>LineOffW] = cycle;
   end
 end
@@ -1184,8 +1190,9 @@ task automatic sbuf_tag_writeback_test();
     reads = tagwb_live_reads(rec.addr >> LineOffW);
     if (reads > 1) reads_after += reads - 1;
     read_record(SrcSbuf, rec);
-    $display("flip %0d in set %0d, line 0x%0h: %0d reads of the set while the line was live since the flip",
-             placed, tagwb_set_of(rec.addr), rec.addr & ~64'(LineBytes - 1), reads);
+    $display(
+        "flip %0d in set %0d, line 0x%0h: %0d reads of the set while the line was live since the flip",
+        placed, tagwb_set_of(rec.addr), rec.addr & ~64'(LineBytes - 1), reads);
     if (rec.count[15:0] != count_before + 1 || rec.status[1])
       fail($sformatf(
            "flip %0d: ERR_COUNT went from %0d to %0d with overflow %0b over %0d reads of set %0d, where one upset is recorded once",
@@ -1194,15 +1201,17 @@ task automatic sbuf_tag_writeback_test();
            rec.count[15:0],
            rec.status[1],
            reads,
-           tagwb_set_of(rec.addr)
+           tagwb_set_of(
+               rec.addr
+           )
            ));
   end
   wait_done();
   check_memory();
   read_counters();
   for (int p = 0; p < NumPairs; p++)
-  if (pair_on[p] && refs[p].rollbacks != 0)
-    fail($sformatf("pair %0d rolled back for a corrected tag", p));
+    if (pair_on[p] && refs[p].rollbacks != 0)
+      fail($sformatf("pair %0d rolled back for a corrected tag", p));
   if (nmi != '0 || fault_n !== 1'b1) fail("NMI or fault_n raised for a corrected tag");
   $display("tag RAM %0d: %0d flips placed, %0d recorded, %0d reads of their sets after the first",
            target, placed, recorded, reads_after);
