@@ -1084,6 +1084,8 @@ longint unsigned tagwb_reads    [ NumSets]         [$];
 longint unsigned tagwb_drain_at [longint unsigned];
 longint unsigned tagwb_last_line[NumPairs];
 
+localparam longint unsigned TagwbNear = 4;
+
 initial tagwb_watch = 0;
 
 function automatic longint unsigned tagwb_set_of(longint unsigned addr);
@@ -1096,14 +1098,12 @@ function automatic void tagwb_clear();
 endfunction
 
 function automatic int unsigned tagwb_live_reads(longint unsigned line);
-  longint unsigned last_cycle;
+  longint unsigned last_cycle, set;
   int unsigned reads;
   last_cycle = tagwb_drain_at.exists(line) ? tagwb_drain_at[line] : cycle;
+  set = tagwb_set_of(line << LineOffW);
   reads = 0;
-  foreach (tagwb_reads[tagwb_set_of(
-      line<<LineOffW
-  )][k])
-  if (tagwb_reads[tagwb_set_of(line<<LineOffW)][k] < last_cycle) reads++;
+  foreach (tagwb_reads[set][k]) if (tagwb_reads[set][k] < last_cycle) reads++;
   return reads;
 endfunction
 
@@ -1137,7 +1137,8 @@ end
 // allocations in their set and ways freed and taken again after the read (Tag errors)
 task automatic sbuf_tag_writeback_test();
   int unsigned target, bit_pos, flips, placed, recorded, reads, reads_after;
-  longint unsigned count_before, start;
+  int unsigned near, near_total, quick_frees;
+  longint unsigned count_before, start, first_at, set, line;
   string prog;
   logic [31:0] value;
   ras_rec_t rec;
@@ -1157,6 +1158,8 @@ task automatic sbuf_tag_writeback_test();
   placed = 0;
   recorded = 0;
   reads_after = 0;
+  near_total = 0;
+  quick_frees = 0;
   while (placed < flips && !programs_done()) begin
     u_apb.write(rec_reg(SrcSbuf, OffErrStatus), 32'h3);
     u_apb.read(rec_reg(SrcSbuf, OffErrCount), value);
@@ -1183,16 +1186,29 @@ task automatic sbuf_tag_writeback_test();
     read_record(SrcSbuf, rec);
     expect_record(rec, SrcSbuf, ErrSbufEcc, SevCorrected);
     recorded++;
+    first_at = stamp_cycle(rec.stamp);
+    set = tagwb_set_of(rec.addr);
+    line = rec.addr >> LineOffW;
 
     // later reads of the set while the line lives add nothing
     repeat (300) @(posedge clk);
     tagwb_watch = 0;
-    reads = tagwb_live_reads(rec.addr >> LineOffW);
+    reads = tagwb_live_reads(line);
     if (reads > 1) reads_after += reads - 1;
+
+    // new lines of the set close to the first record, and a drain of the line soon after it,
+    // are the neighbours a write-back can meet
+    near = 0;
+    foreach (tagwb_reads[set][k])
+    if (tagwb_reads[set][k] + TagwbNear >= first_at && tagwb_reads[set][k] <= first_at + TagwbNear)
+      near++;
+    near_total += near;
+    if (tagwb_drain_at.exists(line) && tagwb_drain_at[line] <= first_at + 4 * TagwbNear)
+      quick_frees++;
     read_record(SrcSbuf, rec);
     $display(
-        "flip %0d in set %0d, line 0x%0h: %0d reads of the set while the line was live since the flip",
-        placed, tagwb_set_of(rec.addr), rec.addr & ~64'(LineBytes - 1), reads);
+        "flip %0d in set %0d, line 0x%0h: %0d reads of the set while the line was live since the flip, %0d of them within %0d cycles of the first record",
+        placed, set, line << LineOffW, reads, near, TagwbNear);
     if (rec.count[15:0] != count_before + 1 || rec.status[1])
       fail($sformatf(
            "flip %0d: ERR_COUNT went from %0d to %0d with overflow %0b over %0d reads of set %0d, where one upset is recorded once",
@@ -1201,9 +1217,7 @@ task automatic sbuf_tag_writeback_test();
            rec.count[15:0],
            rec.status[1],
            reads,
-           tagwb_set_of(
-               rec.addr
-           )
+           set
            ));
   end
   wait_done();
@@ -1215,6 +1229,9 @@ task automatic sbuf_tag_writeback_test();
   if (nmi != '0 || fault_n !== 1'b1) fail("NMI or fault_n raised for a corrected tag");
   $display("tag RAM %0d: %0d flips placed, %0d recorded, %0d reads of their sets after the first",
            target, placed, recorded, reads_after);
+  $display(
+      "%0d new lines or reads of the sets within %0d cycles of a first record, %0d lines drained within %0d cycles of it",
+      near_total, TagwbNear, quick_frees, 4 * TagwbNear);
   if (recorded == 0) fail("test setup: no flip was recorded");
   if (reads_after == 0) fail("test setup: no flipped set was read again while its line was live");
 endtask
