@@ -13,8 +13,8 @@ class eb_dev_model;
   int unsigned stale_answers[NumPairs];
   longint unsigned stale_cycle[NumPairs];
 
-  // answers to reads of an earlier start are held back while set; a later read with the same
-  // ID then waits behind the held one, as AXI orders them
+  // answers to reads of an earlier start are held back while set, and a later read with the
+  // same ID waits behind the held one, as AXI orders them
   bit hold_stale[NumPairs];
 
   localparam logic [DataW-1:0] StaleAnswer = {StrbW{8'he7}};

@@ -87,9 +87,9 @@ task automatic cover_drain_firewall_test();
   pair = first_pair_arg();
   select_pairs("stream", NumPairs);
 
-  // the other pairs run a shorter program, so that none of them is still filling the buffer
-  // when the pair reaches its end: a watermark or reclaim close in WFI would end the last
-  // epoch early and drain its lines before the allow bit is cleared
+  // the other pairs run a shorter program, so none of them is still filling the buffer when
+  // the pair reaches its end. A watermark or reclaim close in WFI would end the last epoch
+  // early and drain its lines before the allow bit is cleared.
   for (int p = 0; p < NumPairs; p++) if (p != int'(pair)) program_of[p] = "basic";
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
   start_run();

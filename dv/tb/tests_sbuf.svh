@@ -1131,10 +1131,10 @@ always @(posedge clk) begin
   end
 end
 
-// single-bit tag upsets, one at a time: each is recorded once when its set is first read and
-// the corrected tag is written back, so the reads that follow record nothing more. Every pair
-// of the conflict program allocates and frees lines in the same set, so write-backs meet
-// allocations in their set and ways freed and taken again after the read (Tag errors)
+// single-bit tag upsets, one at a time, each recorded once when its set is first read and
+// written back corrected, so the reads that follow record nothing more (Tag errors). Every
+// pair of the conflict program allocates in the same set, so new lines of the set arrive
+// close to the first read of a flipped tag.
 task automatic sbuf_tag_writeback_test();
   int unsigned target, bit_pos, flips, placed, recorded, reads, reads_after;
   int unsigned near, near_total, quick_frees;
