@@ -211,6 +211,8 @@ module eb_sbuf
   tag_rd_t [NumWays-1:0] fwd_tags;
   tag_code_t [NumWays-1:0] wr_tag_flip;
   tag_code_t [NumWays-1:0] fwd_tag_flip;
+  tag_err_t lk_wb_err;
+  tag_err_t fwd_wb_err;
 
   eb_sbuf_tags u_tags (
       .clk_i     (clk_i),
@@ -218,12 +220,15 @@ module eb_sbuf
       .wr_i      (tag_wr),
       .wr_flip_i (wr_tag_flip),
       .fwd_flip_i(fwd_tag_flip),
+      .lines_i   (lines),
       .lk_re_i   (lk_tag_re),
       .lk_set_i  (lk_tag_set),
       .lk_o      (lk_tags),
+      .lk_err_o  (lk_wb_err),
       .fwd_re_i  (fwd_tag_re),
       .fwd_set_i (fwd_tag_set),
-      .fwd_o     (fwd_tags)
+      .fwd_o     (fwd_tags),
+      .fwd_err_o (fwd_wb_err)
   );
 
   // a pin reaches the line state a cycle late, and the free picker spares its set in both cycles
@@ -783,11 +788,16 @@ module eb_sbuf
       end
     end
 
-    // tag errors rank after a bank error of the same severity
-    for (int t = 0; t < 2; t++) begin
+    // tag errors rank after a bank error of the same severity, a read's before a write-back's
+    for (int t = 0; t < 4; t++) begin
       tag_err_t err;
       logic [1:0] rank;
-      err = (t == 0) ? lk_tag_err : fwd_tag_err;
+      unique case (t)
+        0: err = lk_tag_err;
+        1: err = fwd_tag_err;
+        2: err = lk_wb_err;
+        default: err = fwd_wb_err;
+      endcase
       rank = !err.valid ? 2'd0 : err.corrected ? 2'd1 : err.fatal ? 2'd3 : 2'd2;
       ecc_uncorr_d = ecc_uncorr_d | err.uncorr;
       ecc_fatal_d = ecc_fatal_d | err.fatal_pairs;

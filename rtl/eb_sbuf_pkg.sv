@@ -178,8 +178,9 @@ package eb_sbuf_pkg;
     ecc_info_t ecc;
   } bank_rd_t;
 
-  // A bad tag follows the rule of its own line. Nothing is reported for a free way, whose tag is
-  // written again at its next allocation.
+  // An uncorrectable tag follows the rule of its own line and is reported at every read. A
+  // corrected tag is reported by its write-back in the tag RAMs instead. Nothing is reported for a
+  // free way, whose tag is written again at its next allocation.
   function automatic tag_err_t tag_errors(tag_rd_t [NumWays-1:0] rd, line_t [NumWays-1:0] ways,
                                           set_t set, logic valid);
     tag_err_t err;
@@ -191,31 +192,20 @@ package eb_sbuf_pkg;
       logic settled;
       live = valid && (ways[w].state != LnFree);
       settled = ways[w].state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
-      if (live && (rd[w].corr || rd[w].uncorr)) count++;
+      if (live && rd[w].uncorr) begin
+        count++;
+        err.valid = 1'b1;
+        err.corrected = 1'b0;
+        err.fatal = settled;
+        err.pair = ways[w].owner;
+        err.line = {rd[w].tag, set};
+        err.syndrome = rd[w].syndrome;
+      end
       for (int p = 0; p < NumPairs; p++) begin
         if (live && rd[w].uncorr && (ways[w].owner == pair_t'(p))) begin
           if (settled) err.fatal_pairs[p] = 1'b1;
           else err.uncorr[p] = 1'b1;
         end
-      end
-    end
-    for (int w = 0; w < NumWays; w++) begin
-      if (valid && (ways[w].state != LnFree) && rd[w].corr && !err.valid) begin
-        err.valid = 1'b1;
-        err.corrected = 1'b1;
-        err.pair = ways[w].owner;
-        err.line = {rd[w].tag, set};
-        err.syndrome = rd[w].syndrome;
-      end
-    end
-    for (int w = NumWays - 1; w >= 0; w--) begin
-      if (valid && (ways[w].state != LnFree) && rd[w].uncorr) begin
-        err.valid = 1'b1;
-        err.corrected = 1'b0;
-        err.fatal = ways[w].state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
-        err.pair = ways[w].owner;
-        err.line = {rd[w].tag, set};
-        err.syndrome = rd[w].syndrome;
       end
     end
     err.multi = count > 1;
