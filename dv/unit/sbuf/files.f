@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/sbuf
 rtl/eb_pkg.sv
 rtl/lib/eb_ram_pkg.sv
 rtl/lib/eb_find_first.sv

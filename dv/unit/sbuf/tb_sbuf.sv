@@ -1949,6 +1949,8 @@ module tb_sbuf;
     end
   endtask
 
+`include "tests_tag_wb.svh"
+
   task automatic random_phase(int cycles, bit hot, int rate);
     gen_random = 1;
     hot_sets = hot;
@@ -2031,6 +2033,9 @@ module tb_sbuf;
     sr4_fwd_alloc_directed();
     sr4_atomic_line_directed();
     sr2_tag_inj_directed();
+    sr7_reads_directed();
+    sr7_alloc_directed();
+    sr7_freed_directed();
 
     random_phase(6000, 1, 60);
     quiesce(40000);
