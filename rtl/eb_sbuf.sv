@@ -801,9 +801,11 @@ module eb_sbuf
       rank = !err.valid ? 2'd0 : err.corrected ? 2'd1 : err.fatal ? 2'd3 : 2'd2;
       ecc_uncorr_d = ecc_uncorr_d | err.uncorr;
       ecc_fatal_d = ecc_fatal_d | err.fatal_pairs;
-      if (err.valid) begin
+      if (err.valid && err.corrected) begin
+        err_sum  = err_sum + ErrSumW'(err.corr_cnt);
+        corr_sum = corr_sum + ErrSumW'(err.corr_cnt);
+      end else if (err.valid) begin
         err_sum = err_sum + (err.multi ? ErrSumW'(2) : ErrSumW'(1));
-        if (err.corrected) corr_sum = corr_sum + 1'b1;
       end
       if (rank > best) begin
         best = rank;

@@ -81,7 +81,8 @@ package eb_sbuf_pkg;
     logic [EccSynW-1:0] syndrome;
   } tag_rd_t;
 
-  // tag error of a read port: the uncorrectable way first, else the first corrected one
+  // tag error of a read port (uncorrectable ways) or of a write-back (corrected ways), the lowest
+  // way in front
   typedef struct packed {
     logic                valid;
     logic                corrected;
@@ -90,6 +91,7 @@ package eb_sbuf_pkg;
     line_addr_t          line;
     logic [EccSynW-1:0]  syndrome;
     logic                multi;
+    logic [WayW:0]       corr_cnt;
     logic [NumPairs-1:0] uncorr;
     logic [NumPairs-1:0] fatal_pairs;
   } tag_err_t;

@@ -205,6 +205,7 @@ module eb_sbuf_tags
         end
       end
       err_d.multi = count > 1;
+      err_d.corr_cnt = ($bits(err_d.corr_cnt))'(count);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
