@@ -1366,11 +1366,12 @@ Tag RAMs
 
 The write lookup and fwd each read their own tag RAM. Both are written in the
 same cycle, when a new line enters the line state (the cycle after its
-allocation). Each way of each tag RAM is a 1R1W RAM of one entry per set, so
+allocation), and each is also written by its own tag write-back (see Tag
+errors). Each way of each tag RAM is a 1R1W RAM of one entry per set, so
 an allocation writes only its own way. An entry is a 34-bit SECDED code word,
 the 26 tag bits and 8 check bits of the (72,64) code, whose upper 38 data bits
-are zero and not stored. Reads are registered. A write is laid over a read of
-its set in the next cycle, so every read agrees with the line state of the
+are zero and not stored. Reads are registered. An allocation's write is laid
+over a read of its set in the next cycle, so every read agrees with the line state of the
 cycle its data is used in, and an allocation still in flight is seen by every
 later lookup of its set, fwd's included.
 
@@ -1403,24 +1404,46 @@ Tag errors
 ----------
 
 Every read of a set decodes the tag of each way. A corrected tag is used as
-corrected and recorded. A way whose tag is uncorrectable matches no lookup and
-no fwd read, and its error follows the rule of its own line:
+corrected, and a way whose tag is uncorrectable matches no lookup and no fwd
+read. The error follows the rule of its own line:
 
 ===========  ============================  ========================================
 Line state   Correctable tag               Uncorrectable tag
 ===========  ============================  ========================================
 free         not recorded                  not recorded
-open         corrected (ErrSbufEcc)        uncorrected (ErrSbufEcc), the owner
+open         corrected (ErrSbufEcc), once  uncorrected (ErrSbufEcc), the owner
                                            rolls back
-committed    corrected (ErrSbufEcc)        fatal (ErrSbufEcc) for the owner
+committed    corrected (ErrSbufEcc), once  fatal (ErrSbufEcc) for the owner
 ===========  ============================  ========================================
 
-The record's address is the line address formed from the tag as read and the
-set, so the tag bits of an uncorrectable tag are not reliable. A lookup
-records the errors of its set once, and a fwd read once when it leaves its
-first stage. A flipped tag stays in the RAM until the way is allocated again,
-so every later read of the set records it again. ERR_INJECT targets 8 and 9
-flip the next tag written into the lookup's or fwd's tag RAM.
+A corrected tag is written back into the tag RAM it was read from, two cycles
+after the read, so the word is clean again before a second upset can reach
+it. Each tag RAM has its own write-back, and the write lookup's reads include
+those made for the atomic unit. Allocations keep the write port. A write-back
+goes in a cycle with no allocation, or together with an allocation in the same
+set, where it writes the other ways and the allocation writes its own. While
+an allocation in another set holds the port, the write-back waits, and later
+reads of its set are merged into it. A read of another set that finds a
+corrected tag in this time is not kept, and a later read of that set finds
+the tag again.
+
+A corrected tag is recorded when its write-back is made, or when its way is
+found free before the write-back, in which case nothing is written and the
+word is replaced at the way's next allocation. The record holds the owner of
+the line at the read, the corrected tag and the set as the line address, and
+the syndrome. A read made before the write-back took effect is not recorded
+again, so one single-bit upset gives exactly one corrected record, and one
+count in ERR_COUNT and the bucket. Corrected tags of several ways written back
+in one cycle give one record (the lowest way) and count once each.
+
+An uncorrectable tag is never written back, because its correct value is not
+known. It is recorded by every lookup of its set once and by every fwd read
+once when the read leaves its first stage, until the line's own rule removes
+the line and the way is allocated again. The record's address is formed from
+the tag bits as read, which are not reliable.
+
+ERR_INJECT targets 8 and 9 flip the next tag written into the lookup's or
+fwd's tag RAM at an allocation. A write-back is never a target.
 
 Store buffer lookup
 ===================

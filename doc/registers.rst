@@ -154,7 +154,10 @@ to bit 0. Target values 10 to 15 arm
 nothing. A write while armed replaces the pending
 injection. A forced mismatch is raised by the compare unit of the chosen pair
 once per arming. The error that follows is recorded by the RAS unit like any
-other.
+other. A single flip in a tag is recorded once, as a corrected store buffer
+error whose address is the first byte of the line, when the tag is written
+back after its first read (interface specification, Tag errors). A double
+flip in a tag is recorded at every read of its set until the line is removed.
 
 ======  ==========  =====  ==========  ====  =====  ====  ===========================================
 Offset  Register    Bits   Field       Type  Reset  Lock  Description
