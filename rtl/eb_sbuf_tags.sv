@@ -94,6 +94,19 @@ module eb_sbuf_tags
     end
   end
 
+  // live ways and owners by set, so that each port reads a set with one select
+  way_mask_t [NumSets-1:0] set_live;
+  pair_t [NumSets-1:0][NumWays-1:0] set_owner;
+
+  always_comb begin
+    for (int s = 0; s < NumSets; s++) begin
+      for (int w = 0; w < NumWays; w++) begin
+        set_live[s][w]  = lines_i[line_index(set_t'(s), way_t'(w))].state != LnFree;
+        set_owner[s][w] = lines_i[line_index(set_t'(s), way_t'(w))].owner;
+      end
+    end
+  end
+
   for (genvar r = 0; r < NumRams; r++) begin : g_port
     logic rd_q;
     set_t set_q;
@@ -123,22 +136,17 @@ module eb_sbuf_tags
 
     assign rd_set_q[r] = set_q;
 
-    // line state of the read set and of the waiting set
-    always_comb begin
-      for (int w = 0; w < NumWays; w++) begin
-        rd_live[w] = lines_i[line_index(set_q, way_t'(w))].state != LnFree;
-        wb_live[w] = lines_i[line_index(wb_q.set, way_t'(w))].state != LnFree;
-      end
-    end
+    assign rd_live = set_live[set_q];
+    assign wb_live = set_live[wb_q.set];
 
     // An allocation keeps the port, and a write-back in its set goes with it in the other ways.
     // Allocations take only free ways, so a way that is still live has not been reallocated.
-    assign wb_port  = !wr_i.valid || (wr_i.set == wb_q.set);
+    assign wb_port = !wr_i.valid || (wr_i.set == wb_q.set);
     assign wb_write = (wb_q.valid && wb_port) ? (wb_q.ways & wb_live) : '0;
 
     // A way freed since its read is done as well, because its word is written again at its next
     // allocation. A way that lost the port waits and takes in later reads of its set.
-    assign wb_done  = wb_q.valid ? (wb_write | (wb_q.ways & ~wb_live)) : '0;
+    assign wb_done = wb_q.valid ? (wb_write | (wb_q.ways & ~wb_live)) : '0;
 
     for (genvar w = 0; w < NumWays; w++) begin : g_code
       logic alloc;
@@ -182,7 +190,7 @@ module eb_sbuf_tags
             wb_d.ways[w] = 1'b1;
             wb_d.tag[w] = rd[r][w].tag;
             wb_d.syndrome[w] = rd[r][w].syndrome;
-            wb_d.owner[w] = lines_i[line_index(set_q, way_t'(w))].owner;
+            wb_d.owner[w] = set_owner[set_q][w];
           end
         end
       end
