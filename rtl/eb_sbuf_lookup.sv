@@ -21,6 +21,7 @@ module eb_sbuf_lookup
     // head requests of this cycle, which take a held result in the next cycle
     input  logic       [NumPairs-1:0] head_valid_i,
     input  sb_head_t   [NumPairs-1:0] head_i,
+    input  logic       [NumPairs-1:0] beat_i,
     input  logic       [NumPairs-1:0] beat_last_i,
     output logic       [NumPairs-1:0] take_o,
     output line_addr_t [NumPairs-1:0] take_line_o,
@@ -67,6 +68,7 @@ module eb_sbuf_lookup
   typedef struct packed {
     logic      valid;
     logic      ahead;
+    logic      arrive;
     logic      dirty;
     disc_cnt_t cnt;
     pair_t     pair;
@@ -146,6 +148,7 @@ module eb_sbuf_lookup
   logic [NumPairs-1:0] active_q;
 
   hold_t [NumPairs-1:0] hold_q;
+  logic [NumPairs-1:0] ahead_cand;
   hold_t [NumPairs-1:0] hold_d;
   logic [NumPairs-1:0] ahead_pend_q;
   logic [NumPairs-1:0] ahead_pend_d;
@@ -207,53 +210,97 @@ module eb_sbuf_lookup
            (front_valid && (front_set == set));
   endfunction
 
-  // demand lookups: a head request for a line the pair does not hold
-  logic [NumPairs-1:0] hold_hit;
-  logic [NumPairs-1:0] hold_match;
-  logic [NumPairs-1:0] ahead_match;
-  logic [NumPairs-1:0] l0_req;
-  logic [NumPairs-1:0] l0_ahead;
-  logic [NumPairs-1:0] demand_req;
-  logic demand_valid;
-  pair_t demand_pair;
-  line_addr_t demand_line;
-  epoch_t demand_epoch;
-
-  assign l0_req   = need_i & ~inflight_q & ~refused_q & ~late_discard_i;
-  assign l0_ahead = hold_match | ahead_match;
-
-  // a demand lookup starts from the head request of this cycle, which only reads the tags
+  // Head requests are compared against held results and lookaheads from the boundary register
+  // copy (wr_i), a cycle after they arrive. Only the take of a held result compares the
+  // arriving head, and that compare feeds registers alone.
   line_addr_t [NumPairs-1:0] head_line;
+  logic [NumPairs-1:0] hold_ok;
+  logic [NumPairs-1:0] hold_match;
+  logic [NumPairs-1:0] hold_wait;
+  logic [NumPairs-1:0] ahead_wait;
 
-  for (genvar p = 0; p < NumPairs; p++) begin : g_demand
+  for (genvar p = 0; p < NumPairs; p++) begin : g_held
     assign head_line[p] = head_i[p].addr[AddrW-1:LineOffW];
     // a held allocation without quota leaves the request to the lookup, which refuses it
-    assign hold_hit[p] = hold_q[p].valid && (head_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
-                         (head_i[p].epoch == hold_q[p].epoch) &&
-                         (!hold_q[p].alloc || may_alloc_i[p]);
-    assign hold_match[p] = hold_hit[p] && head_valid_i[p];
-    // the lookahead for this line is already in the pipeline
-    assign ahead_match[p] = ahead_fly_q[p] && head_valid_i[p] &&
-                            (head_line[p] == ahead_line_q[p]) &&
-                            (head_i[p].epoch == ahead_epoch_q[p]);
+    assign hold_ok[p] = hold_q[p].valid && (!hold_q[p].alloc || may_alloc_i[p]);
+    assign hold_match[p] = head_valid_i[p] && hold_ok[p] &&
+                           (head_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
+                           (head_i[p].epoch == hold_q[p].epoch);
+    assign hold_wait[p] = wr_valid_i[p] && hold_ok[p] &&
+                          (wr_line[p] == {hold_q[p].tag, hold_q[p].set}) &&
+                          (wr_i[p].epoch == hold_q[p].epoch);
+    assign ahead_wait[p] = ahead_fly_q[p] && wr_valid_i[p] && (wr_line[p] == ahead_line_q[p]) &&
+                           (wr_i[p].epoch == ahead_epoch_q[p]);
   end
 
-  // beats that no held or coming lookahead result serves
-  assign demand_req   = l0_req & ~l0_ahead;
-  assign demand_valid = (|demand_req) && !stall_i;
-  assign demand_pair  = rr_pair(demand_req, rr_ptr_q);
+  // First stage check of a speculative read. A read made for an arriving head goes on only if
+  // the registered copy of that head still needs a line, and a lookahead whose line the head
+  // now asks for becomes that head's lookup.
+  logic [NumPairs-1:0] l1_head;
+  logic l1_keep;
+  logic l1_convert;
 
-  disc_cnt_t demand_cnt;
+  for (genvar p = 0; p < NumPairs; p++) begin : g_l1_head
+    assign l1_head[p] = l1_q.valid && (l1_q.pair == pair_t'(p)) && need_i[p] &&
+                        (wr_line[p] == {l1_q.tag, l1_q.set}) && (wr_i[p].epoch == l1_q.epoch) &&
+                        (l1_q.cnt == disc_cnt_i[p]) && !inflight_q[p] && !refused_q[p] &&
+                        !late_discard_i[p] && !hold_wait[p];
+  end
+
+  assign l1_keep = (|l1_head) && (l1_q.ahead || !pair_bit(ahead_wait, l1_q.pair));
+  assign l1_convert = l1_keep && l1_q.ahead;
+
+  // requests waiting in the boundary register come first
+  logic [NumPairs-1:0] wait_req;
+  logic wait_valid;
+  pair_t wait_pair;
+  line_addr_t wait_line;
+  epoch_t wait_epoch;
+  disc_cnt_t wait_cnt;
+
+  assign wait_req = need_i & ~inflight_q & ~refused_q & ~late_discard_i & ~hold_wait &
+                    ~ahead_wait & ~(l1_keep ? l1_head : '0);
+  assign wait_valid = (|wait_req) && !stall_i;
+  assign wait_pair = rr_pair(wait_req, rr_ptr_q);
 
   always_comb begin
-    demand_line  = '0;
-    demand_epoch = '0;
-    demand_cnt   = '0;
+    wait_line  = '0;
+    wait_epoch = '0;
+    wait_cnt   = '0;
     for (int p = 0; p < NumPairs; p++) begin
-      if (pair_t'(p) == demand_pair) begin
-        demand_line  = head_line[p];
-        demand_epoch = head_i[p].epoch;
-        demand_cnt   = disc_cnt_i[p];
+      if (pair_t'(p) == wait_pair) begin
+        wait_line  = wr_line[p];
+        wait_epoch = wr_i[p].epoch;
+        wait_cnt   = disc_cnt_i[p];
+      end
+    end
+  end
+
+  // The pair whose beat was taken in the last cycle presents its next AW now. Its tag read is
+  // made from the arriving address under a select held in registers, or from its pending
+  // lookahead, which the arriving head is likely to ask for.
+  logic arrive_turn_valid_q;
+  pair_t arrive_turn_q;
+  logic arrive_open;
+  logic arrive_valid;
+  line_addr_t arrive_line;
+  epoch_t arrive_epoch;
+  disc_cnt_t arrive_cnt;
+
+  assign arrive_open = arrive_turn_valid_q && !stall_i && !(|wait_req) &&
+                       !pair_bit(inflight_q, arrive_turn_q) && !pair_bit(refused_q, arrive_turn_q) &&
+                       !pair_bit(ahead_fly_q, arrive_turn_q) && !hold_q[arrive_turn_q].valid;
+  assign arrive_valid = arrive_open && !pair_bit(ahead_cand, arrive_turn_q);
+
+  always_comb begin
+    arrive_line  = '0;
+    arrive_epoch = '0;
+    arrive_cnt   = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (pair_t'(p) == arrive_turn_q) begin
+        arrive_line  = head_line[p];
+        arrive_epoch = head_i[p].epoch;
+        arrive_cnt   = disc_cnt_i[p];
       end
     end
   end
@@ -262,8 +309,8 @@ module eb_sbuf_lookup
   view_t l2_d;
   always_comb begin
     l2_d = '0;
-    l2_d.valid = l1_q.valid;
-    l2_d.ahead = l1_q.ahead;
+    l2_d.valid = l1_q.valid && (!l1_q.arrive || l1_keep);
+    l2_d.ahead = l1_q.ahead && !l1_convert;
     l2_d.dirty = set_event(
       l1_q.dirty,
       l1_q.set,
@@ -443,8 +490,8 @@ module eb_sbuf_lookup
                      ((l3_d.dec != DecAlloc) || may_alloc_i[p]) &&
                      !(free_next_i && (free_next_set_i == l2_q.set)) &&
                      (l3_d.cnt == disc_cnt_i[p]) && !discard_i[p] && perm_i[p] &&
-                     head_valid_i[p] && (head_line[p] == {l3_d.tag, l3_d.set}) &&
-                     (head_i[p].epoch == l3_d.epoch) && !port_epoch_event;
+                     wr_valid_i[p] && (wr_line[p] == {l3_d.tag, l3_d.set}) &&
+                     (wr_i[p].epoch == l3_d.epoch) && !port_epoch_event;
     assign l3_take[p] = go_q[p] && l3_q.valid && (l3_q.pair == pair_t'(p)) && l3_fresh &&
                         perm_i[p] && ((l3_q.dec != DecAlloc) || may_alloc_i[p]);
   end
@@ -488,7 +535,7 @@ module eb_sbuf_lookup
         (l3_next_front && (l3_d.set == hold_q[p].set));
     assign take_ready[p] = hold_match[p] && room_i[p] && steady_i[p] && perm_i[p] &&
                            !inflight_q[p] && !refused_q[p] && !take_q[p].valid &&
-                           !demand_req[p] && !global_change && !port_epoch_event &&
+                           !wait_req[p] && !global_change && !port_epoch_event &&
                            !hold_free_q[p] && !set_busy &&
                            (hold_q[p].cnt == disc_cnt_i[p]) && !discard_i[p] &&
                            (!hold_q[p].alloc || (turn_q == pair_t'(p)));
@@ -543,7 +590,7 @@ module eb_sbuf_lookup
     logic [NumPairs-1:0] waiting;
     for (int p = 0; p < NumPairs; p++) begin
       holders[p] = hold_d[p].valid && hold_d[p].alloc;
-      waiting[p] = hold_match[p] && hold_q[p].alloc && !take_ready[p];
+      waiting[p] = hold_wait[p] && hold_q[p].alloc && !take_ready[p];
     end
     turn_d = turn_q;
     if ((waiting & holders) != '0) begin
@@ -614,7 +661,6 @@ module eb_sbuf_lookup
   end
 
   // lookahead: a pair that starts a line asks for the next one, in slots no demand wants
-  logic [NumPairs-1:0] ahead_cand;
   line_addr_t [NumPairs-1:0] ahead_target;
   epoch_t [NumPairs-1:0] ahead_target_epoch;
   logic ahead_valid;
@@ -641,13 +687,16 @@ module eb_sbuf_lookup
     end
   end
 
-  assign ahead_valid = !stall_i && !(|demand_req) && (|ahead_cand);
+  assign ahead_valid = !stall_i && !(|wait_req) && !arrive_valid && (|ahead_cand);
+  assign ahead_pair = (arrive_open && pair_bit(ahead_cand, arrive_turn_q)) ? arrive_turn_q :
+                      rr_pair(ahead_cand, ahead_ptr_q);
 
-  // the tags of a set are read in the cycle its lookup enters the pipeline
-  assign tag_re_o  = rst_ni && (stall_i || demand_valid || ahead_valid);
+  // Every select of the tag address is a register. Only the address bits of the arriving head
+  // come from an input.
+  assign tag_re_o  = rst_ni && (stall_i || wait_valid || arrive_valid || ahead_valid);
   assign tag_set_o = stall_i ? stall_set_i :
-                     demand_valid ? demand_line[SetW-1:0] : ahead_line[SetW-1:0];
-  assign ahead_pair  = rr_pair(ahead_cand, ahead_ptr_q);
+                     wait_valid ? wait_line[SetW-1:0] :
+                     arrive_valid ? arrive_line[SetW-1:0] : ahead_line[SetW-1:0];
 
   disc_cnt_t ahead_cnt;
 
@@ -726,9 +775,10 @@ module eb_sbuf_lookup
         ahead_pend_d[p] = 1'b0;
         ahead_fly_d[p]  = 1'b1;
       end
-      if ((demand_valid && (demand_pair == pair_t'(p))) || late_discard_i[p]) begin
+      if ((wait_valid && (wait_pair == pair_t'(p))) || late_discard_i[p]) begin
         ahead_pend_d[p] = 1'b0;
       end
+      if (l1_convert && (l1_q.pair == pair_t'(p))) ahead_fly_d[p] = 1'b0;
       if (late_discard_i[p]) begin
         ahead_fly_d[p]  = 1'b0;
         hold_d[p].valid = 1'b0;
@@ -753,7 +803,8 @@ module eb_sbuf_lookup
     refused_d  = refused_q;
     inflight_d = inflight_q;
     for (int p = 0; p < NumPairs; p++) begin
-      if (demand_valid && (demand_pair == pair_t'(p))) inflight_d[p] = 1'b1;
+      if (wait_valid && (wait_pair == pair_t'(p))) inflight_d[p] = 1'b1;
+      if (l1_keep && (l1_q.pair == pair_t'(p))) inflight_d[p] = 1'b1;
       if (l3_q.valid && !l3_q.ahead && (l3_q.pair == pair_t'(p))) inflight_d[p] = 1'b0;
       if (!presented_match[p] || port_epoch_event || any_epoch_event ||
           (may_alloc_i[p] != may_alloc_q[p]) || active_change ||
@@ -795,6 +846,8 @@ module eb_sbuf_lookup
       ahead_line_q <= '0;
       ahead_epoch_q <= '0;
       rr_ptr_q <= '0;
+      arrive_turn_valid_q <= 1'b0;
+      arrive_turn_q <= '0;
       ahead_ptr_q <= '0;
       turn_q <= '0;
       way_ptr_q <= '0;
@@ -803,21 +856,35 @@ module eb_sbuf_lookup
     end else begin
       alloc_late_q <= alloc_req_o.valid;
       alloc_late_set_q <= alloc_req_o.set;
-      if (demand_valid) begin
+      if (wait_valid) begin
         l1_q <= '{
             valid: 1'b1,
             ahead: 1'b0,
+            arrive: 1'b0,
             dirty: 1'b0,
-            cnt: demand_cnt,
-            pair: demand_pair,
-            set: demand_line[SetW-1:0],
-            tag: demand_line[LineAddrW-1-:TagW],
-            epoch: demand_epoch
+            cnt: wait_cnt,
+            pair: wait_pair,
+            set: wait_line[SetW-1:0],
+            tag: wait_line[LineAddrW-1-:TagW],
+            epoch: wait_epoch
+        };
+      end else if (arrive_valid) begin
+        l1_q <= '{
+            valid: 1'b1,
+            ahead: 1'b0,
+            arrive: 1'b1,
+            dirty: 1'b0,
+            cnt: arrive_cnt,
+            pair: arrive_turn_q,
+            set: arrive_line[SetW-1:0],
+            tag: arrive_line[LineAddrW-1-:TagW],
+            epoch: arrive_epoch
         };
       end else begin
         l1_q <= '{
             valid: ahead_valid,
             ahead: 1'b1,
+            arrive: 1'b0,
             dirty: 1'b0,
             cnt: ahead_cnt,
             pair: ahead_pair,
@@ -846,20 +913,24 @@ module eb_sbuf_lookup
       ahead_fly_q <= ahead_fly_d;
       ahead_line_q <= ahead_line_d;
       ahead_epoch_q <= ahead_epoch_d;
-      if (demand_valid) rr_ptr_q <= next_pair(demand_pair);
+      if (wait_valid) rr_ptr_q <= next_pair(wait_pair);
+      arrive_turn_valid_q <= |beat_i;
+      if (|beat_i) arrive_turn_q <= rr_pair(beat_i, next_pair(arrive_turn_q));
       if (ahead_valid) ahead_ptr_q <= next_pair(ahead_pair);
       turn_q <= turn_d;
       if (alloc_req_o.valid) way_ptr_q <= way_ptr_q + 1'b1;
     end
   end
 
-  `EB_ASSERT(OneLookupPerPair, demand_valid |-> !pair_bit(inflight_q, demand_pair))
+  `EB_ASSERT(OneLookupPerPair, wait_valid |-> !pair_bit(inflight_q, wait_pair))
+  `EB_ASSERT(OneArrivalPerPair, arrive_valid |-> !pair_bit(inflight_q, arrive_turn_q))
+  `EB_ASSERT(KeepOnce, l1_keep |-> $onehot(l1_head))
   `EB_ASSERT(AllocWayFree, alloc_req_o.valid |-> lines_i[line_index(
                            alloc_req_o.set, alloc_req_o.way)].state == LnFree)
   `EB_ASSERT(AllocAfterAlloc,
              alloc_req_o.valid && alloc_late_q |-> alloc_req_o.set != alloc_late_set_q)
   `EB_ASSERT(RefuseHasReason, |refuse_o |-> |refused_q)
-  `EB_ASSERT(TakeWithoutDemand, (take_live & (inflight_q | demand_req)) == '0)
+  `EB_ASSERT(TakeWithoutDemand, (take_live & (inflight_q | wait_req)) == '0)
   `EB_ASSERT(OneSwapPerPair, (l3_take & take_live) == '0)
   `EB_ASSERT(OneAllocPerCycle, !(l3_alloc && take_alloc))
   `EB_ASSERT(OneHeldAlloc, $onehot0(take_allocs))
