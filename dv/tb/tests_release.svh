@@ -623,6 +623,8 @@ localparam int unsigned RateStride = 128;
 localparam int unsigned RateWalk = 4096;
 // the head request's boundary register and three cycles of lookup (Store buffer lookup)
 localparam int unsigned RateLookupCycles = 4;
+// a lookup whose tag read is made from the arriving AW ends three cycles after it
+localparam int unsigned RateArriveCycles = 3;
 
 int              rate_core;
 bit              rate_waiting;
@@ -990,7 +992,7 @@ always @(posedge clk) begin
         lookup_excluded[p] = ctrl_in[c].retired + 3 > ctrl_out[c].limit ||
             cycle < lookup_limit_at[p] + 2 || ctrl_out[c].halt;
       end
-      if (lookup_waiting[p] && !lookup_excluded[p] && cycle - lookup_present[p] >= RateLookupCycles)
+      if (lookup_waiting[p] && !lookup_excluded[p] && cycle - lookup_present[p] >= RateArriveCycles)
         owed = 1;
       if (lookup_waiting[p] && core_req[c].w_valid && core_rsp[c].w_ready) begin
         longint unsigned waited;
@@ -1127,8 +1129,9 @@ task automatic release_lookup_rate_test();
     $display("new lines by wait of 0..%0d+ cycles:%s, %0d at an epoch end", LookupHist - 1, text,
              lookup_skipped);
   end
-  // a cycle owes a new line while a beat has waited the four cycles of its lookup, unless a
-  // commit or a free in the set of a waiting beat may have repeated or held its lookup
+  // a cycle owes a new line while a beat has waited the three cycles of a lookup read on its
+  // arrival, unless a commit or a free in the set of a waiting beat may have repeated or held
+  // its lookup
   begin
     int unsigned owed, owed_taken;
     longint unsigned lost[$];
@@ -1153,7 +1156,7 @@ task automatic release_lookup_rate_test();
     if (owed == 0) fail("test setup: no cycle owed a new line");
     if (lost.size() != 0)
       fail($sformatf("%0d cycles with a beat waiting %0d cycles or more for its lookup took no new line, first at %0d",
-                     lost.size(), RateLookupCycles, lost[0]));
+                     lost.size(), RateArriveCycles, lost[0]));
   end
 
   // four cycles of lookup and a turn behind every other pair in the round robin
