@@ -278,7 +278,12 @@ module eb_sbuf_lookup
 
   // The pair whose beat was taken in the last cycle presents its next AW now. Its tag read is
   // made from the arriving address under a select held in registers, or from its pending
-  // lookahead, which the arriving head is likely to ask for.
+  // lookahead, which the arriving head is likely to ask for. A pair that has written more than
+  // one beat into its line gets lookaheads and no turn, because its next AW most likely stays in
+  // the line and a read for it would take the slot its lookahead needs.
+  logic [NumPairs-1:0] streaming_q;
+  logic [NumPairs-1:0] multi_q;
+  logic [NumPairs-1:0] arrive_beat;
   logic arrive_turn_valid_q;
   pair_t arrive_turn_q;
   logic arrive_open;
@@ -289,8 +294,9 @@ module eb_sbuf_lookup
 
   assign arrive_open = arrive_turn_valid_q && !stall_i && !(|wait_req) &&
                        !pair_bit(inflight_q, arrive_turn_q) && !pair_bit(refused_q, arrive_turn_q) &&
-                       !pair_bit(ahead_fly_q, arrive_turn_q) && !hold_q[arrive_turn_q].valid;
-  assign arrive_valid = arrive_open && !pair_bit(ahead_cand, arrive_turn_q);
+                       !hold_q[arrive_turn_q].valid;
+  assign arrive_valid = arrive_open;
+  assign arrive_beat  = beat_i & ~streaming_q;
 
   always_comb begin
     arrive_line  = '0;
@@ -688,8 +694,7 @@ module eb_sbuf_lookup
   end
 
   assign ahead_valid = !stall_i && !(|wait_req) && !arrive_valid && (|ahead_cand);
-  assign ahead_pair = (arrive_open && pair_bit(ahead_cand, arrive_turn_q)) ? arrive_turn_q :
-                      rr_pair(ahead_cand, ahead_ptr_q);
+  assign ahead_pair = rr_pair(ahead_cand, ahead_ptr_q);
 
   // Every select of the tag address is a register. Only the address bits of the arriving head
   // come from an input.
@@ -847,6 +852,8 @@ module eb_sbuf_lookup
       ahead_epoch_q <= '0;
       rr_ptr_q <= '0;
       arrive_turn_valid_q <= 1'b0;
+      streaming_q <= '0;
+      multi_q <= '0;
       arrive_turn_q <= '0;
       ahead_ptr_q <= '0;
       turn_q <= '0;
@@ -914,8 +921,17 @@ module eb_sbuf_lookup
       ahead_line_q <= ahead_line_d;
       ahead_epoch_q <= ahead_epoch_d;
       if (wait_valid) rr_ptr_q <= next_pair(wait_pair);
-      arrive_turn_valid_q <= |beat_i;
-      if (|beat_i) arrive_turn_q <= rr_pair(beat_i, next_pair(arrive_turn_q));
+      arrive_turn_valid_q <= |arrive_beat;
+      if (|arrive_beat) arrive_turn_q <= rr_pair(arrive_beat, next_pair(arrive_turn_q));
+      for (int p = 0; p < NumPairs; p++) begin
+        if (beat_i[p] && swap_o[p].valid) begin
+          streaming_q[p] <= multi_q[p];
+          multi_q[p] <= 1'b0;
+        end else if (beat_i[p]) begin
+          streaming_q[p] <= 1'b1;
+          multi_q[p] <= 1'b1;
+        end
+      end
       if (ahead_valid) ahead_ptr_q <= next_pair(ahead_pair);
       turn_q <= turn_d;
       if (alloc_req_o.valid) way_ptr_q <= way_ptr_q + 1'b1;
