@@ -50,7 +50,7 @@ module eb_drain_once_props
   assign live = rst_ni && started_q;
 
   // the lines unit writes a new line one cycle after its allocation and takes commits and
-  // discards a cycle after the ports, so a discard in the cycle of an allocation drops it
+  // discards a cycle after the ports
   line_idx_t alloc_line;
   logic      alloc_late_q;
   line_idx_t alloc_late_line_q;
@@ -66,12 +66,13 @@ module eb_drain_once_props
     alloc_late_epoch_q <= eb_sbuf.alloc_req.epoch;
   end
 
-  // the cut lookup allocates only a free line that is not being written, and reports the same
-  // allocation to the order
+  // the cut lookup allocates only a free line that is not being written and never for a pair
+  // in the cycle of its discard, and reports the same allocation to the order
   always_comb begin
     if (eb_sbuf.alloc_req.valid) begin
       assume (live);
       assume (eb_sbuf.lines[alloc_line].state == LnFree);
+      assume (!pair_bit(discard_i, eb_sbuf.alloc_req.pair));
       assume (!(alloc_late_q && (alloc_late_line_q == alloc_line)));
       assume (int'(eb_sbuf.alloc_req.pair) < NumPairs);
     end
@@ -152,7 +153,7 @@ module eb_drain_once_props
           shadow_q[l] <= ShFree;
         end
       end
-      if (alloc_late_q && !pair_bit(eb_sbuf.discard_q, alloc_late_pair_q)) begin
+      if (alloc_late_q) begin
         shadow_q[alloc_late_line_q] <= ShOpen;
         owner_q[alloc_late_line_q]  <= alloc_late_pair_q;
         epoch_q[alloc_late_line_q]  <= alloc_late_epoch_q;

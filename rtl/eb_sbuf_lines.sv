@@ -39,7 +39,6 @@ module eb_sbuf_lines
 
   // a new line is written one cycle after its lookup, off the lookup's critical path
   alloc_req_t alloc_q;
-  logic alloc_dropped;
 
   function automatic logic pair_sel(logic [NumPairs-1:0] vec, pair_t pair);
     logic hit;
@@ -81,10 +80,6 @@ module eb_sbuf_lines
     return state inside {LnCommitted, LnDrain, LnReleased, LnFreeing};
   endfunction
 
-  // the discard arrives a cycle late, so it drops a line allocated in the cycle of the discard
-  // at the port
-  assign alloc_dropped = pair_sel(discard_i, alloc_q.pair);
-
   always_comb begin
     lines_d = lines_q;
     links_d = links_q;
@@ -107,7 +102,7 @@ module eb_sbuf_lines
         settled[w] = is_committed(state);
         committing[w] = (state == LnOpen) &&
             commit_sel(commit_hit, owner, lines_q[s*NumWays+w].parity);
-        alloc_hit[w] = alloc_q.valid && !alloc_dropped && (alloc_q.set == set_t'(s)) &&
+        alloc_hit[w] = alloc_q.valid && (alloc_q.set == set_t'(s)) &&
                        (alloc_q.way == way_t'(w));
         // a discard in the cycle of a commit drops only the epochs that stay uncommitted
         if ((state == LnOpen) && pair_sel(discard_i, owner) && !committing[w]) cleared[w] = 1'b1;
@@ -210,7 +205,7 @@ module eb_sbuf_lines
       links_q <= links_d;
       alloc_q <= alloc_i;
       for (int p = 0; p < NumPairs; p++) begin
-        if (alloc_q.valid && !alloc_dropped && (alloc_q.pair == pair_t'(p))) begin
+        if (alloc_q.valid && (alloc_q.pair == pair_t'(p))) begin
           newest_q[p] <= alloc_q.epoch[0];
         end
       end
@@ -250,15 +245,14 @@ module eb_sbuf_lines
 
   assign newest_o = newest_q;
 
-  always_comb begin
-    alloc_late_o = alloc_q;
-    alloc_late_o.valid = alloc_q.valid && !alloc_dropped;
-  end
+  assign alloc_late_o = alloc_q;
 
   assign tag_wr_o = '{valid: alloc_q.valid, set: alloc_q.set, way: alloc_q.way, tag: alloc_q.tag};
 
   `EB_ASSERT(AllocIntoFree, alloc_q.valid |-> lines_q[line_index(alloc_q.set, alloc_q.way
                             )].state == LnFree)
+  // the lookup drops every request of a pair at its discard, so no allocation meets it here
+  `EB_ASSERT(AllocNotDiscarded, alloc_q.valid |-> !pair_sel(discard_i, alloc_q.pair))
   `EB_ASSERT(AllocNotCommitted, alloc_q.valid |-> !commit_sel(
                                 commit_hit, alloc_q.pair, alloc_q.epoch[0]))
   `EB_ASSERT(FreeOfFreeing, free_valid_i |-> lines_q[free_line_i].state == LnFreeing)
