@@ -42,6 +42,7 @@ rtl/eb_quota.sv
 rtl/eb_ras_rec.sv
 rtl/eb_ras.sv
 rtl/eb_sbuf.sv
+rtl/eb_sbuf_ecc.sv
 rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_fwd.sv
 rtl/eb_sbuf_tag_dec.sv
@@ -49,6 +50,9 @@ rtl/eb_sbuf_tags.sv
 rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lines.sv
 rtl/eb_sbuf_lookup.sv
+rtl/eb_sbuf_lookup_view.sv
+rtl/eb_sbuf_lookup_held.sv
+rtl/eb_sbuf_lookup_refuse.sv
 rtl/eb_sbuf_order.sv
 rtl/eb_sbuf_atom.sv
 rtl/eb_pair.sv

@@ -635,202 +635,28 @@ module eb_sbuf
     end
   end
 
-  // error injection into the next bank or tag write
-  logic inj_taken_q;
-  logic inj_armed;
-  logic tag_inj_armed;
-  logic [BankW-1:0] inj_pattern;
-  tag_code_t tag_pattern;
-
-  assign inj_armed = inj_i.arm && (inj_i.target == InjSbuf) && !inj_taken_q;
-  assign tag_inj_armed = inj_i.arm && (inj_i.target inside {InjTagWr, InjTagFwd}) && !inj_taken_q;
-
-  // one buffer serves every pair and core, so those fields of the injection are not used
-  // verilator lint_off UNUSEDSIGNAL
-  logic inj_unused;
-  assign inj_unused = ^{inj_i.pair, inj_i.core};
-  // verilator lint_on UNUSEDSIGNAL
-
-  logic inj_placed;
-
-  // a tag word has 34 bits, so the bit position is taken modulo 34
-  always_comb begin
-    logic [6:0] pos;
-    pos = inj_i.bit_pos;
-    for (int k = 0; k < 3; k++) begin
-      if (pos >= 7'(TagCodeW)) pos = pos - 7'(TagCodeW);
-    end
-    tag_pattern = '0;
-    tag_pattern[TagBitW'(pos)] = 1'b1;
-    if (inj_i.double_bit) begin
-      tag_pattern[(pos == 7'(TagCodeW - 1)) ? TagBitW'(0) : TagBitW'(pos + 1'b1)] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    logic placed;
-    inj_pattern = '0;
-    inj_pattern[$clog2(BankW)'(inj_i.bit_pos)] = 1'b1;
-    if (inj_i.double_bit) inj_pattern[$clog2(BankW)'(inj_i.bit_pos)+1'b1] = 1'b1;
-    inj_flip = '0;
-    wr_tag_flip = '0;
-    fwd_tag_flip = '0;
-    placed   = 1'b0;
-    for (int b = 0; b < NumWays; b++) begin
-      if (inj_armed && bank_write[b] && !placed) begin
-        inj_flip[b] = inj_pattern;
-        placed = 1'b1;
-      end
-    end
-    if (tag_inj_armed && tag_wr.valid) begin
-      if (inj_i.target == InjTagWr) wr_tag_flip[tag_wr.way] = tag_pattern;
-      else fwd_tag_flip[tag_wr.way] = tag_pattern;
-      placed = 1'b1;
-    end
-    inj_placed = placed;
-  end
-
-  // done leaves from a register, so the arm is seen for one more cycle and taken_q blocks it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_taken_q <= 1'b0;
-      inj_done_o  <= 1'b0;
-    end else begin
-      inj_done_o <= inj_placed;
-      if (inj_placed) inj_taken_q <= 1'b1;
-      else if (!inj_i.arm && !inj_done_o) inj_taken_q <= 1'b0;
-    end
-  end
-
-  // ecc reports: fatal, then uncorrected, then corrected, lowest bank first
-  localparam int unsigned ErrSumW = $clog2(NumWays * WordsPerLine + 1);
-
-  // byte address of each bank's word, where the mask word names the first byte of the next line
-  // and the meta word its byte 8
-  addr_t [NumWays-1:0] word_addr;
-  for (genvar b = 0; b < NumWays; b++) begin : g_word_addr
-    line_addr_t line;
-    line_addr_t line_next;
-    tag_t tag;
-    assign tag = (bank_rd[b].src == SrcDrain) ? bank_rd[b].meta.tag : bank_rd[b].tag;
-    assign line = {tag, bank_rd[b].set};
-    assign line_next = line + 1'b1;
-    always_comb begin
-      if (bank_rd[b].ecc.word == WordIdxW'(MaskWord)) word_addr[b] = {line_next, LineOffW'(0)};
-      else if (bank_rd[b].ecc.word == WordIdxW'(MetaWord)) word_addr[b] = {line_next, LineOffW'(8)};
-      else word_addr[b] = {line, LineOffW'({bank_rd[b].ecc.word, 3'b000})};
-    end
-  end
-
-  err_evt_t ecc_d;
-  logic [NumPairs-1:0] ecc_uncorr_d;
-  logic [NumPairs-1:0] ecc_fatal_d;
-
-  always_comb begin
-    logic [1:0] best;
-    logic [ErrSumW-1:0] corr_sum;
-    logic [ErrSumW-1:0] err_sum;
-    logic [ErrSumW-1:0] extra;
-    logic [ErrCntW-1:0] extra_all;
-    logic [ErrCntW-1:0] extra_less;
-    logic any_uncorr;
-    ecc_d = '0;
-    ecc_uncorr_d = '0;
-    ecc_fatal_d = '0;
-    best = '0;
-    corr_sum = '0;
-    err_sum = '0;
-    for (int b = NumWays - 1; b >= 0; b--) begin
-      logic [1:0] rank;
-      logic settled;
-      pair_t owner;
-      unique case (bank_rd[b].src)
-        SrcDrain: begin
-          settled = 1'b1;
-          owner   = drain_rd_ent_q.pair;
-        end
-        SrcFwd: begin
-          settled = fwd_settled[b];
-          owner   = fwd_owner[b];
-        end
-        default: begin
-          settled = 1'b0;
-          owner   = bank_rd[b].pair;
-        end
-      endcase
-      rank = '0;
-      if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) rank = settled ? 2'd3 : 2'd2;
-      else if (bank_rd[b].valid && bank_rd[b].ecc.corr) rank = 2'd1;
-      if (bank_rd[b].valid) begin
-        corr_sum = corr_sum + ErrSumW'(bank_rd[b].ecc.corr_cnt);
-        err_sum  = err_sum + ErrSumW'(bank_rd[b].ecc.err_cnt);
-      end
-      for (int p = 0; p < NumPairs; p++) begin
-        if (owner == pair_t'(p)) begin
-          if (rank == 2'd2) ecc_uncorr_d[p] = 1'b1;
-          if (rank == 2'd3) ecc_fatal_d[p] = 1'b1;
-        end
-      end
-
-      // banks are visited from the top, so the lowest of equal rank stays
-      if ((rank != 2'd0) && (rank >= best)) begin
-        best = rank;
-        ecc_d.valid = 1'b1;
-        ecc_d.corrected = rank == 2'd1;
-        ecc_d.kind = (rank == 2'd2) ? ErrMmData : ErrSbufEcc;
-        ecc_d.pair = owner;
-        ecc_d.addr = word_addr[b];
-        ecc_d.syndrome = bank_rd[b].ecc.syndrome;
-      end
-    end
-
-    // tag errors rank after a bank error of the same severity
-    for (int t = 0; t < 2; t++) begin
-      tag_err_t err;
-      logic [1:0] rank;
-      err = (t == 0) ? lk_tag_err : fwd_tag_err;
-      rank = !err.valid ? 2'd0 : err.corrected ? 2'd1 : err.fatal ? 2'd3 : 2'd2;
-      ecc_uncorr_d = ecc_uncorr_d | err.uncorr;
-      ecc_fatal_d = ecc_fatal_d | err.fatal_pairs;
-      if (err.valid) begin
-        err_sum = err_sum + (err.multi ? ErrSumW'(2) : ErrSumW'(1));
-        if (err.corrected) corr_sum = corr_sum + 1'b1;
-      end
-      if (rank > best) begin
-        best = rank;
-        ecc_d.valid = 1'b1;
-        ecc_d.corrected = err.corrected;
-        ecc_d.kind = (rank == 2'd2) ? ErrMmData : ErrSbufEcc;
-        ecc_d.pair = err.pair;
-        ecc_d.addr = {err.line, LineOffW'(0)};
-        ecc_d.syndrome = err.syndrome;
-      end
-    end
-
-    // further corrected words, saturating; both counts are formed before the severity is known
-    any_uncorr = (lk_tag_err.valid && !lk_tag_err.corrected) ||
-                 (fwd_tag_err.valid && !fwd_tag_err.corrected);
-    for (int b = 0; b < NumWays; b++) begin
-      if (bank_rd[b].valid && bank_rd[b].ecc.uncorr) any_uncorr = 1'b1;
-    end
-    extra = corr_sum - 1'b1;
-    extra_all = (corr_sum > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(corr_sum);
-    extra_less = (extra > ErrSumW'({ErrCntW{1'b1}})) ? '1 : ErrCntW'(extra);
-    ecc_d.multi = err_sum > ErrSumW'(1);
-    ecc_d.corr_extra = (any_uncorr || (corr_sum == '0)) ? extra_all : extra_less;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_o <= '0;
-      ecc_uncorr_o <= '0;
-      ecc_fatal_o <= '0;
-    end else begin
-      ecc_o <= ecc_d;
-      ecc_uncorr_o <= ecc_uncorr_d;
-      ecc_fatal_o <= ecc_fatal_d;
-    end
-  end
+  // error injection and ecc reports
+  eb_sbuf_ecc u_ecc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .inj_i         (inj_i),
+      .bank_write_i  (bank_write),
+      .tag_wr_valid_i(tag_wr.valid),
+      .tag_wr_way_i  (tag_wr.way),
+      .inj_flip_o    (inj_flip),
+      .wr_tag_flip_o (wr_tag_flip),
+      .fwd_tag_flip_o(fwd_tag_flip),
+      .inj_done_o    (inj_done_o),
+      .bank_rd_i     (bank_rd),
+      .drain_pair_i  (drain_rd_ent_q.pair),
+      .fwd_settled_i (fwd_settled),
+      .fwd_owner_i   (fwd_owner),
+      .lk_tag_err_i  (lk_tag_err),
+      .fwd_tag_err_i (fwd_tag_err),
+      .ecc_o         (ecc_o),
+      .ecc_uncorr_o  (ecc_uncorr_o),
+      .ecc_fatal_o   (ecc_fatal_o)
+  );
 
   // a drain read waits for at most a write-back and one turn of each other source
   localparam int unsigned DrainWaitMax = 6;

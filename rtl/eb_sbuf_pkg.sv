@@ -178,6 +178,43 @@ package eb_sbuf_pkg;
     ecc_info_t ecc;
   } bank_rd_t;
 
+  // lookup pipeline entry, from the tag read to the set view
+  typedef struct packed {
+    logic      valid;
+    logic      ahead;
+    logic      arrive;
+    logic      dirty;
+    disc_cnt_t cnt;
+    pair_t     pair;
+    set_t      set;
+    tag_t      tag;
+    epoch_t    epoch;
+  } lk_req_t;
+
+  typedef enum logic [1:0] {
+    DecHit    = 2'd0,
+    DecAlloc  = 2'd1,
+    DecRefuse = 2'd2
+  } lk_dec_e;
+
+  // lookup result, decided in the third stage
+  typedef struct packed {
+    logic      valid;
+    logic      ahead;
+    logic      dirty;
+    disc_cnt_t cnt;
+    pair_t     pair;
+    set_t      set;
+    tag_t      tag;
+    epoch_t    epoch;
+    logic      present;
+    lk_dec_e   dec;
+    refuse_e   reason;
+    way_t      way;
+    way_mask_t same;
+    way_mask_t blocking;
+  } lk_dec_t;
+
   // A bad tag follows the rule of its own line. Nothing is reported for a free way, whose tag is
   // written again at its next allocation.
   function automatic tag_err_t tag_errors(tag_rd_t [NumWays-1:0] rd, line_t [NumWays-1:0] ways,

@@ -32,8 +32,12 @@ rtl/eb_sbuf_atom.sv
 rtl/eb_sbuf_bank.sv
 rtl/eb_sbuf_gather.sv
 rtl/eb_sbuf_lookup.sv
+rtl/eb_sbuf_lookup_view.sv
+rtl/eb_sbuf_lookup_held.sv
+rtl/eb_sbuf_lookup_refuse.sv
 rtl/eb_sbuf_fwd.sv
 rtl/eb_sbuf_tag_dec.sv
 rtl/eb_sbuf_tags.sv
 rtl/eb_sbuf.sv
+rtl/eb_sbuf_ecc.sv
 dv/unit/sbuf/tb_sbuf.sv
