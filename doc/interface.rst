@@ -212,9 +212,10 @@ is presented, and the first beat of a cacheable write to that line can be
 accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
 as the core's previous AW. A write to another line first asks the store buffer
 for its line (see Store buffer write port). Its first beat is accepted one
-cycle after its AW when a held lookahead result serves it, and four cycles
-after its AW when it waits for a lookup, which serves one new line per cycle for
-all pairs in round robin. The first beat of a main core's device write or
+cycle after its AW when a held lookahead result serves it, three cycles after
+its AW when the lookup reads its set on arrival, and four cycles after its AW
+when it waits for a lookup in the store buffer's boundary register (see Store
+buffer lookup). The first beat of a main core's device write or
 atomic is accepted one cycle after its AW at the earliest. A read is accepted
 only while the core's outstanding R beats (accepted reads whose last beat has
 not been returned), including its own, stay at or below 64. The checker's
@@ -1426,10 +1427,28 @@ Store buffer lookup
 ===================
 
 A write for a line that is not in the pair's gather register needs a lookup
-of its set. The lookup starts from the pair's head request in the store
-buffer's boundary register, a cycle after the AW, takes three cycles and serves
-one new line per cycle for all pairs, in round robin among the requests that
-wait. Its result is one of these:
+of its set. The lookup reads the set's tags in its first cycle, decides in its
+third and applies the result in its fourth, in which the first beat is
+accepted. It serves one new line per cycle for all pairs. Every select of the
+tag RAM's read address comes from registers, in this order:
+
+#. a head request waiting in the store buffer's boundary register, in round
+   robin among the pairs,
+#. the arriving head request of the pair that holds the arrival turn, read
+   from the address bits of this cycle,
+#. a lookahead (see below), in round robin among the pairs.
+
+The arrival turn goes to a pair whose beat was taken in the previous cycle,
+because a core presents its next AW in the cycle after the previous store
+retires. A pair that wrote more than one beat into its current or previous
+line gets no turn, since its next AW most likely stays in the line. A read for
+an arriving head is checked in the next cycle against the boundary register's
+copy of that head, and it is cancelled when the head needs no line, a held
+result or a lookahead in flight serves it, or the pair was discarded. A
+lookahead whose line the registered head asks for becomes that head's lookup.
+A head request that arrives on its pair's turn is therefore accepted three
+cycles after its AW, and one that waits in the boundary register four cycles
+after it. The result of a lookup is one of these:
 
 ==========  ==============================================================
 Result      Condition
@@ -1457,10 +1476,13 @@ through registers at the store buffer's boundary, a cycle after its ports
 (see Quota).
 
 While a pair writes a line, the lookup also looks up the next line (the
-following 64-byte address, in the same epoch) in a cycle that no waiting request
-wants, and holds the result for that pair. When the head request for that
-line arrives, the gather register takes the held line in the next cycle, and
-the line's first beat is accepted then. A held result is dropped, and the
+following 64-byte address, in the same epoch) in a cycle that no waiting
+request and no arrival turn wants, and holds the result for that pair. When the
+head request for that line arrives, the gather register takes the held line in
+the next cycle, and the line's first beat is accepted then. This match of the
+arriving head against the held result is the one compare of an arriving
+address that decides in its own cycle, and it only loads registers (the take
+and the write port's line). A held result is dropped, and the
 request then waits for the normal lookup, when any of these occurs before the
 line is taken:
 
@@ -1505,9 +1527,9 @@ Signal                   Dir  Meaning
 The capture unit sends a head request for a plain cacheable write at the head
 of its AW queue, or arriving, whose line and epoch are not those of the port.
 The request is also held in a boundary register of the store buffer, whose
-copy the refusals and the last stage of the lookup compare. A held result or
-the result of a lookup is chosen in the cycle before it is applied, while its
-head request is presented, and is applied from registers: the gather register
+copy the refusals and the stages of the lookup compare. A held result or the
+result of a lookup is chosen in the cycle before it is applied, while its head
+request waits, and is applied from registers: the gather register
 takes the new line, the old one goes to its flush queue, and the port shows
 the new line in the same cycle. A result is applied only while ``perm_i`` is
 high, so no line is allocated for a write that a marker then moves into the
@@ -1636,9 +1658,9 @@ third line meets a set, so the rule alone allows about 0.8 lines per cycle.
 A second bound holds whatever the number of active pairs. A core presents its
 next request only after the previous one is accepted (rule K1), and a beat for
 a line that the pair does not hold and that no held lookahead result serves
-waits four cycles, one for the head request's boundary register and three for
-the lookup. One pair therefore gets at most one such line every five cycles,
-0.2 beats per cycle for single-beat stores. A pair
+waits three cycles when the lookup reads its set on arrival and four when it
+waits in the boundary register. One pair therefore gets at most one such line
+every four cycles, 0.25 beats per cycle for single-beat stores. A pair
 whose weight share is above that, such as 4/7 of the port in use case 2, does
 not reach its share with single-beat stores to scattered lines. Stores that
 fill lines, or that walk through consecutive lines, are limited by neither
