@@ -10,13 +10,13 @@ module eb_sbuf_lookup
     // head requests from the boundary register
     input  logic      [PairSlots-1:0] wr_valid_i,
     input  sb_head_t  [ NumPairs-1:0] wr_i,
-    input  logic      [NumPairs-1:0] need_i,
-    input  logic      [NumPairs-1:0] room_i,
-    input  logic      [NumPairs-1:0] steady_i,
-    input  logic      [NumPairs-1:0] perm_i,
-    input  disc_cnt_t [NumPairs-1:0] disc_cnt_i,
-    output logic      [NumPairs-1:0] inflight_o,
-    output gather_t   [NumPairs-1:0] swap_o,
+    input  logic      [ NumPairs-1:0] need_i,
+    input  logic      [ NumPairs-1:0] room_i,
+    input  logic      [ NumPairs-1:0] steady_i,
+    input  logic      [ NumPairs-1:0] perm_i,
+    input  disc_cnt_t [ NumPairs-1:0] disc_cnt_i,
+    output logic      [ NumPairs-1:0] inflight_o,
+    output gather_t   [ NumPairs-1:0] swap_o,
 
     // head requests of this cycle, which take a held result in the next cycle
     input  logic       [NumPairs-1:0] head_valid_i,
@@ -31,23 +31,23 @@ module eb_sbuf_lookup
     input line_t [NumLines-1:0] lines_i,
 
     // tag RAM of the lookup, lent to the atomic unit's set reads
-    output logic                  tag_re_o,
-    output set_t                  tag_set_o,
-    input  tag_rd_t [NumWays-1:0] tag_i,
-    input  logic                  stall_i,
-    input  set_t                  stall_set_i,
-    output tag_err_t              tag_err_o,
+    output logic                   tag_re_o,
+    output set_t                   tag_set_o,
+    input  tag_rd_t  [NumWays-1:0] tag_i,
+    input  logic                   stall_i,
+    input  set_t                   stall_set_i,
+    output tag_err_t               tag_err_o,
 
-    input logic  [NumPairs-1:0] commit_i,
-    input logic  [NumPairs-1:0] discard_i,
-    input logic  [NumPairs-1:0] late_commit_i,
-    input logic  [NumPairs-1:0] late_discard_i,
-    input logic  [NumPairs-1:0] active_i,
-    input logic  [NumPairs-1:0] may_alloc_i,
-    input logic                 free_pend_i,
-    input set_t                 free_pend_set_i,
-    input logic                 free_next_i,
-    input set_t                 free_next_set_i,
+    input logic [NumPairs-1:0] commit_i,
+    input logic [NumPairs-1:0] discard_i,
+    input logic [NumPairs-1:0] late_commit_i,
+    input logic [NumPairs-1:0] late_discard_i,
+    input logic [NumPairs-1:0] active_i,
+    input logic [NumPairs-1:0] may_alloc_i,
+    input logic                free_pend_i,
+    input set_t                free_pend_set_i,
+    input logic                free_next_i,
+    input set_t                free_next_set_i,
 
     output alloc_req_t                alloc_req_o,
     output alloc_evt_t                alloc_o,
@@ -164,9 +164,13 @@ module eb_sbuf_lookup
   lk_req_t arrive_ent;
 
   assign arrive_beat = beat_i & ~streaming_q;
-  assign arrive_valid = arrive_turn_valid_q && !stall_i && !(|wait_req) &&
-                        !pair_bit(inflight_q, arrive_turn_q) && !pair_bit(refused, arrive_turn_q) &&
-                        !pair_bit(hold_valid, arrive_turn_q);
+  assign arrive_valid = arrive_turn_valid_q && !stall_i && !(|wait_req) && !pair_bit(
+      inflight_q, arrive_turn_q
+  ) && !pair_bit(
+      refused, arrive_turn_q
+  ) && !pair_bit(
+      hold_valid, arrive_turn_q
+  );
 
   always_comb begin
     arrive_ent = '0;
@@ -185,7 +189,7 @@ module eb_sbuf_lookup
 
   // Every select of the tag address is a register. Only the address bits of the arriving head
   // come from an input.
-  assign tag_re_o  = rst_ni && (stall_i || wait_valid || arrive_valid || ahead_valid);
+  assign tag_re_o = rst_ni && (stall_i || wait_valid || arrive_valid || ahead_valid);
   assign tag_set_o = stall_i ? stall_set_i :
                      wait_valid ? wait_ent.set : arrive_valid ? arrive_ent.set : ahead.set;
 
@@ -268,8 +272,8 @@ module eb_sbuf_lookup
     assign cancel_o[p] = (take_pend[p] && !take_live[p]) || (go_q[p] && !l3_take[p]);
   end
 
-  assign l3_apply = |l3_take;
-  assign l3_alloc = l3_apply && (l3_q.dec == DecAlloc);
+  assign l3_apply   = |l3_take;
+  assign l3_alloc   = l3_apply && (l3_q.dec == DecAlloc);
   assign take_alloc = |take_allocs;
 
   eb_sbuf_lookup_held u_held (

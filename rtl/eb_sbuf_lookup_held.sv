@@ -8,11 +8,11 @@ module eb_sbuf_lookup_held
     input logic rst_ni,
 
     // head requests of this cycle and their copies in the boundary register
-    input logic       [ NumPairs-1:0] head_valid_i,
-    input sb_head_t   [ NumPairs-1:0] head_i,
-    input logic       [ NumPairs-1:0] wr_valid_i,
-    input line_addr_t [ NumPairs-1:0] wr_line_i,
-    input epoch_t     [ NumPairs-1:0] wr_epoch_i,
+    input logic       [NumPairs-1:0] head_valid_i,
+    input sb_head_t   [NumPairs-1:0] head_i,
+    input logic       [NumPairs-1:0] wr_valid_i,
+    input line_addr_t [NumPairs-1:0] wr_line_i,
+    input epoch_t     [NumPairs-1:0] wr_epoch_i,
 
     input logic      [NumPairs-1:0] room_i,
     input logic      [NumPairs-1:0] steady_i,
@@ -34,29 +34,29 @@ module eb_sbuf_lookup_held
 
     // the lookup deciding now, the one applied now, and their events
     // verilator lint_off UNUSEDSIGNAL
-    input lk_dec_t             next_i,
-    input lk_dec_t             dec_i,
+    input lk_dec_t                next_i,
+    input lk_dec_t                dec_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                dec_fresh_i,
-    input logic [NumPairs-1:0] dec_take_i,
-    input logic                alloc_valid_i,
-    input set_t                alloc_set_i,
-    input logic                front_valid_i,
-    input set_t                front_set_i,
-    input logic                free_valid_i,
-    input set_t                free_set_i,
-    input logic                free_next_i,
-    input set_t                free_next_set_i,
-    input logic                global_change_i,
-    input logic                port_epoch_event_i,
+    input logic                   dec_fresh_i,
+    input logic    [NumPairs-1:0] dec_take_i,
+    input logic                   alloc_valid_i,
+    input set_t                   alloc_set_i,
+    input logic                   front_valid_i,
+    input set_t                   front_set_i,
+    input logic                   free_valid_i,
+    input set_t                   free_set_i,
+    input logic                   free_next_i,
+    input set_t                   free_next_set_i,
+    input logic                   global_change_i,
+    input logic                   port_epoch_event_i,
 
     // lookahead reads, in cycles that no demand wants
-    input  logic                      ahead_slot_i,
-    output logic                      ahead_valid_o,
-    output lk_req_t                   ahead_o,
-    output logic       [NumPairs-1:0] ahead_wait_o,
-    output logic       [NumPairs-1:0] hold_valid_o,
-    output logic       [NumPairs-1:0] hold_wait_o,
+    input  logic                   ahead_slot_i,
+    output logic                   ahead_valid_o,
+    output lk_req_t                ahead_o,
+    output logic    [NumPairs-1:0] ahead_wait_o,
+    output logic    [NumPairs-1:0] hold_valid_o,
+    output logic    [NumPairs-1:0] hold_wait_o,
 
     // held results taken
     output logic       [NumPairs-1:0] take_ready_o,
@@ -114,9 +114,11 @@ module eb_sbuf_lookup_held
   logic [NumPairs-1:0] hold_match;
 
   // anything that can change a held result: allocation, free or refusal in its set
-  function automatic logic held_set_event(set_t set);
-    return (alloc_valid_i && (alloc_set_i == set)) || (free_valid_i && (free_set_i == set)) ||
-           (front_valid_i && (front_set_i == set));
+  function automatic logic held_set_event(set_t set, logic alloc_valid, set_t alloc_set,
+                                          logic free_valid, set_t free_set, logic front_valid,
+                                          set_t front_set);
+    return (alloc_valid && (alloc_set == set)) || (free_valid && (free_set == set)) ||
+           (front_valid && (front_set == set));
   endfunction
 
   // A held result is matched against the arriving head, because the port must show the held
@@ -148,8 +150,15 @@ module eb_sbuf_lookup_held
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
     logic set_busy;
-    assign set_busy = held_set_event(hold_q[p].set) ||
-        (free_next_i && (free_next_set_i == hold_q[p].set)) ||
+    assign set_busy = held_set_event(
+        hold_q[p].set,
+        alloc_valid_i,
+        alloc_set_i,
+        free_valid_i,
+        free_set_i,
+        front_valid_i,
+        front_set_i
+    ) || (free_next_i && (free_next_set_i == hold_q[p].set)) ||
         (next_alloc && (hold_q[p].alloc || (next_i.set == hold_q[p].set))) ||
         (next_front && (next_i.set == hold_q[p].set));
     assign take_ready_o[p] = hold_match[p] && room_i[p] && steady_i[p] && perm_i[p] &&
@@ -264,7 +273,9 @@ module eb_sbuf_lookup_held
   // lookahead state and held results
   logic dec_hold;
   assign dec_hold = dec_i.valid && dec_i.ahead && !dec_i.dirty && (dec_i.dec != DecRefuse) &&
-                    dec_fresh_i && !global_change_i && !held_set_event(dec_i.set);
+                    dec_fresh_i && !global_change_i && !held_set_event(
+      dec_i.set, alloc_valid_i, alloc_set_i, free_valid_i, free_set_i, front_valid_i, front_set_i
+  );
 
   always_comb begin
     hold_d = hold_q;
@@ -276,8 +287,15 @@ module eb_sbuf_lookup_held
       logic current;
       current = (dec_i.pair == pair_t'(p)) && (ahead_line_q[p] == {dec_i.tag, dec_i.set}) &&
                 (ahead_epoch_q[p] == dec_i.epoch);
-      if (global_change_i || held_set_event(hold_q[p].set) || take_ready_o[p] ||
-          (hold_q[p].alloc && !may_alloc_i[p])) begin
+      if (global_change_i || held_set_event(
+              hold_q[p].set,
+              alloc_valid_i,
+              alloc_set_i,
+              free_valid_i,
+              free_set_i,
+              front_valid_i,
+              front_set_i
+          ) || take_ready_o[p] || (hold_q[p].alloc && !may_alloc_i[p])) begin
         hold_d[p].valid = 1'b0;
       end
       if (dec_i.valid && dec_i.ahead && current) begin
@@ -340,9 +358,9 @@ module eb_sbuf_lookup_held
         };
         hold_free_q[p] <= free_next_i && (free_next_set_i == hold_d[p].set);
       end
-      ahead_pend_q <= ahead_pend_d;
-      ahead_fly_q <= ahead_fly_d;
-      ahead_line_q <= ahead_line_d;
+      ahead_pend_q  <= ahead_pend_d;
+      ahead_fly_q   <= ahead_fly_d;
+      ahead_line_q  <= ahead_line_d;
       ahead_epoch_q <= ahead_epoch_d;
       if (ahead_valid_o) ahead_ptr_q <= next_pair(ahead_pair);
       turn_q <= turn_d;

@@ -8,9 +8,9 @@ module eb_sbuf_lookup_refuse
     input logic rst_ni,
 
     // head requests in the boundary register
-    input logic       [ NumPairs-1:0] wr_valid_i,
-    input line_addr_t [ NumPairs-1:0] wr_line_i,
-    input epoch_t     [ NumPairs-1:0] wr_epoch_i,
+    input logic       [NumPairs-1:0] wr_valid_i,
+    input line_addr_t [NumPairs-1:0] wr_line_i,
+    input epoch_t     [NumPairs-1:0] wr_epoch_i,
 
     // a refusal of the deciding lookup that is applied in this cycle
     input logic    refuse_i,

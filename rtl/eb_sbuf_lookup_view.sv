@@ -10,13 +10,13 @@ module eb_sbuf_lookup_view
     // first stage and the tags it read, whose valid and lookahead bits come from the check of
     // the first stage
     // verilator lint_off UNUSEDSIGNAL
-    input  lk_req_t                       req_i,
+    input  lk_req_t                 req_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          req_valid_i,
-    input  logic                          req_ahead_i,
-    input  tag_rd_t  [ NumWays-1:0]       tag_i,
-    input  line_t    [NumLines-1:0]       lines_i,
-    output tag_err_t                      tag_err_o,
+    input  logic                    req_valid_i,
+    input  logic                    req_ahead_i,
+    input  tag_rd_t  [ NumWays-1:0] tag_i,
+    input  line_t    [NumLines-1:0] lines_i,
+    output tag_err_t                tag_err_o,
 
     // events that repeat a lookup in their set
     input logic alloc_valid_i,
@@ -58,11 +58,12 @@ module eb_sbuf_lookup_view
 
   view_t view_d;
   view_t view_q;
-  way_t way_ptr_q;
+  way_t  way_ptr_q;
 
-  function automatic logic set_event(logic dirty, set_t set);
-    return dirty || epoch_event_i || (alloc_valid_i && (alloc_set_i == set)) ||
-           (free_valid_i && (free_set_i == set));
+  function automatic logic set_event(logic dirty, set_t set, logic event_valid, logic alloc_valid,
+                                     set_t alloc_set, logic free_valid, set_t free_set);
+    return dirty || event_valid || (alloc_valid && (alloc_set == set)) ||
+           (free_valid && (free_set == set));
   endfunction
 
   // set view
@@ -70,8 +71,9 @@ module eb_sbuf_lookup_view
     view_d = '0;
     view_d.valid = req_valid_i;
     view_d.ahead = req_ahead_i;
-    view_d.dirty = set_event(req_i.dirty, req_i.set) ||
-                   (alloc_late_valid_i && (alloc_late_set_i == req_i.set));
+    view_d.dirty = set_event(req_i.dirty, req_i.set, epoch_event_i, alloc_valid_i, alloc_set_i,
+                             free_valid_i, free_set_i) ||
+        (alloc_late_valid_i && (alloc_late_set_i == req_i.set));
     view_d.cnt = req_i.cnt;
     view_d.pair = req_i.pair;
     view_d.set = req_i.set;
@@ -153,7 +155,8 @@ module eb_sbuf_lookup_view
     dec_o = '0;
     dec_o.valid = view_q.valid;
     dec_o.ahead = view_q.ahead;
-    dec_o.dirty = set_event(view_q.dirty, view_q.set);
+    dec_o.dirty = set_event(view_q.dirty, view_q.set, epoch_event_i, alloc_valid_i, alloc_set_i,
+                            free_valid_i, free_set_i);
     dec_o.cnt = view_q.cnt;
     dec_o.pair = view_q.pair;
     dec_o.set = view_q.set;
