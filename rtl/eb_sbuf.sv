@@ -277,9 +277,10 @@ module eb_sbuf
 
   // discard counts, and the head requests in their boundary register
   typedef struct packed {
-    logic      valid;
-    disc_cnt_t cnt;
-    sb_head_t  head;
+    logic                     valid;
+    disc_cnt_t                cnt;
+    logic [AddrW-1:BeatOffW]  addr;
+    epoch_t                   epoch;
   } head_ent_t;
 
   disc_cnt_t [NumPairs-1:0] disc_cnt_q;
@@ -295,14 +296,19 @@ module eb_sbuf
     end else begin
       for (int p = 0; p < NumPairs; p++) begin
         if (discard_i[p]) disc_cnt_q[p] <= disc_cnt_q[p] + 1'b1;
-        head_q[p] <= '{valid: head_valid_i[p], cnt: disc_cnt_q[p], head: head_i[p]};
+        head_q[p] <= '{
+            valid: head_valid_i[p],
+            cnt: disc_cnt_q[p],
+            addr: head_i[p].addr[AddrW-1:BeatOffW],
+            epoch: head_i[p].epoch
+        };
       end
     end
   end
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_req
     assign req_valid[p] = head_q[p].valid && (head_q[p].cnt == disc_cnt_q[p]) && !discard_i[p];
-    assign req[p] = head_q[p].head;
+    assign req[p] = '{addr: {head_q[p].addr, BeatOffW'(0)}, epoch: head_q[p].epoch};
     assign beat_last[p] = wr_valid_i[p] &&
                           (wr_i[p].addr[LineOffW-1:BeatOffW] == BeatIdxW'(BeatsPerLine - 1));
   end

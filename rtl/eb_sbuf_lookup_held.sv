@@ -84,10 +84,16 @@ module eb_sbuf_lookup_held
 
   // held result taken in the cycle after its head request, with the request's first beat
   typedef struct packed {
-    logic      valid;
-    disc_cnt_t cnt;
-    beat_idx_t beat;
-    hold_t     hold;
+    logic       valid;
+    disc_cnt_t  cnt;
+    beat_idx_t  beat;
+    logic       alloc;
+    set_t       set;
+    tag_t       tag;
+    epoch_t     epoch;
+    way_t       way;
+    way_mask_t  same;
+    line_addr_t next;
   } take_t;
 
   hold_t [NumPairs-1:0] hold_q;
@@ -169,8 +175,8 @@ module eb_sbuf_lookup_held
                              (!hold_q[p].alloc || (turn_q == pair_t'(p)));
     assign take_live_o[p] = take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p]) &&
                             !discard_i[p] && perm_i[p] &&
-                            (!take_q[p].hold.alloc || may_alloc_i[p]);
-    assign take_allocs_o[p] = take_live_o[p] && take_q[p].hold.alloc;
+                            (!take_q[p].alloc || may_alloc_i[p]);
+    assign take_allocs_o[p] = take_live_o[p] && take_q[p].alloc;
     assign take_line_o[p] = {hold_q[p].tag, hold_q[p].set};
     assign take_epoch_o[p] = hold_q[p].epoch;
     assign take_pend_o[p] = take_q[p].valid;
@@ -184,21 +190,21 @@ module eb_sbuf_lookup_held
         take_req_o = '{
             valid: 1'b1,
             pair: pair_t'(p),
-            set: take_q[p].hold.set,
-            way: take_q[p].hold.way,
-            tag: take_q[p].hold.tag,
-            epoch: take_q[p].hold.epoch,
-            same: take_q[p].hold.same,
+            set: take_q[p].set,
+            way: take_q[p].way,
+            tag: take_q[p].tag,
+            epoch: take_q[p].epoch,
+            same: take_q[p].same,
             beat: take_q[p].beat
         };
       end
       if (take_live_o[p]) begin
         take_swap_o[p].valid = 1'b1;
-        take_swap_o[p].set   = take_q[p].hold.set;
-        take_swap_o[p].way   = take_q[p].hold.way;
-        take_swap_o[p].tag   = take_q[p].hold.tag;
-        take_swap_o[p].epoch = take_q[p].hold.epoch;
-        take_swap_o[p].rmw   = !take_q[p].hold.alloc;
+        take_swap_o[p].set   = take_q[p].set;
+        take_swap_o[p].way   = take_q[p].way;
+        take_swap_o[p].tag   = take_q[p].tag;
+        take_swap_o[p].epoch = take_q[p].epoch;
+        take_swap_o[p].rmw   = !take_q[p].alloc;
         take_swap_o[p].first = take_q[p].beat;
         take_swap_o[p].last  = take_q[p].beat;
       end
@@ -245,8 +251,8 @@ module eb_sbuf_lookup_held
       end
       if (take_live_o[p]) begin
         ahead_cand[p] = 1'b1;
-        ahead_target[p] = take_q[p].hold.next;
-        ahead_target_epoch[p] = take_q[p].hold.epoch;
+        ahead_target[p] = take_q[p].next;
+        ahead_target_epoch[p] = take_q[p].epoch;
       end
       if (late_discard_i[p]) ahead_cand[p] = 1'b0;
     end
@@ -354,7 +360,13 @@ module eb_sbuf_lookup_held
             valid: take_ready_o[p],
             cnt: disc_cnt_i[p],
             beat: head_i[p].addr[LineOffW-1:BeatOffW],
-            hold: hold_q[p]
+            alloc: hold_q[p].alloc,
+            set: hold_q[p].set,
+            tag: hold_q[p].tag,
+            epoch: hold_q[p].epoch,
+            way: hold_q[p].way,
+            same: hold_q[p].same,
+            next: hold_q[p].next
         };
         hold_free_q[p] <= free_next_i && (free_next_set_i == hold_d[p].set);
       end

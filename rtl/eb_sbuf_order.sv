@@ -8,7 +8,10 @@ module eb_sbuf_order
     input logic rst_ni,
 
     input  line_t      [NumLines-1:0] lines_i,
+    // only the parity of a new line's epoch is counted
+    // verilator lint_off UNUSEDSIGNAL
     input  alloc_evt_t                alloc_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  bank_wr_t   [ NumWays-1:0] span_wr_i,
     input  logic       [NumPairs-1:0] commit_i,
     input  epoch_t     [NumPairs-1:0] commit_epoch_i,
@@ -54,15 +57,17 @@ module eb_sbuf_order
   // counted a cycle late, like the line itself; its epoch cannot commit in that cycle, because
   // the line's first beat still sits in the gather register
   // the late discard also drops a line allocated in the cycle of the discard at the port
-  alloc_evt_t alloc_q;
+  logic alloc_q;
+  pair_t alloc_pair_q;
+  logic alloc_parity_q;
 
   always_comb begin
     open_cnt_d = open_cnt_q;
     for (int p = 0; p < NumPairs; p++) begin
       commit_lines[p] = open_cnt_q[p][commit_epoch_i[p][0]];
       if (commit_i[p]) open_cnt_d[p][commit_epoch_i[p][0]] = '0;
-      if (alloc_q.valid && (alloc_q.pair == pair_t'(p))) begin
-        open_cnt_d[p][alloc_q.epoch[0]] = open_cnt_d[p][alloc_q.epoch[0]] + 1'b1;
+      if (alloc_q && (alloc_pair_q == pair_t'(p))) begin
+        open_cnt_d[p][alloc_parity_q] = open_cnt_d[p][alloc_parity_q] + 1'b1;
       end
       if (discard_i[p]) open_cnt_d[p] = '0;
     end
@@ -71,10 +76,14 @@ module eb_sbuf_order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_cnt_q <= '0;
-      alloc_q <= '0;
+      alloc_q <= 1'b0;
+      alloc_pair_q <= '0;
+      alloc_parity_q <= 1'b0;
     end else begin
       open_cnt_q <= open_cnt_d;
-      alloc_q <= alloc_i;
+      alloc_q <= alloc_i.valid;
+      alloc_pair_q <= alloc_i.pair;
+      alloc_parity_q <= alloc_i.epoch[0];
     end
   end
 
