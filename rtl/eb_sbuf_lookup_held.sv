@@ -213,22 +213,46 @@ module eb_sbuf_lookup_held
 
   // the turn goes first to a request that waited for it, then to a pair at the last beat of its
   // line, and stays while its pair still holds an allocation
+  function automatic pair_t next_turn(logic [NumPairs-1:0] holders, logic [NumPairs-1:0] waiting,
+                                      logic [NumPairs-1:0] last, pair_t turn);
+    pair_t res;
+    res = turn;
+    if ((waiting & holders) != '0) begin
+      res = rr_pair(waiting & holders, next_pair(turn));
+    end else if ((last & holders) != '0) begin
+      res = rr_pair(last & holders, next_pair(turn));
+    end else if (!pair_bit(holders, turn) && (holders != '0)) begin
+      res = rr_pair(holders, next_pair(turn));
+    end
+    return res;
+  endfunction
+
+  // Only the pair holding the turn can take a held allocation, so the turn is formed both ways
+  // and the take of the turn pair selects one. The arriving head's compare then reaches the turn
+  // through a multiplexer alone.
+  logic [NumPairs-1:0] hold_keep;
+  logic [NumPairs-1:0] hold_new;
+  logic turn_take;
+  pair_t turn_kept;
+  pair_t turn_taken;
+
   always_comb begin
     logic [NumPairs-1:0] holders;
+    logic [NumPairs-1:0] holders_taken;
     logic [NumPairs-1:0] waiting;
+    logic [NumPairs-1:0] waiting_taken;
     for (int p = 0; p < NumPairs; p++) begin
-      holders[p] = hold_d[p].valid && hold_d[p].alloc;
-      waiting[p] = hold_wait_o[p] && hold_q[p].alloc && !take_ready_o[p];
+      holders[p] = hold_keep[p];
+      holders_taken[p] = hold_keep[p] && ((pair_t'(p) != turn_q) || hold_new[p]);
+      waiting[p] = hold_wait_o[p] && hold_q[p].alloc;
+      waiting_taken[p] = waiting[p] && (pair_t'(p) != turn_q);
     end
-    turn_d = turn_q;
-    if ((waiting & holders) != '0) begin
-      turn_d = rr_pair(waiting & holders, next_pair(turn_q));
-    end else if ((beat_last_i & holders) != '0) begin
-      turn_d = rr_pair(beat_last_i & holders, next_pair(turn_q));
-    end else if (!pair_bit(holders, turn_q) && (holders != '0)) begin
-      turn_d = rr_pair(holders, next_pair(turn_q));
-    end
+    turn_kept  = next_turn(holders, waiting, beat_last_i, turn_q);
+    turn_taken = next_turn(holders_taken, waiting_taken, beat_last_i, turn_q);
   end
+
+  assign turn_take = pair_bit(take_ready_o, turn_q) && hold_q[turn_q].alloc;
+  assign turn_d = turn_take ? turn_taken : turn_kept;
 
   // lookahead: a pair that starts a line asks for the next one
   logic [NumPairs-1:0] ahead_cand;
@@ -289,10 +313,14 @@ module eb_sbuf_lookup_held
     ahead_fly_d = ahead_fly_q;
     ahead_line_d = ahead_line_q;
     ahead_epoch_d = ahead_epoch_q;
+    hold_keep = '0;
+    hold_new = '0;
     for (int p = 0; p < NumPairs; p++) begin
       logic current;
+      logic stays;
       current = (dec_i.pair == pair_t'(p)) && (ahead_line_q[p] == {dec_i.tag, dec_i.set}) &&
                 (ahead_epoch_q[p] == dec_i.epoch);
+      stays = hold_q[p].valid && hold_q[p].alloc;
       if (global_change_i || held_set_event(
               hold_q[p].set,
               alloc_valid_i,
@@ -301,12 +329,16 @@ module eb_sbuf_lookup_held
               free_set_i,
               front_valid_i,
               front_set_i
-          ) || take_ready_o[p] || (hold_q[p].alloc && !may_alloc_i[p])) begin
+          ) || (hold_q[p].alloc && !may_alloc_i[p])) begin
         hold_d[p].valid = 1'b0;
+        stays = 1'b0;
       end
+      if (take_ready_o[p]) hold_d[p].valid = 1'b0;
       if (dec_i.valid && dec_i.ahead && current) begin
         ahead_fly_d[p] = 1'b0;
         if (dec_hold && ahead_fly_q[p]) begin
+          hold_new[p] = 1'b1;
+          stays = dec_i.dec == DecAlloc;
           hold_d[p] = '{
               valid: 1'b1,
               alloc: dec_i.dec == DecAlloc,
@@ -336,9 +368,11 @@ module eb_sbuf_lookup_held
       end
       if (convert_i && (convert_pair_i == pair_t'(p))) ahead_fly_d[p] = 1'b0;
       if (late_discard_i[p]) begin
-        ahead_fly_d[p]  = 1'b0;
+        ahead_fly_d[p] = 1'b0;
         hold_d[p].valid = 1'b0;
+        stays = 1'b0;
       end
+      hold_keep[p] = stays;
     end
   end
 
@@ -385,6 +419,8 @@ module eb_sbuf_lookup_held
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take_check
     `EB_ASSERT(HeldFreeSeenEarly, hold_free_q[p] == (free_valid_i && (free_set_i == hold_q[p].set)))
+    `EB_ASSERT(HoldKeptAsHeld,
+               !take_ready_o[p] |-> hold_keep[p] == (hold_d[p].valid && hold_d[p].alloc))
     `EB_ASSERT(HeldAllocOnTurn, take_ready_o[p] && hold_q[p].alloc |-> turn_q == pair_t'(p))
   end
 
