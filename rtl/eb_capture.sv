@@ -8,8 +8,8 @@ module eb_capture
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // reset of the aw and ar ready registers, released a cycle before rst_ni so that they accept
-    // in the first cycle after the release
+    // reset of the ready registers, released a cycle before rst_ni so that they accept in the
+    // first cycle after the release
     input logic early_rst_ni,
 
     // core port
@@ -28,6 +28,7 @@ module eb_capture
     input  logic   retire_any_next_i,
     input  logic   halt_i,
     input  logic   halt_next_i,
+    input  logic   discard_i,
     input  logic   fence_clear_i,
     input  logic   fence_clear_next_i,
     input  logic   front_clear_i,
@@ -49,14 +50,19 @@ module eb_capture
     input  logic       sb_wr_ready_i,
     input  line_addr_t sb_wr_line_i,
     input  epoch_t     sb_wr_epoch_i,
+    input  logic       sb_wr_ready_next_i,
 
     // requests towards compare
-    output logic    cmp_wr_valid_o,
-    output cmp_wr_t cmp_wr_o,
-    input  logic    cmp_wr_ready_i,
-    output logic    cmp_rd_valid_o,
-    output cmp_rd_t cmp_rd_o,
-    input  logic    cmp_rd_ready_i,
+    output logic                   cmp_wr_valid_o,
+    output cmp_wr_t                cmp_wr_o,
+    input  logic                   cmp_wr_ready_i,
+    input  logic                   cmp_room_i,
+    input  logic                   cmp_room_next_i,
+    input  logic                   cmp_atom_room_next_i,
+    input  logic    [SkewCntW-1:0] cmp_skew_count_i,
+    output logic                   cmp_rd_valid_o,
+    output cmp_rd_t                cmp_rd_o,
+    input  logic                   cmp_rd_ready_i,
 
     // main responses copied for the checker
     output logic    repl_r_valid_o,
@@ -84,6 +90,8 @@ module eb_capture
     output logic    io_req_valid_o,
     output io_req_t io_req_o,
     input  logic    io_req_ready_i,
+    input  logic    io_dw_ready_next_i,
+    input  logic    io_atom_ready_next_i,
     input  logic    io_rsp_valid_i,
     input  io_rsp_t io_rsp_i,
     output logic    io_rsp_ready_o,
@@ -95,20 +103,6 @@ module eb_capture
   localparam int unsigned RdEntries = 8;
   localparam int unsigned WrEntries = 8;
   localparam int unsigned BeatW = 9;
-
-  typedef struct packed {
-    core_aw_t   aw;
-    req_class_e cls;
-    err_kind_e  err;
-    axi_resp_e  resp;
-  } aw_entry_t;
-
-  typedef struct packed {
-    core_ar_t   ar;
-    req_class_e cls;
-    err_kind_e  err;
-    axi_resp_e  resp;
-  } ar_entry_t;
 
   // halt edge and response generation
   logic halt_q;
@@ -128,110 +122,69 @@ module eb_capture
     end
   end
 
-  // error events, a second one in the same cycle waits in the hold register
-  err_evt_t   err_q;
-  err_evt_t   err_hold_q;
-  err_evt_t   aw_evt;
-  err_evt_t   ar_evt;
+  // discard count of the pair
+  disc_cnt_t disc_q;
 
-  // permission of this cycle, see below
-  logic       retire_ok;
-  logic       aw_ready_q;
-  logic       ar_ready_q;
-  logic       count_held_d;
-  logic       retire_ok_next;
-  logic       err_hold_next;
-  logic       front_clear;
-  logic       count_held_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disc_q <= '0;
+    end else if (discard_i) begin
+      disc_q <= disc_q + 1'b1;
+    end
+  end
 
-  // write address
-  req_class_e aw_cls;
-  err_kind_e  aw_err;
-  axi_resp_e  aw_resp;
-  logic       aw_burst_ok;
-  logic       aw_atomic;
-  logic       aw_push_ready;
-  logic       aw_fire;
-  logic       aw_head_valid;
-  aw_entry_t  aw_head;
-  logic       aw_pop;
+  logic     aw_fifo_valid;
+  logic     wq_valid;
+  logic     wq_push;
+  logic     wq_done;
+  logic     w_done;
+  logic     rd_held;
 
-  assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
+  // retire permission
+  // a write, or a read that waits for the limit, is the core's oldest unretired instruction
+  // while it stands at this port (rule K2), so its count cannot move; the permission from a
+  // count below the limit is used only once the request has stood for two cycles, because the
+  // count that the permission was formed from can be a cycle older than the request
+  logic retire_ok;
+  logic retire_next;
+  logic held_d;
+  logic held_q;
+  logic held2_q;
 
-  // verilator lint_off PINCONNECTEMPTY
-  // the region attributes are folded into the class
-  eb_capture_class u_aw_class (
-      .addr_i    (axi_req_i.aw.addr),
-      .len_i     (axi_req_i.aw.len),
-      .size_i    (axi_req_i.aw.size),
-      .burst_i   (axi_req_i.aw.burst),
-      .atomic_i  (aw_atomic),
-      .fw_i      (fw_i),
-      .domain_i  (domain_i),
-      .cls_o     (aw_cls),
-      .err_o     (aw_err),
-      .resp_o    (aw_resp),
-      .burst_ok_o(aw_burst_ok),
-      .device_o  (),
-      .shared_o  ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= 1'b0;
+      held2_q <= 1'b0;
+    end else begin
+      held_q  <= held_d;
+      held2_q <= held_d && held_q;
+    end
+  end
 
-  // page of the last aw
-  logic       page_hit;
-  req_class_e page_cls;
-  err_kind_e  bypass_err;
-  axi_resp_e  bypass_resp;
-  logic       page_region_err;
+  assign held_d = ((axi_req_i.aw_valid || aw_fifo_valid || axi_req_i.w_valid) && !w_done) ||
+                  rd_held;
+  assign retire_ok = held2_q ? retire_ok_i : retire_any_i;
+  assign retire_next = (held_d && held_q) ? retire_ok_next_i : retire_any_next_i;
 
-  eb_capture_page u_page (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (aw_fire),
-      .addr_i      (axi_req_i.aw.addr),
-      .atomic_i    (aw_atomic),
-      .burst_ok_i  (aw_burst_ok),
-      .fw_i        (fw_i),
-      .domain_i    (domain_i),
-      .hit_o       (page_hit),
-      .cls_o       (page_cls),
-      .err_o       (bypass_err),
-      .resp_o      (bypass_resp),
-      .region_err_o(page_region_err)
-  );
+  // write address queue, holding each aw as it came
+  logic     aw_ready_q;
+  logic     aw_fire;
+  logic     aw_full;
+  logic     aw_full_next;
+  core_aw_t aw_fifo_head;
+  logic     aw_pop;
 
-  // a page hit needs an aw accepted two cycles after reset at the earliest, so the beat taken with
-  // its aw leaves reset out and keeps the reset tree off the w ready path
-  logic aw_room;
-  logic aw_fifo_valid;
-  aw_entry_t aw_fifo_head;
-  logic w_head_valid;
-
-  assign aw_room = aw_ready_q;
-  assign axi_rsp_o.aw_ready = aw_ready_q;
   assign aw_fire = axi_req_i.aw_valid && aw_ready_q;
-  assign aw_head_valid = aw_fifo_valid || aw_fire;
-  assign w_head_valid = aw_fifo_valid || (axi_req_i.aw_valid && aw_room && page_hit);
-  assign aw_head = aw_fifo_valid ? aw_fifo_head : aw_entry_t'{
-          aw: axi_req_i.aw,
-          cls: page_cls,
-          err: bypass_err,
-          resp: bypass_resp
-      };
-
-  logic aw_full;
-  logic aw_full_next;
-
-  assign aw_push_ready = !aw_full;
+  assign axi_rsp_o.aw_ready = aw_ready_q;
 
   eb_capture_queue #(
-      .Width($bits(aw_entry_t))
+      .Width($bits(core_aw_t))
   ) u_aw_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (fence_clear_i),
       .push_i      (aw_fire && !(!aw_fifo_valid && aw_pop)),
-      .push_data_i (aw_entry_t'{aw: axi_req_i.aw, cls: aw_cls, err: aw_err, resp: aw_resp}),
+      .push_data_i (axi_req_i.aw),
       .full_o      (aw_full),
       .full_next_o (aw_full_next),
       .head_valid_o(aw_fifo_valid),
@@ -239,124 +192,221 @@ module eb_capture
       .pop_i       (aw_pop && aw_fifo_valid)
   );
 
-  // read address
-  req_class_e ar_cls;
-  err_kind_e  ar_err;
-  axi_resp_e  ar_resp;
-  logic       ar_push_ready;
-  logic       ar_fire;
-  logic       ar_head_valid;
-  ar_entry_t  ar_head;
-  logic       ar_pop;
-  logic       ar_full;
-  logic       ar_full_next;
+  always_ff @(posedge clk_i or negedge early_rst_ni) begin
+    if (!early_rst_ni) begin
+      aw_ready_q <= 1'b0;
+    end else begin
+      aw_ready_q <= !aw_full_next && (retire_next || halt_next_i) && !fence_clear_next_i;
+    end
+  end
+
+  // queued head, classified from its register
+  req_class_e q_cls;
+  err_kind_e  q_err;
+  axi_resp_e  q_resp;
+  logic       q_bad;
 
   // verilator lint_off PINCONNECTEMPTY
-  // a read is always classified in full before it is dispatched
-  eb_capture_class u_ar_class (
-      .addr_i    (axi_req_i.ar.addr),
-      .len_i     (axi_req_i.ar.len),
-      .size_i    (axi_req_i.ar.size),
-      .burst_i   (axi_req_i.ar.burst),
-      .atomic_i  (axi_req_i.ar.lock),
+  eb_capture_class u_aw_class (
+      .addr_i    (aw_fifo_head.addr),
+      .len_i     (aw_fifo_head.len),
+      .size_i    (aw_fifo_head.size),
+      .burst_i   (aw_fifo_head.burst),
+      .atomic_i  (aw_fifo_head.lock || (aw_fifo_head.user != '0)),
       .fw_i      (fw_i),
       .domain_i  (domain_i),
-      .cls_o     (ar_cls),
-      .err_o     (ar_err),
-      .resp_o    (ar_resp),
+      .cls_o     (q_cls),
+      .err_o     (q_err),
+      .resp_o    (q_resp),
       .burst_ok_o(),
       .device_o  (),
       .shared_o  ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign ar_push_ready = !ar_full;
-  assign axi_rsp_o.ar_ready = ar_ready_q;
-  assign ar_fire = axi_req_i.ar_valid && ar_ready_q;
+  assign q_bad = (q_err != ErrNone) || (q_cls != ClsCache);
 
-  eb_capture_queue #(
-      .Width($bits(ar_entry_t))
-  ) u_ar_queue (
+  // arriving aw, known only by its page and its burst shape
+  logic       aw_atomic;
+  logic       burst_ok;
+  logic       page_hit;
+  req_class_e page_cls;
+  err_kind_e  page_err;
+  // verilator lint_off UNUSEDSIGNAL
+  // the page response is implied by its error kind
+  axi_resp_e  page_resp;
+  logic       page_region_err;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
+
+  // verilator lint_off PINCONNECTEMPTY
+  eb_capture_class u_aw_shape (
+      .addr_i    (axi_req_i.aw.addr),
+      .len_i     (axi_req_i.aw.len),
+      .size_i    (axi_req_i.aw.size),
+      .burst_i   (axi_req_i.aw.burst),
+      .atomic_i  (aw_atomic),
+      .fw_i      ('0),
+      .domain_i  ('0),
+      .cls_o     (),
+      .err_o     (),
+      .resp_o    (),
+      .burst_ok_o(burst_ok),
+      .device_o  (),
+      .shared_o  ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  eb_capture_page u_page (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (fence_clear_i),
-      .push_i      (ar_fire),
-      .push_data_i (ar_entry_t'{ar: axi_req_i.ar, cls: ar_cls, err: ar_err, resp: ar_resp}),
-      .full_o      (ar_full),
-      .full_next_o (ar_full_next),
-      .head_valid_o(ar_head_valid),
-      .head_o      (ar_head),
-      .pop_i       (ar_pop)
+      .take_i      (aw_fire),
+      .addr_i      (axi_req_i.aw.addr),
+      .atomic_i    (aw_atomic),
+      .burst_ok_i  (burst_ok),
+      .fw_i        (fw_i),
+      .domain_i    (domain_i),
+      .hit_o       (page_hit),
+      .cls_o       (page_cls),
+      .err_o       (page_err),
+      .resp_o      (page_resp),
+      .region_err_o(page_region_err)
   );
 
-  // error events
+  // write head, queued or arriving
+  logic     arriving;
+  logic     head_present;
+  core_aw_t aw_head;
+  logic     head_err;
+  logic     head_returns;
+  logic     line_hit;
+  logic     plain_hit;
+
+  assign arriving = !aw_fifo_valid && axi_req_i.aw_valid && aw_ready_q;
+  assign head_present = aw_fifo_valid || arriving;
+  assign aw_head = aw_fifo_valid ? aw_fifo_head : axi_req_i.aw;
+  assign head_err = aw_fifo_valid ? (q_err != ErrNone) : !burst_ok;
+  // an atomic that returns a value (AWATOP[5] set) also owes an r beat
+  assign head_returns = aw_fifo_valid && aw_fifo_head.user[AtopW-1];
+
+  // the compare of w ready: the line and epoch of the store buffer port, no atomic, no exclusive
+  assign line_hit = (aw_head.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
+                    (epoch_i == sb_wr_epoch_i);
+  assign plain_hit = head_present && line_hit && (aw_head.user == '0) && !aw_head.lock;
+
+  // ready registers
+  // both are formed from next-state values; a push or allocation of this cycle depends on w
+  // valid, so room is taken for two whenever this cycle may accept a beat
+  logic [7:0] beat_q;
+  logic       perm_q;
+  logic       take_q;
+  logic       perm_d;
+  logic       take_d;
+  logic       may_accept;
+  logic       may_pop;
+  logic       head_stays;
+  logic       cmp_room;
+  logic       wr_room;
+  logic       wr_room1;
+  logic       wr_room2;
+  logic       wr_room3;
+  logic       rd_room;
+  logic       rd_room2;
+  logic       front_next;
+  logic       store_hold;
+  logic       dev_ending;
+  logic       io_ok;
+  logic       chk_room;
+
+  // exact while the head is queued, since w ready then depends on registers alone
+  assign may_accept = take_q || (perm_q && (Checker || !aw_fifo_valid || plain_hit));
+  assign may_pop = (beat_q == aw_fifo_head.len) && may_accept;
+  assign head_stays = aw_fifo_valid && !may_pop;
+  assign cmp_room = may_accept ? cmp_room_next_i : cmp_room_i;
+  assign wr_room = may_accept ? wr_room2 : wr_room1;
+  assign front_next = front_clear_i && held_d && held_q;
+
+  // a cacheable store at the first beat waits for the first instruction of its epoch after a
+  // device write of the same epoch, which may end in this cycle
+  assign dev_ending = take_q && aw_fifo_valid && (q_cls == ClsDevice) &&
+                      (beat_q == aw_fifo_head.len);
+  assign store_hold = (store_close_i || dev_ending) && !front_next &&
+                      ((beat_q == '0) || may_pop);
+
   always_comb begin
-    aw_evt       = '0;
-    aw_evt.valid = aw_fire && (aw_err != ErrNone) && !halt_i;
-    aw_evt.kind  = aw_err;
-    aw_evt.pair  = Pair;
-    aw_evt.addr  = axi_req_i.aw.addr;
-    ar_evt       = '0;
-    ar_evt.valid = ar_fire && (ar_err != ErrNone) && !halt_i;
-    ar_evt.kind  = ar_err;
-    ar_evt.pair  = Pair;
-    ar_evt.addr  = axi_req_i.ar.addr;
+    io_ok = 1'b0;
+    unique case (q_cls)
+      ClsDevice: io_ok = io_dw_ready_next_i;
+      ClsAtomPriv, ClsAtomShared: begin
+        io_ok = io_atom_ready_next_i &&
+                (!aw_fifo_head.user[AtopW-1] || (rd_room2 && cmp_atom_room_next_i)) &&
+                ((q_cls != ClsAtomShared) || (beat_q != '0) || front_next);
+      end
+      default: io_ok = 1'b0;
+    endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q      <= '0;
-      err_hold_q <= '0;
-    end else if (err_hold_q.valid) begin
-      err_q      <= err_hold_q;
-      err_hold_q <= '0;
-    end else if (aw_evt.valid) begin
-      err_q      <= aw_evt;
-      err_hold_q <= ar_evt;
-    end else begin
-      err_q <= ar_evt;
+  // the checker's beat waits a cycle in the w register, so the skew fifo entry it is compared
+  // with must outlast the one in the register and one more beat of this cycle
+  assign chk_room = 32'(cmp_skew_count_i) >= 32'(wq_push && cmp_wr_ready_i) + 32'(perm_q) + 1;
+
+  always_comb begin
+    perm_d = 1'b0;
+    take_d = 1'b0;
+    if (!fence_clear_next_i) begin
+      if (Checker) begin
+        perm_d = retire_next && !halt_next_i && chk_room &&
+                 !(wq_valid && !wq_done) &&
+                 (may_accept || wq_valid ? wr_room3 : wr_room2) &&
+                 !(head_stays && (q_err != ErrNone));
+        take_d = head_stays && (halt_next_i || (retire_next && (q_err != ErrNone) && wr_room3));
+      end else begin
+        perm_d = retire_next && !halt_next_i && sb_wr_ready_next_i && cmp_room && wr_room &&
+                 !store_hold && !(head_stays && q_bad);
+        take_d = head_stays && (halt_next_i ||
+                                (retire_next && wr_room &&
+                                 ((q_err != ErrNone) || (io_ok && cmp_room))));
+      end
     end
   end
 
-  assign err_o = err_q;
+  always_ff @(posedge clk_i or negedge early_rst_ni) begin
+    if (!early_rst_ni) begin
+      perm_q <= 1'b0;
+      take_q <= 1'b0;
+    end else begin
+      perm_q <= perm_d;
+      take_q <= take_d;
+    end
+  end
 
-  // requests waiting for a response
-  logic                  rd_alloc;
-  rsp_dest_e             rd_alloc_dest;
-  core_id_t              rd_alloc_id;
-  seq_t                  rd_alloc_seq;
-  logic                  rd_alloc_by_write;
-  logic      [BeatW-1:0] rd_alloc_beats;
-  axi_resp_e             rd_alloc_resp;
-  logic                  rd_room;
-  logic                  wr_alloc;
-  logic                  wr_room;
-  logic                  rsp_idle;
+  // w ready is the register of queued writes that need no compare, or the permission register
+  // with the compare of the head's line against the store buffer port; a checker has no compare
+  logic w_fire;
+  logic w_last;
+  logic w_err;
+  logic w_halted;
 
-  // write beats
-  // a write for the i/o unit leaves from the registered head alone, which keeps the aw input and
-  // its classification off the request path; a cacheable write still takes its first beat in the
-  // cycle its aw is accepted
-  logic      [      7:0] beat_q;
-  logic                  w_last;
-  logic                  w_err;
-  logic                  w_to_sb;
-  logic                  w_room;
-  logic                  w_returns;
-  logic                  w_rd_alloc;
-  logic                  w_live;
-  logic                  w_fire;
-  logic                  w_front_wait;
-  logic                  w_io_head;
-  logic                  w_io_last;
-  logic                  w_io_front_wait;
-  logic                  w_io_want;
-  logic                  w_io_sel;
-  logic                  w_err_known;
-  logic                  w_front_held_back;
-  addr_t                 beat_addr;
-  addr_t                 io_beat_addr;
+  assign axi_rsp_o.w_ready = take_q || (perm_q && (Checker || plain_hit));
+  assign w_fire = axi_req_i.w_valid && axi_rsp_o.w_ready;
+  assign w_last = (beat_q == aw_head.len);
+  assign w_err = take_q ? (q_err != ErrNone) : head_err;
+  assign w_halted = halt_i;
+  assign w_done = w_fire && w_last;
+  assign aw_pop = w_done;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (fence_clear_i) begin
+      beat_q <= '0;
+    end else if (w_fire) begin
+      beat_q <= w_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  // beat address inside the line, wrap keeps the upper beat bits of the start
   function automatic addr_t beat_address(addr_t start_addr, axi_burst_e burst,
                                          logic [BeatIdxW-1:0] len, logic [7:0] beat);
     logic  [BeatIdxW-1:0] start;
@@ -372,382 +422,337 @@ module eb_capture
     return addr;
   endfunction
 
-  // an atomic that returns a value (AWATOP[5] set) also owes an r beat
-  assign w_returns = aw_head.aw.user[AtopW-1];
-  assign w_last = (beat_q == aw_head.aw.len);
-  assign w_err = (aw_head.err != ErrNone);
-  assign w_to_sb = !Checker && (aw_head.cls == ClsCache);
-  // every beat waits for a free write tracker, so that w ready does not depend on the aw's len
-  assign w_room = wr_room && (!w_returns || rd_room);
-  assign w_live = w_head_valid && !halt_i && !w_err && retire_ok && w_room && !w_front_wait;
+  addr_t beat_addr;
 
-  assign w_io_head = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
-                     (aw_fifo_head.cls != ClsCache);
-  assign w_io_last = (beat_q == aw_fifo_head.aw.len);
-  assign w_io_want = w_io_head && axi_req_i.w_valid && !halt_i && retire_ok &&
-                     (!w_io_last || wr_room) &&
-                     (!aw_fifo_head.aw.user[AtopW-1] || rd_room) && !w_io_front_wait;
-  // the i/o request carries the write from its registered head on, so its ready can be formed
-  // before the beat is valid
-  assign w_io_sel = w_io_head;
+  assign beat_addr = beat_address(aw_head.addr, aw_head.burst, aw_head.len[BeatIdxW-1:0], beat_q);
 
-  // w ready is formed from the aw's valid, addr, len, user and lock alone (Port timing); a beat
-  // taken with its aw waits like a good one when its size or burst is refused, and is dropped
-  assign w_err_known = aw_fifo_valid ? (aw_fifo_head.err != ErrNone) : page_region_err;
-  assign w_front_held_back = !Checker && !w_err_known && (beat_q == '0) &&
-                             ((aw_head.cls == ClsAtomShared) ||
-                              (store_close_i && (aw_head.cls == ClsCache))) && !front_clear;
+  // main beats: a compared beat goes to the store buffer and the skew fifo in its cycle, and a
+  // taken beat of a device write or atomic to the i/o unit and the skew fifo
+  logic to_sb;
+  logic to_io;
+  logic io_head;
+  logic io_present;
 
-  // a cacheable beat is taken when the head write's line is in the pair's gather register
-  logic sb_line_hit;
+  assign to_sb = !Checker && w_fire && !take_q && !w_err && !w_halted;
+  assign to_io = !Checker && w_fire && take_q && !w_err && !w_halted;
+  assign io_head = !Checker && aw_fifo_valid && (q_err == ErrNone) && (q_cls != ClsCache);
 
-  assign sb_line_hit = sb_wr_ready_i && (aw_head.aw.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
-                       (epoch_i == sb_wr_epoch_i);
+  assign sb_wr_valid_o = to_sb;
+  assign sb_wr_o = '{addr: beat_addr, data: axi_req_i.w.data, strb: axi_req_i.w.strb, epoch: epoch_i};
 
-  always_comb begin
-    axi_rsp_o.w_ready = 1'b0;
-    if (w_head_valid && w_room && !fence_clear_i) begin
-      if (halt_i) begin
-        axi_rsp_o.w_ready = 1'b1;
-      end else if (w_err_known) begin
-        axi_rsp_o.w_ready = retire_ok;
-      end else if (w_front_held_back) begin
-        axi_rsp_o.w_ready = 1'b0;
-      end else if (Checker) begin
-        axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i;
-      end else if (w_to_sb) begin
-        axi_rsp_o.w_ready = retire_ok && cmp_wr_ready_i && sb_line_hit;
-      end else begin
-        axi_rsp_o.w_ready = aw_fifo_valid && retire_ok && cmp_wr_ready_i && io_req_ready_i;
-      end
-    end
-  end
+  // the head write asks for its line while the port shows another; an arriving aw asks only
+  // when its page is known to be cacheable
+  logic head_cache;
+  logic head_front;
 
-  assign w_fire = axi_req_i.w_valid && axi_rsp_o.w_ready;
-  assign aw_pop = w_fire && w_last;
-
-  // beat address inside the line, wrap keeps the upper beat bits of the start
-  assign beat_addr = beat_address(
-      aw_head.aw.addr, aw_head.aw.burst, aw_head.aw.len[BeatIdxW-1:0], beat_q
-  );
-  assign io_beat_addr = beat_address(
-      aw_fifo_head.aw.addr, aw_fifo_head.aw.burst, aw_fifo_head.aw.len[BeatIdxW-1:0], beat_q
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_q <= '0;
-    end else if (fence_clear_i) begin
-      beat_q <= '0;
-    end else if (w_fire) begin
-      beat_q <= w_last ? '0 : beat_q + 1'b1;
-    end
-  end
-
-  req_attr_t w_attr;
-
-  assign w_attr = '{
-          cls: aw_head.cls,
-          atop: aw_head.aw.user,
-          lock: aw_head.aw.lock,
-          cache: aw_head.aw.cache,
-          prot: aw_head.aw.prot,
-          size: aw_head.aw.size,
-          burst: aw_head.aw.burst,
-          len: aw_head.aw.len
-      };
-
-  assign sb_wr_valid_o = w_live && w_to_sb && axi_req_i.w_valid && cmp_wr_ready_i && sb_line_hit;
-  assign sb_wait_o = w_live && w_to_sb && axi_req_i.w_valid && cmp_wr_ready_i && !sb_line_hit;
-
-  // The head write asks for its line while the gather register holds another. An arriving aw
-  // is classified in full here, because the request goes to a register of the store buffer.
-  req_class_e sb_head_cls;
-  logic sb_head_ok;
-  logic sb_head_front;
-
-  assign sb_head_cls = aw_fifo_valid ? aw_fifo_head.cls : aw_cls;
-  assign sb_head_ok = aw_fifo_valid ? (aw_fifo_head.err == ErrNone) :
-                      (axi_req_i.aw_valid && aw_room && (aw_err == ErrNone));
-  assign sb_head_front = store_close_i && (beat_q == '0) && !front_clear;
-  assign sb_head_valid_o = !Checker && sb_head_ok && (sb_head_cls == ClsCache) && !halt_i &&
-                           retire_ok && w_room && !fence_clear_i && !sb_head_front && !sb_line_hit;
+  assign head_cache = aw_fifo_valid ? !q_bad :
+                      (arriving && page_hit && (page_cls == ClsCache) && (page_err == ErrNone));
+  assign head_front = store_close_i && (beat_q == '0) && !(held2_q && front_clear_i);
+  assign sb_head_valid_o = !Checker && head_cache && !halt_i && retire_ok && wr_room1 &&
+                           !fence_clear_i && !head_front && !(sb_wr_ready_i && line_hit);
   assign sb_head_o = '{addr: beat_addr, epoch: epoch_i};
+  assign sb_wait_o = !Checker && axi_req_i.w_valid && head_cache && !halt_i && !w_fire;
 
   // the store buffer allocates only while a write may retire, from registered state alone
   assign sb_perm_o = !Checker && retire_ok && !halt_i && !fence_clear_i &&
-                     (!store_close_i || front_clear);
-  assign sb_wr_o = '{
-          addr: beat_addr,
-          data: axi_req_i.w.data,
-          strb: axi_req_i.w.strb,
-          epoch: epoch_i
-      };
+                     (!store_close_i || (held2_q && front_clear_i));
+
+  // i/o requests; an atomic is shown to the i/o unit before it can be accepted, so that the
+  // unit starts its read, but never in a cycle in which the unit would accept it untaken
+  io_kind_e w_io_kind;
+  logic     io_wait;
 
   always_comb begin
-    cmp_wr_valid_o = 1'b0;
-    if (w_live && axi_req_i.w_valid) begin
-      if (Checker) begin
-        cmp_wr_valid_o = 1'b1;
-      end else if (w_to_sb) begin
-        cmp_wr_valid_o = sb_line_hit;
-      end
-    end
-    if (w_io_want) begin
-      cmp_wr_valid_o = io_req_ready_i;
+    if (q_cls == ClsDevice) begin
+      w_io_kind = IoDevWrite;
+    end else if (aw_fifo_head.user == '0) begin
+      w_io_kind = IoExclWrite;
+    end else if (q_cls == ClsAtomShared) begin
+      w_io_kind = IoAtomShared;
+    end else begin
+      w_io_kind = IoAtomPriv;
     end
   end
 
-  assign cmp_wr_o = '{
+  assign io_wait = (beat_q == '0) && (q_cls == ClsAtomShared) && !(held2_q && front_clear_i);
+  assign io_present = io_head && axi_req_i.w_valid && !halt_i && retire_ok && !io_wait &&
+                      (take_q || (!io_req_ready_i && cmp_wr_ready_i && wr_room1 &&
+                                  (!aw_fifo_head.user[AtopW-1] || rd_room)));
+
+  // reads share the i/o port, and the write head takes it first
+  logic    rd_io_valid;
+  io_req_t rd_io_req;
+
+  always_comb begin
+    if (io_head) begin
+      io_req_valid_o  = io_present;
+      io_req_o        = '0;
+      io_req_o.epoch  = epoch_i;
+      io_req_o.gen    = gen_q;
+      io_req_o.kind   = w_io_kind;
+      io_req_o.id     = aw_fifo_head.id;
+      io_req_o.addr   = beat_addr;
+      io_req_o.len    = aw_fifo_head.len;
+      io_req_o.size   = aw_fifo_head.size;
+      io_req_o.burst  = aw_fifo_head.burst;
+      io_req_o.atop   = aw_fifo_head.user;
+      io_req_o.shared = (q_cls == ClsAtomShared);
+      io_req_o.data   = axi_req_i.w.data;
+      io_req_o.strb   = axi_req_i.w.strb;
+      io_req_o.last   = (beat_q == aw_fifo_head.len);
+    end else begin
+      io_req_valid_o = rd_io_valid;
+      io_req_o       = rd_io_req;
+    end
+  end
+
+  // checker beats wait in a register that carries the pair's discard count
+  logic      wq_take;
+  logic      wq_last;
+  logic      wq_drop;
+  logic      wq_returns;
+  core_id_t  wq_id;
+  axi_resp_e wq_resp;
+  err_kind_e wq_err;
+  addr_t     wq_addr;
+  cmp_wr_t   wq_beat;
+
+  assign wq_take = Checker && w_fire;
+
+  if (Checker) begin : g_wreg
+    eb_capture_wreg u_wreg (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (fence_clear_i),
+        .disc_cnt_i (disc_q),
+        .discard_i  (discard_i),
+        .halt_i     (halt_i),
+        .fw_i       (fw_i),
+        .domain_i   (domain_i),
+        .take_i     (wq_take),
+        .drop_i     (w_halted),
+        .last_i     (w_last),
+        .aw_i       (aw_head),
+        .addr_i     (beat_addr),
+        .w_i        (axi_req_i.w),
+        .epoch_i    (epoch_i),
+        .valid_o    (wq_valid),
+        .push_o     (wq_push),
+        .beat_o     (wq_beat),
+        .ready_i    (cmp_wr_ready_i),
+        .done_o     (wq_done),
+        .last_o     (wq_last),
+        .drop_o     (wq_drop),
+        .returns_o  (wq_returns),
+        .id_o       (wq_id),
+        .resp_o     (wq_resp),
+        .err_o      (wq_err),
+        .err_addr_o (wq_addr)
+    );
+  end else begin : g_no_wreg
+    assign wq_valid = 1'b0;
+    assign wq_push = 1'b0;
+    assign wq_beat = '0;
+    assign wq_done = 1'b0;
+    assign wq_last = 1'b0;
+    assign wq_drop = 1'b0;
+    assign wq_returns = 1'b0;
+    assign wq_id = '0;
+    assign wq_resp = RespOkay;
+    assign wq_err = ErrNone;
+    assign wq_addr = '0;
+  end
+
+  always_comb begin
+    if (Checker) begin
+      cmp_wr_valid_o = wq_push;
+      cmp_wr_o = wq_beat;
+    end else begin
+      cmp_wr_valid_o = to_sb || to_io;
+      cmp_wr_o = '{
           addr: beat_addr,
           data: axi_req_i.w.data,
           strb: axi_req_i.w.strb,
-          attr: w_attr,
+          attr: '{
+              cls: take_q ? q_cls : ClsCache,
+              atop: aw_head.user,
+              lock: aw_head.lock,
+              cache: aw_head.cache,
+              prot: aw_head.prot,
+              size: aw_head.size,
+              burst: aw_head.burst,
+              len: aw_head.len
+          },
           epoch: epoch_i,
           last: axi_req_i.w.last
       };
+    end
+  end
 
   // every write waits in the tracker for its b, answered here or from outside
+  logic      wr_alloc;
+  core_id_t  wr_alloc_id;
   rsp_dest_e wr_alloc_dest;
   axi_resp_e wr_alloc_resp;
-
-  assign wr_alloc = w_fire && w_last;
+  logic      w_rd_alloc;
+  core_id_t  w_rd_id;
+  rsp_dest_e w_rd_dest;
+  axi_resp_e w_rd_resp;
+  logic      w_ok_last;
 
   always_comb begin
     wr_alloc_dest = DestLocal;
     wr_alloc_resp = RespOkay;
-    if (!halt_i) begin
-      if (w_err) begin
-        wr_alloc_resp = aw_head.resp;
-      end else if (Checker) begin
-        wr_alloc_dest = DestCmp;
-      end else if (!w_to_sb) begin
-        wr_alloc_dest = DestIo;
+    w_rd_dest = DestLocal;
+    w_rd_resp = RespOkay;
+    if (Checker) begin
+      wr_alloc = wq_done && wq_last;
+      wr_alloc_id = wq_id;
+      w_rd_alloc = wq_done && wq_last && wq_returns;
+      w_rd_id = wq_id;
+      if (!wq_drop) begin
+        if (wq_err != ErrNone) begin
+          wr_alloc_resp = wq_resp;
+          w_rd_resp = wq_resp;
+        end else begin
+          wr_alloc_dest = DestCmp;
+          w_rd_dest = DestCmp;
+        end
+      end
+    end else begin
+      wr_alloc = w_done;
+      wr_alloc_id = aw_head.id;
+      w_rd_alloc = w_done && head_returns;
+      w_rd_id = aw_head.id;
+      if (!w_halted) begin
+        if (w_err) begin
+          wr_alloc_resp = take_q ? q_resp : RespSlvErr;
+          w_rd_resp = wr_alloc_resp;
+        end else if (to_io) begin
+          wr_alloc_dest = DestIo;
+          w_rd_dest = DestIo;
+        end
       end
     end
   end
 
-  // the margin close of a device write leaves from a register, a cycle after the last beat
-  logic close_margin;
-  logic close_margin_q;
+  assign w_ok_last = Checker ? (wq_done && wq_last && !wq_drop && (wq_err == ErrNone)) :
+                               (w_done && !w_halted && !w_err);
 
-  assign close_margin = !Checker && w_fire && w_last && !halt_i && !w_err &&
-                        aw_fifo_valid && (aw_fifo_head.cls == ClsDevice);
+  // the margin close of a device write leaves from a register, a cycle after the last beat
+  logic close_margin_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       close_margin_q <= 1'b0;
     end else begin
-      close_margin_q <= close_margin && !halt_i;
+      close_margin_q <= !Checker && to_io && w_last && (q_cls == ClsDevice) && !halt_i;
     end
   end
 
   assign close_margin_o = close_margin_q && !halt_i;
 
-  // read dispatch
-  logic ar_err_head;
-  logic ar_cache;
-  logic ar_live;
-  logic ar_front_wait;
-  logic ar_yield;
+  // error record of a refused write, made when its last beat is taken
+  err_evt_t w_evt_q;
+  err_evt_t rd_evt;
+  logic     w_evt;
+  err_kind_e w_evt_kind;
+  addr_t    w_evt_addr;
 
-  assign ar_err_head = (ar_head.err != ErrNone);
-  assign ar_cache = (ar_head.cls == ClsCache);
-  assign ar_live = ar_head_valid && !halt_i && !ar_err_head && rd_room && !ar_front_wait &&
-                   !ar_yield &&
-                   (ar_cache || (retire_ok && !w_io_sel));
+  assign w_evt = Checker ? (wq_done && wq_last && !wq_drop && (wq_err != ErrNone)) :
+                           (w_done && !w_halted && w_err);
+  assign w_evt_kind = Checker ? wq_err : (take_q ? q_err : ErrBurst);
+  assign w_evt_addr = Checker ? wq_addr : aw_head.addr;
 
-  assign fwd_req_valid_o = !Checker && ar_live && ar_cache && cmp_rd_ready_i;
-  assign fwd_req_o = '{
-          id: ar_head.ar.id,
-          addr: ar_head.ar.addr,
-          len: ar_head.ar.len,
-          size: ar_head.ar.size,
-          burst: ar_head.ar.burst,
-          epoch: epoch_i,
-          gen: gen_q
-      };
-
-  always_comb begin
-    cmp_rd_valid_o = 1'b0;
-    if (ar_live) begin
-      if (Checker) begin
-        cmp_rd_valid_o = 1'b1;
-      end else if (ar_cache) begin
-        cmp_rd_valid_o = fwd_req_ready_i;
-      end else begin
-        cmp_rd_valid_o = io_req_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_evt_q <= '0;
+    end else begin
+      w_evt_q <= '0;
+      if (w_evt && !halt_i) begin
+        w_evt_q.valid <= 1'b1;
+        w_evt_q.kind  <= w_evt_kind;
+        w_evt_q.pair  <= Pair;
+        w_evt_q.addr  <= w_evt_addr;
       end
     end
   end
 
-  assign cmp_rd_o = '{
-          id: ar_head.ar.id,
-          addr: ar_head.ar.addr,
-          attr: '{
-              cls: ar_head.cls,
-              atop: '0,
-              lock: ar_head.ar.lock,
-              cache: ar_head.ar.cache,
-              prot: ar_head.ar.prot,
-              size: ar_head.ar.size,
-              burst: ar_head.ar.burst,
-              len: ar_head.ar.len
-          },
-          epoch: epoch_i
-      };
+  assign err_o = w_evt_q.valid ? w_evt_q : rd_evt;
 
-  logic ar_io_valid;
-  logic ar_sent;
-  logic ar_drop;
-
-  assign ar_io_valid = !Checker && ar_live && !ar_cache && cmp_rd_ready_i;
-  assign ar_sent = cmp_rd_valid_o && cmp_rd_ready_i;
-  assign ar_drop = ar_head_valid && rd_room && !ar_yield && (halt_i || ar_err_head);
-  assign ar_pop = ar_sent || ar_drop;
+  // reads
+  logic      rd_alloc;
+  logic      ar_alloc;
+  logic      ar_sent;
+  rsp_dest_e ar_dest;
+  core_id_t  ar_id;
+  logic [BeatW-1:0] ar_beats;
+  axi_resp_e ar_resp;
+  logic      ar_head_valid;
+  logic      ar_close;
+  logic      rd_yield;
 
   // the read tracker takes one entry a cycle, so reads wait while an atomic that returns a value
   // stands at the write head
-  assign ar_yield = w_head_valid && w_returns;
-  assign w_rd_alloc = w_fire && w_last && w_returns;
-  assign rd_alloc = ar_pop || w_rd_alloc;
+  assign rd_yield = Checker ? (wq_valid && wq_returns) : head_returns;
 
-  always_comb begin
-    rd_alloc_dest = DestLocal;
-    rd_alloc_id = ar_head.ar.id;
-    rd_alloc_seq = rd_seq_q;
-    rd_alloc_by_write = 1'b0;
-    rd_alloc_beats = BeatW'(ar_head.ar.len) + BeatW'(1);
-    rd_alloc_resp = halt_i ? RespOkay : ar_head.resp;
-    if (w_rd_alloc) begin
-      rd_alloc_id = aw_head.aw.id;
-      rd_alloc_seq = wr_seq_q;
-      rd_alloc_by_write = 1'b1;
-      rd_alloc_beats = BeatW'(1);
-      rd_alloc_resp = halt_i ? RespOkay : aw_head.resp;
-      if (!halt_i && !w_err) begin
-        rd_alloc_dest = Checker ? DestCmp : DestIo;
-      end
-    end else if (ar_sent) begin
-      if (Checker) begin
-        rd_alloc_dest = DestCmp;
-      end else if (ar_cache) begin
-        rd_alloc_dest = DestFwd;
-      end else begin
-        rd_alloc_dest = DestIo;
-      end
-    end
-  end
+  eb_capture_rd #(
+      .Pair   (Pair),
+      .Checker(Checker)
+  ) u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .early_rst_ni   (early_rst_ni),
+      .clear_i        (fence_clear_i),
+      .clear_next_i   (fence_clear_next_i),
+      .ar_valid_i     (axi_req_i.ar_valid),
+      .ar_i           (axi_req_i.ar),
+      .ar_ready_o     (axi_rsp_o.ar_ready),
+      .fw_i           (fw_i),
+      .domain_i       (domain_i),
+      .epoch_i        (epoch_i),
+      .gen_i          (gen_q),
+      .halt_i         (halt_i),
+      .retire_ok_i    (retire_ok),
+      .front_clear_i  (held2_q && front_clear_i),
+      .io_busy_i      (io_head),
+      .yield_i        (rd_yield),
+      .rd_room_i      (rd_room),
+      .fwd_req_valid_o(fwd_req_valid_o),
+      .fwd_req_o      (fwd_req_o),
+      .fwd_req_ready_i(fwd_req_ready_i),
+      .cmp_rd_valid_o (cmp_rd_valid_o),
+      .cmp_rd_o       (cmp_rd_o),
+      .cmp_rd_ready_i (cmp_rd_ready_i),
+      .io_req_valid_o (rd_io_valid),
+      .io_req_o       (rd_io_req),
+      .io_req_ready_i (io_req_ready_i),
+      .alloc_o        (ar_alloc),
+      .sent_o         (ar_sent),
+      .alloc_dest_o   (ar_dest),
+      .alloc_id_o     (ar_id),
+      .alloc_beats_o  (ar_beats),
+      .alloc_resp_o   (ar_resp),
+      .head_valid_o   (ar_head_valid),
+      .held_o         (rd_held),
+      .close_front_o  (ar_close),
+      .behind_o       (read_behind_o),
+      .err_o          (rd_evt),
+      .err_taken_i    (!w_evt_q.valid)
+  );
 
-  // device accesses and atomics, the write beats take precedence
-  io_kind_e w_io_kind;
-  io_kind_e ar_io_kind;
-
-  always_comb begin
-    if (aw_fifo_head.cls == ClsDevice) begin
-      w_io_kind = IoDevWrite;
-    end else if (aw_fifo_head.aw.user == '0) begin
-      w_io_kind = IoExclWrite;
-    end else if (aw_fifo_head.cls == ClsAtomShared) begin
-      w_io_kind = IoAtomShared;
-    end else begin
-      w_io_kind = IoAtomPriv;
-    end
-    ar_io_kind = (ar_head.cls == ClsDevice) ? IoDevRead : IoExclRead;
-  end
-
-  always_comb begin
-    io_req_valid_o = 1'b0;
-    io_req_o = '0;
-    io_req_o.epoch = epoch_i;
-    io_req_o.gen = gen_q;
-    if (w_io_sel) begin
-      io_req_valid_o = w_io_want && cmp_wr_ready_i;
-      io_req_o.kind  = w_io_kind;
-      io_req_o.id    = aw_fifo_head.aw.id;
-      io_req_o.addr  = io_beat_addr;
-      io_req_o.len   = aw_fifo_head.aw.len;
-      io_req_o.size  = aw_fifo_head.aw.size;
-      io_req_o.burst = aw_fifo_head.aw.burst;
-      io_req_o.atop  = aw_fifo_head.aw.user;
-      io_req_o.shared = (aw_fifo_head.cls == ClsAtomShared);
-      io_req_o.data  = axi_req_i.w.data;
-      io_req_o.strb  = axi_req_i.w.strb;
-      io_req_o.last  = w_io_last;
-    end else begin
-      io_req_valid_o = ar_io_valid;
-      io_req_o.kind  = ar_io_kind;
-      io_req_o.id    = ar_head.ar.id;
-      io_req_o.addr  = ar_head.ar.addr;
-      io_req_o.len   = ar_head.ar.len;
-      io_req_o.size  = ar_head.ar.size;
-      io_req_o.burst = ar_head.ar.burst;
-      io_req_o.shared = (ar_head.cls == ClsAtomShared);
-      io_req_o.last  = 1'b1;
-    end
-  end
+  assign rd_alloc = ar_alloc || w_rd_alloc;
 
   // closes in front
-  // a device read, a shared atomic and, after a device write of the epoch, the next cacheable
-  // store leave only at the first instruction of an epoch; until then they are held and close
-  // the epoch in front of themselves, so none is taken by the epoch that is closing
-  logic ar_front;
-  logic w_front;
+  // a shared atomic and, after a device write of the epoch, the next cacheable store leave only
+  // at the first instruction of an epoch; the close is raised from the queued head, so a held
+  // write that came in this cycle raises it one cycle later
   logic w_front_held;
 
-  assign ar_front = !Checker && !ar_err_head &&
-                    ((ar_head.cls == ClsDevice) || (ar_head.cls == ClsAtomShared));
-  assign w_front = !Checker && !w_err && (beat_q == '0) &&
-                   ((aw_head.cls == ClsAtomShared) || (store_close_i && (aw_head.cls == ClsCache)));
-  assign ar_front_wait = ar_front && !front_clear;
-  assign w_front_wait = w_front && !front_clear;
-  assign w_io_front_wait = (beat_q == '0) && (aw_fifo_head.cls == ClsAtomShared) && !front_clear;
-
-  // the close is raised from the registered head, so a held write that came in this cycle
-  // raises it one cycle later
-  assign w_front_held = !Checker && aw_fifo_valid && (aw_fifo_head.err == ErrNone) &&
-                        (beat_q == '0) && !front_clear &&
-                        ((aw_fifo_head.cls == ClsAtomShared) ||
-                         (store_close_i && (aw_fifo_head.cls == ClsCache)));
-  assign close_front_o = !halt_i && ((ar_head_valid && ar_front_wait) || w_front_held);
-
-  // retire permission
-  // a write, or a read that waits for the limit, must be the core's oldest unretired
-  // instruction while it stands at this port (rule K2), so the count cannot have moved since the
-  // last cycle and the permission from that count holds as it is; a request that has just come
-  // takes the permission that allows for a rise of 2, which costs a cycle only at the limit
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_held_q <= 1'b0;
-    end else begin
-      count_held_q <= count_held_d;
-    end
-  end
-
-  assign retire_ok = count_held_q ? retire_ok_i : retire_any_i;
-
-  // aw and ar ready leave from registers, formed from the state of the next cycle
-  assign count_held_d = ((axi_req_i.aw_valid || aw_fifo_valid || axi_req_i.w_valid)
-                         && !(w_fire && w_last))
-      || (ar_head_valid && !ar_cache && !ar_err_head);
-  assign retire_ok_next = count_held_d ? retire_ok_next_i : retire_any_next_i;
-  assign err_hold_next = !err_hold_q.valid && aw_evt.valid && ar_evt.valid;
-
-  always_ff @(posedge clk_i or negedge early_rst_ni) begin
-    if (!early_rst_ni) begin
-      aw_ready_q <= 1'b0;
-      ar_ready_q <= 1'b0;
-    end else begin
-      aw_ready_q <= !aw_full_next && !err_hold_next && (retire_ok_next || halt_next_i) &&
-          !fence_clear_next_i;
-      ar_ready_q <= !ar_full_next && !err_hold_next && !fence_clear_next_i;
-    end
-  end
-
-  `EB_ASSERT(a_aw_ready_room, aw_ready_q |-> aw_push_ready && !err_hold_q.valid && !fence_clear_i)
-  `EB_ASSERT(a_ar_ready_room, ar_ready_q |-> ar_push_ready && !err_hold_q.valid && !fence_clear_i)
-  `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i)
-  assign front_clear = count_held_q && front_clear_i;
+  assign w_front_held = !Checker && aw_fifo_valid && (q_err == ErrNone) && (beat_q == '0) &&
+                        !(held2_q && front_clear_i) &&
+                        ((q_cls == ClsAtomShared) || (store_close_i && (q_cls == ClsCache)));
+  assign close_front_o = !halt_i && (ar_close || w_front_held);
 
   // request ordinals, restarted at every halt like the compare counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -761,11 +766,13 @@ module eb_capture
       if (ar_sent) begin
         rd_seq_q <= rd_seq_q + 1'b1;
       end
-      if (w_fire && w_last && !w_err) begin
+      if (w_ok_last) begin
         wr_seq_q <= wr_seq_q + 1'b1;
       end
     end
   end
+
+  logic rsp_idle;
 
   eb_capture_rsp #(
       .Checker  (Checker),
@@ -779,19 +786,22 @@ module eb_capture
       .gen_i              (gen_q),
       .clear_i            (fence_clear_i),
       .rd_alloc_i         (rd_alloc),
-      .rd_alloc_id_i      (rd_alloc_id),
-      .rd_alloc_dest_i    (rd_alloc_dest),
-      .rd_alloc_seq_i     (rd_alloc_seq),
-      .rd_alloc_by_write_i(rd_alloc_by_write),
-      .rd_alloc_beats_i   (rd_alloc_beats),
-      .rd_alloc_resp_i    (rd_alloc_resp),
+      .rd_alloc_id_i      (w_rd_alloc ? w_rd_id : ar_id),
+      .rd_alloc_dest_i    (w_rd_alloc ? w_rd_dest : ar_dest),
+      .rd_alloc_seq_i     (w_rd_alloc ? wr_seq_q : rd_seq_q),
+      .rd_alloc_by_write_i(w_rd_alloc),
+      .rd_alloc_beats_i   (w_rd_alloc ? BeatW'(1) : ar_beats),
+      .rd_alloc_resp_i    (w_rd_alloc ? w_rd_resp : ar_resp),
       .rd_room_o          (rd_room),
+      .rd_room2_o         (rd_room2),
       .wr_alloc_i         (wr_alloc),
-      .wr_alloc_id_i      (aw_head.aw.id),
+      .wr_alloc_id_i      (wr_alloc_id),
       .wr_alloc_dest_i    (wr_alloc_dest),
       .wr_alloc_seq_i     (wr_seq_q),
       .wr_alloc_resp_i    (wr_alloc_resp),
-      .wr_room_o          (wr_room),
+      .wr_room_o          (wr_room1),
+      .wr_room2_o         (wr_room2),
+      .wr_room3_o         (wr_room3),
       .idle_o             (rsp_idle),
       .r_valid_o          (axi_rsp_o.r_valid),
       .r_o                (axi_rsp_o.r),
@@ -817,45 +827,33 @@ module eb_capture
       .io_rsp_ready_o     (io_rsp_ready_o)
   );
 
-  assign idle_o = !aw_head_valid && !ar_head_valid && rsp_idle;
-
-  // a later read presented or queued behind a device read or shared atomic at the head; the
-  // core may present it as soon as the held read is in the queue (rule K1)
-  assign read_behind_o = ar_head_valid && !ar_err_head &&
-                         ((ar_head.cls == ClsDevice) || (ar_head.cls == ClsAtomShared)) &&
-                         (ar_full || axi_req_i.ar_valid);
+  assign idle_o = !head_present && !wq_valid && !ar_head_valid && rsp_idle;
 
   // core side handshakes
   `EB_ASSERT(a_aw_stable,
              axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable
              (axi_req_i.aw))
-  `EB_ASSERT(a_ar_stable,
-             axi_req_i.ar_valid && !axi_rsp_o.ar_ready |=> axi_req_i.ar_valid && $stable
-             (axi_req_i.ar))
   `EB_ASSERT(a_w_stable,
              axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> axi_req_i.w_valid && $stable
              (axi_req_i.w))
-  `EB_ASSERT(a_one_accept,
-             sb_wr_valid_o |-> cmp_wr_valid_o && cmp_wr_ready_i && axi_rsp_o.w_ready)
-  `EB_ASSERT(a_sb_line_taken, sb_wr_valid_o |-> sb_wr_ready_i &&
-                              (sb_wr_o.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
-                              (sb_wr_o.epoch == sb_wr_epoch_i))
-  `EB_ASSERT(a_io_one_user, !(w_io_want && ar_io_valid))
-  `EB_ASSERT(a_one_read_alloc, !(ar_pop && w_rd_alloc))
-  `EB_ASSERT(a_io_write_registered,
-             io_req_valid_o && io_req_ready_i && w_io_want |-> aw_fifo_valid && w_fire)
-  `EB_ASSERT(a_front_read, ar_sent && ar_front |-> front_clear)
-  `EB_ASSERT(a_front_write, w_fire && w_front && !halt_i |-> front_clear)
-  `EB_ASSERT(a_front_no_close, front_clear |-> !close_front_o)
-  `EB_ASSERT(a_any_within_ok, retire_any_i |-> retire_ok_i)
-  `EB_ASSERT(a_w_after_aw, w_fire |-> w_head_valid)
-  `EB_ASSERT(a_err_known_early, w_err_known |-> w_err)
-  `EB_ASSERT(a_io_last, io_req_valid_o && w_io_want |-> w_io_last == axi_req_i.w.last)
-  `EB_ASSERT(a_page_class,
-             aw_fire && page_hit && $stable(fw_i) && $stable(domain_i)
-             |-> (page_cls == aw_cls) && (bypass_err == aw_err) && (bypass_resp == aw_resp))
+  `EB_ASSERT(a_aw_ready_room, aw_ready_q |-> !aw_full && !fence_clear_i)
+  `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i)
+
+  // promises of the ready registers
+  `EB_ASSERT(a_w_after_aw, w_fire |-> head_present)
+  `EB_ASSERT(a_take_queued, take_q |-> aw_fifo_valid)
+  `EB_ASSERT(a_sb_taken, sb_wr_valid_o |-> sb_wr_ready_i && line_hit)
+  `EB_ASSERT(a_cmp_taken, cmp_wr_valid_o |-> cmp_wr_ready_i)
+  `EB_ASSERT(a_io_taken, to_io |-> io_req_valid_o && io_req_ready_i)
+  `EB_ASSERT(a_io_not_untaken, io_req_valid_o && io_head && io_req_ready_i |-> w_fire)
+  `EB_ASSERT(a_wr_tracker, wr_alloc |-> wr_room1)
+  `EB_ASSERT(a_rd_tracker, rd_alloc |-> rd_room)
+  `EB_ASSERT(a_one_read_alloc, !(ar_alloc && w_rd_alloc))
+  `EB_ASSERT(a_plain_only, w_fire && !take_q && !Checker |-> (aw_head.user == '0) && !aw_head.lock)
+  `EB_ASSERT(a_retire_permitted, w_fire && !halt_i |-> retire_ok)
+  `EB_ASSERT(a_wreg_free, wq_take |-> !wq_valid || wq_done)
   `EB_ASSERT(
       a_halt_no_dispatch,
-      halt_i |-> !sb_wr_valid_o && !sb_head_valid_o && !cmp_wr_valid_o && !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)
+      halt_i |-> !sb_wr_valid_o && !sb_head_valid_o && !to_io && !fwd_req_valid_o && !cmp_rd_valid_o)
 
 endmodule

@@ -6,7 +6,6 @@ module eb_capture_page
     input logic clk_i,
     input logic rst_ni,
 
-    // the incoming aw, taken as the new page when accepted
     input logic  take_i,
     input addr_t addr_i,
     input logic  atomic_i,
@@ -15,7 +14,6 @@ module eb_capture_page
     input fw_table_t fw_i,
     input domain_t   domain_i,
 
-    // the aw lies in the last page, and its classification from that page
     output logic       hit_o,
     output req_class_e cls_o,
     output err_kind_e  err_o,
@@ -23,44 +21,34 @@ module eb_capture_page
     output logic       region_err_o
 );
 
-  // a write beat is taken with its aw only when the aw stays in the page of the core's previous
-  // aw; the region of that page is looked up from the register and the result registered, so a
-  // new page waits two cycles for its result and a change of the region table reaches the result
-  // one cycle late
   localparam logic [2:0] FullSize = 3'($clog2(StrbW));
 
-  logic      [AddrW-1:RegionGranW] page_q;
-  logic                            page_valid_q;
-  logic                            ready_q;
-  logic                            same_page;
-  logic                            lookup_device;
-  logic                            lookup_shared;
-  err_kind_e                       lookup_err;
-  axi_resp_e                       lookup_resp;
-  logic                            device_q;
-  logic                            shared_q;
-  err_kind_e                       region_err_q;
-  axi_resp_e                       region_resp_q;
+  typedef logic [AddrW-1:RegionGranW] page_t;
+
+  typedef struct packed {
+    logic      device;
+    logic      shared;
+    err_kind_e err;
+    axi_resp_e resp;
+  } verdict_t;
+
+  page_t    page_q;
+  logic     page_valid_q;
+  logic     ready_q;
+  logic     next_ready_q;
+  verdict_t verdict_q;
+  verdict_t next_q;
+  verdict_t lookup;
+  verdict_t lookup_next;
+  logic     same_page;
+  logic     next_page;
 
   assign same_page = page_valid_q && (addr_i[AddrW-1:RegionGranW] == page_q);
+  assign next_page = page_valid_q && (addr_i[AddrW-1:RegionGranW] == page_q + 1'b1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      page_q       <= '0;
-      page_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
-    end else begin
-      if (take_i) begin
-        page_q       <= addr_i[AddrW-1:RegionGranW];
-        page_valid_q <= 1'b1;
-      end
-      ready_q <= page_valid_q && !(take_i && !same_page);
-    end
-  end
-
+  // the page of the last aw and the one after it are both looked up, so a stream that walks into
+  // the next page keeps a known page
   // verilator lint_off PINCONNECTEMPTY
-  // the lookup takes a legal shape and gives the region's attributes; the burst check and the
-  // atomic flag are the incoming aw's own
   eb_capture_class u_page_class (
       .addr_i    ({page_q, RegionGranW'(0)}),
       .len_i     (8'd0),
@@ -70,42 +58,74 @@ module eb_capture_page
       .fw_i      (fw_i),
       .domain_i  (domain_i),
       .cls_o     (),
-      .err_o     (lookup_err),
-      .resp_o    (lookup_resp),
+      .err_o     (lookup.err),
+      .resp_o    (lookup.resp),
       .burst_ok_o(),
-      .device_o  (lookup_device),
-      .shared_o  (lookup_shared)
+      .device_o  (lookup.device),
+      .shared_o  (lookup.shared)
+  );
+
+  eb_capture_class u_next_class (
+      .addr_i    ({page_q + 1'b1, RegionGranW'(0)}),
+      .len_i     (8'd0),
+      .size_i    (FullSize),
+      .burst_i   (BurstIncr),
+      .atomic_i  (1'b0),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cls_o     (),
+      .err_o     (lookup_next.err),
+      .resp_o    (lookup_next.resp),
+      .burst_ok_o(),
+      .device_o  (lookup_next.device),
+      .shared_o  (lookup_next.shared)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      device_q      <= 1'b0;
-      shared_q      <= 1'b0;
-      region_err_q  <= ErrNone;
-      region_resp_q <= RespOkay;
+      page_q       <= '0;
+      page_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
+      next_ready_q <= 1'b0;
+      verdict_q    <= '{device: 1'b0, shared: 1'b0, err: ErrNone, resp: RespOkay};
+      next_q       <= '{device: 1'b0, shared: 1'b0, err: ErrNone, resp: RespOkay};
     end else begin
-      device_q      <= lookup_device;
-      shared_q      <= lookup_shared;
-      region_err_q  <= lookup_err;
-      region_resp_q <= lookup_resp;
+      page_valid_q <= page_valid_q || take_i;
+      next_q       <= lookup_next;
+      next_ready_q <= page_valid_q && !(take_i && !same_page);
+      if (take_i && next_page) begin
+        page_q    <= page_q + 1'b1;
+        verdict_q <= next_q;
+        ready_q   <= next_ready_q;
+      end else begin
+        if (take_i) begin
+          page_q <= addr_i[AddrW-1:RegionGranW];
+        end
+        verdict_q <= lookup;
+        ready_q   <= page_valid_q && !(take_i && !same_page);
+      end
     end
   end
 
-  assign hit_o = ready_q && same_page;
-  assign region_err_o = region_err_q != ErrNone;
+  // verdict of the arriving aw
+  verdict_t verdict;
+
+  assign hit_o = (ready_q && same_page) || (next_ready_q && next_page);
+  assign verdict = next_page ? next_q : verdict_q;
+  assign region_err_o = verdict.err != ErrNone;
 
   always_comb begin
     if (atomic_i) begin
-      cls_o = shared_q ? ClsAtomShared : ClsAtomPriv;
-    end else if (device_q) begin
+      cls_o = verdict.shared ? ClsAtomShared : ClsAtomPriv;
+    end else if (verdict.device) begin
       cls_o = ClsDevice;
     end else begin
       cls_o = ClsCache;
     end
-    err_o  = region_err_q;
-    resp_o = region_resp_q;
-    if ((region_err_q == ErrNone) && !burst_ok_i) begin
+    err_o  = verdict.err;
+    resp_o = verdict.resp;
+    if ((verdict.err == ErrNone) && !burst_ok_i) begin
       err_o  = ErrBurst;
       resp_o = RespSlvErr;
     end

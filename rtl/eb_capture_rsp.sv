@@ -24,12 +24,15 @@ module eb_capture_rsp
     input  logic      [BeatW-1:0] rd_alloc_beats_i,
     input  axi_resp_e             rd_alloc_resp_i,
     output logic                  rd_room_o,
+    output logic                  rd_room2_o,
     input  logic                  wr_alloc_i,
     input  core_id_t              wr_alloc_id_i,
     input  rsp_dest_e             wr_alloc_dest_i,
     input  seq_t                  wr_alloc_seq_i,
     input  axi_resp_e             wr_alloc_resp_i,
     output logic                  wr_room_o,
+    output logic                  wr_room2_o,
+    output logic                  wr_room3_o,
     output logic                  idle_o,
 
     // core response channels
@@ -107,6 +110,8 @@ module eb_capture_rsp
   logic                         wr_consume;
   logic      [WrPortW-1:0]      wr_port;
 
+  // verilator lint_off PINCONNECTEMPTY
+  // reads never ask for three entries
   eb_capture_track #(
       .Entries(RdEntries),
       .BeatW  (BeatW),
@@ -123,6 +128,8 @@ module eb_capture_rsp
       .alloc_beats_i   (rd_alloc_beats_i),
       .alloc_resp_i    (rd_alloc_resp_i),
       .room_o          (rd_room_o),
+      .room2_o         (rd_room2_o),
+      .room3_o         (),
       .empty_o         (rd_empty),
       .match_any_i     (rd_any),
       .match_dest_i    (rd_dest),
@@ -139,6 +146,7 @@ module eb_capture_rsp
       .sel_last_o      (rd_sel_last),
       .sel_resp_o      (rd_sel_resp)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // verilator lint_off PINCONNECTEMPTY
   // a write entry carries one beat
@@ -158,6 +166,8 @@ module eb_capture_rsp
       .alloc_beats_i   (1'b1),
       .alloc_resp_i    (wr_alloc_resp_i),
       .room_o          (wr_room_o),
+      .room2_o         (wr_room2_o),
+      .room3_o         (wr_room3_o),
       .empty_o         (wr_empty),
       .match_any_i     (wr_any),
       .match_dest_i    (wr_dest),

@@ -23,6 +23,8 @@ module eb_capture_track
     input  logic      [BeatW-1:0] alloc_beats_i,
     input  axi_resp_e             alloc_resp_i,
     output logic                  room_o,
+    output logic                  room2_o,
+    output logic                  room3_o,
     output logic                  empty_o,
 
     // per port, the oldest entry that matches
@@ -136,6 +138,8 @@ module eb_capture_track
   // the head moves past answered entries, holes wait for it
   assign retire_head    = (used_q != '0) && !valid_q[head_q];
   assign room_o         = used_q != CntW'(Entries);
+  assign room2_o        = used_q < CntW'(Entries - 1);
+  assign room3_o        = used_q < CntW'(Entries - 2);
   assign empty_o        = (valid_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

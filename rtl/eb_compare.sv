@@ -14,6 +14,10 @@ module eb_compare
     input  logic    main_wr_valid_i,
     input  cmp_wr_t main_wr_i,
     output logic    main_wr_ready_o,
+    // room for a plain beat in this cycle, and in the next cycle whatever this one pushes
+    output logic    main_wr_room_o,
+    output logic    main_wr_room_next_o,
+    output logic    atom_room_next_o,
     input  logic    main_rd_valid_i,
     input  cmp_rd_t main_rd_i,
     output logic    main_rd_ready_o,
@@ -31,6 +35,7 @@ module eb_compare
     input  logic    chk_wr_valid_i,
     input  cmp_wr_t chk_wr_i,
     output logic    chk_wr_ready_o,
+    output logic    [SkewCntW-1:0] skew_count_o,
     input  logic    chk_rd_valid_i,
     input  cmp_rd_t chk_rd_i,
     output logic    chk_rd_ready_o,
@@ -150,6 +155,13 @@ module eb_compare
                            (!main_wr_i.attr.atop[AtopW-1] || (resv_q < ResvW'(ReplDepth)));
   assign main_wr_push = main_wr_valid_i && main_wr_ready_o;
 
+  // next-cycle room for the capture unit's ready registers, which cannot see whether this cycle
+  // pushes, so the room for two beats is given beside the room for one
+  assign main_wr_room_o = (skew_unmatched < SkewCntW'(SkewDepth)) && (b_owed_q < BCntW'(BDepth));
+  assign main_wr_room_next_o = (skew_unmatched < SkewCntW'(SkewDepth - 1)) &&
+                               (b_owed_q < BCntW'(BDepth - 1));
+  assign atom_room_next_o = (resv_q + ResvW'(BeatsPerLine + 2) <= ResvW'(ReplDepth));
+
   eb_compare_fifo #(
       .Width(WrW),
       .Depth(SkewDepth)
@@ -193,6 +205,7 @@ module eb_compare
   cmp_wr_t wr1_chk_q;
 
   assign chk_wr_ready_o = rst_ni && skew_head_valid && !stop;
+  assign skew_count_o = skew_cnt;
   assign wr_accept = chk_wr_valid_i && chk_wr_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

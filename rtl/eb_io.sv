@@ -14,6 +14,10 @@ module eb_io
     input  logic    io_req_valid_i,
     input  io_req_t io_req_i,
     output logic    io_req_ready_o,
+    // acceptance in the next cycle, from registers
+    output logic    dw_ready_next_o,
+    output logic    head_ready_next_o,
+    output logic    head_write_next_o,
     output logic    io_rsp_valid_o,
     output io_rsp_t io_rsp_o,
     input  logic    io_rsp_ready_i,
@@ -100,10 +104,7 @@ module eb_io
   io_rsp_t rsp_head;
   io_rsp_t rsp_in;
   logic    rsp_room;
-  // verilator lint_off UNUSEDSIGNAL
-  // the queue is only ever asked for one free place
   logic [$clog2(IoRspDepth+1)-1:0] rsp_count;
-  // verilator lint_on UNUSEDSIGNAL
 
   // device writes
   logic dw_mid_q;
@@ -120,6 +121,9 @@ module eb_io
   assign dw_room = dw_mid_q || (32'(hold_free) >= 32'(io_req_i.len) + 1);
   assign dw_ready = !halt_i && dw_room && (!io_req_i.last || rsp_room);
   assign dw_accept = req_dw && dw_ready;
+  assign dw_ready_next_o = ((dw_mid_q && !io_req_i.last) ||
+                            (32'(hold_free) >= 32'(BeatsPerLine) + 1)) &&
+                           (32'(rsp_count) + 2 <= 32'(IoRspDepth));
   assign rsp_push_dw = dw_accept && io_req_i.last;
 
   eb_io_hold u_hold (
@@ -230,6 +234,8 @@ module eb_io
       .req_head_i     (req_head),
       .io_req_i       (io_req_i),
       .head_ready_o   (head_ready),
+      .head_ready_next_o(head_ready_next_o),
+      .head_write_next_o(head_write_next_o),
       .retired_i      (retired_i),
       .epoch_i        (epoch_i),
       .cmp_i          (cmp_i),

@@ -12,6 +12,10 @@ module eb_io_head
     input  logic    req_head_i,
     input  io_req_t io_req_i,
     output logic    head_ready_o,
+    // acceptance of the same request in the next cycle, from registers; a write of the next
+    // cycle also needs the store buffer port for its line
+    output logic    head_ready_next_o,
+    output logic    head_write_next_o,
 
     // state of the pair
     input count_t      retired_i,
@@ -208,6 +212,29 @@ module eb_io_head
   end
 
   assign head_accept = req_head_i && head_ready;
+
+  always_comb begin
+    head_ready_next_o = 1'b0;
+    head_write_next_o = 1'b0;
+    unique case (state_q)
+      HIdle: begin
+        unique case (io_req_i.kind)
+          IoAtomPriv:  head_ready_next_o = 1'b0;
+          IoExclWrite: head_ready_next_o = !sc_holds;
+          default:     head_ready_next_o = 1'b1;
+        endcase
+      end
+      HCalc: begin
+        head_write_next_o = alu_write && (resp_q == RespOkay);
+        head_ready_next_o = !head_write_next_o;
+      end
+      HWrite: begin
+        head_write_next_o = wr_en_q;
+        head_ready_next_o = !wr_en_q;
+      end
+      default: ;
+    endcase
+  end
 
   assign head_take   = req_head_i && !halt_i && (state_q == HIdle);
 

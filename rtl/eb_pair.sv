@@ -37,6 +37,9 @@ module eb_pair
     input  logic       sb_wr_ready_i,
     input  line_addr_t sb_wr_line_i,
     input  epoch_t     sb_wr_epoch_i,
+    input  logic       sb_wr_ready_next_i,
+    input  line_addr_t sb_wr_line_next_i,
+    input  epoch_t     sb_wr_epoch_next_i,
     input  logic    refuse_i,
     input  refuse_e refuse_reason_i,
     output logic    flush_o,
@@ -192,6 +195,14 @@ module eb_pair
   logic main_wr_valid;
   cmp_wr_t main_wr;
   logic main_wr_ready;
+  logic main_wr_room;
+  logic main_wr_room_next;
+  logic atom_room_next;
+  logic [SkewCntW-1:0] skew_count;
+  logic io_dw_ready_next;
+  logic io_head_ready_next;
+  logic io_head_write_next;
+  logic io_atom_ready_next;
   logic main_rd_valid;
   cmp_rd_t main_rd;
   logic main_rd_ready;
@@ -243,6 +254,7 @@ module eb_pair
       .retire_any_next_i (retire_any_main_next),
       .halt_next_i       (halt_next),
       .halt_i            (halt_o),
+      .discard_i         (discard_o),
       .fence_clear_i     (pair_clear),
       .front_clear_i     (front_clear),
       .store_close_i     (store_close),
@@ -259,9 +271,14 @@ module eb_pair
       .sb_wr_ready_i     (sb_wr_ready_i),
       .sb_wr_line_i      (sb_wr_line_i),
       .sb_wr_epoch_i     (sb_wr_epoch_i),
+      .sb_wr_ready_next_i(sb_wr_ready_next_i),
       .cmp_wr_valid_o    (main_wr_valid),
       .cmp_wr_o          (main_wr),
       .cmp_wr_ready_i    (main_wr_ready),
+      .cmp_room_i        (main_wr_room),
+      .cmp_room_next_i   (main_wr_room_next),
+      .cmp_atom_room_next_i(atom_room_next),
+      .cmp_skew_count_i  ('0),
       .cmp_rd_valid_o    (main_rd_valid),
       .cmp_rd_o          (main_rd),
       .cmp_rd_ready_i    (main_rd_ready),
@@ -284,6 +301,8 @@ module eb_pair
       .io_req_valid_o    (io_req_valid),
       .io_req_o          (io_req),
       .io_req_ready_i    (io_req_ready),
+      .io_dw_ready_next_i(io_dw_ready_next),
+      .io_atom_ready_next_i(io_atom_ready_next),
       .io_rsp_valid_i    (io_rsp_valid),
       .io_rsp_i          (io_rsp),
       .io_rsp_ready_o    (io_rsp_ready),
@@ -313,6 +332,7 @@ module eb_pair
       .retire_any_next_i (retire_any_chk_next),
       .halt_next_i       (halt_next),
       .halt_i            (halt_o),
+      .discard_i         (discard_o),
       .fence_clear_i     (pair_clear),
       .front_clear_i     (1'b1),
       .store_close_i     (1'b0),
@@ -329,9 +349,14 @@ module eb_pair
       .sb_wr_ready_i     (1'b0),
       .sb_wr_line_i      ('0),
       .sb_wr_epoch_i     ('0),
+      .sb_wr_ready_next_i(1'b0),
       .cmp_wr_valid_o    (chk_wr_valid),
       .cmp_wr_o          (chk_wr),
       .cmp_wr_ready_i    (chk_wr_ready),
+      .cmp_room_i        (1'b0),
+      .cmp_room_next_i   (1'b0),
+      .cmp_atom_room_next_i(1'b0),
+      .cmp_skew_count_i  (skew_count),
       .cmp_rd_valid_o    (chk_rd_valid),
       .cmp_rd_o          (chk_rd),
       .cmp_rd_ready_i    (chk_rd_ready),
@@ -354,6 +379,8 @@ module eb_pair
       .io_req_valid_o    (),
       .io_req_o          (),
       .io_req_ready_i    (1'b0),
+      .io_dw_ready_next_i(1'b0),
+      .io_atom_ready_next_i(1'b0),
       .io_rsp_valid_i    (1'b0),
       .io_rsp_i          ('0),
       .io_rsp_ready_o    (),
@@ -370,6 +397,9 @@ module eb_pair
       .main_wr_valid_i  (main_wr_valid),
       .main_wr_i        (main_wr),
       .main_wr_ready_o  (main_wr_ready),
+      .main_wr_room_o   (main_wr_room),
+      .main_wr_room_next_o(main_wr_room_next),
+      .atom_room_next_o (atom_room_next),
       .main_rd_valid_i  (main_rd_valid),
       .main_rd_i        (main_rd),
       .main_rd_ready_o  (main_rd_ready),
@@ -381,6 +411,7 @@ module eb_pair
       .chk_wr_valid_i   (chk_wr_valid),
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
+      .skew_count_o     (skew_count),
       .chk_rd_valid_i   (chk_rd_valid),
       .chk_rd_i         (chk_rd),
       .chk_rd_ready_o   (chk_rd_ready),
@@ -486,6 +517,9 @@ module eb_pair
       .io_req_valid_i (io_req_valid),
       .io_req_i       (io_req),
       .io_req_ready_o (io_req_ready),
+      .dw_ready_next_o(io_dw_ready_next),
+      .head_ready_next_o(io_head_ready_next),
+      .head_write_next_o(io_head_write_next),
       .io_rsp_valid_o (io_rsp_valid),
       .io_rsp_o       (io_rsp),
       .io_rsp_ready_i (io_rsp_ready),
@@ -556,6 +590,12 @@ module eb_pair
   // the pair.
   assign amo_wr_ready = sb_wr_ready_i && (amo_wr.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
                         (amo_wr.epoch == sb_wr_epoch_i);
+
+  // the i/o unit can take an atomic's beat in the next cycle, its write included
+  assign io_atom_ready_next = io_head_ready_next ||
+                              (io_head_write_next && sb_wr_ready_next_i &&
+                               (amo_wr.addr[AddrW-1:LineOffW] == sb_wr_line_next_i) &&
+                               (amo_wr.epoch == sb_wr_epoch_next_i));
   assign sb_head_valid_o = cap_head_valid || (amo_wr_valid && !amo_wr_ready);
   assign sb_head_o = cap_head_valid ? cap_head : '{addr: amo_wr.addr, epoch: amo_wr.epoch};
   assign sb_perm_o = cap_perm || amo_wr_head;
@@ -590,8 +630,10 @@ module eb_pair
   `EB_ASSERT(IoWriteAlone_A, !(amo_wr_valid && (cap_head_valid || cap_wr_valid || cap_wait)))
   `EB_ASSERT(WriteOneAcceptance_A, cap_wr_valid |-> (main_wr_valid && main_wr_ready))
   `EB_ASSERT(AtomicWriteAllowed_A, amo_wr_valid |-> amo_wr_head)
-  `EB_ASSERT(MainWriteRetireOk_A, (main_wr_valid && main_wr_ready) |-> retire_ok_main)
-  `EB_ASSERT(ChkWriteRetireOk_A, (chk_wr_valid && chk_wr_ready) |-> retire_ok_chk)
+  `EB_ASSERT(MainWriteRetireOk_A,
+             main_req_i.w_valid && main_rsp_o.w_ready && !halt_o |-> retire_ok_main)
+  `EB_ASSERT(ChkWriteRetireOk_A,
+             chk_req_i.w_valid && chk_rsp_o.w_ready && !halt_o |-> retire_ok_chk)
   `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)
   `EB_ASSERT(RestoreBothCores_A, restore_valid_main_i == restore_valid_chk_i)
   `EB_ASSERT(NoWriteWhileHalted_A, halt_o |-> !sb_wr_valid_o)

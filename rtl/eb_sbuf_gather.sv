@@ -13,6 +13,10 @@ module eb_sbuf_gather
     output logic       wr_ready_o,
     output line_addr_t wr_line_o,
     output epoch_t     wr_epoch_o,
+    // the port of the next cycle, for the capture unit's ready registers
+    output logic       wr_ready_next_o,
+    output line_addr_t wr_line_next_o,
+    output epoch_t     wr_epoch_next_o,
 
     // head request of the pair in this cycle
     input  logic     req_valid_i,
@@ -192,6 +196,9 @@ module eb_sbuf_gather
   assign wr_ready_o = port_valid_q && !cancel_i;
   assign wr_line_o = port_line_q;
   assign wr_epoch_o = port_epoch_q;
+  assign wr_ready_next_o = port_valid_d;
+  assign wr_line_next_o = port_line_d;
+  assign wr_epoch_next_o = port_epoch_d;
 
   // fwd sees the beat of the last cycle as part of the gather register
   assign gather_o = merged;

@@ -58,6 +58,9 @@ module eb_top
   logic [NumPairs-1:0] sb_wr_ready;
   line_addr_t [NumPairs-1:0] sb_wr_line;
   epoch_t [NumPairs-1:0] sb_wr_epoch;
+  logic [NumPairs-1:0] sb_wr_ready_next;
+  line_addr_t [NumPairs-1:0] sb_wr_line_next;
+  epoch_t [NumPairs-1:0] sb_wr_epoch_next;
   logic [NumPairs-1:0] refuse;
   refuse_e [NumPairs-1:0] refuse_reason;
   logic [NumPairs-1:0] flush;
@@ -257,6 +260,9 @@ module eb_top
         .sb_wr_ready_i       (sb_wr_ready[p]),
         .sb_wr_line_i        (sb_wr_line[p]),
         .sb_wr_epoch_i       (sb_wr_epoch[p]),
+        .sb_wr_ready_next_i  (sb_wr_ready_next[p]),
+        .sb_wr_line_next_i   (sb_wr_line_next[p]),
+        .sb_wr_epoch_next_i  (sb_wr_epoch_next[p]),
         .refuse_i            (refuse[p]),
         .refuse_reason_i     (refuse_reason[p]),
         .flush_o             (flush[p]),
@@ -369,6 +375,9 @@ module eb_top
       .wr_ready_o        (sb_wr_ready),
       .wr_line_o         (sb_wr_line),
       .wr_epoch_o        (sb_wr_epoch),
+      .wr_ready_next_o   (sb_wr_ready_next),
+      .wr_line_next_o    (sb_wr_line_next),
+      .wr_epoch_next_o   (sb_wr_epoch_next),
       .refuse_o          (refuse),
       .refuse_reason_o   (refuse_reason),
       .flush_i           (flush),
