@@ -41,6 +41,11 @@ module tb_capture_env
   logic      sb_wr_valid;
   sb_wr_t    sb_wr;
   logic      sb_wr_ready;
+  logic      sb_ready_nx;
+  logic      cmp_ok_nx;
+  logic      io_ok_nx;
+  logic      discard;
+  int        skew;
   line_addr_t sb_line;
   epoch_t    sb_epoch;
   logic      cmp_wr_valid;
@@ -91,6 +96,7 @@ module tb_capture_env
       .retire_any_next_i(retire_any_nx),
       .halt_i         (halt),
       .halt_next_i    (halt_nx),
+      .discard_i      (discard),
       .fence_clear_i  (fence_clear),
       .fence_clear_next_i(fence_clear_nx),
       .front_clear_i  (front_clear),
@@ -107,9 +113,14 @@ module tb_capture_env
       .sb_wr_ready_i  (sb_wr_ready),
       .sb_wr_line_i   (sb_line),
       .sb_wr_epoch_i  (sb_epoch),
+      .sb_wr_ready_next_i(sb_ready_nx),
       .cmp_wr_valid_o (cmp_wr_valid),
       .cmp_wr_o       (cmp_wr),
       .cmp_wr_ready_i (cmp_wr_ready),
+      .cmp_room_i     (cmp_ok_nx),
+      .cmp_room_next_i(cmp_ok_nx),
+      .cmp_atom_room_next_i(cmp_ok_nx),
+      .cmp_skew_count_i(SkewCntW'(skew)),
       .cmp_rd_valid_o (cmp_rd_valid),
       .cmp_rd_o       (cmp_rd),
       .cmp_rd_ready_i (cmp_rd_ready),
@@ -132,6 +143,8 @@ module tb_capture_env
       .io_req_valid_o (io_req_valid),
       .io_req_o       (io_req),
       .io_req_ready_i (io_req_ready),
+      .io_dw_ready_next_i(io_ok_nx),
+      .io_atom_ready_next_i(io_ok_nx),
       .io_rsp_valid_i (io_rsp_valid),
       .io_rsp_i       (io_rsp),
       .io_rsp_ready_o (io_rsp_ready),
@@ -378,6 +391,17 @@ module tb_capture_env
   } beat_exp_t;
 
   beat_exp_t beat_exp         [$];
+
+  // checker beats wait a cycle or more before they reach compare
+  typedef struct {
+    beat_exp_t e;
+    epoch_t    epoch;
+    bit        last;
+    core_id_t  id;
+    bit        returns;
+  } chk_exp_t;
+
+  chk_exp_t chk_exp[$];
   int        wr_beats_checked;
   int        rd_recs_checked;
 
@@ -438,6 +462,7 @@ module tb_capture_env
     io_jobs.delete();
     io_beat = 0;
     err_exp.delete();
+    chk_exp.delete();
     rd_seq = 0;
     wr_seq = 0;
   endtask
@@ -481,13 +506,30 @@ module tb_capture_env
       sb_line  = sb_head.addr[AddrW-1:LineOffW];
       sb_epoch = sb_head.epoch;
     end
-    sb_wr_ready = chance(sb_pct);
-    cmp_wr_ready = chance(cmp_pct);
+    // the store buffer, compare and io give their readiness a cycle ahead
+    sb_wr_ready = sb_ready_nx;
+    sb_ready_nx = chance(sb_pct);
+    if (Checker) begin
+      if (skew < SkewDepth && chance(cmp_pct)) skew++;
+      cmp_wr_ready = skew > 0;
+      cmp_ok_nx = 0;
+    end else begin
+      cmp_wr_ready = cmp_ok_nx;
+      cmp_ok_nx = chance(cmp_pct);
+    end
     cmp_rd_ready = chance(cmp_pct);
     fwd_req_ready = chance(fwd_req_pct);
-    io_req_ready = chance(io_pct);
-    front_clear = Checker || chance(front_pct);
-    if (store_close_pct >= 0 && chance(10)) store_close = !Checker && chance(store_close_pct);
+    io_req_ready = io_ok_nx;
+    io_ok_nx = chance(io_pct);
+    // the epoch unit moves the front and the store close only while no write stands at the port,
+    // or through a limit write, which also takes the retire permission away
+    begin
+      bit free;
+      free = !(req.aw_valid || req.w_valid || aw_idx > w_burst) || !retire_ok;
+      if (free || !front_clear) front_clear = Checker || chance(front_pct);
+      if (store_close_pct >= 0 && chance(10) && (free || store_close))
+        store_close = !Checker && chance(store_close_pct);
+    end
 
     // fwd answers in request order
     if (!fwd_rsp_valid || fwd_rsp_fired) begin
@@ -556,6 +598,7 @@ module tb_capture_env
     chk_r_fired = chk_r_valid && chk_r_ready;
     chk_b_fired = chk_b_valid && chk_b_ready;
     io_rsp_fired = io_rsp_valid && io_rsp_ready;
+    if (halt && !Checker) $display("DBG2 t=%0t fifo %0b take %0b perm %0b wv %0b wr %0b beat %0d len %0d awv %0b awr %0b wb %0d awi %0d", $time, dut.aw_fifo_valid, dut.take_q, dut.perm_q, req.w_valid, rsp.w_ready, dut.beat_q, dut.aw_fifo_head.len, req.aw_valid, rsp.aw_ready, w_burst, aw_idx);
     if (!rst_n) begin
       if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
       held_model = 0;
@@ -564,20 +607,20 @@ module tb_capture_env
     end
 
     // a write that stood at the port in the last cycle holds the count (rule K2)
-    if (held_model && !dut.count_held_q) fail("count not held behind an open write");
+    if (held_model && !dut.held_q) fail("count not held behind an open write");
     held_model = held_now;
 
     // never a close in front at the front itself, and never from the checker; a request that
     // has just come may close for one cycle, since its count may have moved
-    if (close_front && ((front_clear && dut.count_held_q) || Checker))
+    if (close_front && ((front_clear && dut.held2_q) || Checker))
       fail("close_front at the front of the epoch");
 
     // gating by retire_ok, and by the permission for a moved count where nothing held it
     if (!retire_ok && !halt && (rsp.aw_ready || rsp.w_ready))
       fail("write accepted without retire_ok");
-    if (!retire_any && !halt && !dut.count_held_q && (rsp.aw_ready || rsp.w_ready))
+    if (!retire_any && !halt && !dut.held2_q && (rsp.aw_ready || rsp.w_ready))
       fail("write accepted for a count that may have moved");
-    if (!retire_ok && !halt && (cw_f || sb_f)) fail("write beat sent without retire_ok");
+    if (!retire_ok && !halt && !Checker && (cw_f || sb_f)) fail("write beat sent without retire_ok");
     if (halt && (sb_f || cw_f || cr_f || fq_f || io_f)) fail("request sent on during halt");
 
     // write address
@@ -588,10 +631,7 @@ module tb_capture_env
         b_exp[q.aw.id].push_back('{burst: aw_idx, resp: RespOkay, halted: 1});
       end else begin
         b_exp[q.aw.id].push_back('{burst: aw_idx, resp: q.v.resp, halted: 0});
-        if (q.v.err != ErrNone) begin
-          err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.aw.addr, default: '0
-                            });
-        end else begin
+        if (q.v.err == ErrNone) begin
           for (int i = 0; i <= int'(q.aw.len); i++) begin
             beat_exp.push_back('{addr: beat_address(q.aw.addr, int'(q.aw.len), q.aw.burst, i),
                                w: q.w[i],
@@ -623,10 +663,15 @@ module tb_capture_env
       q = aw_list[w_burst];
       margin_exp = !halt && q.v.err == ErrNone && !Checker && q.v.cls == ClsDevice
           && w_beat == int'(q.aw.len);
+      if (!halt && q.v.err != ErrNone && !b_exp_halted(w_burst) && e_last(w_burst, w_beat)) begin
+        err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.aw.addr, default: '0});
+      end
       if (!halt && q.v.err == ErrNone && !b_exp_halted(w_burst)) begin
         bit to_sb;
         to_sb = !Checker && q.v.cls == ClsCache;
-        if (!cw_f || (to_sb && !sb_f) || (!to_sb && sb_f)) begin
+        if (!Checker && (!cw_f || (to_sb && !sb_f) || (!to_sb && sb_f))) begin
+          $display("DBG wb %0d awi %0d n %0d now %p qerr %0d hit %b qaddr %h taddr %h qlen %0d tlen %0d cls %0d err %0d take %0b perm %0b werr %0b arriving %0b fifo %0b user %h lock %0b halt %0b",
+                   w_burst, aw_idx, aw_list.size(), classify(q.aw.addr, q.aw.len, q.aw.size, q.aw.burst, q.aw.user != 0 || q.aw.lock), dut.q_err, dut.u_aw_class.hit, dut.aw_fifo_head.addr, q.aw.addr, dut.aw_fifo_head.len, q.aw.len, q.v.cls, q.v.err, dut.take_q, dut.perm_q, dut.w_err, dut.arriving, dut.aw_fifo_valid, q.aw.user, q.aw.lock, halt);
           fail($sformatf("w beat accepted with sbuf %0b compare %0b", sb_f, cw_f));
         end
         if (!Checker && !to_sb && !io_f) fail("device write beat accepted without io");
@@ -636,6 +681,9 @@ module tb_capture_env
         end
         if (beat_exp.size() == 0) begin
           fail("unexpected write beat");
+        end else if (Checker) begin
+          chk_exp.push_back('{e: beat_exp.pop_front(), epoch: epoch, last: e_last(w_burst, w_beat),
+                              id: q.aw.id, returns: q.aw.user[AtopW-1]});
         end else begin
           beat_exp_t e;
           e = beat_exp.pop_front();
@@ -669,11 +717,7 @@ module tb_capture_env
             io_jobs.push_back(io_req);
           end
         end
-        if (Checker && cw_f && e_last(w_burst, w_beat)) begin
-          chk_b_jobs.push_back(q.aw.id);
-          if (q.aw.user[AtopW-1]) chk_r_jobs.push_back('{id: q.aw.id, beats: 1, gen: 0});
-        end
-      end else if (sb_f || cw_f || io_wr_f) begin
+      end else if (sb_f || (cw_f && !Checker) || io_wr_f) begin
         fail("a dropped or failing write beat reached sbuf, compare or io");
       end
       if (e_last(w_burst, w_beat) && q.aw.user[AtopW-1]) begin
@@ -696,8 +740,29 @@ module tb_capture_env
         w_burst++;
         w_beat = 0;
       end
-    end else if (sb_f || cw_f || io_wr_f) begin
+    end else if (sb_f || (cw_f && !Checker) || io_wr_f) begin
       fail("sbuf, compare or io write beat without a w acceptance");
+    end
+
+    // a checker beat reaches compare from its register, in acceptance order
+    if (Checker && cw_f) begin
+      skew--;
+      if (chk_exp.size() == 0) begin
+        fail("checker compare beat without an accepted beat");
+      end else begin
+        chk_exp_t c;
+        c = chk_exp.pop_front();
+        wr_beats_checked++;
+        if (cmp_wr.addr != c.e.addr || cmp_wr.data != c.e.w.data || cmp_wr.strb != c.e.w.strb ||
+            cmp_wr.last != c.e.w.last || cmp_wr.attr != c.e.attr || cmp_wr.epoch != c.epoch) begin
+          fail($sformatf("checker compare beat %p, expected addr %h attr %p epoch %0d", cmp_wr,
+                         c.e.addr, c.e.attr, c.epoch));
+        end
+        if (c.last) begin
+          chk_b_jobs.push_back(c.id);
+          if (c.returns) chk_r_jobs.push_back('{id: c.id, beats: 1, gen: 0});
+        end
+      end
     end
     if (io_wr_f) io_writes++;
 
@@ -730,7 +795,9 @@ module tb_capture_env
       };
       r_exp[q.ar.id].push_back(e);
       if (!halt && q.v.err != ErrNone) begin
-        err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.ar.addr, default: '0});
+        // marked as a read, whose record is made when it leaves its queue
+        err_exp.push_back('{valid: 1, kind: q.v.err, pair: Pair, addr: q.ar.addr, corrected: 1,
+                            default: '0});
       end
       ar_idx++;
     end
@@ -979,12 +1046,32 @@ module tb_capture_env
            ar_idx,
            ar_list.size()
            ));
-    if (err_exp.size() != 0) fail($sformatf("%s: %0d error events missing", what, err_exp.size()));
+    if (err_exp.size() != 0) begin
+      fail($sformatf("%s: %0d error events missing, the first kind %0d addr %h", what,
+                     err_exp.size(), err_exp[0].kind, err_exp[0].addr));
+      err_exp.delete();
+    end
     if (!idle) fail($sformatf("%s: not idle after the traffic", what));
   endtask
 
   // configuration
+  // requests are classified when they reach the head of their queue, so those left from the last
+  // test finish under the table they were made for
+  task automatic forget_read_records();
+    for (int i = err_exp.size() - 1; i >= 0; i--) if (err_exp[i].corrected) err_exp.delete(i);
+  endtask
+
+  task automatic settle();
+    if (aw_idx < aw_list.size() || ar_idx < ar_list.size() || w_burst < aw_list.size()) begin
+      set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      drain("requests left before a table change", 2000);
+    end
+    // the store buffer holds no line of the old table
+    sb_line = '1;
+  endtask
+
   task automatic random_firewall(bit with_device);
+    settle();
     fw = '0;
     domain = domain_t'(rnd(0, NumDomains - 1));
     for (int r = 0; r < NumRegions; r++) begin
@@ -1041,6 +1128,7 @@ module tb_capture_env
     halt = 1;
     retire_ok = 0;
     retire_any = 0;
+    forget_read_records();
     #1;
     observe();
     set_policy(0, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
@@ -1104,6 +1192,7 @@ module tb_capture_env
     halt = 1;
     retire_ok = 0;
     retire_any = 0;
+    forget_read_records();
     #1;
     observe();
     halt_cycles = (round == 0) ? 0 : rnd(1, 8);
@@ -1207,6 +1296,7 @@ module tb_capture_env
 
   // one region over the whole address space
   task automatic single_region(bit device, bit shared);
+    settle();
     fw = '0;
     domain = domain_t'(rnd(0, NumDomains - 1));
     fw[0].en = 1'b1;
@@ -1226,6 +1316,7 @@ module tb_capture_env
     wr_before = w_burst;
     set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
     front_pct = 0;
+    front_clear = Checker;
     repeat (12) cycle();
     if (!Checker && held) begin
       if (!close_front) fail($sformatf("%s: held without close_front", what));
@@ -1239,7 +1330,7 @@ module tb_capture_env
     end
     front_pct = 100;
     repeat (2) cycle();
-    if (close_front && dut.count_held_q)
+    if (close_front && dut.held2_q)
       fail($sformatf("%s: close_front stays at the front", what));
     // a held write of up to four beats is taken one beat a cycle
     for (int i = 0; i < 4 && !is_read && w_burst == wr_before; i++) cycle();
@@ -1520,6 +1611,11 @@ module tb_capture_env
     fence_clear_nx = 0;
     front_clear = 1;
     sb_line = '0;
+    sb_ready_nx = 0;
+    cmp_ok_nx = 0;
+    io_ok_nx = 0;
+    discard = 0;
+    skew = 0;
     sb_epoch = '0;
     held_model = 0;
     margin_exp = 0;
