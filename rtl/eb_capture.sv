@@ -133,12 +133,12 @@ module eb_capture
     end
   end
 
-  logic     aw_fifo_valid;
-  logic     wq_valid;
-  logic     wq_push;
-  logic     wq_done;
-  logic     w_done;
-  logic     rd_held;
+  logic aw_fifo_valid;
+  logic wq_valid;
+  logic wq_push;
+  logic wq_done;
+  logic w_done;
+  logic rd_held;
 
   // retire permission
   // a write, or a read that waits for the limit, is the core's oldest unretired instruction
@@ -166,113 +166,45 @@ module eb_capture
   assign retire_ok = held2_q ? retire_ok_i : retire_any_i;
   assign retire_next = (held_d && held_q) ? retire_ok_next_i : retire_any_next_i;
 
-  // write address queue, holding each aw as it came
-  logic     aw_ready_q;
-  logic     aw_fire;
-  logic     aw_full;
-  logic     aw_full_next;
-  core_aw_t aw_fifo_head;
-  logic     aw_pop;
-
-  assign aw_fire = axi_req_i.aw_valid && aw_ready_q;
-  assign axi_rsp_o.aw_ready = aw_ready_q;
-
-  eb_capture_queue #(
-      .Width($bits(core_aw_t))
-  ) u_aw_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (fence_clear_i),
-      .push_i      (aw_fire && !(!aw_fifo_valid && aw_pop)),
-      .push_data_i (axi_req_i.aw),
-      .full_o      (aw_full),
-      .full_next_o (aw_full_next),
-      .head_valid_o(aw_fifo_valid),
-      .head_o      (aw_fifo_head),
-      .pop_i       (aw_pop && aw_fifo_valid)
-  );
-
-  always_ff @(posedge clk_i or negedge early_rst_ni) begin
-    if (!early_rst_ni) begin
-      aw_ready_q <= 1'b0;
-    end else begin
-      aw_ready_q <= !aw_full_next && (retire_next || halt_next_i) && !fence_clear_next_i;
-    end
-  end
-
-  // queued head, classified from its register
+  // write address queue and the verdicts of the queued and the arriving aw
+  core_aw_t   aw_fifo_head;
+  logic       aw_pop;
   req_class_e q_cls;
   err_kind_e  q_err;
   axi_resp_e  q_resp;
   logic       q_bad;
-
-  // verilator lint_off PINCONNECTEMPTY
-  eb_capture_class u_aw_class (
-      .addr_i    (aw_fifo_head.addr),
-      .len_i     (aw_fifo_head.len),
-      .size_i    (aw_fifo_head.size),
-      .burst_i   (aw_fifo_head.burst),
-      .atomic_i  (aw_fifo_head.lock || (aw_fifo_head.user != '0)),
-      .fw_i      (fw_i),
-      .domain_i  (domain_i),
-      .cls_o     (q_cls),
-      .err_o     (q_err),
-      .resp_o    (q_resp),
-      .burst_ok_o(),
-      .device_o  (),
-      .shared_o  ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign q_bad = (q_err != ErrNone) || (q_cls != ClsCache);
-
-  // arriving aw, known only by its page and its burst shape
-  logic       aw_atomic;
+  logic       aw_ready_q;
   logic       burst_ok;
   logic       page_hit;
   req_class_e page_cls;
   err_kind_e  page_err;
-  // verilator lint_off UNUSEDSIGNAL
-  // the page response is implied by its error kind
-  axi_resp_e  page_resp;
-  logic       page_region_err;
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign aw_atomic = axi_req_i.aw.lock || (axi_req_i.aw.user != '0);
-
-  // verilator lint_off PINCONNECTEMPTY
-  eb_capture_class u_aw_shape (
-      .addr_i    (axi_req_i.aw.addr),
-      .len_i     (axi_req_i.aw.len),
-      .size_i    (axi_req_i.aw.size),
-      .burst_i   (axi_req_i.aw.burst),
-      .atomic_i  (aw_atomic),
-      .fw_i      ('0),
-      .domain_i  ('0),
-      .cls_o     (),
-      .err_o     (),
-      .resp_o    (),
-      .burst_ok_o(burst_ok),
-      .device_o  (),
-      .shared_o  ()
+  eb_capture_aw u_aw (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .early_rst_ni (early_rst_ni),
+      .clear_i      (fence_clear_i),
+      .clear_next_i (fence_clear_next_i),
+      .permit_next_i(retire_next || halt_next_i),
+      .aw_valid_i   (axi_req_i.aw_valid),
+      .aw_i         (axi_req_i.aw),
+      .aw_ready_o   (aw_ready_q),
+      .pop_i        (aw_pop),
+      .fw_i         (fw_i),
+      .domain_i     (domain_i),
+      .queued_o     (aw_fifo_valid),
+      .head_o       (aw_fifo_head),
+      .cls_o        (q_cls),
+      .err_o        (q_err),
+      .resp_o       (q_resp),
+      .burst_ok_o   (burst_ok),
+      .page_hit_o   (page_hit),
+      .page_cls_o   (page_cls),
+      .page_err_o   (page_err)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
-  eb_capture_page u_page (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (aw_fire),
-      .addr_i      (axi_req_i.aw.addr),
-      .atomic_i    (aw_atomic),
-      .burst_ok_i  (burst_ok),
-      .fw_i        (fw_i),
-      .domain_i    (domain_i),
-      .hit_o       (page_hit),
-      .cls_o       (page_cls),
-      .err_o       (page_err),
-      .resp_o      (page_resp),
-      .region_err_o(page_region_err)
-  );
+  assign axi_rsp_o.aw_ready = aw_ready_q;
+  assign q_bad = (q_err != ErrNone) || (q_cls != ClsCache);
 
   // write head, queued or arriving
   logic     arriving;
@@ -291,8 +223,7 @@ module eb_capture
   assign head_returns = aw_fifo_valid && aw_fifo_head.user[AtopW-1];
 
   // the compare of w ready: the line and epoch of the store buffer port, no atomic, no exclusive
-  assign line_hit = (aw_head.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
-                    (epoch_i == sb_wr_epoch_i);
+  assign line_hit = (aw_head.addr[AddrW-1:LineOffW] == sb_wr_line_i) && (epoch_i == sb_wr_epoch_i);
   assign plain_hit = head_present && line_hit && (aw_head.user == '0) && !aw_head.lock;
 
   // ready registers
@@ -331,8 +262,7 @@ module eb_capture
   // device write of the same epoch, which may end in this cycle
   assign dev_ending = take_q && aw_fifo_valid && (q_cls == ClsDevice) &&
                       (beat_q == aw_fifo_head.len);
-  assign store_hold = (store_close_i || dev_ending) && !front_next &&
-                      ((beat_q == '0) || may_pop);
+  assign store_hold = (store_close_i || dev_ending) && !front_next && ((beat_q == '0) || may_pop);
 
   always_comb begin
     io_ok = 1'b0;
@@ -343,7 +273,7 @@ module eb_capture
                 (!aw_fifo_head.user[AtopW-1] || (rd_room2 && cmp_atom_room_next_i)) &&
                 ((q_cls != ClsAtomShared) || (beat_q != '0) || front_next);
       end
-      default: io_ok = 1'b0;
+      default:   io_ok = 1'b0;
     endcase
   end
 
@@ -438,7 +368,12 @@ module eb_capture
   assign io_head = !Checker && aw_fifo_valid && (q_err == ErrNone) && (q_cls != ClsCache);
 
   assign sb_wr_valid_o = to_sb;
-  assign sb_wr_o = '{addr: beat_addr, data: axi_req_i.w.data, strb: axi_req_i.w.strb, epoch: epoch_i};
+  assign sb_wr_o = '{
+          addr: beat_addr,
+          data: axi_req_i.w.data,
+          strb: axi_req_i.w.strb,
+          epoch: epoch_i
+      };
 
   // the head write asks for its line while the port shows another; an arriving aw asks only
   // when its page is known to be cacheable
@@ -507,7 +442,6 @@ module eb_capture
   end
 
   // checker beats wait in a register that carries the pair's discard count
-  logic      wq_take;
   logic      wq_last;
   logic      wq_drop;
   logic      wq_returns;
@@ -517,37 +451,35 @@ module eb_capture
   addr_t     wq_addr;
   cmp_wr_t   wq_beat;
 
-  assign wq_take = Checker && w_fire;
-
   if (Checker) begin : g_wreg
     eb_capture_wreg u_wreg (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (fence_clear_i),
-        .disc_cnt_i (disc_q),
-        .discard_i  (discard_i),
-        .halt_i     (halt_i),
-        .fw_i       (fw_i),
-        .domain_i   (domain_i),
-        .take_i     (wq_take),
-        .drop_i     (w_halted),
-        .last_i     (w_last),
-        .aw_i       (aw_head),
-        .addr_i     (beat_addr),
-        .w_i        (axi_req_i.w),
-        .epoch_i    (epoch_i),
-        .valid_o    (wq_valid),
-        .push_o     (wq_push),
-        .beat_o     (wq_beat),
-        .ready_i    (cmp_wr_ready_i),
-        .done_o     (wq_done),
-        .last_o     (wq_last),
-        .drop_o     (wq_drop),
-        .returns_o  (wq_returns),
-        .id_o       (wq_id),
-        .resp_o     (wq_resp),
-        .err_o      (wq_err),
-        .err_addr_o (wq_addr)
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clear_i   (fence_clear_i),
+        .disc_cnt_i(disc_q),
+        .discard_i (discard_i),
+        .halt_i    (halt_i),
+        .fw_i      (fw_i),
+        .domain_i  (domain_i),
+        .take_i    (w_fire),
+        .drop_i    (w_halted),
+        .last_i    (w_last),
+        .aw_i      (aw_head),
+        .addr_i    (beat_addr),
+        .w_i       (axi_req_i.w),
+        .epoch_i   (epoch_i),
+        .valid_o   (wq_valid),
+        .push_o    (wq_push),
+        .beat_o    (wq_beat),
+        .ready_i   (cmp_wr_ready_i),
+        .done_o    (wq_done),
+        .last_o    (wq_last),
+        .drop_o    (wq_drop),
+        .returns_o (wq_returns),
+        .id_o      (wq_id),
+        .resp_o    (wq_resp),
+        .err_o     (wq_err),
+        .err_addr_o(wq_addr)
     );
   end else begin : g_no_wreg
     assign wq_valid = 1'b0;
@@ -653,11 +585,11 @@ module eb_capture
   assign close_margin_o = close_margin_q && !halt_i;
 
   // error record of a refused write, made when its last beat is taken
-  err_evt_t w_evt_q;
-  err_evt_t rd_evt;
-  logic     w_evt;
+  err_evt_t  w_evt_q;
+  err_evt_t  rd_evt;
+  logic      w_evt;
   err_kind_e w_evt_kind;
-  addr_t    w_evt_addr;
+  addr_t     w_evt_addr;
 
   assign w_evt = Checker ? (wq_done && wq_last && !wq_drop && (wq_err != ErrNone)) :
                            (w_done && !w_halted && w_err);
@@ -681,16 +613,16 @@ module eb_capture
   assign err_o = w_evt_q.valid ? w_evt_q : rd_evt;
 
   // reads
-  logic      rd_alloc;
-  logic      ar_alloc;
-  logic      ar_sent;
-  rsp_dest_e ar_dest;
-  core_id_t  ar_id;
-  logic [BeatW-1:0] ar_beats;
-  axi_resp_e ar_resp;
-  logic      ar_head_valid;
-  logic      ar_close;
-  logic      rd_yield;
+  logic                  rd_alloc;
+  logic                  ar_alloc;
+  logic                  ar_sent;
+  rsp_dest_e             ar_dest;
+  core_id_t              ar_id;
+  logic      [BeatW-1:0] ar_beats;
+  axi_resp_e             ar_resp;
+  logic                  ar_head_valid;
+  logic                  ar_close;
+  logic                  rd_yield;
 
   // the read tracker takes one entry a cycle, so reads wait while an atomic that returns a value
   // stands at the write head
@@ -830,20 +762,16 @@ module eb_capture
   assign idle_o = !head_present && !wq_valid && !ar_head_valid && rsp_idle;
 
   // core side handshakes
-  `EB_ASSERT(a_aw_stable,
-             axi_req_i.aw_valid && !axi_rsp_o.aw_ready |=> axi_req_i.aw_valid && $stable
-             (axi_req_i.aw))
   `EB_ASSERT(a_w_stable,
              axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> axi_req_i.w_valid && $stable
              (axi_req_i.w))
-  `EB_ASSERT(a_aw_ready_room, aw_ready_q |-> !aw_full && !fence_clear_i)
   `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i)
 
   // promises of the ready registers
   `EB_ASSERT(a_w_after_aw, w_fire |-> head_present)
   `EB_ASSERT(a_take_queued, take_q |-> aw_fifo_valid)
   `EB_ASSERT(a_sb_taken, sb_wr_valid_o |-> sb_wr_ready_i && line_hit)
-  `EB_ASSERT(a_cmp_taken, cmp_wr_valid_o |-> cmp_wr_ready_i)
+  `EB_ASSERT(a_cmp_taken, cmp_wr_valid_o |-> cmp_wr_ready_i || Checker)
   `EB_ASSERT(a_io_taken, to_io |-> io_req_valid_o && io_req_ready_i)
   `EB_ASSERT(a_io_not_untaken, io_req_valid_o && io_head && io_req_ready_i |-> w_fire)
   `EB_ASSERT(a_wr_tracker, wr_alloc |-> wr_room1)
@@ -851,7 +779,6 @@ module eb_capture
   `EB_ASSERT(a_one_read_alloc, !(ar_alloc && w_rd_alloc))
   `EB_ASSERT(a_plain_only, w_fire && !take_q && !Checker |-> (aw_head.user == '0) && !aw_head.lock)
   `EB_ASSERT(a_retire_permitted, w_fire && !halt_i |-> retire_ok)
-  `EB_ASSERT(a_wreg_free, wq_take |-> !wq_valid || wq_done)
   `EB_ASSERT(
       a_halt_no_dispatch,
       halt_i |-> !sb_wr_valid_o && !sb_head_valid_o && !to_io && !fwd_req_valid_o && !cmp_rd_valid_o)

@@ -42,12 +42,12 @@ module eb_capture_rd
     input  logic    io_req_ready_i,
 
     // entry for the read tracker
-    output logic              alloc_o,
-    output logic              sent_o,
-    output rsp_dest_e         alloc_dest_o,
-    output core_id_t          alloc_id_o,
-    output logic      [  8:0] alloc_beats_o,
-    output axi_resp_e         alloc_resp_o,
+    output logic            alloc_o,
+    output logic            sent_o,
+    output rsp_dest_e       alloc_dest_o,
+    output core_id_t        alloc_id_o,
+    output logic      [8:0] alloc_beats_o,
+    output axi_resp_e       alloc_resp_o,
 
     output logic     head_valid_o,
     output logic     held_o,
@@ -177,17 +177,17 @@ module eb_capture_rd
   assign io_valid = !Checker && live && !cache && cmp_rd_ready_i;
 
   always_comb begin
-    io_req_o       = '0;
-    io_req_o.epoch = epoch_i;
-    io_req_o.gen   = gen_i;
-    io_req_o.kind  = (cls == ClsDevice) ? IoDevRead : IoExclRead;
-    io_req_o.id    = head.id;
-    io_req_o.addr  = head.addr;
-    io_req_o.len   = head.len;
-    io_req_o.size  = head.size;
-    io_req_o.burst = head.burst;
+    io_req_o        = '0;
+    io_req_o.epoch  = epoch_i;
+    io_req_o.gen    = gen_i;
+    io_req_o.kind   = (cls == ClsDevice) ? IoDevRead : IoExclRead;
+    io_req_o.id     = head.id;
+    io_req_o.addr   = head.addr;
+    io_req_o.len    = head.len;
+    io_req_o.size   = head.size;
+    io_req_o.burst  = head.burst;
     io_req_o.shared = (cls == ClsAtomShared);
-    io_req_o.last  = 1'b1;
+    io_req_o.last   = 1'b1;
   end
 
   assign io_req_valid_o = io_valid;
@@ -243,7 +243,6 @@ module eb_capture_rd
   `EB_ASSERT(ReadyRoom_A, ar_ready_q |-> !full && !clear_i)
   `EB_ASSERT(ArStable_A, ar_valid_i && !ar_ready_q |=> ar_valid_i && $stable(ar_i))
   `EB_ASSERT(FrontRead_A, sent && front |-> front_clear_i)
-  `EB_ASSERT(NoDispatchHalted_A,
-             halt_i |-> !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)
+  `EB_ASSERT(NoDispatchHalted_A, halt_i |-> !cmp_rd_valid_o && !fwd_req_valid_o && !io_req_valid_o)
 
 endmodule

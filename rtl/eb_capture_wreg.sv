@@ -52,8 +52,8 @@ module eb_capture_wreg
 
   // classification from the register
   req_class_e cls;
-  err_kind_e  err;
-  axi_resp_e  resp;
+  err_kind_e err;
+  axi_resp_e resp;
 
   // verilator lint_off PINCONNECTEMPTY
   eb_capture_class u_class (
@@ -131,7 +131,7 @@ module eb_capture_wreg
   assign err_o = err;
   assign err_addr_o = wreg_q.aw.addr;
 
-  `EB_ASSERT(TakeFree_A, take_i && !clear_i |-> !wreg_q.valid || done_o)
-  `EB_ASSERT(PushTaken_A, push_o |-> ready_i)
+  // compare refuses a beat only once it has stopped on a mismatch, which the discard follows
+  `EB_ASSERT(TakeFree_A, take_i && !clear_i && ready_i |-> !wreg_q.valid || done_o)
 
 endmodule

@@ -6,6 +6,7 @@ rtl/eb_capture_page.sv
 rtl/eb_capture_rsp.sv
 rtl/eb_capture_track.sv
 rtl/eb_capture_queue.sv
+rtl/eb_capture_aw.sv
 rtl/eb_capture_rd.sv
 rtl/eb_capture_wreg.sv
 rtl/eb_capture.sv
