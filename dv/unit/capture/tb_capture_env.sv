@@ -598,7 +598,6 @@ module tb_capture_env
     chk_r_fired = chk_r_valid && chk_r_ready;
     chk_b_fired = chk_b_valid && chk_b_ready;
     io_rsp_fired = io_rsp_valid && io_rsp_ready;
-    if (halt && !Checker) $display("DBG2 t=%0t fifo %0b take %0b perm %0b wv %0b wr %0b beat %0d len %0d awv %0b awr %0b wb %0d awi %0d", $time, dut.aw_fifo_valid, dut.take_q, dut.perm_q, req.w_valid, rsp.w_ready, dut.beat_q, dut.aw_fifo_head.len, req.aw_valid, rsp.aw_ready, w_burst, aw_idx);
     if (!rst_n) begin
       if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
       held_model = 0;
@@ -670,8 +669,6 @@ module tb_capture_env
         bit to_sb;
         to_sb = !Checker && q.v.cls == ClsCache;
         if (!Checker && (!cw_f || (to_sb && !sb_f) || (!to_sb && sb_f))) begin
-          $display("DBG wb %0d awi %0d n %0d now %p qerr %0d hit %b qaddr %h taddr %h qlen %0d tlen %0d cls %0d err %0d take %0b perm %0b werr %0b arriving %0b fifo %0b user %h lock %0b halt %0b",
-                   w_burst, aw_idx, aw_list.size(), classify(q.aw.addr, q.aw.len, q.aw.size, q.aw.burst, q.aw.user != 0 || q.aw.lock), dut.q_err, dut.u_aw_class.hit, dut.aw_fifo_head.addr, q.aw.addr, dut.aw_fifo_head.len, q.aw.len, q.v.cls, q.v.err, dut.take_q, dut.perm_q, dut.w_err, dut.arriving, dut.aw_fifo_valid, q.aw.user, q.aw.lock, halt);
           fail($sformatf("w beat accepted with sbuf %0b compare %0b", sb_f, cw_f));
         end
         if (!Checker && !to_sb && !io_f) fail("device write beat accepted without io");
