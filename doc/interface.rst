@@ -66,14 +66,38 @@ Port timing
 
 Every output of the block is driven from a register, so a core, the system
 interconnect or the register bus can take it late in the cycle. The one
-exception is a core's W ``ready``. It is formed from registered state of the
-core and its pair (open epoch, skew FIFO room, store buffer ready, not halted)
-and a compare of the queued or arriving AW's line against registered state
-(see Acceptance for the cycle in which a first beat is accepted). A
-write-through L1 presents each store's AW and W together after the previous
-store retires, so W ``ready`` cannot wait a cycle for the AW without halving
-the store rate. That compare is the only path from an input to an output of
-the same cycle:
+exception is a core's W ``ready``, which is the OR of two terms:
+
+* a permission register ANDed with a compare of the write's AW against the
+  store buffer port of the pair (the line and epoch that the port shows from
+  its registers), with ``user`` (AWATOP) zero and ``lock`` clear,
+* a take register, set for a queued write that needs no compare.
+
+The compare uses the queued AW when one is queued, so it is then between
+registers, and the arriving AW otherwise. A write-through L1 presents each
+store's AW and W together after the previous store retires, and a refused
+write must not retire, so W ``ready`` cannot wait a cycle for the AW without
+halving the store rate. A write to the port's line lies in a page that was
+classified when the line was taken, so the compare alone stands for the
+arriving write. An atomic or exclusive write never matches, because its
+operand must reach the I/O unit and not the gather register.
+
+Both registers are formed from the values of the next cycle. The permission
+register of a main core is set when, in the next cycle, the core may retire
+(see Acceptance), the skew FIFO and the write tracker have room after any
+beat of this cycle, the store buffer port is ready, the pair is not halted and
+no fence clear is written, no store is held for the front of its epoch, and
+the head write is not one already classified as a device write, atomic or
+refused write. The take register is set for a queued head write that stays
+at the head: every write of a halted pair (dropped and answered), a refused
+write, a device write while the hold queue has room, and an atomic or
+exclusive write that the I/O unit can take, with its store buffer line when
+it writes one. A checker has no compare. Its W ``ready`` is its registers
+alone (see Checker).
+
+The class, region and error checks of an arriving request, and the
+combinational outputs of other units, stay off W ``ready``. That compare is
+the only path from an input to an output of the same cycle:
 
 ==================  ==================================================  ==========================================
 Output              Inputs of the same cycle                            Reason
@@ -84,12 +108,18 @@ W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6), the firs
 
 No input of the control port, the manager port, the APB port or ``irq_i``
 reaches an output in the same cycle. W ``ready`` does not depend on W
-``valid``, on the W beat or on another core's inputs. The first beat of a write
-whose size or burst is refused is therefore accepted in the cycle of its AW
-only when a good beat would be, and it is then dropped. A ready register is
-formed from the block's state of the next cycle, so it accepts in exactly the
-cycles in which the block can take the transfer, and the ready registers leave
-reset in time to accept in the first cycle after the release (see Reset).
+``valid``, on the W beat or on another core's inputs. The first beat of a
+write to the port's line whose size or burst is refused is therefore accepted
+in the cycle of its AW like a good one, and it is then dropped. The ready
+registers leave reset in time to accept in the first cycle after the release
+(see Reset).
+
+Inputs are registered before they take part in a decision. An AR and a queued
+AW are classified from their queue registers. An arriving AW asks the store
+buffer for its line only when its page is the page of the core's previous AW
+or the page after it, whose verdicts are held in registers. A checker's write
+beat waits one cycle in a register before it is compared, and that register
+carries the pair's discard count.
 
 The ports are timed as if the flops outside the block sat on the same
 balanced clock tree as the block's own, as they do in the SoC. A virtual clock
@@ -201,28 +231,38 @@ while the core's retired count is below its epoch limit, the pair is active
 and not halted. A write beat is offered to the store buffer only under the
 same condition, so a line is never allocated for a beat that a marker then
 moves into the next epoch. Cacheable reads are not gated by the limit. The
-block decides this permission from the count of the previous cycle. While a
-request waits at the port its count cannot move (K2), and a request that has
-just arrived is taken at once only when that count is at least 3 below the
-limit. The last two instructions of an epoch, a request in the first cycle
-after a new limit and a request that must be the first instruction of its
-epoch (see below) therefore wait one cycle after they arrive. A write
-beat whose line is in the pair's gather register is accepted in the cycle it
-is presented, and the first beat of a cacheable write to that line can be
-accepted in the cycle its AW is accepted when the AW lies in the same 4 KB page
-as the core's previous AW. A write to another line first asks the store buffer
-for its line (see Store buffer write port). Its first beat is accepted one
-cycle after its AW when a held lookahead result serves it, and four cycles
-after its AW when it waits for a lookup, which serves one new line per cycle for
-all pairs in round robin. The first beat of a main core's device write or
-atomic is accepted one cycle after its AW at the earliest. A read is accepted
-only while the core's outstanding R beats (accepted reads whose last beat has
-not been returned), including its own, stay at or below 64. The checker's
-requests, device writes and atomics among them, are accepted when they can be
-compared with the main core's (see Checker), and a checker's first beat can be
-taken in the cycle of its AW. A change of the region table or of the domain
-applies to every request accepted from the second cycle after the register
-write on.
+block forms this permission a cycle ahead from a count that can be a cycle
+older still. A request that has just arrived is therefore taken at once only
+when that count is at least 3 below the limit. While a request waits at the
+port its count cannot move (K2), so a request that has stood at the port for
+two cycles is taken while the count is below the limit. The last two
+instructions of an epoch, a request in the first two cycles after a new limit
+and a request that must be the first instruction of its epoch (see below)
+wait up to two cycles after they arrive.
+
+A write beat whose line and epoch are those of the store buffer port is
+accepted in the cycle it is presented, also in the cycle its AW arrives,
+whatever the page of the AW. A write to another line first asks the store
+buffer for its line (see Store buffer write port). An arriving AW asks in the
+cycle it arrives when it lies in the 4 KB page of the core's previous AW or in
+the page after it, and one cycle later otherwise. The first beat is accepted
+one cycle after the request when a held lookahead result serves it, and four
+cycles after the request when it waits for a lookup, which serves one new line
+per cycle for all pairs in round robin. The first beat of a main core's device
+write, atomic or refused write (other than one to the port's line) is taken
+from registered state, two cycles after its AW at the earliest. A read is accepted only while the core's
+outstanding R beats (accepted reads whose last beat has not been returned),
+including its own, stay at or below 64. The checker's requests, device writes
+and atomics among them, are accepted when they can be compared with the main
+core's (see Checker).
+
+An AW or AR is classified when it reaches the head of its queue. A change of
+the region table or of the domain applies to every request classified from
+the second cycle after the register write on. A refused request writes its
+error record when it is answered, and a request answered by a halt writes
+none. Note that a write to the store buffer port's line is taken by the
+compare alone, so a change of the table does not apply to the line that the
+pair's gather register already holds.
 
 Three kinds of main-core request must be the first instruction of their epoch:
 a device read, a shared atomic (including a shared load-reserved and
@@ -246,6 +286,14 @@ epoch). The checker gets exactly the R beats and B responses that the main
 core got, in the same order, R beats of read k only after its read request k
 compared equal and B of write k only after its write k compared equal. The R
 beat of an atomic that returns a value follows the rule of its write.
+
+A checker write beat is accepted while the skew FIFO holds the main core's
+copy of it beyond the beats already accepted, so the checker keeps one store a
+cycle after the main core moves to another line. The beat waits one cycle in
+a register and is then compared, or dropped when it was refused or taken
+during a halt. A beat that is still in the register when the pair is
+discarded never reaches compare, and it is answered like a beat taken during
+the halt that follows.
 
 The compare stalls while a request, response or checkpoint word of one core
 waits for its counterpart from the other core: a main-core beat or read record
@@ -1500,6 +1548,9 @@ Signal                   Dir  Meaning
 ``wr_epoch_o``
 ``wr_valid_i``, ``wr_i`` in   a beat, presented only while ``wr_ready_o`` is high and for
                               that line and epoch
+``wr_ready_next_o``,     out  ``wr_ready_o``, ``wr_line_o`` and ``wr_epoch_o`` of the next
+``wr_line_next_o``,           cycle, from which the capture unit forms its W ``ready``
+``wr_epoch_next_o``           register
 =======================  ===  ==========================================================
 
 The capture unit sends a head request for a plain cacheable write at the head
