@@ -288,8 +288,10 @@ compared equal and B of write k only after its write k compared equal. The R
 beat of an atomic that returns a value follows the rule of its write.
 
 A checker write beat is accepted while the skew FIFO holds the main core's
-copy of it beyond the beats already accepted, so the checker keeps one store a
-cycle after the main core moves to another line. The beat waits one cycle in
+copy of it beyond the beats already accepted, and while the write's AW is
+queued or can be accepted, so the checker keeps one store a cycle after the
+main core moves to another line. A checker must therefore present a write's
+AW no later than its first W beat, as every core model does. The beat waits one cycle in
 a register and is then compared, or dropped when it was refused or taken
 during a halt. A beat that is still in the register when the pair is
 discarded never reaches compare, and it is answered like a beat taken during

@@ -174,33 +174,35 @@ module eb_capture
   axi_resp_e  q_resp;
   logic       q_bad;
   logic       aw_ready_q;
+  logic       aw_ready_d;
   logic       burst_ok;
   logic       page_hit;
   req_class_e page_cls;
   err_kind_e  page_err;
 
   eb_capture_aw u_aw (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .early_rst_ni (early_rst_ni),
-      .clear_i      (fence_clear_i),
-      .clear_next_i (fence_clear_next_i),
-      .permit_next_i(retire_next || halt_next_i),
-      .aw_valid_i   (axi_req_i.aw_valid),
-      .aw_i         (axi_req_i.aw),
-      .aw_ready_o   (aw_ready_q),
-      .pop_i        (aw_pop),
-      .fw_i         (fw_i),
-      .domain_i     (domain_i),
-      .queued_o     (aw_fifo_valid),
-      .head_o       (aw_fifo_head),
-      .cls_o        (q_cls),
-      .err_o        (q_err),
-      .resp_o       (q_resp),
-      .burst_ok_o   (burst_ok),
-      .page_hit_o   (page_hit),
-      .page_cls_o   (page_cls),
-      .page_err_o   (page_err)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .early_rst_ni   (early_rst_ni),
+      .clear_i        (fence_clear_i),
+      .clear_next_i   (fence_clear_next_i),
+      .permit_next_i  (retire_next || halt_next_i),
+      .aw_valid_i     (axi_req_i.aw_valid),
+      .aw_i           (axi_req_i.aw),
+      .aw_ready_o     (aw_ready_q),
+      .aw_ready_next_o(aw_ready_d),
+      .pop_i          (aw_pop),
+      .fw_i           (fw_i),
+      .domain_i       (domain_i),
+      .queued_o       (aw_fifo_valid),
+      .head_o         (aw_fifo_head),
+      .cls_o          (q_cls),
+      .err_o          (q_err),
+      .resp_o         (q_resp),
+      .burst_ok_o     (burst_ok),
+      .page_hit_o     (page_hit),
+      .page_cls_o     (page_cls),
+      .page_err_o     (page_err)
   );
 
   assign axi_rsp_o.aw_ready = aw_ready_q;
@@ -286,7 +288,7 @@ module eb_capture
     take_d = 1'b0;
     if (!fence_clear_next_i) begin
       if (Checker) begin
-        perm_d = retire_next && !halt_next_i && chk_room &&
+        perm_d = retire_next && !halt_next_i && chk_room && (head_stays || aw_ready_d) &&
                  !(wq_valid && !wq_done) &&
                  (may_accept || wq_valid ? wr_room3 : wr_room2) &&
                  !(head_stays && (q_err != ErrNone));

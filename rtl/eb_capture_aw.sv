@@ -13,6 +13,7 @@ module eb_capture_aw
     input  logic     aw_valid_i,
     input  core_aw_t aw_i,
     output logic     aw_ready_o,
+    output logic     aw_ready_next_o,
     input  logic     pop_i,
 
     input fw_table_t fw_i,
@@ -60,12 +61,14 @@ module eb_capture_aw
     if (!early_rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= !full_next && permit_next_i && !clear_next_i;
+      ready_q <= aw_ready_next_o;
     end
   end
 
+  assign aw_ready_next_o = !full_next && permit_next_i && !clear_next_i;
+
   assign aw_ready_o = ready_q;
-  assign queued_o   = queued;
+  assign queued_o = queued;
 
   // verilator lint_off PINCONNECTEMPTY
   eb_capture_class u_head_class (

@@ -1428,6 +1428,113 @@ module tb_capture_env
     stream_case("device stream", 1);
   endtask
 
+  // an atomic or store-conditional to the line of the store buffer port, its aw presented with
+  // its w beat: the compare never takes the operand, which waits for the i/o unit (SR-6)
+  task automatic test_gather_atomic();
+    addr_t a;
+    int taken;
+    single_region(0, 0);
+    a = {$urandom, $urandom};
+    a[3:0] = '0;
+    for (int kind = 0; kind < 2; kind++) begin
+      add_write(1, 0, kind == 0, 6'h20);
+      aw_list[$].aw.addr = a;
+      aw_list[$].aw.len = '0;
+      aw_list[$].aw.burst = BurstIncr;
+      aw_list[$].aw.lock = (kind == 1);
+      aw_list[$].w = '{aw_list[$].w[0]};
+      aw_list[$].w[0].last = 1'b1;
+      aw_list[$].v = classify(a, '0, aw_list[$].aw.size, BurstIncr, 1);
+    end
+    in_order = 1;
+    sb_line = a[AddrW-1:LineOffW];
+    sb_epoch = epoch;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 0, 100, 100, 100);
+    taken = w_burst;
+    repeat (20) begin
+      cycle();
+      if (sb_wr_valid) fail("gather atomic: the operand reached the store buffer");
+    end
+    if (!Checker && w_burst != taken) fail("gather atomic: taken by the compare while the i/o unit waits");
+    io_pct = 100;
+    drain("gather atomic", 500);
+    in_order = 0;
+  endtask
+
+  // a checker storing to a new line every cycle, with the main core's copies in the skew fifo,
+  // keeps one store a cycle (SR-9)
+  task automatic test_checker_rate();
+    int start;
+    single_region(0, 0);
+    for (int i = 0; i < 40; i++) begin
+      add_write(1, 0, 0);
+      aw_list[$].aw.len = '0;
+      aw_list[$].aw.burst = BurstIncr;
+      aw_list[$].w = '{aw_list[$].w[0]};
+      aw_list[$].w[0].last = 1'b1;
+      aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+    end
+    in_order = 1;
+    skew = SkewDepth;
+    set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+    start = 0;
+    while (w_burst < aw_list.size() && start < 200) begin
+      cycle();
+      start++;
+    end
+    if (Checker && start > 40 + 4)
+      fail($sformatf("checker rate: 40 stores took %0d cycles", start));
+    drain("checker rate", 500);
+    in_order = 0;
+  endtask
+
+  // a checker beat taken in the cycle of a discard, or in the cycle before, never reaches
+  // compare, and it is answered like a beat taken during a halt (SR-10)
+  task automatic test_discard();
+    for (int when = 0; when < 3; when++) begin
+      int target;
+      single_region(0, 0);
+      add_write(1, 0, 0);
+      aw_list[$].aw.len = '0;
+      aw_list[$].aw.burst = BurstIncr;
+      aw_list[$].w = '{aw_list[$].w[0]};
+      aw_list[$].w[0].last = 1'b1;
+      aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+      target = aw_list.size() - 1;
+      skew = SkewDepth;
+      set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      while (w_burst <= target) begin
+        @(negedge clk);
+        drive();
+        #1;
+        // discard in the cycle of the acceptance, a cycle later, or two cycles later
+        if (req.w_valid && rsp.w_ready && w_burst == target && when == 0) discard = Checker;
+        observe();
+      end
+      if (when == 1) begin
+        @(negedge clk);
+        drive();
+        discard = Checker;
+        #1;
+        observe();
+      end
+      if (when != 2 && Checker) begin
+        // the beat is answered locally and reaches compare no more
+        foreach (b_exp[i]) foreach (b_exp[i][j]) if (b_exp[i][j].burst == target) begin
+          b_exp[i][j].halted = 1;
+          b_exp[i][j].resp = RespOkay;
+        end
+        void'(chk_exp.pop_back());
+      end
+      @(negedge clk);
+      drive();
+      discard = 0;
+      #1;
+      observe();
+      drain("discard", 500);
+    end
+  endtask
+
   // atomics that return a value get an r beat and a b, the r carrying the write's ordinal
   task automatic test_atomic_return();
     logic [AtopW-1:0] atop[5] = '{6'h20, 6'h30, 6'h00, 6'h10, 6'h31};
@@ -1656,6 +1763,9 @@ module tb_capture_env
     test_front();
     test_stream();
     test_atomic_return();
+    test_gather_atomic();
+    test_checker_rate();
+    test_discard();
     test_exclusive_burst();
     test_attr_bits();
     test_loads_ungated();
