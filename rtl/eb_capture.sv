@@ -288,11 +288,12 @@ module eb_capture
     take_d = 1'b0;
     if (!fence_clear_next_i) begin
       if (Checker) begin
-        perm_d = retire_next && !halt_next_i && chk_room && (head_stays || aw_ready_d) &&
-                 !(wq_valid && !wq_done) &&
-                 (may_accept || wq_valid ? wr_room3 : wr_room2) &&
-                 !(head_stays && (q_err != ErrNone));
-        take_d = head_stays && (halt_next_i || (retire_next && (q_err != ErrNone) && wr_room3));
+        // the checker's beat register sorts its beats itself, so one ready register serves
+        perm_d = !(wq_valid && !wq_done) &&
+                 ((retire_next && !halt_next_i && chk_room && (head_stays || aw_ready_d) &&
+                   (may_accept || wq_valid ? wr_room3 : wr_room2) &&
+                   !(head_stays && (q_err != ErrNone))) ||
+                  (head_stays && (halt_next_i || (retire_next && (q_err != ErrNone) && wr_room3))));
       end else begin
         perm_d = retire_next && !halt_next_i && sb_wr_ready_next_i && cmp_room && wr_room &&
                  !store_hold && !(head_stays && q_bad);
