@@ -114,8 +114,9 @@ in the cycle of its AW like a good one, and it is then dropped. The ready
 registers leave reset in time to accept in the first cycle after the release
 (see Reset).
 
-Inputs are registered before they take part in a decision. An AR and a queued
-AW are classified from their queue registers. An arriving AW asks the store
+Inputs are registered before they take part in a decision. An AR is
+classified from its queue register, and a queued AW from its queue register
+into a verdict register, which is used from the second cycle at the head. An arriving AW asks the store
 buffer for its line only when its page is the page of the core's previous AW
 or the page after it, whose verdicts are held in registers. A checker's write
 beat waits one cycle in a register before it is compared, and that register
@@ -250,7 +251,8 @@ one cycle after the request when a held lookahead result serves it, and four
 cycles after the request when it waits for a lookup, which serves one new line
 per cycle for all pairs in round robin. The first beat of a main core's device
 write, atomic or refused write (other than one to the port's line) is taken
-from registered state, two cycles after its AW at the earliest. A read is accepted only while the core's
+from registered state, three cycles after its AW at the earliest, because the
+verdict of a queued AW is registered. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
 including its own, stay at or below 64. The checker's requests, device writes
 and atomics among them, are accepted when they can be compared with the main

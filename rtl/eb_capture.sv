@@ -173,6 +173,8 @@ module eb_capture
   err_kind_e  q_err;
   axi_resp_e  q_resp;
   logic       q_bad;
+  logic       q_known;
+  logic       q_shape_ok;
   logic       aw_ready_q;
   logic       aw_ready_d;
   logic       burst_ok;
@@ -196,6 +198,8 @@ module eb_capture
       .domain_i       (domain_i),
       .queued_o       (aw_fifo_valid),
       .head_o         (aw_fifo_head),
+      .head_burst_ok_o(q_shape_ok),
+      .known_o        (q_known),
       .cls_o          (q_cls),
       .err_o          (q_err),
       .resp_o         (q_resp),
@@ -206,7 +210,9 @@ module eb_capture
   );
 
   assign axi_rsp_o.aw_ready = aw_ready_q;
-  assign q_bad = (q_err != ErrNone) || (q_cls != ClsCache);
+  // a head whose verdict is not yet known is treated like an arriving aw, for which the compare
+  // alone stands
+  assign q_bad = q_known && ((q_err != ErrNone) || (q_cls != ClsCache));
 
   // write head, queued or arriving
   logic     arriving;
@@ -220,7 +226,7 @@ module eb_capture
   assign arriving = !aw_fifo_valid && axi_req_i.aw_valid && aw_ready_q;
   assign head_present = aw_fifo_valid || arriving;
   assign aw_head = aw_fifo_valid ? aw_fifo_head : axi_req_i.aw;
-  assign head_err = aw_fifo_valid ? (q_err != ErrNone) : !burst_ok;
+  assign head_err = aw_fifo_valid ? !q_shape_ok : !burst_ok;
   // an atomic that returns a value (AWATOP[5] set) also owes an r beat
   assign head_returns = aw_fifo_valid && aw_fifo_head.user[AtopW-1];
 
@@ -292,13 +298,14 @@ module eb_capture
         perm_d = !(wq_valid && !wq_done) &&
                  ((retire_next && !halt_next_i && chk_room && (head_stays || aw_ready_d) &&
                    (may_accept || wq_valid ? wr_room3 : wr_room2) &&
-                   !(head_stays && (q_err != ErrNone))) ||
-                  (head_stays && (halt_next_i || (retire_next && (q_err != ErrNone) && wr_room3))));
+                   !(head_stays && q_known && (q_err != ErrNone))) ||
+                  (head_stays && (halt_next_i ||
+                                  (q_known && retire_next && (q_err != ErrNone) && wr_room3))));
       end else begin
         perm_d = retire_next && !halt_next_i && sb_wr_ready_next_i && cmp_room && wr_room &&
                  !store_hold && !(head_stays && q_bad);
         take_d = head_stays && (halt_next_i ||
-                                (retire_next && wr_room &&
+                                (q_known && retire_next && wr_room &&
                                  ((q_err != ErrNone) || (io_ok && cmp_room))));
       end
     end
@@ -368,7 +375,7 @@ module eb_capture
 
   assign to_sb = !Checker && w_fire && !take_q && !w_err && !w_halted;
   assign to_io = !Checker && w_fire && take_q && !w_err && !w_halted;
-  assign io_head = !Checker && aw_fifo_valid && (q_err == ErrNone) && (q_cls != ClsCache);
+  assign io_head = !Checker && q_known && (q_err == ErrNone) && (q_cls != ClsCache);
 
   assign sb_wr_valid_o = to_sb;
   assign sb_wr_o = '{
@@ -383,7 +390,7 @@ module eb_capture
   logic head_cache;
   logic head_front;
 
-  assign head_cache = aw_fifo_valid ? !q_bad :
+  assign head_cache = aw_fifo_valid ? (q_known && !q_bad) :
                       (arriving && page_hit && (page_cls == ClsCache) && (page_err == ErrNone));
   assign head_front = store_close_i && (beat_q == '0) && !(held2_q && front_clear_i);
   assign sb_head_valid_o = !Checker && head_cache && !halt_i && retire_ok && wr_room1 &&
@@ -684,7 +691,7 @@ module eb_capture
   // write that came in this cycle raises it one cycle later
   logic w_front_held;
 
-  assign w_front_held = !Checker && aw_fifo_valid && (q_err == ErrNone) && (beat_q == '0) &&
+  assign w_front_held = !Checker && q_known && (q_err == ErrNone) && (beat_q == '0) &&
                         !(held2_q && front_clear_i) &&
                         ((q_cls == ClsAtomShared) || (store_close_i && (q_cls == ClsCache)));
   assign close_front_o = !halt_i && (ar_close || w_front_held);

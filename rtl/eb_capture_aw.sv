@@ -19,9 +19,11 @@ module eb_capture_aw
     input fw_table_t fw_i,
     input domain_t   domain_i,
 
-    // queued head and its verdict
+    // queued head, its burst shape, and its verdict once it has stood a cycle
     output logic       queued_o,
     output core_aw_t   head_o,
+    output logic       head_burst_ok_o,
+    output logic       known_o,
     output req_class_e cls_o,
     output err_kind_e  err_o,
     output axi_resp_e  resp_o,
@@ -70,6 +72,13 @@ module eb_capture_aw
   assign aw_ready_o = ready_q;
   assign queued_o = queued;
 
+  // the verdict of the head is registered, so the firewall table reaches no decision of the cycle
+  req_class_e cls;
+  err_kind_e  err;
+  axi_resp_e  resp;
+  logic       known_q;
+  logic       head_change;
+
   // verilator lint_off PINCONNECTEMPTY
   eb_capture_class u_head_class (
       .addr_i    (head_o.addr),
@@ -79,16 +88,36 @@ module eb_capture_aw
       .atomic_i  (head_o.lock || (head_o.user != '0)),
       .fw_i      (fw_i),
       .domain_i  (domain_i),
-      .cls_o     (cls_o),
-      .err_o     (err_o),
-      .resp_o    (resp_o),
-      .burst_ok_o(),
+      .cls_o     (cls),
+      .err_o     (err),
+      .resp_o    (resp),
+      .burst_ok_o(head_burst_ok_o),
       .device_o  (),
       .shared_o  ()
   );
 
+  assign head_change = (pop_i && queued) || (fire && !queued);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= 1'b0;
+      cls_o   <= ClsCache;
+      err_o   <= ErrNone;
+      resp_o  <= RespOkay;
+    end else begin
+      known_q <= queued && !head_change && !clear_i;
+      cls_o   <= cls;
+      err_o   <= err;
+      resp_o  <= resp;
+    end
+  end
+
+  assign known_o = known_q && queued;
+
   // the region outputs of this instance are left unused and trimmed
   logic atomic;
+
+  // verilator lint_off PINCONNECTEMPTY
 
   assign atomic = aw_i.lock || (aw_i.user != '0);
 

@@ -33,7 +33,9 @@ module eb_capture_page
   } verdict_t;
 
   page_t    page_q;
+  page_t    page_next_q;
   logic     page_valid_q;
+  logic     moved_q;
   logic     ready_q;
   logic     next_ready_q;
   verdict_t verdict_q;
@@ -42,12 +44,15 @@ module eb_capture_page
   verdict_t lookup_next;
   logic     same_page;
   logic     next_page;
+  logic     moved;
 
   assign same_page = page_valid_q && (addr_i[AddrW-1:RegionGranW] == page_q);
-  assign next_page = page_valid_q && (addr_i[AddrW-1:RegionGranW] == page_q + 1'b1);
+  assign next_page = page_valid_q && (addr_i[AddrW-1:RegionGranW] == page_next_q);
+  assign moved = take_i && !same_page;
 
   // the page of the last aw and the one after it are both looked up, so a stream that walks into
-  // the next page keeps a known page
+  // the next page keeps a known page; the next page is counted in a register of its own, so its
+  // verdict is ready two cycles after a move
   // verilator lint_off PINCONNECTEMPTY
   eb_capture_class u_page_class (
       .addr_i    ({page_q, RegionGranW'(0)}),
@@ -66,7 +71,7 @@ module eb_capture_page
   );
 
   eb_capture_class u_next_class (
-      .addr_i    ({page_q + 1'b1, RegionGranW'(0)}),
+      .addr_i    ({page_next_q, RegionGranW'(0)}),
       .len_i     (8'd0),
       .size_i    (FullSize),
       .burst_i   (BurstIncr),
@@ -85,26 +90,24 @@ module eb_capture_page
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       page_q       <= '0;
+      page_next_q  <= '0;
       page_valid_q <= 1'b0;
+      moved_q      <= 1'b0;
       ready_q      <= 1'b0;
       next_ready_q <= 1'b0;
       verdict_q    <= '{device: 1'b0, shared: 1'b0, err: ErrNone, resp: RespOkay};
       next_q       <= '{device: 1'b0, shared: 1'b0, err: ErrNone, resp: RespOkay};
     end else begin
-      page_valid_q <= page_valid_q || take_i;
-      next_q       <= lookup_next;
-      next_ready_q <= page_valid_q && !(take_i && !same_page);
-      if (take_i && next_page) begin
-        page_q    <= page_q + 1'b1;
-        verdict_q <= next_q;
-        ready_q   <= next_ready_q;
-      end else begin
-        if (take_i) begin
-          page_q <= addr_i[AddrW-1:RegionGranW];
-        end
-        verdict_q <= lookup;
-        ready_q   <= page_valid_q && !(take_i && !same_page);
+      if (take_i) begin
+        page_q <= addr_i[AddrW-1:RegionGranW];
       end
+      page_next_q  <= page_q + 1'b1;
+      page_valid_q <= page_valid_q || take_i;
+      moved_q      <= moved;
+      verdict_q    <= lookup;
+      next_q       <= lookup_next;
+      ready_q      <= page_valid_q && !moved;
+      next_ready_q <= page_valid_q && !moved && !moved_q;
     end
   end
 
@@ -112,7 +115,7 @@ module eb_capture_page
   verdict_t verdict;
 
   assign hit_o = (ready_q && same_page) || (next_ready_q && next_page);
-  assign verdict = next_page ? next_q : verdict_q;
+  assign verdict = same_page ? verdict_q : next_q;
   assign region_err_o = verdict.err != ErrNone;
 
   always_comb begin
