@@ -141,10 +141,9 @@ module eb_capture
   logic rd_held;
 
   // retire permission
-  // a write, or a read that waits for the limit, is the core's oldest unretired instruction
-  // while it stands at this port (rule K2), so its count cannot move; the permission from a
-  // count below the limit is used only once the request has stood for two cycles, because the
-  // count that the permission was formed from can be a cycle older than the request
+  // A write, or a read that waits for the limit, holds the core's count while it stands at
+  // this port (rule K2). The permission for a count below the limit is used only once the
+  // request has stood for two cycles, because that count can be a cycle older than the request.
   logic retire_ok;
   logic retire_next;
   logic held_d;
@@ -235,8 +234,8 @@ module eb_capture
   assign plain_hit = head_present && line_hit && (aw_head.user == '0) && !aw_head.lock;
 
   // ready registers
-  // both are formed from next-state values; a push or allocation of this cycle depends on w
-  // valid, so room is taken for two whenever this cycle may accept a beat
+  // Whether this cycle pushes or allocates depends on w valid, so room for two is required
+  // whenever this cycle may accept a beat.
   logic [7:0] beat_q;
   logic       perm_q;
   logic       take_q;
@@ -321,8 +320,7 @@ module eb_capture
     end
   end
 
-  // w ready is the register of queued writes that need no compare, or the permission register
-  // with the compare of the head's line against the store buffer port; a checker has no compare
+  // w ready
   logic w_fire;
   logic w_last;
   logic w_err;
@@ -366,8 +364,7 @@ module eb_capture
 
   assign beat_addr = beat_address(aw_head.addr, aw_head.burst, aw_head.len[BeatIdxW-1:0], beat_q);
 
-  // main beats: a compared beat goes to the store buffer and the skew fifo in its cycle, and a
-  // taken beat of a device write or atomic to the i/o unit and the skew fifo
+  // main beat destinations
   logic to_sb;
   logic to_io;
   logic io_head;
@@ -385,8 +382,7 @@ module eb_capture
           epoch: epoch_i
       };
 
-  // the head write asks for its line while the port shows another; an arriving aw asks only
-  // when its page is known to be cacheable
+  // head request for a new line, from an arriving aw only when its page is known
   logic head_cache;
   logic head_front;
 
@@ -402,8 +398,9 @@ module eb_capture
   assign sb_perm_o = !Checker && retire_ok && !halt_i && !fence_clear_i &&
                      (!store_close_i || (held2_q && front_clear_i));
 
-  // i/o requests; an atomic is shown to the i/o unit before it can be accepted, so that the
-  // unit starts its read, but never in a cycle in which the unit would accept it untaken
+  // i/o requests
+  // An atomic is shown to the i/o unit before it can be accepted, so that the unit starts its
+  // read, but never in a cycle in which the unit would accept it untaken.
   io_kind_e w_io_kind;
   logic     io_wait;
 
