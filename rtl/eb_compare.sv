@@ -162,6 +162,9 @@ module eb_compare
                                (b_owed_q < BCntW'(BDepth - 1));
   assign atom_room_next_o = (resv_q + ResvW'(BeatsPerLine + 2) <= ResvW'(ReplDepth));
 
+  `EB_ASSERT(RoomNextHolds_A, main_wr_room_next_o && !flush |=> main_wr_room_o)
+  `EB_ASSERT(RoomHoldsIdle_A, main_wr_room_o && !main_wr_valid_i |=> main_wr_room_o)
+
   eb_compare_fifo #(
       .Width(WrW),
       .Depth(SkewDepth)
