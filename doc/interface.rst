@@ -99,12 +99,12 @@ The class, region and error checks of an arriving request, and the
 combinational outputs of other units, stay off W ``ready``. That compare is
 the only path from an input to an output of the same cycle:
 
-==================  ==================================================  ==========================================
-Output              Inputs of the same cycle                            Reason
-==================  ==================================================  ==========================================
-W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6), the first beat of a store is accepted in
-                    ``user`` and ``lock``                               the cycle of its AW (see Acceptance)
-==================  ==================================================  ==========================================
+==================  =====================================================  ==========================================
+Output              Inputs of the same cycle                               Reason
+==================  =====================================================  ==========================================
+W ``ready``         the same core's AW ``valid``, ``addr`` (bits 39:6),    the first beat of a store is accepted in
+                    ``user`` and ``lock``                                  the cycle of its AW (see Acceptance)
+==================  =====================================================  ==========================================
 
 No input of the control port, the manager port, the APB port or ``irq_i``
 reaches an output in the same cycle. W ``ready`` does not depend on W
@@ -116,9 +116,10 @@ registers leave reset in time to accept in the first cycle after the release
 
 Inputs are registered before they take part in a decision. An AR is
 classified from its queue register, and a queued AW from its queue register
-into a verdict register, which is used from the second cycle at the head. An arriving AW asks the store
-buffer for its line only when its page is the page of the core's previous AW
-or the page after it, whose verdicts are held in registers. A checker's write
+into a verdict register, which is used from its second cycle at the head. An
+arriving AW asks the store buffer for its line only when its page is the page
+of the core's previous AW or the page after it, whose verdicts are held in
+registers. A checker's write
 beat waits one cycle in a register before it is compared, and that register
 carries the pair's discard count.
 
