@@ -1551,8 +1551,8 @@ Signal                   Dir  Meaning
                               cycle is taken
 ``wr_line_o``,           out  line and epoch of the gather register
 ``wr_epoch_o``
-``wr_valid_i``, ``wr_i`` in   a beat, presented only while ``wr_ready_o`` is high and for
-                              that line and epoch
+``wr_valid_i``,          in   a beat, presented only while ``wr_ready_o`` is high and for
+``wr_i``                      that line and epoch
 ``wr_ready_next_o``,     out  ``wr_ready_o``, ``wr_line_o`` and ``wr_epoch_o`` of the next
 ``wr_line_next_o``,           cycle, from which the capture unit forms its W ``ready``
 ``wr_epoch_next_o``           register
