@@ -386,8 +386,22 @@ module eb_capture
   logic head_cache;
   logic head_front;
 
-  assign head_cache = aw_fifo_valid ? (q_known && !q_bad) :
-                      (arriving && page_hit && (page_cls == ClsCache) && (page_err == ErrNone));
+  logic arrived_cache;
+  logic arrived_cache_q;
+
+  // an aw that arrived with a known page keeps its request up in its first cycle in the queue,
+  // before its own verdict is registered, so that a held result is not lost
+  assign arrived_cache = arriving && page_hit && (page_cls == ClsCache) && (page_err == ErrNone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_cache_q <= 1'b0;
+    end else begin
+      arrived_cache_q <= arrived_cache;
+    end
+  end
+
+  assign head_cache = aw_fifo_valid ? (q_known ? !q_bad : arrived_cache_q) : arrived_cache;
   assign head_front = store_close_i && (beat_q == '0) && !(held2_q && front_clear_i);
   assign sb_head_valid_o = !Checker && head_cache && !halt_i && retire_ok && wr_room1 &&
                            !fence_clear_i && !head_front && !(sb_wr_ready_i && line_hit);
