@@ -176,6 +176,7 @@ module eb_capture
   logic       q_shape_ok;
   logic       aw_ready_q;
   logic       aw_ready_d;
+  logic       aw_queued_next;
   logic       burst_ok;
   logic       page_hit;
   req_class_e page_cls;
@@ -196,6 +197,7 @@ module eb_capture
       .fw_i           (fw_i),
       .domain_i       (domain_i),
       .queued_o       (aw_fifo_valid),
+      .queued_next_o  (aw_queued_next),
       .head_o         (aw_fifo_head),
       .head_burst_ok_o(q_shape_ok),
       .known_o        (q_known),
@@ -298,13 +300,14 @@ module eb_capture
                  ((retire_next && !halt_next_i && chk_room && (head_stays || aw_ready_d) &&
                    (may_accept || wq_valid ? wr_room3 : wr_room2) &&
                    !(head_stays && q_known && (q_err != ErrNone))) ||
-                  (head_stays && (halt_next_i ||
-                                  (q_known && retire_next && (q_err != ErrNone) && wr_room3))));
+                  (halt_next_i && aw_queued_next && wr_room3) ||
+                  (head_stays && q_known && retire_next && (q_err != ErrNone) && wr_room3));
       end else begin
         perm_d = retire_next && !halt_next_i && sb_wr_ready_next_i && cmp_room && wr_room &&
                  !store_hold && !(head_stays && q_bad);
-        take_d = head_stays && (halt_next_i ||
-                                (q_known && retire_next && wr_room &&
+        // a halted pair drops every write, also one whose aw is accepted in this cycle
+        take_d = (halt_next_i && aw_queued_next && wr_room) ||
+                 (head_stays && (q_known && retire_next && wr_room &&
                                  ((q_err != ErrNone) || (io_ok && cmp_room))));
       end
     end

@@ -21,6 +21,7 @@ module eb_capture_aw
 
     // queued head, its burst shape, and its verdict once it has stood a cycle
     output logic       queued_o,
+    output logic       queued_next_o,
     output core_aw_t   head_o,
     output logic       head_burst_ok_o,
     output logic       known_o,
@@ -71,6 +72,7 @@ module eb_capture_aw
 
   assign aw_ready_o = ready_q;
   assign queued_o = queued;
+  assign queued_next_o = (pop_i && queued) ? (full || fire) : (queued || (fire && !pop_i));
 
   // the verdict of the head is registered, so the firewall table reaches no decision of the cycle
   req_class_e cls;
