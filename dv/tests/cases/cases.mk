@@ -52,6 +52,10 @@ CASES_DEF_io_lrsc_shared := -DAMO_SHARED
 CASES_SRC_io_race := io_race.c
 CASES_SRC_io_spinlock := io_spinlock.c
 
+# atomics and store-conditionals right behind a store to their line
+CASES_PROGRAMS += gather_atomic
+CASES_SRC_gather_atomic := gather_atomic.c
+
 # error accounting
 CASES_PROGRAMS += ecc_copies
 CASES_SRC_ecc_copies := ecc_copies.c
