@@ -2,7 +2,6 @@
 localparam int unsigned PortFaultsShown = 8;
 localparam int unsigned PortReleaseEdges = 3;
 localparam int unsigned PortArrivalMargin = 3;
-localparam int unsigned PortPageOffW = 12;
 localparam int unsigned PortReadBeats = 64;
 
 typedef struct {
@@ -23,7 +22,10 @@ longint unsigned port_w_done       [NumCores];
 longint unsigned port_b_seen       [NumCores];
 bit              port_dev_epoch    [NumCores];
 count_t          port_retired_q    [NumCores];
+count_t          port_retired_qq   [NumCores];
 count_t          port_limit_q      [NumCores];
+bit              port_store_valid  [NumCores];
+longint unsigned port_store_line   [NumCores];
 int unsigned     port_edges;
 bit              port_reset_seen;
 int unsigned     port_faults;
@@ -55,11 +57,19 @@ function automatic bit port_unclassified(longint unsigned addr);
   return is_denied(addr) || (pair_of(addr) < 0 && !is_io_addr(addr));
 endfunction
 
+function automatic bit port_same_line(int c, longint unsigned addr);
+  longint unsigned line;
+  line = addr >> LineOffW;
+  return (port_prev_valid[c] && line == port_prev_addr[c] >> LineOffW) ||
+      (port_store_valid[c] && line == port_store_line[c]);
+endfunction
+
 function automatic void port_clear(int c);
   port_aws[c].delete();
   port_in_burst[c] = 0;
   port_prev_valid[c] = 0;
   port_open[c] = 0;
+  port_store_valid[c] = 0;
   port_r_owed[c] = 0;
   port_w_done[c] = 0;
   port_b_seen[c] = 0;
@@ -93,17 +103,15 @@ function automatic void port_first_beat(int c);
     port_fail(
         $sformatf(
         "core %0d device write or atomic at 0x%0h: first beat in the cycle of its AW", c, aw.addr));
-  end else if (!port_unclassified(
-          aw.addr
-      ) && !(port_prev_valid[c] &&
-             (aw.addr >> PortPageOffW) == (port_prev_addr[c] >> PortPageOffW))) begin
-    // Acceptance: a cacheable first beat shares its AW's cycle only in the page of the previous AW
+  end else if (!port_unclassified(aw.addr) && !port_same_line(c, aw.addr)) begin
+    // Port timing: in its AW's cycle a cacheable first beat is taken only by the gather-line
+    // compare, so its line is that of the core's previous store or AW
     port_fail($sformatf(
               "core %0d write at 0x%0h: first beat in the cycle of its AW, previous AW %s",
               c,
               aw.addr,
               port_prev_valid[c] ? $sformatf(
-                  "at 0x%0h in another 4 KB page", port_prev_addr[c]
+                  "at 0x%0h in another line", port_prev_addr[c]
               ) : "none since reset"
               ));
   end
@@ -143,7 +151,8 @@ always @(posedge clk) begin
     end else begin
       if (ctrl_in[c].marker || ctrl_out[c].halt) port_dev_epoch[c] = 0;
 
-      // Acceptance: a main-core write taken in its arrival cycle needs a count 3 below the limit
+      // Port timing: the permission register of a write taken in its arrival cycle was formed
+      // from the registered count, which must be 3 below the limit
       if (!port_open[c] && (core_req[c].aw_valid || core_req[c].w_valid)) begin
         port_open[c] = 1;
         port_arrival[c] = cycle;
@@ -151,12 +160,12 @@ always @(posedge clk) begin
       arrived = port_open[c] && port_arrival[c] == cycle;
       if (c % 2 == 0 && arrived && w_hs && !port_in_burst[c] && !ctrl_out[c].halt &&
           !ctrl_out[c].restart &&
-          port_retired_q[c] + PortArrivalMargin > (port_limit_q[c] > ctrl_out[c].limit ?
-                                                   port_limit_q[c] : ctrl_out[c].limit))
+          port_retired_qq[c] + PortArrivalMargin > (port_limit_q[c] > ctrl_out[c].limit ?
+                                                    port_limit_q[c] : ctrl_out[c].limit))
         port_fail($sformatf(
-                  "core %0d write taken in its arrival cycle with count %0d and limit %0d in the cycle before",
+                  "core %0d write taken in its arrival cycle with count %0d two cycles before and limit %0d",
                   c,
-                  port_retired_q[c],
+                  port_retired_qq[c],
                   port_limit_q[c]
                   ));
 
@@ -204,10 +213,15 @@ always @(posedge clk) begin
       if (aw_hs) begin
         port_prev_valid[c] = 1;
         port_prev_addr[c]  = longint'(core_req[c].aw.addr);
+        if (!port_held_class(core_req[c].aw) && !port_unclassified(port_prev_addr[c])) begin
+          port_store_valid[c] = 1;
+          port_store_line[c]  = port_prev_addr[c] >> LineOffW;
+        end
       end
     end
+    port_retired_qq[c] = port_retired_q[c];
     port_retired_q[c] = ctrl_in[c].retired;
-    port_limit_q[c]   = ctrl_out[c].limit;
+    port_limit_q[c] = ctrl_out[c].limit;
   end
 
   // Port timing, Reset: every handshake output is known from the first reset on
@@ -260,6 +274,199 @@ always @(posedge clk) begin
   end
 end
 
+// Port timing, probed between clock edges: the inputs are replaced for a moment while no
+// register can change, and every output must stay as it was, except a main core's W ready when
+// that core's AW valid, line address, AWATOP or lock change
+typedef struct packed {
+  core_rsp_t [NumCores-1:0] core;
+  ctrl_out_t [NumCores-1:0] ctrl;
+  mgr_req_t                 mgr;
+  apb_rsp_t                 apb;
+  logic [NumPairs-1:0]      nmi;
+  logic                     fault_n;
+} port_outputs_t;
+
+int unsigned     port_probe_every;
+longint unsigned port_probes;
+longint unsigned port_probe_compares;
+longint unsigned port_probe_atomics;
+longint unsigned port_probe_state;
+
+initial begin
+  port_probe_state = 64'h9e37_79b9_7f4a_7c15;
+  port_probes = 0;
+  port_probe_compares = 0;
+  port_probe_atomics = 0;
+  if (!$value$plusargs("port_probe_every=%d", port_probe_every)) port_probe_every = 16;
+  if ($value$plusargs("seed=%d", port_probe_state)) port_probe_state ^= 64'h5851_f42d_4c95_7f2d;
+end
+
+// a generator of its own, so the probe leaves the random sequence of every test as it was
+function automatic int unsigned port_random();
+  port_probe_state ^= port_probe_state << 13;
+  port_probe_state ^= port_probe_state >> 7;
+  port_probe_state ^= port_probe_state << 17;
+  return port_probe_state[31:0];
+endfunction
+
+function automatic port_outputs_t port_outputs();
+  port_outputs_t now;
+  now.core = core_rsp;
+  now.ctrl = ctrl_out;
+  now.mgr = mgr_req;
+  now.apb = apb_rsp;
+  now.nmi = nmi;
+  now.fault_n = fault_n;
+  return now;
+endfunction
+
+function automatic void port_random_bits(ref logic [1023:0] value, input int unsigned width);
+  for (int k = 0; k < width; k += 32) value[k+:32] = port_random();
+endfunction
+
+// every input at random but each main core's AW valid, line address, AWATOP and lock
+function automatic void port_probe_scramble();
+  logic [1023:0] bits;
+  for (int c = 0; c < NumCores; c++) begin
+    core_aw_t kept;
+    port_random_bits(bits, $bits(core_req_t));
+    kept = core_req[c].aw;
+    probe_core_req[c] = bits[$bits(core_req_t)-1:0];
+    if (c % 2 == 0) begin
+      probe_core_req[c].aw_valid = core_req[c].aw_valid;
+      probe_core_req[c].aw.addr[AddrW-1:LineOffW] = kept.addr[AddrW-1:LineOffW];
+      probe_core_req[c].aw.user = kept.user;
+      probe_core_req[c].aw.lock = kept.lock;
+    end
+    port_random_bits(bits, $bits(ctrl_in_t));
+    probe_ctrl_in[c] = bits[$bits(ctrl_in_t)-1:0];
+  end
+  port_random_bits(bits, $bits(mgr_rsp_t));
+  probe_mgr_rsp = bits[$bits(mgr_rsp_t)-1:0];
+  port_random_bits(bits, $bits(apb_req_t));
+  probe_apb_req = bits[$bits(apb_req_t)-1:0];
+  port_random_bits(bits, NumIrqs);
+  probe_irq = bits[NumIrqs-1:0];
+endfunction
+
+function automatic void port_probe_inputs();
+  probe_core_req = core_req;
+  probe_ctrl_in = ctrl_in;
+  probe_mgr_rsp = mgr_rsp;
+  probe_apb_req = apb_req;
+  probe_irq = irq;
+endfunction
+
+function automatic void port_probe_compare(port_outputs_t settled, int free_core, string what);
+  port_outputs_t now;
+  now = port_outputs();
+  if (free_core >= 0) now.core[free_core].w_ready = settled.core[free_core].w_ready;
+  if (now === settled) return;
+  for (int c = 0; c < NumCores; c++) begin
+    if (now.core[c] !== settled.core[c]) begin
+      string fields;
+      fields = "";
+      if (now.core[c].aw_ready !== settled.core[c].aw_ready) fields = {fields, " AW ready"};
+      if (now.core[c].w_ready !== settled.core[c].w_ready) fields = {fields, " W ready"};
+      if ({now.core[c].b_valid, now.core[c].b} !== {settled.core[c].b_valid, settled.core[c].b})
+        fields = {fields, " B"};
+      if (now.core[c].ar_ready !== settled.core[c].ar_ready) fields = {fields, " AR ready"};
+      if ({now.core[c].r_valid, now.core[c].r} !== {settled.core[c].r_valid, settled.core[c].r})
+        fields = {fields, " R"};
+      port_fail($sformatf("core %0d%s changed within the cycle when %s", c, fields, what));
+    end
+    if (now.ctrl[c] !== settled.ctrl[c])
+      port_fail($sformatf("control port %0d output changed within the cycle when %s", c, what));
+  end
+  if (now.mgr !== settled.mgr || now.apb !== settled.apb || now.nmi !== settled.nmi ||
+      now.fault_n !== settled.fault_n)
+    port_fail($sformatf("manager, APB, NMI or fault_n output changed within the cycle when %s", what
+              ));
+endfunction
+
+// W ready of main core m for an AW at the given address, with no AW its value without one
+task automatic port_probe_aw(int unsigned m, bit valid, longint unsigned addr,
+                             logic [AtopW-1:0] user, bit lock, output logic ready);
+  port_probe_inputs();
+  probe_core_req[m].aw_valid = valid;
+  probe_core_req[m].aw.addr = addr_t'(addr);
+  probe_core_req[m].aw.user = user;
+  probe_core_req[m].aw.lock = lock;
+  probe_core_req[m].aw.len = 8'd0;
+  probe_core_req[m].aw.size = 3'd3;
+  probe_core_req[m].aw.burst = BurstIncr;
+  probe_on = 1;
+  #1;
+  ready = core_rsp[m].w_ready;
+  probe_on = 0;
+  #1;
+endtask
+
+task automatic port_probe();
+  port_outputs_t settled;
+  int unsigned m;
+  logic [1023:0] bits;
+  settled = port_outputs();
+  port_probes++;
+
+  port_probe_scramble();
+  probe_on = 1;
+  #1;
+  port_probe_compare(settled, -1,
+                     "every input but the main cores' AW valid, line, AWATOP and lock changed");
+  probe_on = 0;
+  #1;
+
+  m = 2 * (port_random() % NumPairs);
+  port_probe_inputs();
+  port_random_bits(bits, $bits(core_aw_t));
+  probe_core_req[m].aw = bits[$bits(core_aw_t)-1:0];
+  probe_core_req[m].aw_valid = port_random() % 2;
+  probe_on = 1;
+  #1;
+  port_probe_compare(settled, int'(m), $sformatf("the AW of core %0d changed", m));
+  probe_on = 0;
+  #1;
+  if (port_outputs() !== settled) port_fail("outputs differ after the port probe ended");
+
+  // SR-6: an atomic or exclusive AW to the gather line gets the W ready of no AW at all,
+  // which is the second register's term, while a plain store there may be matched
+  if (core_req[m].aw_valid || core_req[m].w_valid || port_aws[m].size() != 0 ||
+      port_in_burst[m] || !port_store_valid[m] || ctrl_out[m].halt)
+    return;
+  begin
+    logic none, atomic, exclusive, store;
+    longint unsigned addr;
+    addr = (port_store_line[m] << LineOffW) | (longint'(port_random() % 8) << 3);
+    port_probe_aw(m, 0, addr, '0, 0, none);
+    port_probe_aw(m, 1, addr, AtopW'(1 + port_random() % 63), port_random() % 2, atomic);
+    port_probe_aw(m, 1, addr, '0, 1, exclusive);
+    port_probe_aw(m, 1, addr, '0, 0, store);
+    port_probe_atomics++;
+    if (store && !none) port_probe_compares++;
+    if (atomic !== none || exclusive !== none)
+      port_fail($sformatf(
+                "core %0d W ready %b with no AW, %b for an atomic and %b for an exclusive AW to the gather line 0x%0h",
+                m,
+                none,
+                atomic,
+                exclusive,
+                addr
+                ));
+  end
+endtask
+
+initial begin
+  wait (dispatched);
+  if (port_probe_every != 0)
+    forever begin
+      @(negedge clk);
+      if (!rst_n || port_edges <= PortReleaseEdges || cycle % port_probe_every != 0) continue;
+      #1;
+      port_probe();
+    end
+end
+
 final begin
   longint unsigned same;
   same = 0;
@@ -267,5 +474,8 @@ final begin
   $display(
       "port rules: %0d first beats in the cycle of their AW, %0d device writes, %0d cycles checked for unknown handshakes, %0d faults",
       same, port_dev_writes, port_known_checks, port_faults);
+  $display(
+      "port probe: %0d cycles probed, %0d with the gather-line compare seen, %0d with an atomic and an exclusive AW",
+      port_probes, port_probe_compares, port_probe_atomics);
   if (port_known_checks == 0) $error("port rules: no cycle was checked");
 end

@@ -71,18 +71,28 @@ module tb_top;
 
   initial irq = '0;
 
+  // inputs seen by the block, replaced for a moment between clock edges by the port probe
+  bit                             probe_on;
+  core_req_t       [NumCores-1:0] probe_core_req;
+  ctrl_in_t        [NumCores-1:0] probe_ctrl_in;
+  mgr_rsp_t                       probe_mgr_rsp;
+  apb_req_t                       probe_apb_req;
+  logic            [ NumIrqs-1:0] probe_irq;
+
+  initial probe_on = 0;
+
   eb_top u_dut (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .core_req_i(core_req),
+      .core_req_i(probe_on ? probe_core_req : core_req),
       .core_rsp_o(core_rsp),
-      .ctrl_i    (ctrl_in),
+      .ctrl_i    (probe_on ? probe_ctrl_in : ctrl_in),
       .ctrl_o    (ctrl_out),
       .mgr_req_o (mgr_req),
-      .mgr_rsp_i (mgr_rsp),
-      .apb_req_i (apb_req),
+      .mgr_rsp_i (probe_on ? probe_mgr_rsp : mgr_rsp),
+      .apb_req_i (probe_on ? probe_apb_req : apb_req),
       .apb_rsp_o (apb_rsp),
-      .irq_i     (irq),
+      .irq_i     (probe_on ? probe_irq : irq),
       .nmi_o     (nmi),
       .fault_no  (fault_n)
   );
