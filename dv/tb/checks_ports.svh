@@ -291,12 +291,19 @@ longint unsigned port_probes;
 longint unsigned port_probe_compares;
 longint unsigned port_probe_atomics;
 longint unsigned port_probe_state;
+int unsigned     port_probe_faults;
+
+function automatic void port_probe_fail(string why);
+  port_probe_faults++;
+  if (port_probe_faults <= PortFaultsShown) fail(why);
+endfunction
 
 initial begin
   port_probe_state = 64'h9e37_79b9_7f4a_7c15;
   port_probes = 0;
   port_probe_compares = 0;
   port_probe_atomics = 0;
+  port_probe_faults = 0;
   if (!$value$plusargs("port_probe_every=%d", port_probe_every)) port_probe_every = 16;
   if ($value$plusargs("seed=%d", port_probe_state)) port_probe_state ^= 64'h5851_f42d_4c95_7f2d;
 end
@@ -373,15 +380,16 @@ function automatic void port_probe_compare(port_outputs_t settled, int free_core
       if (now.core[c].ar_ready !== settled.core[c].ar_ready) fields = {fields, " AR ready"};
       if ({now.core[c].r_valid, now.core[c].r} !== {settled.core[c].r_valid, settled.core[c].r})
         fields = {fields, " R"};
-      port_fail($sformatf("core %0d%s changed within the cycle when %s", c, fields, what));
+      port_probe_fail($sformatf("core %0d%s changed within the cycle when %s", c, fields, what));
     end
     if (now.ctrl[c] !== settled.ctrl[c])
-      port_fail($sformatf("control port %0d output changed within the cycle when %s", c, what));
+      port_probe_fail($sformatf("control port %0d output changed within the cycle when %s", c, what
+                      ));
   end
   if (now.mgr !== settled.mgr || now.apb !== settled.apb || now.nmi !== settled.nmi ||
       now.fault_n !== settled.fault_n)
-    port_fail($sformatf("manager, APB, NMI or fault_n output changed within the cycle when %s", what
-              ));
+    port_probe_fail($sformatf(
+                    "manager, APB, NMI or fault_n output changed within the cycle when %s", what));
 endfunction
 
 // W ready of main core m for an AW at the given address, with no AW its value without one
@@ -427,7 +435,7 @@ task automatic port_probe();
   port_probe_compare(settled, int'(m), $sformatf("the AW of core %0d changed", m));
   probe_on = 0;
   #1;
-  if (port_outputs() !== settled) port_fail("outputs differ after the port probe ended");
+  if (port_outputs() !== settled) port_probe_fail("outputs differ after the port probe ended");
 
   // SR-6: an atomic or exclusive AW to the gather line gets the W ready of no AW at all,
   // which is the second register's term, while a plain store there may be matched
@@ -445,14 +453,14 @@ task automatic port_probe();
     port_probe_atomics++;
     if (store && !none) port_probe_compares++;
     if (atomic !== none || exclusive !== none)
-      port_fail($sformatf(
-                "core %0d W ready %b with no AW, %b for an atomic and %b for an exclusive AW to the gather line 0x%0h",
-                m,
-                none,
-                atomic,
-                exclusive,
-                addr
-                ));
+      port_probe_fail($sformatf(
+                      "core %0d W ready %b with no AW, %b for an atomic and %b for an exclusive AW to the gather line 0x%0h",
+                      m,
+                      none,
+                      atomic,
+                      exclusive,
+                      addr
+                      ));
   end
 endtask
 
@@ -475,7 +483,7 @@ final begin
       "port rules: %0d first beats in the cycle of their AW, %0d device writes, %0d cycles checked for unknown handshakes, %0d faults",
       same, port_dev_writes, port_known_checks, port_faults);
   $display(
-      "port probe: %0d cycles probed, %0d with the gather-line compare seen, %0d with an atomic and an exclusive AW",
-      port_probes, port_probe_compares, port_probe_atomics);
+      "port probe: %0d cycles probed, %0d with the gather-line compare seen, %0d with an atomic and an exclusive AW, %0d faults",
+      port_probes, port_probe_compares, port_probe_atomics, port_probe_faults);
   if (port_known_checks == 0) $error("port rules: no cycle was checked");
 end
