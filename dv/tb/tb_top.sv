@@ -732,6 +732,7 @@ module tb_top;
   `include "tests_soak.svh"
   `include "tests_release.svh"
   `include "tests_sbuf.svh"
+  `include "tests_wready.svh"
 
   initial begin
     init_env();
@@ -898,6 +899,12 @@ module tb_top;
   `EB_TEST("sbuf_fwd_alloc", sbuf_fwd_alloc_test())
   `EB_TEST("sbuf_atomic_drain", sbuf_atomic_drain_test())
   `EB_TEST("sbuf_tag_ecc", sbuf_tag_ecc_test())
+  `EB_TEST("wready_gather_atomic", wready_gather_atomic_test())
+  `EB_TEST("wready_limit", wready_limit_test())
+  `EB_TEST("wready_halt_drop", wready_halt_drop_test())
+  `EB_TEST("wready_held_first", wready_held_first_test())
+  `EB_TEST("wready_checker_rate", wready_checker_rate_test())
+  `EB_TEST("wready_detect_sweep", wready_detect_sweep_test())
 
   `undef EB_TEST
 
