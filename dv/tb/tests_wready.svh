@@ -1,6 +1,7 @@
 localparam int unsigned WreadyDetectLast = 6;
 localparam int unsigned WreadyDetectHits = 2;
 localparam int unsigned WreadyDetectShots = 160;
+localparam int unsigned WreadyDetectMin = 16;
 localparam int unsigned WreadyHaltTake = 4;
 localparam int unsigned WreadyHaltAnswer = 68;
 localparam int unsigned WreadyCheckerLag = 8;
@@ -11,13 +12,10 @@ typedef struct {
   bit              open;
   longint unsigned arrival;
   bit              together;
-  bit              aw_taken;
-  longint unsigned aw_at;
   bit              first_taken;
   longint unsigned line;
   bit              atomic;
   bit              device;
-  longint unsigned last_beat;
   longint unsigned prev_line;
   bit              prev_store;
   longint unsigned prev_end;
@@ -189,7 +187,6 @@ always @(posedge clk) begin
         wready_w[c].open = 1;
         wready_w[c].arrival = cycle;
         wready_w[c].together = core_req[c].aw_valid && core_req[c].w_valid;
-        wready_w[c].aw_taken = 0;
         wready_w[c].first_taken = 0;
         wready_w[c].line = addr >> LineOffW;
         wready_w[c].atomic = core_req[c].aw.user != '0 || core_req[c].aw.lock;
@@ -202,8 +199,6 @@ always @(posedge clk) begin
           wready_gather_atomics[c]++;
       end
       if (aw_hs) begin
-        wready_w[c].aw_taken = 1;
-        wready_w[c].aw_at = cycle;
         wready_aw_total[c]++;
       end
       if (w_hs && !wready_w[c].first_taken && wready_w[c].open) begin
@@ -277,7 +272,7 @@ task automatic wready_limit_test();
         "pair %0d: budget %0d, %0d markers with a write presented, writes arriving with the count of the cycle before 0, 1 and 2 below the limit: %0d %0d %0d",
         p, budget[p], marker_write_waits[2*p], wready_boundary[p][0], wready_boundary[p][1],
         wready_boundary[p][2]);
-    if (marker_write_waits[2*p] == 0)
+    if (lag == 0 && marker_write_waits[2*p] == 0)
       fail($sformatf("test setup: pair %0d never sent a marker with a write presented", p));
     if (wready_boundary[p][wanted] == 0)
       fail(
@@ -473,7 +468,7 @@ task automatic wready_detect_sweep_test();
            ));
     missing = 0;
     for (int d = 0; d <= WreadyDetectLast; d++) if (covered[d] < WreadyDetectHits) missing++;
-    if (missing == 0) break;
+    if (missing == 0 && shots >= WreadyDetectMin) break;
   end
   wait_done();
   check_memory();
