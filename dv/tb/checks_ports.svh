@@ -437,26 +437,26 @@ task automatic port_probe();
   #1;
   if (port_outputs() !== settled) port_probe_fail("outputs differ after the port probe ended");
 
-  // SR-6: an atomic or exclusive AW to the gather line gets the W ready of no AW at all,
-  // which is the second register's term, while a plain store there may be matched
+  // SR-6: an atomic or exclusive AW to the gather line gets the W ready of a store to another
+  // line, which is the second register's term alone, while a plain store there may be matched
   if (core_req[m].aw_valid || core_req[m].w_valid || port_aws[m].size() != 0 ||
       port_in_burst[m] || !port_store_valid[m] || ctrl_out[m].halt)
     return;
   begin
-    logic none, atomic, exclusive, store;
+    logic other, atomic, exclusive, store;
     longint unsigned addr;
     addr = (port_store_line[m] << LineOffW) | (longint'(port_random() % 8) << 3);
-    port_probe_aw(m, 0, addr, '0, 0, none);
+    port_probe_aw(m, 1, addr ^ (64'h1 << 12), '0, 0, other);
     port_probe_aw(m, 1, addr, AtopW'(1 + port_random() % 63), port_random() % 2, atomic);
     port_probe_aw(m, 1, addr, '0, 1, exclusive);
     port_probe_aw(m, 1, addr, '0, 0, store);
     port_probe_atomics++;
-    if (store && !none) port_probe_compares++;
-    if (atomic !== none || exclusive !== none)
+    if (store && !other) port_probe_compares++;
+    if (atomic !== other || exclusive !== other)
       port_probe_fail($sformatf(
-                      "core %0d W ready %b with no AW, %b for an atomic and %b for an exclusive AW to the gather line 0x%0h",
+                      "core %0d W ready %b for a store to another line, %b for an atomic and %b for an exclusive AW to the gather line 0x%0h",
                       m,
-                      none,
+                      other,
                       atomic,
                       exclusive,
                       addr
