@@ -392,11 +392,11 @@ function automatic void port_probe_compare(port_outputs_t settled, int free_core
                     "manager, APB, NMI or fault_n output changed within the cycle when %s", what));
 endfunction
 
-// W ready of main core m for an AW at the given address, with no AW its value without one
-task automatic port_probe_aw(int unsigned m, bit valid, longint unsigned addr,
-                             logic [AtopW-1:0] user, bit lock, output logic ready);
+// W ready of main core m for an AW at the given address, one time step after it is applied
+task automatic port_probe_aw(int unsigned m, longint unsigned addr, logic [AtopW-1:0] user,
+                             bit lock, output logic ready);
   port_probe_inputs();
-  probe_core_req[m].aw_valid = valid;
+  probe_core_req[m].aw_valid = 1;
   probe_core_req[m].aw.addr = addr_t'(addr);
   probe_core_req[m].aw.user = user;
   probe_core_req[m].aw.lock = lock;
@@ -406,52 +406,53 @@ task automatic port_probe_aw(int unsigned m, bit valid, longint unsigned addr,
   probe_on = 1;
   #1;
   ready = core_rsp[m].w_ready;
-  probe_on = 0;
-  #1;
 endtask
 
+// a main core with nothing presented or in flight, whose last store names the gather line
+function automatic bit port_probe_idle(int unsigned m);
+  return !core_req[m].aw_valid && !core_req[m].w_valid && port_aws[m].size() == 0 &&
+      !port_in_burst[m] && port_store_valid[m] && !ctrl_out[m].halt;
+endfunction
+
+// Three input sets at most fit between the falling edge and the next rising edge, one time step
+// each, so the probe alternates between two sequences from cycle to cycle.
 task automatic port_probe();
   port_outputs_t settled;
   int unsigned m;
+  longint unsigned addr;
   logic [1023:0] bits;
+  logic other, atomic, exclusive, store;
   settled = port_outputs();
+  m = 2 * (port_random() % NumPairs);
+  addr = (port_store_line[m] << LineOffW) | (longint'(port_random() % 8) << 3);
   port_probes++;
 
-  port_probe_scramble();
-  probe_on = 1;
-  #1;
-  port_probe_compare(settled, -1,
-                     "every input but the main cores' AW valid, line, AWATOP and lock changed");
-  probe_on = 0;
-  #1;
+  if (port_probes % 2 == 0) begin
+    port_probe_scramble();
+    probe_on = 1;
+    #1;
+    port_probe_compare(settled, -1,
+                       "every input but the main cores' AW valid, line, AWATOP and lock changed");
 
-  m = 2 * (port_random() % NumPairs);
-  port_probe_inputs();
-  port_random_bits(bits, $bits(core_aw_t));
-  probe_core_req[m].aw = bits[$bits(core_aw_t)-1:0];
-  probe_core_req[m].aw_valid = port_random() % 2;
-  probe_on = 1;
-  #1;
-  port_probe_compare(settled, int'(m), $sformatf("the AW of core %0d changed", m));
-  probe_on = 0;
-  #1;
-  if (port_outputs() !== settled) port_probe_fail("outputs differ after the port probe ended");
+    port_probe_inputs();
+    port_random_bits(bits, $bits(core_aw_t));
+    probe_core_req[m].aw = bits[$bits(core_aw_t)-1:0];
+    probe_core_req[m].aw_valid = port_random() % 2;
+    #1;
+    port_probe_compare(settled, int'(m), $sformatf("the AW of core %0d changed", m));
 
-  // SR-6: an atomic or exclusive AW to the gather line gets the W ready of a store to another
-  // line, which is the second register's term alone, while a plain store there may be matched
-  if (core_req[m].aw_valid || core_req[m].w_valid || port_aws[m].size() != 0 ||
-      port_in_burst[m] || !port_store_valid[m] || ctrl_out[m].halt)
-    return;
-  begin
-    logic other, atomic, exclusive, store;
-    longint unsigned addr;
-    addr = (port_store_line[m] << LineOffW) | (longint'(port_random() % 8) << 3);
-    port_probe_aw(m, 1, addr ^ (64'h1 << 12), '0, 0, other);
-    port_probe_aw(m, 1, addr, AtopW'(1 + port_random() % 63), port_random() % 2, atomic);
-    port_probe_aw(m, 1, addr, '0, 1, exclusive);
-    port_probe_aw(m, 1, addr, '0, 0, store);
+    if (port_probe_idle(m)) begin
+      port_probe_aw(m, addr, '0, 0, store);
+      if (store) port_probe_compares++;
+    end
+
+    // SR-6: an atomic or exclusive AW to the gather line gets the W ready of a store to another
+    // line, which is the second register's term alone
+  end else if (port_probe_idle(m)) begin
+    port_probe_aw(m, addr ^ (64'h1 << 12), '0, 0, other);
+    port_probe_aw(m, addr, AtopW'(1 + port_random() % 63), port_random() % 2, atomic);
+    port_probe_aw(m, addr, '0, 1, exclusive);
     port_probe_atomics++;
-    if (store && !other) port_probe_compares++;
     if (atomic !== other || exclusive !== other)
       port_probe_fail($sformatf(
                       "core %0d W ready %b for a store to another line, %b for an atomic and %b for an exclusive AW to the gather line 0x%0h",
@@ -462,6 +463,8 @@ task automatic port_probe();
                       addr
                       ));
   end
+  probe_on = 0;
+  if (clk !== 1'b0) port_probe_fail("the port probe ran into the rising edge");
 endtask
 
 initial begin
@@ -483,7 +486,7 @@ final begin
       "port rules: %0d first beats in the cycle of their AW, %0d device writes, %0d cycles checked for unknown handshakes, %0d faults",
       same, port_dev_writes, port_known_checks, port_faults);
   $display(
-      "port probe: %0d cycles probed, %0d with the gather-line compare seen, %0d with an atomic and an exclusive AW, %0d faults",
+      "port probe: %0d cycles probed, %0d with a store to the gather line given W ready, %0d with an atomic and an exclusive AW, %0d faults",
       port_probes, port_probe_compares, port_probe_atomics, port_probe_faults);
   if (port_known_checks == 0) $error("port rules: no cycle was checked");
 end
