@@ -108,8 +108,10 @@ def run_one(run, outdir, timeout):
     flat = name.replace("/", "_")
     dat = os.path.join(outdir, "dat", f"{flat}.dat")
     log = os.path.join(outdir, "logs", f"run_{flat}.log")
+    # the port probe drives made-up inputs between clock edges, which would count as coverage
     cmd = [os.path.join(outdir, "obj", build_name, "sim"), f"+seed={seed}",
-           f"+verilator+seed+{seed}", f"+verilator+coverage+file+{dat}"] + args
+           f"+verilator+seed+{seed}", f"+verilator+coverage+file+{dat}",
+           "+port_probe_every=0"] + args
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
         out = proc.stdout + proc.stderr
