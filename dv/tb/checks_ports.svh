@@ -292,6 +292,7 @@ longint unsigned port_probe_compares;
 longint unsigned port_probe_atomics;
 longint unsigned port_probe_state;
 int unsigned     port_probe_faults;
+int unsigned     port_probe_wready   [2];
 
 function automatic void port_probe_fail(string why);
   port_probe_faults++;
@@ -304,6 +305,7 @@ initial begin
   port_probe_compares = 0;
   port_probe_atomics = 0;
   port_probe_faults = 0;
+  port_probe_wready = '{0, 0};
   if (!$value$plusargs("port_probe_every=%d", port_probe_every)) port_probe_every = 16;
   if ($value$plusargs("seed=%d", port_probe_state)) port_probe_state ^= 64'h5851_f42d_4c95_7f2d;
 end
@@ -381,6 +383,7 @@ function automatic void port_probe_compare(port_outputs_t settled, int free_core
       if ({now.core[c].r_valid, now.core[c].r} !== {settled.core[c].r_valid, settled.core[c].r})
         fields = {fields, " R"};
       port_probe_fail($sformatf("core %0d%s changed within the cycle when %s", c, fields, what));
+      if (fields == " W ready") port_probe_wready[c%2]++;
     end
     if (now.ctrl[c] !== settled.ctrl[c])
       port_probe_fail($sformatf("control port %0d output changed within the cycle when %s", c, what
@@ -488,5 +491,11 @@ final begin
   $display(
       "port probe: %0d cycles probed, %0d with a store to the gather line given W ready, %0d with an atomic and an exclusive AW, %0d faults",
       port_probes, port_probe_compares, port_probe_atomics, port_probe_faults);
+  if (port_probe_faults != 0)
+    $display(
+        "port probe faults of W ready alone: %0d on main cores, %0d on checkers",
+        port_probe_wready[0],
+        port_probe_wready[1]
+    );
   if (port_known_checks == 0) $error("port rules: no cycle was checked");
 end
