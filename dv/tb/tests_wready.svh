@@ -46,8 +46,8 @@ longint unsigned wready_lag_beats     [NumPairs];
 longint unsigned wready_lag_waits     [NumPairs];
 longint unsigned wready_lag_first_wait[NumPairs];
 
-// main-core beats accepted in each of the last cycles, bit 0 the present one, and the
-// history as it stood at the last detection
+// main-core beats accepted in each of the last cycles, bit 0 the present one, and the same
+// seen from the last detection, bit 0 the cycle of the detection
 longint unsigned wready_accept_hist   [NumPairs];
 longint unsigned wready_detect_hist   [NumPairs];
 
@@ -98,7 +98,7 @@ always @(posedge clk) begin
       // halt: a write presented and not yet taken must be taken and answered
       if (halt_now && !wready_halted[p]) begin
         wready_halt_at[p] = cycle;
-        wready_detect_hist[p] = wready_accept_hist[p] >> 2;
+        wready_detect_hist[p] = wready_accept_hist[p] >> 1;
         for (int c = m; c < m + 2; c++) begin
           wready_halt_presented[c] = core_req[c].aw_valid || core_req[c].w_valid;
           wready_halt_taken[c] = 0;
