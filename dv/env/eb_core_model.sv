@@ -132,6 +132,7 @@ module eb_core_model
   int unsigned                 stall_next;
   longint unsigned             ended_at;
   int unsigned                 marker_wait;
+  int unsigned                 limit_quiet;
 
   core_req_t                   req_q;
   ctrl_in_t                    ctl_q;
@@ -260,21 +261,21 @@ module eb_core_model
   endfunction
 
   function automatic void take_slot(int unsigned s, bit fill, longint unsigned addr);
-    slots[s].busy  = 1;
-    slots[s].sink  = 0;
-    slots[s].done  = 0;
-    slots[s].fill  = fill;
-    slots[s].beats = 0;
-    slots[s].len   = fill ? BeatsPerLine : 1;
-    slots[s].users = 1;
-    slots[s].line  = addr >> LineOffW;
-    slots[s].resp  = RespOkay;
-    slots[s].data  = '0;
+    slots[s].busy   = 1;
+    slots[s].sink   = 0;
+    slots[s].done   = 0;
+    slots[s].fill   = fill;
+    slots[s].beats  = 0;
+    slots[s].len    = fill ? BeatsPerLine : 1;
+    slots[s].users  = 1;
+    slots[s].line   = addr >> LineOffW;
+    slots[s].resp   = RespOkay;
+    slots[s].data   = '0;
     slots[s].shaped = 0;
-    next_slot      = (s + 1) % ((read_slots < MaxSlots) ? read_slots : MaxSlots);
+    next_slot       = (s + 1) % ((read_slots < MaxSlots) ? read_slots : MaxSlots);
 
     // a wrap fill starts at the beat of the load, an incr fill at the line start
-    slots[s].first = int'((addr >> 4) % BeatsPerLine);
+    slots[s].first  = int'((addr >> 4) % BeatsPerLine);
     if (fill && !wrap_fill(addr)) slots[s].first = 0;
   endfunction
 
@@ -488,10 +489,11 @@ module eb_core_model
       aw_wait = 0;
       w_wait = 0;
       op_active = 0;
-      irq_pend  = 0;
+      irq_pend = 0;
       marker_at[CoreIdx].delete();
       hung[CoreIdx] = 0;
       marker_wait   = 0;
+      limit_quiet   = 0;
       irq_taken[CoreIdx].delete();
       ck_active  = 0;
       next_slot  = 0;
@@ -709,6 +711,7 @@ module eb_core_model
         ack_delay = $urandom_range(6, 1);
         rs_ptr = 0;
         marker_wait = 0;
+        limit_quiet = 0;
         if (!IsChecker) begin
           $display("[%0d] pair %0d halted, main retired %0d, limit %0d", cycle, PairIdx, count,
                    ctrl_i.limit);
@@ -774,7 +777,7 @@ module eb_core_model
             if (took > RestartLimit)
               fail($sformatf("pair %0d restarted %0d cycles after detection", PairIdx, took));
             ref_model.fault_pending = 0;
-            ref_model.fault_first = 0;
+            ref_model.fault_first   = 0;
           end
         end
       end
@@ -1051,8 +1054,15 @@ module eb_core_model
           ck_active = 1;
           ck_ptr = 0;
           state = StEnded;
+          limit_quiet = 3;
         end
-        if (state == StEnded && ctrl_i.limit > count) state = StOpen;
+
+        // ignore the limit until the cycle after the marker has passed, because it still shows
+        // the ended epoch's limit, which lies above the count after an end in wfi
+        if (state == StEnded) begin
+          if (limit_quiet > 0) limit_quiet--;
+          else if (ctrl_i.limit > count) state = StOpen;
+        end
 
         // checkpoint stream
         if (ck_active && !ctl.ckpt_valid && !hung[CoreIdx] && !chance(ckpt_gap_pct)) begin
@@ -1208,8 +1218,13 @@ module eb_core_model
 
               // a shaped read ahead of the load keeps the slot until its last beat and is not
               // retired
-              if (!in_order(rec) && read_shape_find(issue_next) >= 0 &&
-                  !shaped_reads[PairIdx][read_shape_find(issue_next)].replace) begin
+              if (!in_order(
+                      rec
+                  ) && read_shape_find(
+                      issue_next
+                  ) >= 0 && !shaped_reads[PairIdx][read_shape_find(
+                      issue_next
+                  )].replace) begin
                 int k;
                 k = read_shape_find(issue_next);
                 read_shape_used[k] = 1;
