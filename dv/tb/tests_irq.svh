@@ -465,13 +465,46 @@ task automatic irq_close_front_ahead_test();
   if (behind == 0) fail("stimulus: no close in front met a load presented behind the device read");
 endtask
 
+// the drain frees the lines of the filled set one at a time after a delivery at due, until the
+// main core has retired the refused store in front of it, and the manager's AW is then held
+// until the handler store at due has closed its epoch in front or the main core has passed it.
+// Two lines freed together would let the handler store take the second one.
+task automatic irq_drain_singly(longint unsigned due);
+  longint unsigned start;
+  start = cycle;
+  mgr_hold_aw = 1;
+  while (ctrl_in[0].retired < due && cycle - start < 3000 && !programs_done()) begin
+    longint unsigned opened;
+
+    // the AW ready of the memory model follows the hold a cycle later
+    mgr_hold_aw = 0;
+    opened = cycle;
+    do @(negedge clk);
+    while (!(mgr_req.aw_valid && mgr_rsp.aw_ready) && ctrl_in[0].retired < due &&
+           cycle - opened < 200);
+    mgr_hold_aw = 1;
+
+    opened = cycle;
+    while (ctrl_in[0].retired < due && cycle - opened < 60) @(posedge clk);
+  end
+
+  start = cycle;
+  while (ctrl_out[0].limit != due && ctrl_in[0].retired <= due && cycle - start < 1000 &&
+         !programs_done())
+    @(posedge clk);
+  @(negedge clk);
+  mgr_hold_aw = 0;
+endtask
+
 // close in front at the count of a delivered interrupt (Q6). The program fills one set with
 // its own lines, so stores are refused and close their epoch in front, and the handler log's
 // line lies in that set too. Each edge is delivered one count after such a front close (Q2);
 // the checker is then held at the boundary while the main core takes the interrupt inside its
 // epoch and presents the handler store, which a full set refuses, closing in front at the
 // delivered count. That close must wait until the checker has taken the interrupt as well.
-// Edges are raised until one delivery meets this order, at most eight
+// The drain is let through one line at a time after each delivery, so that the store in front
+// gets a line and the handler store behind it finds the set full. Edges are raised until one
+// delivery meets this order, at most eight
 task automatic model_irq_front_close_test();
   int unsigned hits;
   select_pairs("io_setfill", 1);
@@ -492,6 +525,7 @@ task automatic model_irq_front_close_test();
     if (refs[0].irq.log_count.size() == seen) break;
     due = refs[0].irq.log_count[seen];
     if (due > 0) stall_at[1].push_back(due - 1);
+    irq_drain_singly(due);
     while (ctrl_in[1].retired < due + 1 && !programs_done()) @(posedge clk);
     repeat (20) @(posedge clk);
     if (refs[0].irq.taken_inside.exists(due) && refs[0].irq.boundaries.exists(due)) hits++;
