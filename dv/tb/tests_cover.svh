@@ -662,13 +662,19 @@ end
 
 // a forced mismatch timed so that the halt starts in the cycle of a delivery: the cores drop
 // that delivery (K7) and the restart brings it again with the logged count (Q4). Each trial
-// times its shot from the main core's approach to the boundary of the margin close and aims
-// it at the delivery of the last trial that saw one. A trial whose main core had not reached
-// the boundary by the halt, and saw no delivery, was held up on its way there, so it keeps the
-// aim instead of moving it.
+// raises an edge and takes the boundary of its margin close. Where the main core last stopped
+// for a read just short of that boundary, the manager's read data is held from the approach
+// on and let through one read at a time until the core waits within NearCounts of it, and the
+// shot is placed against the release of the data. Where the core last ran through, the shot
+// is fired when its count comes within a number of counts of the boundary. Both the release
+// offset and the count are corrected from the delivery and halt that each trial sees, and
+// the trials sweep up to two cycles to either side.
 task automatic cover_irq_halt_test();
+  localparam int Sweep[5] = '{0, -1, 1, -2, 2};
+  localparam int unsigned NearCounts = 4;
   int unsigned pair, trial, aimed;
-  int delay, ahead, aim;
+  int delay, aim_held, ahead_free;
+  bit hold_mode;
   pair = first_pair_arg();
   select_pairs("irq_traffic", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 1024;
@@ -679,13 +685,16 @@ task automatic cover_irq_halt_test();
   set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
   clear_marks();
   repeat (2000) @(posedge clk);
-  aim   = 4;
-  ahead = 6;
+  aim_held = 5;
+  ahead_free = 6;
+  hold_mode = 1;
   aimed = 0;
   for (trial = 0; trial < 60 && cover_irq_halts[pair] == 0 && !programs_done(); trial++) begin
-    int unsigned id, halts;
-    longint unsigned start, armed_at;
-    count_t limit_before, boundary, at_halt;
+    int unsigned id, halts, still;
+    longint unsigned start, released_at, shot_at, last_read;
+    count_t limit_before, boundary, at_halt, last_count;
+    bit held, stopped_near, timed;
+    int threshold;
 
     id = pair + NumPairs * (trial % (NumIrqs / NumPairs - 1));
     halts = halts_seen[pair];
@@ -700,45 +709,118 @@ task automatic cover_irq_halt_test();
       end
     join_none
 
-    // the margin close sets the boundary, and the shot is timed from the main core's approach
+    // the margin close sets the boundary
     start = cycle;
     while (ctrl_out[2*pair].limit >= limit_before && cycle - start < 200) @(posedge clk);
     boundary = ctrl_out[2*pair].limit;
-    while (ctrl_in[2*pair].retired + ahead < boundary && cycle - start < 1000) @(posedge clk);
-    armed_at = cycle;
+    threshold = ahead_free + 2 * Sweep[aimed%5];
+    if (threshold < 1) threshold = 1;
+    while (ctrl_in[2*pair].retired + (hold_mode ? 16 : threshold) < boundary &&
+           cycle - start < 1000)
+      @(posedge clk);
 
-    // one cycle to either side of the aim on alternate aimed trials
-    delay = aim + int'(aimed % 3) - 1;
-    if (delay < 0) delay = 0;
-    if (delay > 0) repeat (delay) @(posedge clk);
-    u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
+    // read data one read at a time until the main core waits close to the boundary. A wait
+    // counts once the pair's manager read is due at the memory, because the core's read
+    // reaches the port some cycles after the core presents it.
+    @(negedge clk);
+    mgr_hold_r = hold_mode;
     start = cycle;
-    while (halts_seen[pair] == halts && cycle - start < 2000) @(posedge clk);
+    last_read = 0;
+    still = 0;
+    held = 0;
+    while (hold_mode && ctrl_in[2*pair].retired < boundary && cycle - start < 600) begin
+      last_count = ctrl_in[2*pair].retired;
+      @(negedge clk);
+      if (mgr_req.ar_valid && mgr_rsp.ar_ready && mgr_req.ar.id[MgrIdW-1-:PairW] == pair_t'(pair))
+        last_read = cycle;
+      if (ctrl_in[2*pair].retired == last_count && reads_out[2*pair] > 0) begin
+        still++;
+      end else begin
+        still = 0;
+        last_read = 0;
+      end
+      if (still < 4 || last_read == 0 || cycle - last_read <= mgr_lat_max + 2) continue;
+      if (ctrl_in[2*pair].retired + NearCounts >= boundary) begin
+        held = 1;
+        break;
+      end
+      mgr_hold_r = 0;
+      while (ctrl_in[2*pair].retired == last_count && cycle - start < 600) @(negedge clk);
+      mgr_hold_r = 1;
+      still = 0;
+      last_read = 0;
+    end
+
+    // shot and release in the order the aim gives, a negative aim shoots first
+    delay = held ? aim_held + Sweep[aimed%5] : 0;
+    released_at = cycle;
+    if (delay < 0) begin
+      shot_at = cycle;
+      fork
+        u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
+      join_none
+      repeat (-delay) @(negedge clk);
+      released_at = cycle;
+      mgr_hold_r  = 0;
+    end else begin
+      mgr_hold_r = 0;
+      repeat (delay) @(negedge clk);
+      shot_at = cycle;
+      fork
+        u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
+      join_none
+    end
+
+    // a main core that stops for a read near the boundary before the halt chooses the held
+    // timing for the next trial
+    start = cycle;
+    still = 0;
+    stopped_near = held;
+    while (halts_seen[pair] == halts && cycle - start < 2000) begin
+      last_count = ctrl_in[2*pair].retired;
+      @(posedge clk);
+      still = (ctrl_in[2*pair].retired == last_count && reads_out[2*pair] > 0) ? still + 1 : 0;
+      if (still >= 4 && ctrl_in[2*pair].retired < boundary &&
+          ctrl_in[2*pair].retired + NearCounts >= boundary)
+        stopped_near = 1;
+    end
+    wait fork;
     at_halt = ctrl_in[2*pair].retired;
-    $display("[%0d] trial %0d: shot at %0d, delivery at %0d, halt at %0d, main core %0d short",
-             cycle, trial, delay, cover_irq_at[pair] == 0 ? 0 : cover_irq_at[pair] - armed_at,
-             halt_rise[pair] - armed_at, at_halt < boundary ? boundary - at_halt : 0);
+    $display(
+        "[%0d] trial %0d: %s, shot at %0d, delivery at %0d, halt at %0d, main core %0d short",
+        cycle, trial, held ? "read held" : hold_mode ? "no wait near the boundary" :
+        $sformatf("%0d counts ahead", threshold), delay,
+        cover_irq_at[pair] == 0 ? 0 : longint'(cover_irq_at[pair]) - longint'(released_at),
+        longint'(halt_rise[pair]) - longint'(released_at),
+        at_halt < boundary ? boundary - at_halt : 0);
     if (cover_irq_halts[pair] != 0) break;
 
-    // aim the halt at the delivery seen; without one, a main core that stood at the boundary
-    // was shot too early
-    if (cover_irq_at[pair] != 0) begin
-      aim = delay - int'(halt_rise[pair] - cover_irq_at[pair]);
+    // aim the halt at the delivery seen; without one the shot was early by at least the
+    // cycles that the main core still needed. A delivery before the release belongs to an
+    // earlier boundary, and a shot on arrival after no wait near the boundary follows neither
+    // timing, so neither moves the aim.
+    timed = held || !hold_mode;
+    if (timed && cover_irq_at[pair] != 0 && cover_irq_at[pair] >= released_at) begin
+      int late;
+      late = int'(longint'(halt_rise[pair]) - longint'(cover_irq_at[pair]));
+      if (held) aim_held = delay - late;
+      else ahead_free = threshold + 2 * late;
       aimed++;
-    end else if (at_halt >= boundary) begin
-      aim = delay + 1;
+    end else if (timed && cover_irq_at[pair] == 0) begin
+      int early;
+      early = 1 + (at_halt < boundary ? int'((boundary - at_halt + 1) / 2) : 0);
+      if (early > 4) early = 4;
+      if (held) aim_held = delay + early;
+      else ahead_free = threshold - 2 * early;
       aimed++;
     end
-
-    // an aim before the approach starts earlier on the way to the boundary
-    if (aim < 0) begin
-      ahead -= 2 * aim;
-      aim = 0;
-    end
+    if (ahead_free < 1) ahead_free = 1;
+    hold_mode = stopped_near;
 
     // the logged interrupt commits before the next edge
     repeat (2000) @(posedge clk);
   end
+  mgr_hold_r = 0;
   if (cover_irq_halts[pair] == 0)
     fail($sformatf("no delivery met the first cycle of a halt in %0d trials", trial));
   io_finish();
