@@ -691,7 +691,7 @@ task automatic cover_irq_halt_test();
   aimed = 0;
   for (trial = 0; trial < 60 && cover_irq_halts[pair] == 0 && !programs_done(); trial++) begin
     int unsigned id, halts, still;
-    longint unsigned start, released_at, shot_at, last_read;
+    longint unsigned start, released_at, last_read;
     count_t limit_before, boundary, at_halt, last_count;
     bit held, stopped_near, timed;
     int threshold;
@@ -755,7 +755,6 @@ task automatic cover_irq_halt_test();
     delay = held ? aim_held + Sweep[aimed%5] : 0;
     released_at = cycle;
     if (delay < 0) begin
-      shot_at = cycle;
       fork
         u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
       join_none
@@ -765,7 +764,6 @@ task automatic cover_irq_halt_test();
     end else begin
       mgr_hold_r = 0;
       repeat (delay) @(negedge clk);
-      shot_at = cycle;
       fork
         u_apb.write(RegErrInject, inject_word(InjMismatch, pair, 1'b0, 1'b0, 0));
       join_none
