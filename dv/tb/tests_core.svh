@@ -462,7 +462,8 @@ task automatic test_hang_fence();
     longint unsigned asked;
     asked = cycle;
     u_apb.read(pair_reg(0, OffStatus), status);
-    if (status[1]) fence_cycle_seen = asked;
+    // the register port returns the status of the first access cycle, a cycle after the setup
+    if (status[1]) fence_cycle_seen = asked + 1;
   end
   $display("pair 0 halted at %0d, fenced status first read at %0d", halt_cycle_seen,
            fence_cycle_seen);
