@@ -32,6 +32,7 @@ module eb_capture
     input  logic   fence_clear_i,
     input  logic   fence_clear_next_i,
     input  logic   front_clear_i,
+    input  logic   front_clear_next_i,
     input  logic   store_close_i,
     output logic   idle_o,
     output logic   read_behind_o,
@@ -265,7 +266,7 @@ module eb_capture
   assign head_stays = aw_fifo_valid && !may_pop;
   assign cmp_room = may_accept ? cmp_room_next_i : cmp_room_i;
   assign wr_room = may_accept ? wr_room2 : wr_room1;
-  assign front_next = front_clear_i && held_d && held_q;
+  assign front_next = front_clear_next_i && held_d && held_q;
 
   // a cacheable store at the first beat waits for the first instruction of its epoch after a
   // device write of the same epoch, which may end in this cycle

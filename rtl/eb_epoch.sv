@@ -85,6 +85,7 @@ module eb_epoch
     output logic              restoring_o,
     output logic        [1:0] retries_o,
     output logic              front_clear_o,
+    output logic              front_clear_next_o,
     output epoch_view_t       view_o,
     output err_evt_t          err_o,
     output err_evt_t          mismatch_o
@@ -617,6 +618,7 @@ module eb_epoch
   logic [NumRoles-1:0] held;
   logic [NumRoles-1:0] any;
   logic                front;
+  logic                front_next;
 
   eb_epoch_retire u_retire (
       .clk_i         (clk_i),
@@ -635,6 +637,7 @@ module eb_epoch
       .any_next_o    (any_next),
       .held_o        (held),
       .any_o         (any),
+      .front_next_o  (front_next),
       .front_o       (front)
   );
 
@@ -676,6 +679,7 @@ module eb_epoch
 
   // the main core stands at the first instruction of its epoch
   assign front_clear_o = retire_ok_main_o && front;
+  assign front_clear_next_o = retire_ok_main_next_o && front_next;
 
   assign view_o = '{
           running: running && active_o,
@@ -733,6 +737,7 @@ module eb_epoch
   `EB_ASSERT(RestartPulse, restart_o |=> !restart_o)
   `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
   `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
+  `EB_ASSERT(FrontClearAhead, front_clear_next_o |=> front_clear_o)
   `EB_ASSERT(AnyWithinHeld,
              (!retire_any_main_o || retire_ok_main_o) && (!retire_any_chk_o || retire_ok_chk_o))
   `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))

@@ -26,7 +26,8 @@ module eb_epoch_retire
     output logic [1:0] held_o,
     output logic [1:0] any_o,
 
-    // the main core stands at the first instruction of its epoch
+    // the main core stands at the first instruction of its epoch, now and in the next cycle
+    output logic front_next_o,
     output logic front_o
 );
 
@@ -56,6 +57,8 @@ module eb_epoch_retire
   logic [NumRoles-1:0] below_held_q;
   logic [NumRoles-1:0] below_any_q;
   logic [NumRoles-1:0] settled_q;
+  logic                front_d;
+  logic                front_settled_d;
   logic                front_q;
   logic                front_settled_q;
 
@@ -70,6 +73,11 @@ module eb_epoch_retire
     end
   end
 
+  assign front_d = ((ahead_main_i == 2'd0) && (count_i[Main] == start_a_i)) ||
+                   ((ahead_main_i == 2'd1) && (count_i[Main] == lim_a_i));
+  assign front_settled_d = !limit_we_i[Main] && !lim_a_we_i && !commit_i && !restart_i &&
+                           !restart_prev_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       below_held_q <= '0;
@@ -81,10 +89,8 @@ module eb_epoch_retire
       below_held_q <= below_held_d;
       below_any_q <= below_any_d;
       settled_q <= settled_d;
-      front_q <= ((ahead_main_i == 2'd0) && (count_i[Main] == start_a_i))
-          || ((ahead_main_i == 2'd1) && (count_i[Main] == lim_a_i));
-      front_settled_q <= !limit_we_i[Main] && !lim_a_we_i && !commit_i && !restart_i
-          && !restart_prev_i;
+      front_q <= front_d;
+      front_settled_q <= front_settled_d;
     end
   end
 
@@ -92,6 +98,7 @@ module eb_epoch_retire
   assign any_next_o = settled_d & below_any_d;
   assign held_o = settled_q & below_held_q;
   assign any_o = settled_q & below_any_q;
+  assign front_next_o = front_settled_d && front_d;
   assign front_o = front_settled_q && front_q;
 
   `EB_ASSERT(AnyWithinHeldNext, (any_next_o & ~held_next_o) == '0)

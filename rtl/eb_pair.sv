@@ -155,6 +155,7 @@ module eb_pair
   logic close_front;
   logic close_margin;
   logic front_clear;
+  logic front_clear_next;
   logic store_close;
   cmp_status_t cmp_status;
 
@@ -257,6 +258,7 @@ module eb_pair
       .discard_i         (discard_o),
       .fence_clear_i     (pair_clear),
       .front_clear_i     (front_clear),
+      .front_clear_next_i(front_clear_next),
       .store_close_i     (store_close),
       .idle_o            (main_idle),
       .read_behind_o     (main_behind),
@@ -335,6 +337,7 @@ module eb_pair
       .discard_i         (discard_o),
       .fence_clear_i     (pair_clear),
       .front_clear_i     (1'b1),
+      .front_clear_next_i(1'b1),
       .store_close_i     (1'b0),
       .idle_o            (chk_idle),
       .read_behind_o     (chk_behind),
@@ -500,6 +503,7 @@ module eb_pair
       .restoring_o           (restoring_o),
       .retries_o             (retries_o),
       .front_clear_o         (front_clear),
+      .front_clear_next_o    (front_clear_next),
       .view_o                (view_o),
       .err_o                 (epoch_err_o),
       .mismatch_o            (epoch_mismatch_o)

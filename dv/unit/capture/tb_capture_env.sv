@@ -30,6 +30,7 @@ module tb_capture_env
   logic      halt;
   logic      fence_clear;
   logic      front_clear;
+  logic      front_clear_nx;
   logic      store_close;
   logic      idle;
   logic      close_front;
@@ -100,6 +101,7 @@ module tb_capture_env
       .fence_clear_i  (fence_clear),
       .fence_clear_next_i(fence_clear_nx),
       .front_clear_i  (front_clear),
+      .front_clear_next_i(front_clear_nx),
       .store_close_i  (store_close),
       .idle_o         (idle),
       .close_front_o  (close_front),
@@ -526,7 +528,8 @@ module tb_capture_env
     begin
       bit free;
       free = !(req.aw_valid || req.w_valid || aw_idx > w_burst) || !retire_ok;
-      if (free || !front_clear) front_clear = Checker || chance(front_pct);
+      front_clear = front_clear_nx;
+      if (free || !front_clear_nx) front_clear_nx = Checker || chance(front_pct);
       if (store_close_pct >= 0 && chance(10) && (free || store_close))
         store_close = !Checker && chance(store_close_pct);
     end
@@ -1314,6 +1317,7 @@ module tb_capture_env
     set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
     front_pct = 0;
     front_clear = Checker;
+    front_clear_nx = Checker;
     repeat (12) cycle();
     if (!Checker && held) begin
       if (!close_front) fail($sformatf("%s: held without close_front", what));
@@ -1714,6 +1718,7 @@ module tb_capture_env
     fence_clear = 0;
     fence_clear_nx = 0;
     front_clear = 1;
+    front_clear_nx = 1;
     sb_line = '0;
     sb_ready_nx = 0;
     cmp_ok_nx = 0;
