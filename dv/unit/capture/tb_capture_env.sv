@@ -26,6 +26,7 @@ module tb_capture_env
   logic      halt_nx;
   logic      fence_clear_nx;
   bit        held_model;
+  bit        held_model2;
   bit        margin_exp;
   logic      halt;
   logic      fence_clear;
@@ -523,13 +524,16 @@ module tb_capture_env
     fwd_req_ready = chance(fwd_req_pct);
     io_req_ready = io_ok_nx;
     io_ok_nx = chance(io_pct);
-    // the epoch unit moves the front and the store close only while no write stands at the port,
-    // or through a limit write, which also takes the retire permission away
+    // the epoch unit moves the store close only while no write stands at the port, or through a
+    // limit write, which also takes the retire permission away. The front comes from the count
+    // of two cycles before, so it may still move in the first two cycles of a write.
     begin
       bit free;
+      bit front_free;
       free = !(req.aw_valid || req.w_valid || aw_idx > w_burst) || !retire_ok;
+      front_free = free || !(held_model && held_model2);
       front_clear = front_clear_nx;
-      if (free || !front_clear_nx) front_clear_nx = Checker || chance(front_pct);
+      if (front_free || !front_clear_nx) front_clear_nx = Checker || chance(front_pct);
       if (store_close_pct >= 0 && chance(10) && (free || store_close))
         store_close = !Checker && chance(store_close_pct);
     end
@@ -604,12 +608,14 @@ module tb_capture_env
     if (!rst_n) begin
       if (rsp.aw_ready || rsp.w_ready || rsp.ar_ready) fail("a ready is high in reset");
       held_model = 0;
+      held_model2 = 0;
       margin_exp = 0;
       return;
     end
 
     // a write that stood at the port in the last cycle holds the count (rule K2)
     if (held_model && !dut.held_q) fail("count not held behind an open write");
+    held_model2 = held_model;
     held_model = held_now;
 
     // never a close in front at the front itself, and never from the checker; a request that
@@ -1727,6 +1733,7 @@ module tb_capture_env
     skew = 0;
     sb_epoch = '0;
     held_model = 0;
+    held_model2 = 0;
     margin_exp = 0;
     store_close = 0;
     in_order = 0;
