@@ -773,9 +773,9 @@ always @(posedge clk) begin
       if (rate_refused) rate_refused_at[ctrl_in[c].retired] = 0;
       if (rate_first == 0) rate_first = cycle;
 
-      // the last two counts of an epoch and the first cycle after a new limit wait a cycle
+      // the last four counts of an epoch and the first cycle after a new limit wait two cycles
       // (Acceptance)
-      rate_excluded = ctrl_in[c].retired + 3 > ctrl_out[c].limit ||
+      rate_excluded = ctrl_in[c].retired + 5 > ctrl_out[c].limit ||
           cycle < rate_limit_change + 2 || ctrl_out[c].halt;
     end
     if (rate_waiting && core_req[c].w_valid && core_rsp[c].w_ready) begin
@@ -1074,7 +1074,7 @@ always @(posedge clk) begin
         lookup_waiting[p] = 1;
         lookup_present[p] = cycle;
         lookup_line[p] = longint'(core_req[c].aw.addr) >> LineOffW;
-        lookup_excluded[p] = ctrl_in[c].retired + 3 > ctrl_out[c].limit ||
+        lookup_excluded[p] = ctrl_in[c].retired + 5 > ctrl_out[c].limit ||
             cycle < lookup_limit_at[p] + 2 || ctrl_out[c].halt;
       end
       if (lookup_waiting[p] && !lookup_excluded[p] && cycle - lookup_present[p] >= RateArriveCycles)
