@@ -1630,10 +1630,26 @@ copy the refusals and the stages of the lookup compare. A held result or the
 result of a lookup is chosen in the cycle before it is applied, while its head
 request waits, and is applied from registers: the gather register
 takes the new line, the old one goes to its flush queue, and the port shows
-the new line in the same cycle. A result is applied only while ``perm_i`` is
-high, so no line is allocated for a write that a marker then moves into the
-next epoch. A result that loses its quota or permission in the cycle it is
-applied is not applied, and ``wr_ready_o`` is low in that cycle.
+the new line in the same cycle. A result is chosen only while ``perm_i`` is
+high, so no line is allocated for a write that a marker has already moved into
+the next epoch. An allocation is chosen only if the quota permits it in the
+cycle it is applied. That permission is formed in the choosing cycle from the three cases
+of ``may_alloc_i`` and ``may_borrow_i`` and the allocation of that cycle, and
+it equals the registered permission of the next cycle.
+
+The chosen line is shown on ``wr_ready_next_o`` in the choosing cycle, and the
+capture unit may accept a beat for it on that alone. The result is therefore
+applied in the next cycle whatever ``perm_i`` and the quota do then, and
+``wr_ready_o``, ``wr_line_o`` and ``wr_epoch_o`` always equal the next-cycle
+outputs of the cycle before. A discard of the pair in the cycle of the swap is
+the one exception: the swap is dropped and ``wr_ready_o`` is low. The pair is
+halted in that cycle, so the capture unit presents no beat.
+
+A marker can move the waiting write into the next epoch in the cycle its line
+is applied. The line is then swapped in for the closing epoch and stays empty
+unless a beat of that epoch arrives in the same cycle. A line swapped in while
+an epoch-end flush is requested or pending is pushed out in the next cycle as
+well, so the closing epoch leaves no line in the gather register.
 
 An accepted beat enters a boundary register and merges into the gather
 register in the next cycle, and fwd sees it from that cycle. The epoch-end

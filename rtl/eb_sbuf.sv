@@ -131,6 +131,8 @@ module eb_sbuf
   pair_t alloc_last_pair_q;
   logic set_full_q;
   logic [NumPairs-1:0] may_alloc;
+  logic [NumPairs-1:0] may_alloc_next;
+  logic set_full_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,10 +148,7 @@ module eb_sbuf
       may_borrow_q <= may_borrow_i;
       alloc_last_q <= alloc_o.valid;
       alloc_last_pair_q <= alloc_o.pair;
-      set_full_q <= 1'b0;
-      for (int p = 0; p < NumPairs; p++) begin
-        if (refuse_o[p] && (refuse_reason_o[p] == RefuseSetFull)) set_full_q <= 1'b1;
-      end
+      set_full_q <= set_full_next;
     end
   end
 
@@ -158,6 +157,20 @@ module eb_sbuf
       logic [1:0] k;
       k = !alloc_last_q ? 2'd0 : (alloc_last_pair_q == pair_t'(p)) ? 2'd1 : 2'd2;
       may_alloc[p] = may_alloc_q[p][k] || (may_borrow_q[p][k] && !set_full_q);
+    end
+  end
+
+  // The same permission one cycle ahead, formed from this cycle's allocation. A line shown on
+  // the write port is allocated in the next cycle by this value and cannot be withdrawn.
+  always_comb begin
+    set_full_next = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (refuse_o[p] && (refuse_reason_o[p] == RefuseSetFull)) set_full_next = 1'b1;
+    end
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [1:0] k;
+      k = !alloc_o.valid ? 2'd0 : (alloc_o.pair == pair_t'(p)) ? 2'd1 : 2'd2;
+      may_alloc_next[p] = may_alloc_i[p][k] || (may_borrow_i[p][k] && !set_full_next);
     end
   end
 
@@ -408,6 +421,7 @@ module eb_sbuf
       .late_discard_i (discard_q),
       .active_i       (active_q),
       .may_alloc_i    (may_alloc),
+      .may_alloc_next_i(may_alloc_next),
       .free_pend_i    (free_pend),
       .free_pend_set_i(free_pend_set),
       .free_next_i    (free_next_valid),
@@ -699,6 +713,7 @@ module eb_sbuf
                        (drain_line_o))
   `EB_ASSERT_KNOWN(WrReadyKnown, wr_ready_o)
   `EB_ASSERT_KNOWN(AllocKnown, alloc_o.valid)
+  `EB_ASSERT(QuotaSeenAhead, 1'b1 |=> may_alloc == $past(may_alloc_next))
   `EB_ASSERT_KNOWN(FreeKnown, free_o.valid)
 
 endmodule

@@ -33,7 +33,7 @@ module eb_sbuf_gather
     input logic      inflight_i,
 
     // line from the lookup in this cycle, the line it swaps in next cycle, and a swap of this
-    // cycle shown on the port but withdrawn
+    // cycle shown on the port but stopped by a discard of the pair
     input gather_t    swap_i,
     input logic       take_i,
     input line_addr_t take_line_i,
@@ -78,6 +78,7 @@ module eb_sbuf_gather
   epoch_t port_epoch_d;
 
   logic beat_live;
+  logic swap_closing;
   logic flush_live;
   logic push;
   gather_t push_ent;
@@ -116,6 +117,14 @@ module eb_sbuf_gather
     push = 1'b0;
     push_ent = merged;
 
+    // A line is swapped in with an empty span, which its first beat sets. A line whose write
+    // moved to the next epoch can leave with no beat, and then takes one beat without strobes
+    // unless the way banks merge it with the span already stored.
+    if ((merged.first > merged.last) && !merged.rmw) begin
+      push_ent.first = '0;
+      push_ent.last  = '0;
+    end
+
     // a new line pushes the old one out, with the beat of the last cycle
     if (swap_i.valid) begin
       push = gather_q.valid;
@@ -128,8 +137,12 @@ module eb_sbuf_gather
       gather_d.valid = 1'b0;
     end
 
-    // the line that a swap pushes out is the one an epoch-end flush is for
-    flush_pend_d = !swap_i.valid && (flush_i || (flush_live && gather_q.valid && !push));
+    // A line swapped in with the epoch-end flush or while it waits may still be of the closing
+    // epoch, since a shown line is swapped in even when a marker moves the write on. Unless it
+    // is of a later epoch than the line it pushes out, it is flushed in the next cycle too.
+    swap_closing = swap_i.valid && (!gather_q.valid || (swap_i.epoch == gather_q.epoch));
+    flush_pend_d = (flush_i || flush_live) && (swap_i.valid ? swap_closing :
+                                               (flush_i || (gather_q.valid && !push)));
 
     // queue, pop then push
     queue_d = queue_q;
@@ -211,6 +224,7 @@ module eb_sbuf_gather
   `EB_ASSERT(HeadValid, (count_q != '0) |-> queue_q[0].valid)
   `EB_ASSERT(NoSwapOnDiscard, late_discard_i |-> !swap_i.valid && !pop_i)
   `EB_ASSERT(BeatOnReady, wr_valid_i |-> wr_ready_o)
+  `EB_ASSERT(PortKept, 1'b1 |=> !$past(wr_ready_next_o) || discard_i || wr_ready_o)
   `EB_ASSERT(BeatForPortLine,
              wr_valid_i |-> (wr_i.addr[AddrW-1:LineOffW] == port_line_q) &&
                             (wr_i.epoch == port_epoch_q))

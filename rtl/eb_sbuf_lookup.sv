@@ -44,6 +44,7 @@ module eb_sbuf_lookup
     input logic [NumPairs-1:0] late_discard_i,
     input logic [NumPairs-1:0] active_i,
     input logic [NumPairs-1:0] may_alloc_i,
+    input logic [NumPairs-1:0] may_alloc_next_i,
     input logic                free_pend_i,
     input set_t                free_pend_set_i,
     input logic                free_next_i,
@@ -254,18 +255,17 @@ module eb_sbuf_lookup
 
   // A hit or an allocation is chosen in the cycle before it is applied, while its head request
   // waits in the boundary register, so the write port shows the new line in the cycle of the
-  // swap. Quota and permission are checked again when it is applied, and a result that fails
-  // then is withdrawn from the port in the same cycle.
+  // swap. The capture unit may accept a beat for that line on the strength of the port's next
+  // state, so quota and permission are final here. Only a discard of the pair stops the swap.
   for (genvar p = 0; p < NumPairs; p++) begin : g_go
     assign go_d[p] = l3_d.valid && !l3_d.ahead && !l3_d.dirty && l3_d.present &&
                      (l3_d.pair == pair_t'(p)) && (l3_d.dec != DecRefuse) &&
-                     ((l3_d.dec != DecAlloc) || may_alloc_i[p]) &&
+                     ((l3_d.dec != DecAlloc) || may_alloc_next_i[p]) &&
                      !(free_next_i && (free_next_set_i == l2_set)) &&
                      (l3_d.cnt == disc_cnt_i[p]) && !discard_i[p] && perm_i[p] &&
                      wr_valid_i[p] && (wr_line[p] == {l3_d.tag, l3_d.set}) &&
                      (wr_epoch[p] == l3_d.epoch) && !port_epoch_event;
-    assign l3_take[p] = go_q[p] && l3_q.valid && (l3_q.pair == pair_t'(p)) && l3_fresh &&
-                        perm_i[p] && ((l3_q.dec != DecAlloc) || may_alloc_i[p]);
+    assign l3_take[p] = go_q[p] && l3_q.valid && (l3_q.pair == pair_t'(p)) && l3_fresh;
     assign take_o[p] = take_ready[p] || go_d[p];
     assign take_line_o[p] = go_d[p] ? {l3_d.tag, l3_d.set} : take_line[p];
     assign take_epoch_o[p] = go_d[p] ? l3_d.epoch : take_epoch[p];
@@ -292,6 +292,7 @@ module eb_sbuf_lookup
       .discard_i         (discard_i),
       .late_discard_i    (late_discard_i),
       .may_alloc_i       (may_alloc_i),
+      .may_alloc_next_i  (may_alloc_next_i),
       .inflight_i        (inflight_q),
       .refused_i         (refused),
       .wait_req_i        (wait_req),
@@ -371,8 +372,8 @@ module eb_sbuf_lookup
         swap_o[p].tag   = l3_q.tag;
         swap_o[p].epoch = l3_q.epoch;
         swap_o[p].rmw   = l3_q.dec == DecHit;
-        swap_o[p].first = l3_wr_beat;
-        swap_o[p].last  = l3_wr_beat;
+        swap_o[p].first = '1;
+        swap_o[p].last  = '0;
       end
     end
   end
@@ -463,6 +464,7 @@ module eb_sbuf_lookup
   `EB_ASSERT(HeldWayFree, take_alloc |-> lines_i[line_index(take_req.set, take_req.way
                           )].state == LnFree)
   `EB_ASSERT(FreeSeenEarly, l3_free_q == (free_pend_i && (free_pend_set_i == l3_q.set)))
+  `EB_ASSERT(CancelOnDiscard, (cancel_o & ~discard_i) == '0)
   `EB_ASSERT(NoSwapOnLateEvent, any_epoch_event |-> (swap_o == '0) && !alloc_req_o.valid)
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take_check

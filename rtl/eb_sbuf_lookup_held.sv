@@ -22,6 +22,7 @@ module eb_sbuf_lookup_held
     input logic      [NumPairs-1:0] discard_i,
     input logic      [NumPairs-1:0] late_discard_i,
     input logic      [NumPairs-1:0] may_alloc_i,
+    input logic      [NumPairs-1:0] may_alloc_next_i,
 
     // demand lookups
     input logic  [NumPairs-1:0] inflight_i,
@@ -172,10 +173,10 @@ module eb_sbuf_lookup_held
                              !wait_req_i[p] && !global_change_i && !port_epoch_event_i &&
                              !hold_free_q[p] && !set_busy &&
                              (hold_q[p].cnt == disc_cnt_i[p]) && !discard_i[p] &&
-                             (!hold_q[p].alloc || (turn_q == pair_t'(p)));
-    assign take_live_o[p] = take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p]) &&
-                            !discard_i[p] && perm_i[p] &&
-                            (!take_q[p].alloc || may_alloc_i[p]);
+                             (!hold_q[p].alloc || ((turn_q == pair_t'(p)) &&
+                                                   may_alloc_next_i[p]));
+    // the port shows the held line from the cycle of the take, so only a discard stops it
+    assign take_live_o[p] = take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p]) && !discard_i[p];
     assign take_allocs_o[p] = take_live_o[p] && take_q[p].alloc;
     assign take_line_o[p] = {hold_q[p].tag, hold_q[p].set};
     assign take_epoch_o[p] = hold_q[p].epoch;
@@ -205,8 +206,8 @@ module eb_sbuf_lookup_held
         take_swap_o[p].tag   = take_q[p].tag;
         take_swap_o[p].epoch = take_q[p].epoch;
         take_swap_o[p].rmw   = !take_q[p].alloc;
-        take_swap_o[p].first = take_q[p].beat;
-        take_swap_o[p].last  = take_q[p].beat;
+        take_swap_o[p].first = '1;
+        take_swap_o[p].last  = '0;
       end
     end
   end
