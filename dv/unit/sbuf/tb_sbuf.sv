@@ -87,6 +87,17 @@ module tb_sbuf;
   logic       [NumPairs-1:0] perm;
   epoch_t     [NumPairs-1:0] last_epoch;
 
+  // the port of the next cycle, as the capture unit registers it for w ready
+  logic       [NumPairs-1:0] next_ready;
+  line_addr_t [NumPairs-1:0] next_line;
+  epoch_t     [NumPairs-1:0] next_epoch;
+  logic       [NumPairs-1:0] shown_q;
+  line_addr_t [NumPairs-1:0] shown_line_q;
+  epoch_t     [NumPairs-1:0] shown_epoch_q;
+  logic       [NumPairs-1:0] new_line_shown;
+  logic       [NumPairs-1:0] perm_block_q;
+  bit                        perm_drop;
+
   // a core may not retire in the cycle its epoch moves on, so nothing is allocated then
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPairs; p++) last_epoch[p] <= wr[p].epoch;
@@ -98,7 +109,25 @@ module tb_sbuf;
     assign wr_ready[p] = port_hit[p];
     assign head_valid[p] = wr_valid[p] && !port_hit[p];
     assign head[p] = '{addr: wr[p].addr, epoch: wr[p].epoch};
-    assign perm[p] = wr[p].epoch == last_epoch[p];
+    assign perm[p] = (wr[p].epoch == last_epoch[p]) && !perm_block_q[p];
+    assign new_line_shown[p] = next_ready[p] && (!port_ready[p] || (next_line[p] != port_line[p]) ||
+                                                 (next_epoch[p] != port_epoch[p]));
+  end
+
+  // Permission falls in the cycle after a new line is shown, as it does when the core's retire
+  // window closes, and the port must still take the line.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perm_block_q <= '0;
+      shown_q <= '0;
+      shown_line_q <= '0;
+      shown_epoch_q <= '0;
+    end else begin
+      perm_block_q <= perm_drop ? new_line_shown : '0;
+      shown_q <= next_ready;
+      shown_line_q <= next_line;
+      shown_epoch_q <= next_epoch;
+    end
   end
 
   eb_sbuf u_dut (
@@ -112,6 +141,9 @@ module tb_sbuf;
       .wr_ready_o        (port_ready),
       .wr_line_o         (port_line),
       .wr_epoch_o        (port_epoch),
+      .wr_ready_next_o   (next_ready),
+      .wr_line_next_o    (next_line),
+      .wr_epoch_next_o   (next_epoch),
       .refuse_o          (refuse),
       .refuse_reason_o   (refuse_reason),
       .flush_i           (flush),
@@ -187,6 +219,8 @@ module tb_sbuf;
   bit req_both[NumPairs];
   int quota_limit;
   bit quota_block[NumPairs];
+  // one spare pool line, so another pair's allocation denies the next cycle's
+  bit pool_race;
 
   // traffic knobs
   bit gen_random;
@@ -265,6 +299,9 @@ module tb_sbuf;
   logic [NumPairs-1:0] refuse_prev;
   int active_changed;
   logic [NumPairs-1:0] active_prev;
+
+  int n_withdrawn;
+  int n_moved_allocs;
 
   function automatic void fail(string msg);
     errors++;
@@ -472,6 +509,21 @@ module tb_sbuf;
     end
   end
 
+  // a line shown for this cycle is taken, unless the pair is discarded
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        if (shown_q[p] && !discard[p] &&
+            !(port_ready[p] && (port_line[p] == shown_line_q[p]) &&
+              (port_epoch[p] == shown_epoch_q[p]))) begin
+          fail($sformatf("pair %0d: port withdrew line %h shown for this cycle", p, shown_line_q[p]
+               ));
+          n_withdrawn++;
+        end
+      end
+    end
+  end
+
   task automatic cycle_step();
     logic [NumPairs-1:0] wr_valid_n;
     sb_wr_t [NumPairs-1:0] wr_n;
@@ -510,8 +562,21 @@ module tb_sbuf;
       n_allocs++;
       laddr = longint'(wr[p].addr[AddrW-1:LineOffW]);
       key = open_key(p, int'(alloc.epoch), laddr);
-      if (!wr_valid[p] || (alloc.epoch != wr[p].epoch) || open_map.exists(key)) begin
-        fail("alloc event without a new line in the model");
+      // a line shown in the cycle before a marker is allocated in the closing epoch and stays
+      // empty, because the waiting beat has moved into the next epoch
+      if (wr_valid[p] && (alloc.epoch != wr[p].epoch) && (alloc.epoch == last_epoch[p])) begin
+        n_moved_allocs++;
+      end
+      if (!wr_valid[p] || ((alloc.epoch != wr[p].epoch) && (alloc.epoch != last_epoch[p])) ||
+          open_map.exists(
+              key
+          )) begin
+        fail($sformatf(
+             "alloc event without a new line in the model (pair %0d line %h epoch %0d)",
+             p,
+             laddr,
+             alloc.epoch
+             ));
       end else begin
         mline_t nl;
         bit [NumPairs-1:0] holders;
@@ -819,7 +884,7 @@ module tb_sbuf;
     for (int p = 0; p < NumPairs; p++) begin
       for (int k = 0; k < 3; k++) begin
         may_alloc[p][k] <= (line_cnt[p] + (accepted_new[p] ? 1 : 0) + ((k == 1) ? 1 : 0) <
-                            quota_limit) && !quota_block[p];
+                            quota_limit) && !quota_block[p] && !(pool_race && (k == 2));
       end
       may_borrow[p] <= '0;
       if (gen_random && ($urandom_range(0, 3000) == 0)) quota_block[p] = !quota_block[p];
@@ -1671,6 +1736,36 @@ module tb_sbuf;
     end
   endtask
 
+  // Two pairs stream new lines while permission or quota falls in the cycle after each line is
+  // shown. A line shown for the next cycle must be swapped in and take its beat.
+  task automatic shown_line_directed();
+    gen_random   = 0;
+    drain_enable = 1;
+    fwd_enable   = 0;
+    quota_limit  = 2000;
+    for (int mode = 0; mode < 2; mode++) begin
+      int waited;
+      perm_drop = mode == 0;
+      pool_race = mode == 1;
+      for (int p = 0; p < 2; p++) begin
+        for (int l = 0; l < 24; l++) begin
+          longint la;
+          la = (longint'(mode * 4 + p + 40) << (SetW + 2)) + longint'(l);
+          beat_q[p].push_back(random_beat(p, la, l % 4));
+          if (l % 3 == 0) beat_q[p].push_back(random_beat(p, la, (l + 1) % 4));
+        end
+      end
+      wait_accept(0, waited);
+      wait_accept(1, waited);
+      perm_drop = 0;
+      pool_race = 0;
+      req_marker[0] = 1;
+      req_marker[1] = 1;
+      quiesce(5000);
+    end
+    if (n_withdrawn != 0) fail($sformatf("%0d shown lines withdrawn", n_withdrawn));
+  endtask
+
   // discard swept across a merge flush of the same pair
   task automatic discard_directed();
     longint la;
@@ -2013,6 +2108,10 @@ module tb_sbuf;
     drain_ready_rate = 100;
     free_delay = 4;
     quota_limit = 200;
+    pool_race = 0;
+    perm_drop = 0;
+    n_withdrawn = 0;
+    n_moved_allocs = 0;
     hot_sets = 0;
     stream_pct = 0;
     for (int p = 0; p < NumPairs; p++) last_laddr[p] = 0;
@@ -2022,6 +2121,7 @@ module tb_sbuf;
     stream_targets();
     lookahead_directed();
     held_together_directed();
+    shown_line_directed();
     ecc_directed();
     inj_read_directed();
     ecc_multi_directed();
@@ -2061,6 +2161,8 @@ module tb_sbuf;
     $display("ecc corrected %0d open %0d fatal %0d, %0d reports of several errors, frees held by pins %0d",
              n_corrected, n_uncorr_open, n_uncorr_fatal, ecc_multi_events, n_pinned_frees);
     $display("reads presented in the cycle of a commit %0d", n_fwd_at_commit);
+    $display("lines allocated in the cycle their write moved to the next epoch %0d",
+             n_moved_allocs);
     if (n_drained == 0 || n_fwd == 0 || n_freed == 0) fail("traffic did not reach every port");
     for (int p = 0; p < NumPairs; p++) begin
       if (undrained[p] != '0) fail($sformatf("pair %0d still holds committed lines", p));
