@@ -1633,9 +1633,9 @@ takes the new line, the old one goes to its flush queue, and the port shows
 the new line in the same cycle. A result is chosen only while ``perm_i`` is
 high, so no line is allocated for a write that a marker has already moved into
 the next epoch. An allocation is chosen only if the quota permits it in the
-cycle it is applied. That permission is formed in the choosing cycle from the three cases
-of ``may_alloc_i`` and ``may_borrow_i`` and the allocation of that cycle, and
-it equals the registered permission of the next cycle.
+cycle it is applied. That permission is formed in the choosing cycle from the
+three cases of ``may_alloc_i`` and ``may_borrow_i`` and the allocation of that
+cycle, and it equals the registered permission of the next cycle.
 
 The chosen line is shown on ``wr_ready_next_o`` in the choosing cycle, and the
 capture unit may accept a beat for it on that alone. The result is therefore
@@ -1649,7 +1649,11 @@ A marker can move the waiting write into the next epoch in the cycle its line
 is applied. The line is then swapped in for the closing epoch and stays empty
 unless a beat of that epoch arrives in the same cycle. A line swapped in while
 an epoch-end flush is requested or pending is pushed out in the next cycle as
-well, so the closing epoch leaves no line in the gather register.
+well, unless its epoch is later than that of the line it replaces, so the
+closing epoch leaves no line in the gather register. A swapped-in line has no
+span until its first beat merges. An allocated line that leaves with no beat is
+written as a single beat without strobes at beat 0, and a hit keeps the span
+already stored.
 
 An accepted beat enters a boundary register and merges into the gather
 register in the next cycle, and fwd sees it from that cycle. The epoch-end
