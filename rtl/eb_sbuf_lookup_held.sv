@@ -252,7 +252,13 @@ module eb_sbuf_lookup_held
     turn_taken = next_turn(holders_taken, waiting_taken, beat_last_i, turn_q);
   end
 
-  assign turn_take = pair_bit(take_ready_o, turn_q) && hold_q[turn_q].alloc;
+  logic [NumPairs-1:0] hold_alloc;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_hold_alloc
+    assign hold_alloc[p] = hold_q[p].alloc;
+  end
+
+  assign turn_take = pair_bit(take_ready_o & hold_alloc, turn_q);
   assign turn_d = turn_take ? turn_taken : turn_kept;
 
   // lookahead: a pair that starts a line asks for the next one
