@@ -133,6 +133,9 @@ module eb_sbuf
   logic [NumPairs-1:0] may_alloc;
   logic [NumPairs-1:0] may_alloc_next;
   logic set_full_next;
+  logic lk_alloc_ahead;
+  pair_t lk_alloc_ahead_pair;
+  logic lk_full_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,17 +163,22 @@ module eb_sbuf
     end
   end
 
-  // The same permission one cycle ahead, formed from this cycle's allocation. A line shown on
-  // the write port is allocated in the next cycle by this value and cannot be withdrawn.
+  // The same permission one cycle ahead. A line shown on the write port is allocated in the
+  // next cycle by this value and cannot be withdrawn. It is formed from registers alone and
+  // counts an allocation or a held set-full refusal that a discard may still cancel, so it
+  // never permits more than the registered permission of the next cycle.
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      logic [1:0] k;
+      k = !lk_alloc_ahead ? 2'd0 : (lk_alloc_ahead_pair == pair_t'(p)) ? 2'd1 : 2'd2;
+      may_alloc_next[p] = may_alloc_i[p][k] || (may_borrow_i[p][k] && !lk_full_held);
+    end
+  end
+
   always_comb begin
     set_full_next = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       if (refuse_o[p] && (refuse_reason_o[p] == RefuseSetFull)) set_full_next = 1'b1;
-    end
-    for (int p = 0; p < NumPairs; p++) begin
-      logic [1:0] k;
-      k = !alloc_o.valid ? 2'd0 : (alloc_o.pair == pair_t'(p)) ? 2'd1 : 2'd2;
-      may_alloc_next[p] = may_alloc_i[p][k] || (may_borrow_i[p][k] && !set_full_next);
     end
   end
 
@@ -428,6 +436,9 @@ module eb_sbuf
       .free_next_set_i(free_next_set),
       .alloc_req_o    (alloc_req),
       .alloc_o        (alloc_o),
+      .alloc_ahead_o  (lk_alloc_ahead),
+      .alloc_ahead_pair_o(lk_alloc_ahead_pair),
+      .full_held_o    (lk_full_held),
       .front_o        (front),
       .refuse_o       (refuse_o),
       .refuse_reason_o(refuse_reason_o)
@@ -713,7 +724,7 @@ module eb_sbuf
                        (drain_line_o))
   `EB_ASSERT_KNOWN(WrReadyKnown, wr_ready_o)
   `EB_ASSERT_KNOWN(AllocKnown, alloc_o.valid)
-  `EB_ASSERT(QuotaSeenAhead, 1'b1 |=> may_alloc == $past(may_alloc_next))
+  `EB_ASSERT(QuotaSeenAhead, 1'b1 |=> ($past(may_alloc_next) & ~may_alloc) == '0)
   `EB_ASSERT_KNOWN(FreeKnown, free_o.valid)
 
 endmodule

@@ -52,6 +52,9 @@ module eb_sbuf_lookup
 
     output alloc_req_t                alloc_req_o,
     output alloc_evt_t                alloc_o,
+    output logic                      alloc_ahead_o,
+    output pair_t                     alloc_ahead_pair_o,
+    output logic                      full_held_o,
     output set_ways_t                 front_o,
     output logic       [NumPairs-1:0] refuse_o,
     output refuse_e    [NumPairs-1:0] refuse_reason_o
@@ -106,6 +109,7 @@ module eb_sbuf_lookup
   logic [NumPairs-1:0] take_pend;
   logic [NumPairs-1:0] take_live;
   logic [NumPairs-1:0] take_allocs;
+  logic [NumPairs-1:0] take_allocs_ahead;
   logic take_alloc;
   alloc_req_t take_req;
   gather_t [NumPairs-1:0] take_swap;
@@ -272,6 +276,19 @@ module eb_sbuf_lookup
     assign cancel_o[p] = (take_pend[p] && !take_live[p]) || (go_q[p] && !l3_take[p]);
   end
 
+  // The allocation of this cycle from registers alone, as if no discard stopped it. The quota
+  // view of the next cycle is formed from it to keep the discard inputs off the port's next state.
+  always_comb begin
+    alloc_ahead_o = (|go_q) && (l3_q.dec == DecAlloc);
+    alloc_ahead_pair_o = l3_q.pair;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!alloc_ahead_o && take_allocs_ahead[p]) begin
+        alloc_ahead_o = 1'b1;
+        alloc_ahead_pair_o = pair_t'(p);
+      end
+    end
+  end
+
   assign l3_apply   = |l3_take;
   assign l3_alloc   = l3_apply && (l3_q.dec == DecAlloc);
   assign take_alloc = |take_allocs;
@@ -326,6 +343,7 @@ module eb_sbuf_lookup
       .take_pend_o       (take_pend),
       .take_live_o       (take_live),
       .take_allocs_o     (take_allocs),
+      .take_allocs_ahead_o(take_allocs_ahead),
       .take_req_o        (take_req),
       .take_swap_o       (take_swap)
   );
@@ -394,6 +412,7 @@ module eb_sbuf_lookup
       .free_valid_i      (free_pend_i),
       .free_set_i        (free_pend_set_i),
       .refused_o         (refused),
+      .full_held_o       (full_held_o),
       .refuse_o          (refuse_o),
       .refuse_reason_o   (refuse_reason_o)
   );
@@ -465,6 +484,8 @@ module eb_sbuf_lookup
                           )].state == LnFree)
   `EB_ASSERT(FreeSeenEarly, l3_free_q == (free_pend_i && (free_pend_set_i == l3_q.set)))
   `EB_ASSERT(CancelOnDiscard, (cancel_o & ~discard_i) == '0)
+  `EB_ASSERT(AllocSeenAhead,
+             alloc_o.valid |-> alloc_ahead_o && (alloc_ahead_pair_o == alloc_o.pair))
   `EB_ASSERT(NoSwapOnLateEvent, any_epoch_event |-> (swap_o == '0) && !alloc_req_o.valid)
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take_check

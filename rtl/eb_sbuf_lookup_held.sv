@@ -66,6 +66,7 @@ module eb_sbuf_lookup_held
     output logic       [NumPairs-1:0] take_pend_o,
     output logic       [NumPairs-1:0] take_live_o,
     output logic       [NumPairs-1:0] take_allocs_o,
+    output logic       [NumPairs-1:0] take_allocs_ahead_o,
     output alloc_req_t                take_req_o,
     output gather_t    [NumPairs-1:0] take_swap_o
 );
@@ -178,6 +179,7 @@ module eb_sbuf_lookup_held
     // the port shows the held line from the cycle of the take, so only a discard stops it
     assign take_live_o[p] = take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p]) && !discard_i[p];
     assign take_allocs_o[p] = take_live_o[p] && take_q[p].alloc;
+    assign take_allocs_ahead_o[p] = take_q[p].valid && take_q[p].alloc;
     assign take_line_o[p] = {hold_q[p].tag, hold_q[p].set};
     assign take_epoch_o[p] = hold_q[p].epoch;
     assign take_pend_o[p] = take_q[p].valid;

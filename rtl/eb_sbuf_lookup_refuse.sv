@@ -26,6 +26,7 @@ module eb_sbuf_lookup_refuse
     input set_t                free_set_i,
 
     output logic    [NumPairs-1:0] refused_o,
+    output logic                   full_held_o,
     output logic    [NumPairs-1:0] refuse_o,
     output refuse_e [NumPairs-1:0] refuse_reason_o
 );
@@ -68,6 +69,13 @@ module eb_sbuf_lookup_refuse
   end
 
   assign refused_o = refused_q;
+
+  always_comb begin
+    full_held_o = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (refused_q[p] && (reason_q[p] == RefuseSetFull)) full_held_o = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
