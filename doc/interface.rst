@@ -1634,8 +1634,10 @@ the new line in the same cycle. A result is chosen only while ``perm_i`` is
 high, so no line is allocated for a write that a marker has already moved into
 the next epoch. An allocation is chosen only if the quota permits it in the
 cycle it is applied. That permission is formed in the choosing cycle from the
-three cases of ``may_alloc_i`` and ``may_borrow_i`` and the allocation of that
-cycle, and it equals the registered permission of the next cycle.
+three cases of ``may_alloc_i`` and ``may_borrow_i``, the allocation of that
+cycle and any held set-full refusal, all taken from registers before a discard
+can cancel them. It therefore never permits more than the registered
+permission of the next cycle.
 
 The chosen line is shown on ``wr_ready_next_o`` in the choosing cycle, and the
 capture unit may accept a beat for it on that alone. The result is therefore
