@@ -137,6 +137,7 @@ module eb_capture
   logic wq_valid;
   logic wq_push;
   logic wq_done;
+  logic wq_release;
   logic w_done;
   logic rd_held;
 
@@ -497,6 +498,7 @@ module eb_capture
         .beat_o    (wq_beat),
         .ready_i   (cmp_wr_ready_i),
         .done_o    (wq_done),
+        .release_o (wq_release),
         .last_o    (wq_last),
         .drop_o    (wq_drop),
         .returns_o (wq_returns),
@@ -510,6 +512,7 @@ module eb_capture
     assign wq_push = 1'b0;
     assign wq_beat = '0;
     assign wq_done = 1'b0;
+    assign wq_release = 1'b0;
     assign wq_last = 1'b0;
     assign wq_drop = 1'b0;
     assign wq_returns = 1'b0;
@@ -562,9 +565,9 @@ module eb_capture
     w_rd_dest = DestLocal;
     w_rd_resp = RespOkay;
     if (Checker) begin
-      wr_alloc = wq_done && wq_last;
+      wr_alloc = wq_release && wq_last;
       wr_alloc_id = wq_id;
-      w_rd_alloc = wq_done && wq_last && wq_returns;
+      w_rd_alloc = wq_release && wq_last && wq_returns;
       w_rd_id = wq_id;
       if (!wq_drop) begin
         if (wq_err != ErrNone) begin
@@ -592,7 +595,7 @@ module eb_capture
     end
   end
 
-  assign w_ok_last = Checker ? (wq_done && wq_last && !wq_drop && (wq_err == ErrNone)) :
+  assign w_ok_last = Checker ? (wq_release && wq_last && !wq_drop && (wq_err == ErrNone)) :
                                (w_done && !w_halted && !w_err);
 
   // the margin close of a device write leaves from a register, a cycle after the last beat
@@ -615,7 +618,7 @@ module eb_capture
   err_kind_e w_evt_kind;
   addr_t     w_evt_addr;
 
-  assign w_evt = Checker ? (wq_done && wq_last && !wq_drop && (wq_err != ErrNone)) :
+  assign w_evt = Checker ? (wq_release && wq_last && !wq_drop && (wq_err != ErrNone)) :
                            (w_done && !w_halted && w_err);
   assign w_evt_kind = Checker ? wq_err : (take_q ? q_err : ErrBurst);
   assign w_evt_addr = Checker ? wq_addr : aw_head.addr;

@@ -28,6 +28,7 @@ module eb_capture_wreg
     output cmp_wr_t   beat_o,
     input  logic      ready_i,
     output logic      done_o,
+    output logic      release_o,
     output logic      last_o,
     output logic      drop_o,
     output logic      returns_o,
@@ -82,6 +83,11 @@ module eb_capture_wreg
   assign drop = wreg_q.drop || halt_i || !fresh;
   assign push_o = wreg_q.valid && !drop && (err == ErrNone);
   assign done_o = wreg_q.valid && (!push_o || ready_i);
+
+  // Compare stops on a mismatch without warning, so a beat can be taken while the register still
+  // holds one that compare refused. The held beat is released to the tracker then, because the
+  // halt that follows the mismatch must still answer its write.
+  assign release_o = wreg_q.valid && (done_o || take_i);
   assign valid_o = wreg_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
