@@ -260,8 +260,21 @@ module eb_capture
   logic       io_ok;
   logic       chk_room;
 
+  logic       queued_hit;
+  logic       retire_stay;
+  logic       front_stay;
+
   // exact while the head is queued, since w ready then depends on registers alone
-  assign may_accept = take_q || (perm_q && (Checker || !aw_fifo_valid || plain_hit));
+  assign queued_hit = (aw_fifo_head.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
+                      (epoch_i == sb_wr_epoch_i) && (aw_fifo_head.user == '0) &&
+                      !aw_fifo_head.lock;
+  assign may_accept = take_q || (perm_q && (Checker || !aw_fifo_valid || queued_hit));
+
+  // A head that stays holds the count in any case. The take register uses these forms so that
+  // the arriving aw, whose line compare feeds w ready, reaches it through no logic.
+  assign retire_stay = held_q ? retire_ok_next_i : retire_any_next_i;
+  assign front_stay = front_clear_i && held_q;
+
   assign may_pop = (beat_q == aw_fifo_head.len) && may_accept;
   assign head_stays = aw_fifo_valid && !may_pop;
   assign cmp_room = may_accept ? cmp_room_next_i : cmp_room_i;
@@ -281,7 +294,7 @@ module eb_capture
       ClsAtomPriv, ClsAtomShared: begin
         io_ok = io_atom_ready_next_i &&
                 (!aw_fifo_head.user[AtopW-1] || (rd_room2 && cmp_atom_room_next_i)) &&
-                ((q_cls != ClsAtomShared) || (beat_q != '0) || front_next);
+                ((q_cls != ClsAtomShared) || (beat_q != '0) || front_stay);
       end
       default:   io_ok = 1'b0;
     endcase
@@ -306,10 +319,12 @@ module eb_capture
       end else begin
         perm_d = retire_next && !halt_next_i && sb_wr_ready_next_i && cmp_room && wr_room &&
                  !store_hold && !(head_stays && q_bad);
-        // a halted pair drops every write, also one whose aw is accepted in this cycle
-        take_d = (halt_next_i && aw_queued_next && wr_room) ||
-                 (head_stays && (q_known && retire_next && wr_room &&
-                                 ((q_err != ErrNone) || (io_ok && cmp_room))));
+        // A halted pair drops every write. A write whose aw arrives in this cycle, or that is
+        // behind a head that may leave, is taken a cycle later, to keep the arriving aw off
+        // this register.
+        take_d = head_stays && wr_room &&
+                 (halt_next_i || (q_known && retire_stay &&
+                                  ((q_err != ErrNone) || (io_ok && cmp_room))));
       end
     end
   end
