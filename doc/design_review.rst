@@ -714,10 +714,99 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        fast corners' trees, so the report fails at one corner or overstates
        hold slack at the fast corner.
      - sign-off missed
-     - Late and early latencies per block, each checked against its own
-       corner's median tree latency by the layout report check.
-     - layout report check of ``make pnr-BLOCK``: the stated latencies of
-       every unit but eb_sbuf and of the small build lie within the clock
-       uncertainty of their medians, passed. eb_sbuf's two layouts on the
-       present RTL missed by 57.4 and 50.3 ps at WC, and the check failed
-       them, as it must
+     - Late and early latencies for the virtual clock. After the clock tree
+       the flow sets them to the median tree latency measured at WC and at
+       BC, and every later repair and the final report use them. The stated
+       values of each block only steer placement and the repairs before the
+       tree.
+     - layout report check of ``make pnr-eb_quota`` and ``make
+       pnr-eb_capture`` on RTL 406c540: the medians measured after the tree
+       (92.23 and 47.15 ps, 145.78 and 73.67 ps) were used by the repair
+       after the tree, global routing, detailed routing and the final
+       report, passed. The check fails a layout of the earlier flow and a
+       report in which a step used other values. Not yet run on the present
+       RTL
+
+Review of the registered inputs, W ready and tag write-back
+===========================================================
+
+Whole-block synthesis missed the clock on a path from a core's AW address
+through the choice of lookup to the tag RAM, and the small build's layouts
+missed setup on W ready and on inputs that took part in a decision in their
+own cycle. The plan was changed so that a main core's W ready is a register
+ANDed with the gather-line compare, or a second register for queued writes,
+every other input is registered before any decision, the virtual clock takes
+the measured tree latencies after the clock tree, and corrected tags are
+written back. Two reviewers worked cases through the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 12 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-6
+     - An AMO or store-conditional to the gather line arrives with AW and W
+       together. The permission register is set and the line compare hits,
+       so the operand beat is merged into the gather register as data and
+       the R with the old value never comes.
+     - data corruption and hang
+     - The compare also requires AWATOP zero and AWLOCK clear on the
+       arriving AW.
+     - @SR6@
+   * - SR-7
+     - A corrected tag is queued for write-back, its way is freed and
+       reallocated, and the late write-back puts the old tag over the new
+       one, so a later copy of the line is not ordered behind it or a load
+       misses its own open line.
+     - data corruption
+     - Allocations keep the tag RAM's write port. A write-back goes with no
+       allocation or beside one in its set by way enable, and is dropped
+       when its way was freed or allocated after the read. The error is
+       recorded when the write-back is made or the word was overwritten.
+     - @SR7@
+   * - SR-8
+     - The permission for cycle t is formed from the count reported at t-2.
+       The core reaches its limit in t-1 and presents the next epoch's store
+       in t, which the register and compare take into the closing epoch, so
+       the pair rolls back at every replay and is fenced.
+     - hang (healthy pair fenced)
+     - A request that has just arrived is taken only when the registered
+       count is at least 5 below the limit, since the count passes the
+       control port registers and a core retires two instructions a cycle.
+       A request that has stood at the port since that count was reported
+       is taken while the count is below the limit.
+     - @SR8@
+   * - SR-9
+     - With W ready as a register ANDed with the compare, a write whose line
+       is not the gather line is never taken: a halted pair's presented
+       beat, a device write, a queued atomic, and a checker a line behind.
+     - hang
+     - A checker's W ready is its register alone. A second register per
+       core takes queued writes that need no compare, and W ready is the OR
+       of the two terms.
+     - @SR9@
+   * - SR-10
+     - A beat accepted in the cycle of a detection sits in a new input
+       register and is pushed into the skew FIFO after the pair's FIFOs were
+       emptied. The first replayed checker store meets it and mismatches,
+       again at every replay.
+     - hang (healthy pair fenced)
+     - Every register that the input rule adds on a pair's path (the
+       capture unit's AW and beat registers, the control port registers of
+       markers and checkpoint words) carries the pair's discard count and
+       drops a stale entry.
+     - @SR10@
+   * - SR-11
+     - With the lookup's turn loaded from registered demand, a pair that
+       misses the turn waits two more cycles, and four pairs storing to new
+       lines get 0.8 lookups per cycle.
+     - target missed
+     - Requests waiting in registers are served first under a registered
+       select, and the turn for the arriving AW goes to a pair whose beat is
+       taken in this cycle. Compares against held results and lookaheads are
+       made a stage later, where they cancel the lookup.
+     - @SR11@
