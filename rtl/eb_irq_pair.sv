@@ -349,11 +349,12 @@ module eb_irq_pair
       bnd_lo_inc_q <= (CountW / 2 + 1)'(bnd[CountW/2-1:0]) + 1'b1;
       bnd_hi_inc_q <= bnd[CountW-1:CountW/2] + 1'b1;
       // a rollback clears the view's front flag but keeps the boundary, so the flag is kept
-      // here until the boundary moves
-      if (view_i.commit || (bnd != bnd_prev_q) || fenced_i) begin
-        bnd_front_q <= 1'b0;
-      end else if (view_i.front) begin
+      // here until the boundary moves; the flag can show only in the cycle that lowers the
+      // boundary when a halt follows at once, so it is taken ahead of that move
+      if (view_i.front) begin
         bnd_front_q <= 1'b1;
+      end else if (view_i.commit || (bnd != bnd_prev_q) || fenced_i) begin
+        bnd_front_q <= 1'b0;
       end
     end
   end
