@@ -1342,7 +1342,7 @@ endtask
 // own images (+pair)
 task automatic rules_fence_drain_test();
   int unsigned pair;
-  logic [31:0] status;
+  logic [31:0] status, commits, commits_at_hold;
   longint unsigned start, restored, checked;
   int unsigned bad;
   pair = first_pair_arg();
@@ -1359,9 +1359,20 @@ task automatic rules_fence_drain_test();
   repeat (4000) @(posedge clk);
 
   // committed lines pile up behind the held port while every checkpoint of the main core is
-  // flipped. The flips start with the hold, because a pair whose next write finds its set full
-  // of committed lines waits for the drain (Write path) and ends no epoch until the port opens.
+  // flipped. The flips start after the first commit seen with lines still held, because lines
+  // committed before the hold may all have drained by then, and a pair whose next write finds
+  // its set full of committed lines waits for the drain (Write path) and ends no epoch until the
+  // port opens.
   mgr_hold_aw = 1;
+  u_apb.read(pair_reg(pair, OffCommits), commits_at_hold);
+  start = cycle;
+  do begin
+    repeat (20) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffCommits), commits);
+    u_apb.read(pair_reg(pair, OffStatus), status);
+  end while ((commits == commits_at_hold || status[26:16] == 0) && cycle - start < 20000);
+  $display("[%0d] pair %0d: %0d commits behind the held port, %0d lines held", cycle, pair,
+           commits - commits_at_hold, status[26:16]);
   fault_kind[2*pair] = FaultCkpt;
   fault_point[2*pair] = ctrl_in[2*pair].retired + 1;
   fault_bit[2*pair] = 9;
