@@ -559,20 +559,23 @@ task automatic release_irq_edge_delivery_test();
   end
 
   // an edge in the cycle that chooses the delivery, the one before irq_valid, makes the input
-  // pending again (Inputs). The edge goes where the boundary rule of Delivery predicts the
-  // decision, and only the trials that hit that cycle are checked.
+  // pending again (Inputs). An edge driven in cycle t acts in t + 1, and the block sees a core's
+  // count in t + 1 as well, so an edge driven when a core reaches the boundary lands in the
+  // decision cycle and irq_valid follows in t + 2. The edge is driven at the boundary or one
+  // count before it, and only the trials that hit the decision cycle are checked.
   decision_hits = 0;
   for (int k = 0; k < trials; k++) begin
-    int unsigned id, earlier;
-    bit placed, hit;
+    int unsigned id, earlier, lead;
+    bit placed, hit, early;
     id = pair + NumPairs * (k + 1 + trials);
+    lead = k % 2;
     earlier = release_taken(pair, id);
     irq_raise(id);
     placed = 0;
     hit = 0;
     start = cycle;
     while (!placed && cycle - start < 20000) begin
-      count_t main_count, chk_count, bound;
+      count_t main_count, chk_count, bound, ahead;
       @(negedge clk);
       if (ctrl_out[2*pair].irq_valid && !ctrl_out[2*pair].restart &&
           ctrl_out[2*pair].irq_id == irq_id_t'(id))
@@ -581,7 +584,8 @@ task automatic release_irq_edge_delivery_test();
       main_count = ctrl_in[2*pair].retired;
       chk_count = ctrl_in[2*pair+1].retired;
       bound = ctrl_out[2*pair].limit;
-      if (ctrl_out[2*pair+1].limit == bound && (main_count == bound || chk_count == bound) &&
+      ahead = (main_count > chk_count) ? main_count : chk_count;
+      if (ctrl_out[2*pair+1].limit == bound && ahead == bound - lead &&
           main_count <= bound && chk_count <= bound) begin
         irq[id] <= 1'b1;
         placed = 1;
@@ -589,7 +593,9 @@ task automatic release_irq_edge_delivery_test();
     end
     if (placed) begin
       @(negedge clk);
-      hit = ctrl_out[2*pair].irq_valid && !ctrl_out[2*pair].restart &&
+      early = ctrl_out[2*pair].irq_valid;
+      @(negedge clk);
+      hit = !early && ctrl_out[2*pair].irq_valid && !ctrl_out[2*pair].restart &&
           ctrl_out[2*pair].irq_id == irq_id_t'(id);
       @(negedge clk);
       if (hit) refs[pair].irq.raised(id);
