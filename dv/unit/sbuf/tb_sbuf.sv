@@ -75,6 +75,8 @@ module tb_sbuf;
   inj_cfg_t                    inj;
   logic                        inj_done;
   err_evt_t                    ecc;
+  logic [NumPairs-1:0]         ecc_uncorr;
+  logic [NumPairs-1:0]         ecc_fatal;
 
   // The beats wait at the port as a core's would. A beat is handed to the buffer only while the
   // port shows its line, and until then it asks for the line as the pair's head request.
@@ -187,7 +189,9 @@ module tb_sbuf;
       .lock_defer_o      (),
       .inj_i             (inj),
       .inj_done_o        (inj_done),
-      .ecc_o             (ecc)
+      .ecc_o             (ecc),
+      .ecc_uncorr_o      (ecc_uncorr),
+      .ecc_fatal_o       (ecc_fatal)
   );
 
   always #1 clk_i = ~clk_i;
@@ -777,10 +781,13 @@ module tb_sbuf;
         n_corrected++;
         if (ecc.kind != ErrSbufEcc) fail("corrected error with a wrong kind");
       end else if (ecc.kind == ErrMmData) begin
+        if (!ecc_uncorr[ecc.pair])
+          fail($sformatf("uncorrected error of pair %0d not flagged", ecc.pair));
         n_uncorr_open++;
         req_discard[ecc.pair] = 1;
         mark_bad(longint'(ecc.addr[AddrW-1:LineOffW]));
       end else if (ecc.kind == ErrSbufEcc) begin
+        if (!ecc_fatal[ecc.pair]) fail($sformatf("fatal error of pair %0d not flagged", ecc.pair));
         n_uncorr_fatal++;
         mark_bad(longint'(ecc.addr[AddrW-1:LineOffW]));
       end else begin
