@@ -35,6 +35,7 @@ module tb_capture_env
   logic      store_close;
   logic      idle;
   logic      close_front;
+  logic      read_behind;
   logic      close_margin;
   logic      sb_head_valid;
   sb_head_t  sb_head;
@@ -106,6 +107,7 @@ module tb_capture_env
       .store_close_i  (store_close),
       .idle_o         (idle),
       .close_front_o  (close_front),
+      .read_behind_o  (read_behind),
       .close_margin_o (close_margin),
       .sb_head_valid_o(sb_head_valid),
       .sb_head_o      (sb_head),
@@ -1379,6 +1381,27 @@ module tb_capture_env
     store_close_pct = 0;
   endtask
 
+  // a read presented or queued behind a device read held at the front keeps the interrupt
+  // delivery off the next count, so it must be flagged while the device read waits
+  task automatic test_read_behind();
+    bit seen;
+    single_region(1, 0);
+    add_read(1, 1);
+    add_read(1, 1);
+    set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+    front_pct = 0;
+    front_clear = Checker;
+    front_clear_nx = Checker;
+    seen = 0;
+    repeat (12) begin
+      cycle();
+      if (read_behind) seen = 1;
+    end
+    if (!Checker && !seen) fail("read behind a held device read not flagged");
+    front_pct = 100;
+    drain("reads behind a device read", 500);
+  endtask
+
   // writes to one line presented as a core presents them, the next aw with its first beat once
   // the previous write is accepted: cacheable beats are taken one a cycle (the first write may
   // wait a cycle for the lookup of its page), device beats one cycle after their aw
@@ -1773,6 +1796,7 @@ module tb_capture_env
     test_random(40, "random after fence_clear");
     test_io();
     test_front();
+    test_read_behind();
     test_stream();
     test_atomic_return();
     test_gather_atomic();
