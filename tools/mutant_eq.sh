@@ -9,7 +9,7 @@ trap 'echo "stopped with exit $? at line $LINENO; see the logs in build/mutant_e
 id=$1
 budget=${2:-900}
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$root/build/mutant_eq/$id
+work=$root/build/mutant_eq/$id${MUTANT_TOP:+_$MUTANT_TOP}
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 if [ -z "$row" ]; then
@@ -20,7 +20,7 @@ path=$(cut -f3 <<<"$row")
 line=$(cut -f4 <<<"$row")
 old=$(cut -f6 <<<"$row")
 new=$(cut -f7 <<<"$row")
-top=$(basename "$path" .sv)
+top=${MUTANT_TOP:-$(basename "$path" .sv)}
 
 libs=$(make -s -C "$root" --no-print-directory -f - print-libs <<'EOF'
 include tools/flow.mk
