@@ -756,7 +756,10 @@ written back. Two reviewers worked cases through the change.
      - data corruption and hang
      - The compare also requires AWATOP zero and AWLOCK clear on the
        arriving AW.
-     - @SR6@
+     - wready_gather_atomic on both builds with the port probe every cycle,
+       against the reference model, passed; the port probe bound into every
+       top-level run checks that W ready is never given to an atomic or
+       exclusive AW on the compare alone
    * - SR-7
      - A corrected tag is queued for write-back, its way is freed and
        reallocated, and the late write-back puts the old tag over the new
@@ -767,7 +770,10 @@ written back. Two reviewers worked cases through the change.
        allocation or beside one in its set by way enable, and is dropped
        when its way was freed or allocated after the read. The error is
        recorded when the write-back is made or the word was overwritten.
-     - @SR7@
+     - sr7_reads_directed, sr7_alloc_directed and sr7_freed_directed in the
+       store buffer's unit test, passed. sbuf_tag_writeback on both builds
+       with target 8, target 9 and 12 flips, passed, except target 9 on the
+       large build, whose setup is not reached (listed as a known failure)
    * - SR-8
      - The permission for cycle t is formed from the count reported at t-2.
        The core reaches its limit in t-1 and presents the next epoch's store
@@ -779,7 +785,9 @@ written back. Two reviewers worked cases through the change.
        control port registers and a core retires two instructions a cycle.
        A request that has stood at the port since that count was reported
        is taken while the count is below the limit.
-     - @SR8@
+     - wready_limit on both builds, with budgets 37 to 45 and lags of one
+       and two cycles, and sbuf_marker_sweep with the marker at the limit on
+       both builds, passed with no rollback of a healthy pair
    * - SR-9
      - With W ready as a register ANDed with the compare, a write whose line
        is not the gather line is never taken: a halted pair's presented
@@ -788,7 +796,11 @@ written back. Two reviewers worked cases through the change.
      - A checker's W ready is its register alone. A second register per
        core takes queued writes that need no compare, and W ready is the OR
        of the two terms.
-     - @SR9@
+     - wready_halt_drop and wready_held_first (device write and atomic) on
+       both builds, passed. wready_checker_rate fails on both builds: the
+       checker waits 2 to 10 times in about 1,930 beats near an epoch's
+       limit, so this finding is not yet covered (listed as a known
+       failure)
    * - SR-10
      - A beat accepted in the cycle of a detection sits in a new input
        register and is pushed into the skew FIFO after the pair's FIFOs were
@@ -799,7 +811,11 @@ written back. Two reviewers worked cases through the change.
        capture unit's AW and beat registers, the control port registers of
        markers and checkpoint words) carries the pair's discard count and
        drops a stale entry.
-     - @SR10@
+     - wready_detect_sweep on both builds, and sbuf_detect_sweep on both
+       builds at every offset from a beat's arrival, passed. The
+       sbuf_detect_sweep rows aimed at offsets from a new line's first
+       accepted beat do not yet reach offset -1, so that part is not yet
+       run
    * - SR-11
      - With the lookup's turn loaded from registered demand, a pair that
        misses the turn waits two more cycles, and four pairs storing to new
@@ -809,4 +825,7 @@ written back. Two reviewers worked cases through the change.
        select, and the turn for the arriving AW goes to a pair whose beat is
        taken in this cycle. Compares against held results and lookaheads are
        made a stage later, where they cancel the lookup.
-     - @SR11@
+     - the store buffer's unit test (192 new lines in 192 cycles), passed.
+       release_lookup_rate with four pairs takes a new line in 0.997 of the
+       owed cycles where one in every cycle is required (listed as a known
+       failure)
