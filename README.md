@@ -32,17 +32,19 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 ## Release
 
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
-the routed netlist and the netlist test) on the RTL of this repository. The small build has not
-been laid out on it, and the store buffer's layouts on it fail the report check on their stated
-clock latency. The features of the requirements are all built, and the tests show no known data
-corruption and no hang. The misses, each detailed under Known issues, are:
+the routed netlist and the netlist test) on the RTL of this repository, and no block has been
+laid out on it. The features of the requirements are all built. `make test` on this RTL showed
+no data corruption and no hang; its failing rows are listed in `dv/tests/known_failing.txt`,
+four of them because their setup is no longer reached. `.ci/run`, `make ports`, `make mutants`,
+`make formal` and `make coverage` were not run on this RTL. The misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
-| Whole large build at 480 MHz with the 150 ps that layout needs | missed by 82 ps by the layout estimate of synthesis | `make synth` |
-| Layout of every block on this RTL | eb_ras, eb_epoch, eb_csr, eb_irq, eb_ckpt, eb_drain, eb_fwd, eb_capture, eb_compare, eb_quota and eb_io pass. eb_sbuf fails only the latency check in both attempts, at best with its WC median 50.3 ps from the stated value where 50 ps is allowed, and 2.5 ps of setup to spare at WC. The small build misses setup at WC by 71.4 ps at best, with its routed netlist not proved equal, on commit 4d55b76 before the registered write port | `make pnr` |
-| New-line lookups, all pairs, 1 per cycle | 589 of the 602 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
-| W ready from one register ANDed with the line compare | formed from several registers through logic and the compare; only the AW inputs of the port timing table reach it | `make ports` |
+| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | missed by 1.8 ps on the path from a main core's AW address to the capture unit's take register, so no spread is spared | `make synth` |
+| Every unit at 480 MHz with 150 ps for layout | eb_capture meets with 36.3 ps to spare; eb_sbuf misses by 13.5 ps from the discard input to its next-cycle line ready | `make synth-unit UNIT=eb_sbuf` |
+| Layout of every block on this RTL | not run on this RTL. eb_quota passed on commit 406c540, whose eb_quota files this RTL keeps; the other blocks were laid out only on earlier RTL | `make pnr` |
+| New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
+| A checker one line behind stores one beat per cycle | waits 2 to 10 times per pair in about 1,930 beats, near an epoch's limit | `make test` (wready_checker_rate, listed) |
 
 ## Builds
 
@@ -446,17 +448,18 @@ The last results, from one run of `make regress` on earlier RTL (it has not been
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 652,181 cells and 121,559 registers and misses the clock by 82 ps by its estimate of the layout, with none of the 150 ps that layout needs. The worst path runs from a main core's AW address through the capture unit's head request and the store buffer's choice of the lookup to the read address of the lookup's tag RAM (232 ps late on the path report, before repair). The next paths, in the drain order's search and the capture unit's page check, are within 4 ps. Before the registered write port the same run missed by 8 ps on the AW through the store buffer's acceptance to W ready. A variant that reads the tags from the head request's boundary register, with a lookup slot for the arriving request of a pair whose write has just ended, met the clock with 53 ps to spare by the same estimate (702,534 cells), but left the heaviest pair of use case 2 at 0.543 to 0.548 of the drained bytes against its weight share of 0.571 (uc2_contain failed in every window), so it is not in this RTL. These are the two attempts at the whole-block clock on the present architecture. |
-| Layout not closed | eb_sbuf was laid out twice on this RTL and failed the report check of `make pnr-eb_sbuf` both times on its stated WC latency alone, though every slack, the router DRC, the routing, the supply and the equivalence check passed. Stating 455 ps, the rounded median of its last layout, gave a WC median of 397.6 ps (57.4 ps below), and stating 398 ps then gave 448.3 ps (50.3 ps above), where the check allows 50 ps. Its setup slack at WC was 1.9 and 2.5 ps (see Layout). On RTL 8fad612, before its line state was reduced, it passed in its second attempt with 1.8 ps of setup to spare. The earlier eb_sbuf was laid out twice and routed neither time (setup 602.3 ps short at WC after the clock tree at best, too crowded to route), and the small build stopped in hold repair after its clock tree in both of its attempts on earlier RTL and the earlier SDC. The small build misses setup at WC in both of its layouts on the RTL of commit 4d55b76, before the registered write port, on the W ready path and on input paths that hold repair padded for WC, and neither routed netlist was proved equal to the RTL. |
-| Store buffer boundary registers | The store buffer registers the drain's write responses, the pairs' head requests and write beats, pair activity and allocation permission at its boundary, and every entry of its write port, lookup pipeline and held results carries its pair's discard count (design review SR-3, tb_sbuf and sbuf_detect_sweep passed). A demand lookup reads the tags from the head request of its cycle, and a held result is chosen from it, so that input reaches the lookup's first registers and the tag RAM's read address, though no allocation and no output. The line state still also drops a line allocated in its pair's discard cycle, which the discard counts have made unreachable. |
+| Whole-block synthesis misses 480 MHz | `make synth` on this RTL gives 679,476 cells and misses the clock with the 150 ps that layout needs by 1.8 ps by its estimate of the layout. The worst path runs from a main core's AW address (pair 1) to the capture unit's take register, about 30 logic levels, against the Port timing rule that an input is registered before it takes part in a decision; the same path of the other pairs has 23.8 to 68.5 ps. The large build's spread of tree latencies is not spared on any input path. Two designs of the registered write port were the attempts at this clock. |
+| Layout not run on this RTL | No block was laid out on this RTL. eb_quota passed `make pnr-eb_quota` on commit 406c540, and its files have not changed since. eb_capture passed on the same commit, but its files have changed. The other blocks were laid out only on earlier RTL (doc/physical_design.rst). |
+| Store buffer misses its unit clock | `make synth-unit UNIT=eb_sbuf` misses with the 150 ps for layout by 13.5 ps on the path from the discard input to the next-cycle line ready (wr_line_next_o), and the unit holds more cells than its share. |
 | A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. A store to a line that no held result serves waits four cycles, one in the head request's boundary register and three of lookup, so a run of single stores to new lines is accepted at 0.200 stores per cycle (all 127 waited four cycles), against 0.25 with the three-cycle lookup before. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
-| New-line lookups of four pairs at the top level | release_lookup_rate, four pairs storing once to every line of a run, takes 0.895 new lines per cycle over its window, and 589 of the 602 cycles that owe a new line away from a commit or a free take one, against 1 per cycle. Five new lines away from a commit waited more than 7 cycles. The test is listed as failing. tb_sbuf still measures 192 lookups in 192 cycles with four pairs. The variant described under whole-block synthesis reached 1.000 of the owed cycles. |
-| W ready not from one register | A core's W ready is formed from registered state through logic (the limit permission, the skew FIFO's room, the trackers, the halt, the store buffer's registered ready and gather line, the front hold of the head write), not taken from one register ANDed with the line compare as the architecture's Port timing section describes. `make ports` finds the same core's AW valid, address bits 39:6, user and lock its only inputs of the same cycle, and the checker's W ready the same with no store buffer term. |
+| New-line lookups of four pairs at the top level | release_lookup_rate, four pairs storing once to every line of a run, takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997), against 1 per cycle. tb_sbuf measures 192 lookups in 192 cycles with four pairs. Two designs of the registered lookup select were the attempts. The test is listed as failing. |
+| Checker waits near an epoch's limit | A checker one line behind its main core waits 2 to 10 times per pair in about 1,930 beats, each near the epoch's limit, although the main core's copy of its next write is in the skew FIFO. Its permission register still requires the registered count below the limit (design review SR-9). wready_checker_rate is listed as failing on both builds. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each in every window, against 0.571, 0.286 and 0.143. Each pair presents one request at a time under rule K1, and a store to a line that no held result serves waits four cycles, so the pairs cannot supply their shares. On earlier RTL, with a three-cycle wait, each pair was accepted about 0.149 writes per cycle over the whole program. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
-| Mutants M28 and M44 waived | M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44, drawn over the rebuilt store buffer, changes the reset value of the drain output queue, whose entries are written before its count covers them; its equivalence check was stopped undecided after 540 s. M05 is proved only for the formal build. Two waived rows are the limit. |
+| Mutants M28, M44 and M50 not killed | M28 was proved equivalent on the small build; on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44 changes the reset value of the drain output queue, whose entries are written before its count covers them; its check was stopped undecided after 540 s. M50 changes the reset value of the store buffer's reservation line, which drives an output read only with the reservation's valid flag; its equivalence check ended undecided at 1,200 s. Three unkilled rows are one more than the two that may stay waived. M05 is proved only for the formal build. |
+| Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. eb_epoch.sv holds about 640 lines of logic, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 199 ps for the small build). The final report times each corner with its own value. In the small build's layouts hold repair therefore padded input paths to registers to about 180 ps at WC, and input paths from the checker core's AR address and retired count then missed setup at WC by up to 76.1 ps. A timing mode for each corner would remove the difference, and the flow sets up none. |
-| cover_drain_firewall on pair 1 of the large build | The test clears a pair's allow bit while its last epoch is open and expects the drain to free that epoch's lines with a firewall record. On pair 1 of the large build the last epoch holds no line when the cores wait in WFI at the end of the stream program, because its epoch boundaries moved with the registered write port, so the case is not reached and the test fails its setup. The small build's rows (plain and held) pass. The test stays listed. |
-| Cases found by reading and not tested | An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). release_stale_io holds the old answer on its own tracker, so an old answer arriving on a reused manager ID is not reached. sbuf_detect_sweep matches drained bytes of a discarded epoch by value, so a discarded byte equal to an older store's is not told apart. A single-bit tag error is not scrubbed and is recorded again on every read of its set. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. |
+| Test setups no longer reached | starve (stream_half, both rows), cover_irq_halt on pair 1 of the large build, the offset -1 of sbuf_detect_sweep from a new line's first accepted beat, sbuf_fwd_alloc with the pair's own allocation, and the fwd tag target 9 rows of sbuf_tag_writeback and sbuf_tag_ecc on the large build no longer reach their case since the inputs are registered. Each is listed as failing with its reason. |
+| Interrupt edge in the decision cycle | An edge driven in the cycle in which a core's count reaches the boundary is delivered once and not again at a later boundary, where the Inputs rule of the interface specification makes it pending again. release_irq_edge_delivery is listed as failing on both builds. |
