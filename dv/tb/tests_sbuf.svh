@@ -5,6 +5,7 @@ localparam int SbufAcceptLast = 8;
 localparam int unsigned SbufDetectShots = 120;
 localparam int unsigned SbufDrainLimit = 20000;
 localparam int unsigned SbufDetectHits = 2;
+localparam int unsigned SbufLimitAimCycles = 2000;
 localparam int unsigned SbufMarkerDelays = 4;
 localparam int unsigned SbufCoincidence = 6;
 localparam int unsigned SbufCoincidencesMin = 10;
@@ -317,6 +318,20 @@ function automatic int unsigned sbuf_shared_values(int unsigned p);
   return shared;
 endfunction
 
+// last AW of pair 0's main core
+core_aw_t sbuf_last_aw;
+
+always @(posedge clk)
+  if (core_req[0].aw_valid && core_rsp[0].aw_ready)
+    sbuf_last_aw = core_req[0].aw;
+
+// the next store of a stream lies in another line
+function automatic bit sbuf_line_end(core_aw_t aw);
+  longint unsigned next;
+  next = longint'(aw.addr) + (longint'(aw.len) + 1) * (64'd1 << aw.size);
+  return (next >> LineOffW) != (longint'(aw.addr) >> LineOffW);
+endfunction
+
 task automatic sbuf_detect_sweep_test();
   string prog, text;
   int unsigned covered[int];
@@ -356,13 +371,39 @@ task automatic sbuf_detect_sweep_test();
     longint unsigned seen;
     longint unsigned detect, restart_at, shot_at;
     logic [31:0] commits_at, commits_now;
+    count_t limit_at;
+    bit aim_limit;
     tries++;
 
-    // a new-line store of pair 0, then a random lead
-    seen = sbuf_arrival_count[0];
-    while (sbuf_arrival_count[0] == seen && !programs_done()) @(posedge clk);
-    if (programs_done()) break;
-    repeat ($urandom_range(14, 0)) @(posedge clk);
+    // A detection lands in the wait of a queued new-line store, whose first beat is then taken
+    // and dropped in the cycle after (offset -1), only when the store's line has no held
+    // lookahead. Streams rarely wait so, except in the first store of an epoch that starts on a
+    // new line, behind a new limit. Every fourth shot aims there while offset -1 lacks hits.
+    aim_limit = tries % 4 == 0 && (!accepted.exists(-1) || accepted[-1] < SbufDetectHits);
+    if (aim_limit) begin
+      longint unsigned since;
+      since = cycle;
+      limit_at = ctrl_out[0].limit;
+      aim_limit = 0;
+      while (!programs_done() && cycle - since < SbufLimitAimCycles) begin
+        @(posedge clk);
+        if (ctrl_out[0].limit != limit_at && sbuf_line_end(sbuf_last_aw)) begin
+          aim_limit = 1;
+          break;
+        end
+        limit_at = ctrl_out[0].limit;
+      end
+      if (programs_done()) break;
+      if (aim_limit) repeat ($urandom_range(2, 0)) @(posedge clk);
+    end
+
+    // otherwise a new-line store of pair 0, then a random lead
+    if (!aim_limit) begin
+      seen = sbuf_arrival_count[0];
+      while (sbuf_arrival_count[0] == seen && !programs_done()) @(posedge clk);
+      if (programs_done()) break;
+      repeat ($urandom_range(14, 0)) @(posedge clk);
+    end
     halts_before = halts_seen[0];
     shot_at = cycle;
     u_apb.write(RegErrInject, 32'h1 | (32'(ErrTargetForced) << 4));
