@@ -812,10 +812,8 @@ written back. Two reviewers worked cases through the change.
        markers and checkpoint words) carries the pair's discard count and
        drops a stale entry.
      - wready_detect_sweep on both builds, and sbuf_detect_sweep on both
-       builds at every offset from a beat's arrival, passed. The
-       sbuf_detect_sweep rows aimed at offsets from a new line's first
-       accepted beat do not yet reach offset -1, so that part is not yet
-       run
+       builds at every offset from a beat's arrival and from a new line's
+       first accepted beat (-1 to 8), passed
    * - SR-11
      - With the lookup's turn loaded from registered demand, a pair that
        misses the turn waits two more cycles, and four pairs storing to new
