@@ -728,7 +728,7 @@
   // borrowed from the reservation of pair 0, which is enabled but idle; pair 0 then stores into
   // a full set and is starved
   task automatic starve_test();
-    int unsigned latency, borrow_limit, mask;
+    int unsigned latency, borrow_limit, mask, borrowers, rounds, rest;
     if (NumPairs < 2) begin
       fail("the starve run needs a borrower beside the owner");
       return;
@@ -736,13 +736,28 @@
     if (!$value$plusargs("latency=%d", latency)) latency = 1000;
     if (!$value$plusargs("borrow=%d", borrow_limit)) borrow_limit = 64;
     select_pairs("stream", NumPairs);
+
+    // The borrowers stream through the sets in step, and a set-full refusal of any of them
+    // holds off every borrow grant in the next cycle. Their line limits therefore split the
+    // pool so that it runs out with the first set of the streams full and no borrower's next
+    // line in a full set: the first borrower walks the sets whole a few times and every
+    // borrower then stops part way through the next round.
+    borrowers = NumPairs - 1;
+    rounds = NumWays > borrowers ? NumWays - borrowers : 0;
+    rest = NumLines - ResvLines - rounds * NumSets;
+    if (rounds == 0 || rest / borrowers == 0 || rest / borrowers >= NumSets) begin
+      fail($sformatf("test setup: %0d borrowers cannot split the pool over %0d ways", borrowers,
+                     NumWays));
+      return;
+    end
     mask = 0;
     for (int p = 1; p < NumPairs; p++) begin
       if (!$value$plusargs("prog=%s", program_of[p])) program_of[p] = "stream_long";
       budget[p] = 16384;
-      line_limit_of[p] = NumLines;
+      line_limit_of[p] = rest / borrowers;
       mask |= 1 << p;
     end
+    line_limit_of[1] += rounds * NumSets + rest % borrowers;
     merge_stores = 1;
     start_run();
     reset_sets_ref();
