@@ -684,7 +684,8 @@ end
 // shot is placed against the release of the data. Where the core last ran through, the shot
 // is fired when its count comes within a number of counts of the boundary. Both the release
 // offset and the count are corrected from the delivery and halt that each trial sees, and
-// the trials sweep up to two cycles to either side.
+// the trials sweep up to two cycles or two counts to either side, so that a count threshold
+// of either parity is tried.
 task automatic cover_irq_halt_test();
   localparam int Sweep[5] = '{0, -1, 1, -2, 2};
   localparam int unsigned NearCounts = 4;
@@ -729,7 +730,7 @@ task automatic cover_irq_halt_test();
     start = cycle;
     while (ctrl_out[2*pair].limit >= limit_before && cycle - start < 200) @(posedge clk);
     boundary = ctrl_out[2*pair].limit;
-    threshold = ahead_free + 2 * Sweep[aimed%5];
+    threshold = ahead_free + Sweep[aimed%5];
     if (threshold < 1) threshold = 1;
     while (ctrl_in[2*pair].retired + (hold_mode ? 16 : threshold) < boundary &&
            cycle - start < 1000)
