@@ -24,6 +24,8 @@ VERILATOR_FLAGS = [
 OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 # more groups than compile jobs, so the last groups of one model overlap the other models
 GROUPS_PER_JOB = 3
+# unit models whose single compile job would outlast the top-level models
+SPLIT_UNITS = {"unit_capture"}
 
 
 def unit_build(unit):
@@ -67,7 +69,8 @@ def build_all(builds, outdir, jobs):
         log = os.path.join(outdir, "logs", f"build_{name}.log")
         stamp = os.path.join(outdir, "obj", f"{name}.time")
         # a unit model compiles in one job, where every further group only repeats the headers
-        groups = GROUPS_PER_JOB * jobs if name.startswith("top_") else 1
+        split = name.startswith("top_") or name in SPLIT_UNITS
+        groups = GROUPS_PER_JOB * jobs if split else 1
         cmd = ["verilator"] + VERILATOR_FLAGS + ["--output-groups", str(groups),
                                                 "--top-module", top, "-Mdir", mdir, "-o", "sim"]
         for path in files:
@@ -75,7 +78,7 @@ def build_all(builds, outdir, jobs):
         make = ["$(MAKE)", "-C", mdir, "-f", f"V{top}.mk"] + OPT + objcache
         # a unit model compiles in its own job, so the top-level models, which take longest,
         # get every job that the units leave
-        shared = "+" if name.startswith("top_") else ""
+        shared = "+" if split else ""
         if not shared:
             make.insert(1, "-j1")
         rules += [
