@@ -125,8 +125,10 @@ report. To show that they arrived, the hooks after the tree, global routing,
 detailed routing and the final report each write the constraints that their
 step loaded and record the latencies found there. During repair a port check
 takes the late value where the virtual clock launches and the early value
-where it captures (the reverse for hold). The final report times each corner
-with its own value.
+where it captures (the reverse for hold), so output setup at WC, output hold
+at BC, input hold at WC and setup of the W ready path at WC are pessimistic by
+the difference of the two values. The final report times each corner with its
+own value.
 
 The lines are written to ``reports/asap7/BLOCK/base/latency.rpt``:
 
@@ -176,7 +178,9 @@ Equivalence
 The routed netlist of each unit is proved equal to the unit's RTL from reset,
 with reset held for four cycles, registers free and the synthesis stages as
 hints. The proof must end within ``PNR_EQ_BUDGET`` seconds (1,800 by default),
-and a run that ends without an answer fails.
+and a run that ends without an answer fails. Synthesis for layout assumes no
+power-up value for a register without reset (``PNR_SYNTH_ARGS``, see
+``tools/README.rst``), so the netlist behaves as silicon that starts unknown.
 
 The small build is too large for one flat proof, so it is proved unit by
 unit. Synthesis keeps its twelve units as modules. Each is built in place with
@@ -239,6 +243,10 @@ eb_csr        ``make pnr-eb_csr``
 
 The eb_capture and eb_quota rows were measured on three cores while the
 machine carried other work. Cells count every placed cell but fillers.
+
+On the RTL of commit 4d55b76, before its units were kept as modules, the
+small build was laid out twice. The better layout missed setup at WC by
+71.4 ps, and neither routed netlist was proved equal to the RTL.
 
 The synthesized netlist of the small build was proved unit by unit with
 ``make pnr-synth-small`` and ``make pnr-equiv-small PNR_EQ_NETLIST=synth`` on
