@@ -88,18 +88,17 @@ module eb_irq
     end
   end
 
-  // a second edge while pending is merged into the pending interrupt. An edge reaches arrive a
-  // cycle after the input saw it, so one that meets the clear of its input came before the choice
-  // and is merged too.
+  // a second edge while pending is merged into the pending interrupt. An edge that acts in the
+  // cycle that takes its input is a new interrupt, so it sets the input again with its own route.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= '0;
       pend_pair_q <= '0;
       ras_pend_q <= '0;
     end else begin
-      pend_q <= (arrive | pend_q) & ~clear;
+      pend_q <= (pend_q & ~clear) | arrive;
       for (int i = 0; i < NumIrqs; i++) begin
-        if (arrive[i] && !pend_q[i]) begin
+        if (arrive[i] && (!pend_q[i] || clear[i])) begin
           pend_pair_q[i] <= route_i[i].pair;
         end
       end
@@ -262,6 +261,7 @@ module eb_irq
 
   `EB_ASSERT(TakenWasPending, (|clear) |-> ((clear & ~pend_q) == '0))
   `EB_ASSERT(RasTakenWasPending, (|ras_clear) |-> ((ras_clear & ~ras_pend_q) == '0))
+  `EB_ASSERT(EdgeAtTakePending, (|(arrive & clear)) |=> ((~pend_q & $past(arrive & clear)) == '0))
   `EB_ASSERT(InjOnce, inj_done_o |=> !inj_done_o)
   `EB_ASSERT(EccKnown, !$isunknown(ecc_o.valid))
   // a restart also replays the log of a pair disabled meanwhile, since its cores resume
