@@ -1035,6 +1035,13 @@ task automatic sbuf_atomic_drain_test();
   end
 endtask
 
+// a flip in the fwd tag RAM is found by a load of its line while the line is live, and the
+// conflict program reads most of its lines only after they drain, so the fwd tag runs take the
+// variant that reads every new line back at once
+function automatic string tag_program(int unsigned target);
+  return (target == InjTagFwd) ? "conflict_load" : "conflict";
+endfunction
+
 // a flipped tag: one bit is corrected and recorded, two roll back the owner of an open line or
 // fence the owner of a committed one, and the other lines of the set are untouched (Errors, RAS
 // registers)
@@ -1047,7 +1054,7 @@ task automatic sbuf_tag_ecc_test();
   owner = -1;
   if (!$value$plusargs("target=%d", target)) target = InjTagWr;
   if (!$value$plusargs("bit=%d", bit_pos)) bit_pos = 5;
-  if (!$value$plusargs("prog=%s", prog)) prog = "conflict";
+  if (!$value$plusargs("prog=%s", prog)) prog = tag_program(target);
   double_bit = $test$plusargs("double");
   select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 128;
@@ -1187,7 +1194,7 @@ task automatic sbuf_tag_writeback_test();
   if (!$value$plusargs("target=%d", target)) target = InjTagWr;
   if (!$value$plusargs("bit=%d", bit_pos)) bit_pos = 5;
   if (!$value$plusargs("flips=%d", flips)) flips = 1;
-  if (!$value$plusargs("prog=%s", prog)) prog = "conflict";
+  if (!$value$plusargs("prog=%s", prog)) prog = tag_program(target);
   select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 128;
   start_run();

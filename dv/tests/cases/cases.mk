@@ -39,6 +39,11 @@ CASES_PROGRAMS += scatter_unique
 CASES_SRC_scatter_unique := scatter.c
 CASES_DEF_scatter_unique := -DUNIQUE_VALUES
 
+# each new line of the conflict set read back by its owner while it is open
+CASES_PROGRAMS += conflict_load
+CASES_SRC_conflict_load := conflict.c
+CASES_DEF_conflict_load := -DLOAD_BACK
+
 # device accesses, atomics and interrupts
 CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
 CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock

@@ -14,6 +14,9 @@ int main(void) {
   for (int r = 0; r < ROUNDS; r++) {
     for (int i = 0; i < LINES; i++) {
       region[i * STRIDE_WORDS + (r & 7)] = ((uint64_t)r << 32) | (uint64_t)i;
+#ifdef LOAD_BACK
+      sum += region[i * STRIDE_WORDS + ((r + 3) & 7)];
+#endif
     }
     for (int i = 0; i < LINES; i += 3) {
       sum += region[i * STRIDE_WORDS + ((r + 5) & 7)];
