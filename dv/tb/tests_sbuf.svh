@@ -11,6 +11,9 @@ localparam int unsigned SbufCoincidence = 6;
 localparam int unsigned SbufCoincidencesMin = 10;
 localparam longint unsigned SbufRegion = 64'h0020_0000;
 
+// instructions between a reader's two own stores, time for the lookahead of the second line
+localparam int unsigned SbufOwnLead = 8;
+
 // manager write bursts
 typedef struct {
   int unsigned     pair;
@@ -804,6 +807,16 @@ task automatic sbuf_fwd_alloc_test();
       if (alloc == "own" && r % 4 == 0) begin
         longint unsigned other;
         other = line + set_span * (1 + (k * 4 + r / 4) % 6);
+
+        // the line in front of the other line first, so that a held lookahead result serves
+        // the other line and its first beat, and with it the load behind, follows the AW by
+        // a cycle (Store buffer lookup)
+        sbuf_push(recs, KindStore, other - LineBytes, 64'h7b00_0000_0000_0000 | other, 0, pc);
+        pc += 4;
+        repeat (SbufOwnLead) begin
+          sbuf_push(recs, KindOther, 0, 0, 0, pc);
+          pc += 4;
+        end
         sbuf_push(recs, KindStore, other, 64'h7c00_0000_0000_0000 | other, 0, pc);
         pc += 4;
         repeat ((k + r / 4) % 4) begin
