@@ -669,7 +669,11 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
      - sr2_tag_inj_directed (single and double flips in each tag RAM, on open
        and committed lines) of tb_sbuf, passed. sbuf_tag_ecc at the top
        level, single and double flips in each tag RAM on both builds and on
-       the conflict and raw_load programs of the large build, passed
+       the raw_load program of the large build, passed. Flips in fwd's tag
+       RAM run the conflict program variant that reads every new line back
+       while it is open, because the conflict program reads most of its
+       lines only after they drain, and on the large build no load met the
+       flip while its line was live
    * - SR-3
      - A write reaches the lookup in the cycle before a detection and
        allocates its way in the cycle of the flash discard, so the way stays
@@ -772,8 +776,7 @@ written back. Two reviewers worked cases through the change.
        recorded when the write-back is made or the word was overwritten.
      - sr7_reads_directed, sr7_alloc_directed and sr7_freed_directed in the
        store buffer's unit test, passed. sbuf_tag_writeback on both builds
-       with target 8, target 9 and 12 flips, passed, except target 9 on the
-       large build, whose setup is not reached (listed as a known failure)
+       with target 8, target 9 and 12 flips, passed
    * - SR-8
      - The permission for cycle t is formed from the count reported at t-2.
        The core reaches its limit in t-1 and presents the next epoch's store

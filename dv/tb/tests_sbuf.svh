@@ -1048,8 +1048,8 @@ task automatic sbuf_atomic_drain_test();
   end
 endtask
 
-// a flip in the fwd tag RAM is found by a load of its line while the line is live, and the
-// conflict program reads most of its lines only after they drain, so the fwd tag runs take the
+// the conflict program reads most of its lines only after they drain, and on the large build
+// no load met a flip in the fwd tag RAM while its line was live, so the fwd tag runs take the
 // variant that reads every new line back at once
 function automatic string tag_program(int unsigned target);
   return (target == InjTagFwd) ? "conflict_load" : "conflict";

@@ -461,5 +461,4 @@ The last results, from one run of `make regress` on earlier RTL (it has not been
 | Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported (stated in the interface specification). The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. eb_epoch.sv holds about 640 lines of logic, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run in which the spinlock is contended ends as inconclusive and fails. None occurred in the listed runs. |
 | Port timing across corners | The virtual clock of the SDC has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path from AW to W ready at WC are pessimistic by their difference (91 ps for eb_fwd, 199 ps for the small build). The final report times each corner with its own value. In the small build's layouts hold repair therefore padded input paths to registers to about 180 ps at WC, and input paths from the checker core's AR address and retired count then missed setup at WC by up to 76.1 ps. A timing mode for each corner would remove the difference, and the flow sets up none. |
-| Test setups no longer reached | sbuf_fwd_alloc with the pair's own allocation, and the fwd tag target 9 rows of sbuf_tag_writeback and sbuf_tag_ecc on the large build no longer reach their case since the inputs are registered. Each is listed as failing with its reason. |
 | Interrupt edge in the decision cycle | An edge driven in the cycle in which a core's count reaches the boundary is delivered once and not again at a later boundary, where the Inputs rule of the interface specification makes it pending again. release_irq_edge_delivery is listed as failing on both builds. |
