@@ -11,6 +11,9 @@ localparam int unsigned SbufCoincidence = 6;
 localparam int unsigned SbufCoincidencesMin = 10;
 localparam longint unsigned SbufRegion = 64'h0020_0000;
 
+// instructions between a reader's two own stores, time for the lookahead of the second line
+localparam int unsigned SbufOwnLead = 8;
+
 // manager write bursts
 typedef struct {
   int unsigned     pair;
@@ -804,6 +807,16 @@ task automatic sbuf_fwd_alloc_test();
       if (alloc == "own" && r % 4 == 0) begin
         longint unsigned other;
         other = line + set_span * (1 + (k * 4 + r / 4) % 6);
+
+        // the line in front of the other line first, so that a held lookahead result serves
+        // the other line and its first beat, and with it the load behind, follows the AW by
+        // a cycle (Store buffer lookup)
+        sbuf_push(recs, KindStore, other - LineBytes, 64'h7b00_0000_0000_0000 | other, 0, pc);
+        pc += 4;
+        repeat (SbufOwnLead) begin
+          sbuf_push(recs, KindOther, 0, 0, 0, pc);
+          pc += 4;
+        end
         sbuf_push(recs, KindStore, other, 64'h7c00_0000_0000_0000 | other, 0, pc);
         pc += 4;
         repeat ((k + r / 4) % 4) begin
@@ -1035,6 +1048,13 @@ task automatic sbuf_atomic_drain_test();
   end
 endtask
 
+// the conflict program reads most of its lines only after they drain, and on the large build
+// no load met a flip in the fwd tag RAM while its line was live, so the fwd tag runs take the
+// variant that reads every new line back at once
+function automatic string tag_program(int unsigned target);
+  return (target == InjTagFwd) ? "conflict_load" : "conflict";
+endfunction
+
 // a flipped tag: one bit is corrected and recorded, two roll back the owner of an open line or
 // fence the owner of a committed one, and the other lines of the set are untouched (Errors, RAS
 // registers)
@@ -1047,7 +1067,7 @@ task automatic sbuf_tag_ecc_test();
   owner = -1;
   if (!$value$plusargs("target=%d", target)) target = InjTagWr;
   if (!$value$plusargs("bit=%d", bit_pos)) bit_pos = 5;
-  if (!$value$plusargs("prog=%s", prog)) prog = "conflict";
+  if (!$value$plusargs("prog=%s", prog)) prog = tag_program(target);
   double_bit = $test$plusargs("double");
   select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 128;
@@ -1187,7 +1207,7 @@ task automatic sbuf_tag_writeback_test();
   if (!$value$plusargs("target=%d", target)) target = InjTagWr;
   if (!$value$plusargs("bit=%d", bit_pos)) bit_pos = 5;
   if (!$value$plusargs("flips=%d", flips)) flips = 1;
-  if (!$value$plusargs("prog=%s", prog)) prog = "conflict";
+  if (!$value$plusargs("prog=%s", prog)) prog = tag_program(target);
   select_pairs(prog, NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 128;
   start_run();

@@ -199,4 +199,3 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported, as the interface specification states. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. eb_epoch.sv holds about 640 lines of logic, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run with a contended spinlock ends as inconclusive and fails. None occurred in the listed runs. |
 | Port timing across corners | The SDC's virtual clock has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path at WC are pessimistic by their difference (91 ps for eb_fwd and 199 ps for the small build, on earlier RTL). In the small build's two layouts on commit 4d55b76, hold repair padded input paths to about 180 ps at WC, and they then missed setup at WC by up to 76.1 ps. The flow sets up no timing mode for each corner. |
-| Test setups no longer reached | Since the inputs are registered, sbuf_fwd_alloc with the pair's own allocation and the fwd tag target 9 rows of sbuf_tag_writeback and sbuf_tag_ecc on the large build no longer reach their case. Each is listed as failing with its reason. |
