@@ -864,6 +864,7 @@ module tb_top;
   `EB_TEST("cover_discard_atomic", cover_discard_atomic_test())
   `EB_TEST("cover_marker_upset", cover_marker_upset_test())
   `EB_TEST("cover_fence_reads", cover_fence_reads_test())
+  `EB_TEST("cover_ckpt_wait", cover_ckpt_wait_test())
   `EB_TEST("fw_read_held", fw_read_held_test())
   `EB_TEST("fw_write_held", fw_write_held_test())
   `EB_TEST("fw_domain_change", fw_domain_change_test())

@@ -465,11 +465,12 @@ task automatic cover_reset_lock_test();
   for (int p = 0; p < NumPairs; p++) io_check_shared_amo(p);
 endtask
 
-// a program of the pair built here from its loaded trace: every fourth record is a device
+// a program of the pair built here from its loaded trace: one record in write_every is a device
 // write of 8 bytes, and with shared_every set every that many records one is an AtomicLoad ADD
 // on the pair's own word of the shared page; the rest touch no memory
 function automatic void cover_build_program(int unsigned pair, int unsigned records,
-                                            int unsigned shared_every);
+                                            int unsigned shared_every,
+                                            int unsigned write_every = 4);
   longint unsigned dev_base, shared_word, shared_value;
   int unsigned writes;
   dev_base = window_of(pair) + DevOffset;
@@ -492,7 +493,7 @@ function automatic void cover_build_program(int unsigned pair, int unsigned reco
       rec.op    = 6'b100000;
       shared_value++;
       rec.aux = shared_value;
-    end else if (i % 4 == 3) begin
+    end else if (i % write_every == write_every - 1) begin
       rec.kind = KindStore;
       rec.size = 3;
       rec.addr = dev_base + 8 * (writes % 64);
@@ -520,12 +521,15 @@ function automatic void cover_check_shared_words();
 endfunction
 
 // the manager port holds its writes while the pairs make only device writes: released writes
-// stay in the hold queue until it is full, and a write of the open epoch closes it in front
+// stay in the hold queue, and one write in three (+every=N) gives epochs of six writes, so the
+// queue fills with writes of the open epoch and the waiting write closes it in front
 task automatic cover_hold_full_test();
+  int unsigned every;
+  if (!$value$plusargs("every=%d", every) || every == 0) every = 3;
   select_pairs("stream", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 4096;
   io_prepare();
-  for (int p = 0; p < NumPairs; p++) cover_build_program(p, 400, 0);
+  for (int p = 0; p < NumPairs; p++) cover_build_program(p, 400, 0, every);
   attach_io_models();
   io_start();
   repeat (200) @(posedge clk);
@@ -1356,5 +1360,57 @@ task automatic cover_fence_reads_test();
   for (int p = 0; p < NumPairs; p++) begin
     void'(refs[p].compare_image(memory));
     cover_expect_running(p);
+  end
+endtask
+
+// short epochs with every checker marker sent late (+delay=N cycles, +budget=N): each epoch
+// commits only after the checker's stream, so the main core's next stream finds both of its
+// buffers in use and waits on ckpt_ready; each stream still takes its 80 words in order
+task automatic cover_ckpt_wait_test();
+  int unsigned delay, epoch_budget;
+  int unsigned waits[NumPairs];
+  int unsigned taken_low[NumPairs];
+  if (!$value$plusargs("delay=%d", delay)) delay = 48;
+  if (!$value$plusargs("budget=%d", epoch_budget)) epoch_budget = 24;
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) begin
+    budget[p] = epoch_budget;
+    marker_delay[2*p+1] = delay;
+    waits[p] = 0;
+    taken_low[p] = 0;
+  end
+  load_programs();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  start_cores();
+
+  // main-core words presented against a low ckpt_ready
+  while (!programs_done()) begin
+    @(posedge clk);
+    for (int p = 0; p < NumPairs; p++) begin
+      if (!pair_on[p]) continue;
+      if (ctrl_in[2*p].ckpt_valid && !ctrl_out[2*p].ckpt_ready) waits[p]++;
+    end
+  end
+  wait_done();
+  check_memory();
+  read_counters();
+  for (int p = 0; p < NumPairs; p++) begin
+    if (!pair_on[p]) continue;
+    $display("pair %0d: %0d main-core markers, %0d cycles with a checkpoint word waiting", p,
+             marker_at[2*p].size(), waits[p]);
+    if (waits[p] == 0)
+      fail($sformatf("test setup: pair %0d never presented a checkpoint word to a low ckpt_ready", p));
+    if (marker_at[2*p].size() < traces[p].n / epoch_budget)
+      fail($sformatf("pair %0d sent %0d markers for %0d records at a budget of %0d", p,
+                     marker_at[2*p].size(), traces[p].n, epoch_budget));
+    if (refs[p].rollbacks != 0) fail($sformatf("pair %0d rolled back with no upset", p));
+
+    // K5: a marker follows only complete streams, however long a word waited
+    foreach (ckpt_words_at_marker[2*p][k])
+    if (ckpt_words_at_marker[2*p][k] != longint'(k) * CkptWords)
+      fail($sformatf("pair %0d marker %0d after %0d checkpoint words, %0d streams of %0d", p, k,
+                     ckpt_words_at_marker[2*p][k], k, CkptWords));
   end
 endtask
