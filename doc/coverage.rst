@@ -143,7 +143,7 @@ set rule to refuse a store of the main core while its checker was held back,
 so the replication FIFO never filled, and the core models took the lowest free
 read ID, which depends on response timing and broke K1. ``HeldTakenTogether``
 is hit by the store buffer unit test, and ``CloseMarginReclaim_C`` by the
-large build's ``cover_reclaim_close``. Two points stay unhit, each listed in
+large build's ``cover_reclaim_close``. One point stays unhit and is listed in
 ``dv/cover/known_unhit.txt`` with its reason.
 
 The ``io`` unit test, built with the collector ``eb_cover_io``, passes in
@@ -269,7 +269,9 @@ Run                              Case and check
                                  fence_clear: status enabled only, no restore word, limit 0
 ``cover_reset_lock``             reset while a shared atomic holds its line lock, then the whole run again
 ``cover_w4``                     device writes ahead of shared atomics with B held (W4)
-``cover_hold_full``              device writes only, with the manager port held until the hold queue fills
+``cover_hold_full``              device writes only, one record in three (``+every=N``), with the manager
+                                 port held: the hold queue fills with writes of the open epoch, and the
+                                 waiting write closes it in front
 ``cover_amo_forms``              AtomicLoad sent as AtomicStore and AtomicSwap as AtomicCompare, private
                                  and with ``+shared``: memory and shared words as the ISA simulator left
                                  them
@@ -285,6 +287,9 @@ Run                              Case and check
                                  atomic executes once and the shared words end as the ISA simulator
                                  left them
 ``cover_reclaim_close``          a starved owner makes a borrower close with the margin (large build)
+``cover_ckpt_wait``              epochs of 24 instructions with every checker marker 48 cycles late: the
+                                 main core's stream waits on ``ckpt_ready``, every marker follows whole
+                                 streams of 80 words (K5), no rollback, memory as the ISA simulator left it
 ===============================  ========================================================================
 
 Cover points
@@ -381,7 +386,7 @@ Point                                Case                                       
 ``K3RetireTwo_C``                    K3, retired grows by 2 in one cycle                        ``backpressure`` (small)
 ``K3RetiredAtLimit_C``               K3, retired equals limit                                   ``backpressure`` (small)
 ``K4MarkerWithRequest_C``            K4, a request stays presented across the marker            ``conflict`` (small)
-``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               ``forward`` (small)
+``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               ``cover_ckpt_wait`` (small)
 ``K6HaltWithRequest_C``              K6, halt while a request is presented                      ``commit_mismatch`` (small)
 ``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      ``hang_fence`` (small)
 ``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            ``irq_restore`` (small, halt_hold)
@@ -515,20 +520,20 @@ Requests that meet
 The points take the rows of the Requests that meet table that can be seen at
 the ports of the store buffer and between pairs.
 
-==============================  ===============================================  ==========================
+==============================  ===============================================  ================================
 Point                           Case                                             Run
-==============================  ===============================================  ==========================
+==============================  ===============================================  ================================
 ``MeetTwoPairsSameLine_C``      two pairs write the same line                    none
 ``MeetTwoPairsCommit_C``        two pairs commit in one cycle                    none
 ``MeetCommitAndDiscard_C``      one pair commits while another discards          none
 ``MeetTwoPairsRefused_C``       two pairs refused in one cycle                   none
 ``MeetTwoRefusedOneSet_C``      two refused pairs in one set                     none
-``MeetDiscardAndFlush_C``       discard and a flush of that pair in flight       none
+``MeetDiscardAndFlush_C``       discard and a flush of that pair in flight       ``uc1_upset`` (large, points=40)
 ``MeetCommitAndFlush_C``        commit while a flush of the pair is in flight    ``backpressure`` (small)
 ``MeetTwoAtomicsOneLine_C``     two shared atomics on one line                   none
 ``MeetLockDefersCommit_C``      shared atomic against another pair's commit      none
 ``SharedReservationHeld_C``     a shared reservation held                        ``io_lrsc_shared`` (small)
-==============================  ===============================================  ==========================
+==============================  ===============================================  ================================
 
 Reset under traffic
 -------------------
