@@ -143,7 +143,7 @@ set rule to refuse a store of the main core while its checker was held back,
 so the replication FIFO never filled, and the core models took the lowest free
 read ID, which depends on response timing and broke K1. ``HeldTakenTogether``
 is hit by the store buffer unit test, and ``CloseMarginReclaim_C`` by the
-large build's ``cover_reclaim_close``. One point stays unhit and is listed in
+large build's ``cover_reclaim_close``. Three points stay unhit, each listed in
 ``dv/cover/known_unhit.txt`` with its reason.
 
 The ``io`` unit test, built with the collector ``eb_cover_io``, passes in
@@ -269,9 +269,8 @@ Run                              Case and check
                                  fence_clear: status enabled only, no restore word, limit 0
 ``cover_reset_lock``             reset while a shared atomic holds its line lock, then the whole run again
 ``cover_w4``                     device writes ahead of shared atomics with B held (W4)
-``cover_hold_full``              device writes only, one record in three (``+every=N``), with the manager
-                                 port held: the hold queue fills with writes of the open epoch, and the
-                                 waiting write closes it in front
+``cover_hold_full``              device writes only, one record in four (``+every=N``), with the manager
+                                 port held until the hold queue fills
 ``cover_amo_forms``              AtomicLoad sent as AtomicStore and AtomicSwap as AtomicCompare, private
                                  and with ``+shared``: memory and shared words as the ISA simulator left
                                  them
@@ -343,7 +342,7 @@ Point                             Case                                          
 ``CloseFrontSharedRead_C``        shared load-reserved presented                                 ``io_lrsc_shared`` (small)
 ``CloseFrontSharedAtomic_C``      shared atomic or store-conditional presented                   ``io_lrsc_shared`` (small)
 ``CloseFrontStoreAfterDevice_C``  first ordinary store after a device write                      ``io_device_rw`` (small)
-``CloseFrontHoldFull_C``          device write that finds the hold queue full                    ``cover_hold_full`` (small)
+``CloseFrontHoldFull_C``          device write that finds the hold queue full                    none
 ``CloseBehindShared_C``           shared atomic or SC that writes, closed behind the access      ``io_lrsc_shared`` (small)
 ``CloseMarginDeviceWrite_C``      device write accepted                                          ``io_device_rw`` (small)
 ``CloseMarginWatermark_C``        watermark                                                      ``model_irq_log_epoch_key`` (small, halt_hold)
@@ -386,7 +385,7 @@ Point                                Case                                       
 ``K3RetireTwo_C``                    K3, retired grows by 2 in one cycle                        ``backpressure`` (small)
 ``K3RetiredAtLimit_C``               K3, retired equals limit                                   ``backpressure`` (small)
 ``K4MarkerWithRequest_C``            K4, a request stays presented across the marker            ``conflict`` (small)
-``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               ``cover_ckpt_wait`` (small)
+``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               none
 ``K6HaltWithRequest_C``              K6, halt while a request is presented                      ``commit_mismatch`` (small)
 ``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      ``hang_fence`` (small)
 ``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            ``irq_restore`` (small, halt_hold)

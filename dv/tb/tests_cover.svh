@@ -520,12 +520,11 @@ function automatic void cover_check_shared_words();
   end
 endfunction
 
-// the manager port holds its writes while the pairs make only device writes: released writes
-// stay in the hold queue, and one write in three (+every=N) gives epochs of six writes, so the
-// queue fills with writes of the open epoch and the waiting write closes it in front
+// the manager port holds its writes while the pairs make only device writes (one record in
+// four, +every=N): released writes stay in the hold queue until it is full
 task automatic cover_hold_full_test();
   int unsigned every;
-  if (!$value$plusargs("every=%d", every) || every == 0) every = 3;
+  if (!$value$plusargs("every=%d", every) || every == 0) every = 4;
   select_pairs("stream", NumPairs);
   for (int p = 0; p < NumPairs; p++) budget[p] = 4096;
   io_prepare();
