@@ -192,6 +192,7 @@ module tb_irq;
     int     pair;
     longint arrived;
     bit     delivered;
+    longint delivered_at;
     longint count;
     bit     committed;
     bit     lost;
@@ -232,6 +233,7 @@ module tb_irq;
   longint sig_at          [NumPairs];
   bit     sig_told        [NumPairs];
   longint merged_at       [NumIrqs];
+  longint edge_at         [NumIrqs];
   longint ras_merged_at   [NumPairs];
   pair_t  route_at_merge  [NumIrqs];
   bit     bad_ep          [NumPairs] [int];
@@ -571,6 +573,7 @@ module tb_irq;
         end
       end
       insts[inst].delivered = 1;
+      insts[inst].delivered_at = cycle;
       insts[inst].count = dcount;
       log_inst[p] = inst;
       // a refused store at the delivered count, with the checker held back (rule Q6)
@@ -649,6 +652,7 @@ module tb_irq;
     n.pair = pair;
     n.arrived = cycle;
     n.delivered = 0;
+    n.delivered_at = -1;
     n.count = -1;
     n.committed = 0;
     n.lost = 0;
@@ -660,6 +664,7 @@ module tb_irq;
   task automatic sample_inputs();
     for (int i = 0; i < NumIrqs; i++) begin
       if (irq_late[i] && !irq_seen[i] && route[i].en) begin
+        edge_at[i] = cycle;
         if (pend_of_input[i] >= 0) begin
           merged_at[i] = cycle;
           route_at_merge[i] = route[i].pair;
@@ -1042,6 +1047,143 @@ module tb_irq;
     directed = 0;
   endtask
 
+  // a second edge of one input around the decision that takes its first interrupt, on pair 0.
+  // Probes with a single edge find a start of the first edge with room before its decision. Every
+  // trial then starts from the same reset and random state, so its decision falls the same number
+  // of cycles after the first edge, and the second edge acts at the offset from the decision,
+  // routed to the given pair.
+  localparam int EdgeId = 9;
+  localparam int EdgeGapMin = 4;
+  logic   [63:0] edge_rng;
+  int            edge_delay;
+  longint        edge_gap;
+
+  function automatic bit all_committed();
+    foreach (insts[k]) if (!insts[k].committed) return 0;
+    return 1;
+  endfunction
+
+  task automatic edge_trial(bit probe, int offset, int second_pair);
+    longint first_at;
+    longint decide;
+    int left;
+    int expected;
+    directed = 1;
+    traffic = 0;
+    chk_stall_at = -1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    irq = '0;
+    route = '0;
+    route[EdgeId].en = 1'b1;
+    rng = edge_rng;
+    setup(1);
+    for (int p = 0; p < NumPairs; p++) begin
+      cfg[p].budget = BudgetW'(2);
+      directed_fronts[p].delete();
+      directed_bad_end[p].delete();
+    end
+    reset_models();
+    insts.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // first edge in the first epoch, then the input falls, and the route may move once the edge
+    // has acted. An input set in a cycle is sampled at its end and acts in the next cycle.
+    while (lim_of(0) == 0) @(negedge clk);
+    repeat (edge_delay) @(negedge clk);
+    irq[EdgeId] = 1'b1;
+    first_at = cycle + 2;
+    @(negedge clk);
+    irq[EdgeId] = 1'b0;
+    while (cycle < first_at) @(negedge clk);
+    if (edge_at[EdgeId] != first_at)
+      fail($sformatf("edge case: first edge acted at %0d, not at %0d", edge_at[EdgeId], first_at));
+    route[EdgeId].pair = pair_t'(second_pair);
+
+    if (probe) begin
+      left = 4000;
+      while (left > 0 && !(insts.size() > 0 && insts[0].delivered)) begin
+        @(negedge clk);
+        left--;
+      end
+      if (left == 0) begin
+        fail("edge case: no delivery in the probe");
+        return;
+      end
+      edge_gap = insts[0].delivered_at - 1 - first_at;
+    end
+    decide = first_at + edge_gap;
+    if (!probe) begin
+      while (cycle < decide + offset - 2) @(negedge clk);
+      irq[EdgeId] = 1'b1;
+    end
+
+    // before the decision the edge is merged, from the decision cycle on it is a new interrupt
+    // with the route of that edge
+    expected = (probe || offset < 0) ? 1 : 2;
+    left = 4000;
+    while (left > 0 && !(insts.size() >= expected && all_committed())) begin
+      @(negedge clk);
+      left--;
+    end
+    if (probe) return;
+    if (edge_at[EdgeId] != decide + offset)
+      fail($sformatf("edge case: second edge acted at %0d, not at %0d", edge_at[EdgeId],
+                     decide + offset));
+    if (insts.size() != expected) begin
+      fail($sformatf("edge case at offset %0d: %0d interrupts, expected %0d", offset,
+                     insts.size(), expected));
+    end else begin
+      if (insts[0].pair != 0 || insts[0].delivered_at != decide + 1)
+        fail($sformatf("edge case at offset %0d: first interrupt on pair %0d at %0d", offset,
+                       insts[0].pair, insts[0].delivered_at));
+      if (expected == 2 && insts[1].pair != second_pair)
+        fail($sformatf("edge case at offset %0d: second interrupt for pair %0d, routed to %0d",
+                       offset, insts[1].pair, second_pair));
+      foreach (insts[k]) begin
+        if (!insts[k].committed)
+          fail($sformatf("edge case at offset %0d: interrupt %0d for pair %0d never taken", offset,
+                         k, insts[k].pair));
+      end
+    end
+    $display("edge case: offset %0d, route %0d, %0d deliveries at %0d and %0d", offset,
+               second_pair, insts.size(), insts[0].delivered_at,
+               insts.size() > 1 ? insts[1].delivered_at : -1);
+  endtask
+
+  task automatic edge_cases();
+    logic [NumIrqs-1:0] irq_before;
+    irq_route_t [NumIrqs-1:0] route_before;
+    // the random state is taken after the cores' draws at this edge
+    @(negedge clk);
+    irq_before = irq;
+    route_before = route;
+    edge_rng = rng;
+    edge_gap = 0;
+    for (edge_delay = 0; edge_delay < 40 && edge_gap < EdgeGapMin; edge_delay++) begin
+      edge_trial(1'b1, 0, 0);
+      if (edge_gap >= EdgeGapMin) break;
+    end
+    if (edge_gap < EdgeGapMin) fail("edge case: no start with room before the decision");
+    $display("edge case: first edge %0d cycles into the epoch, decision %0d cycles after it",
+             edge_delay, edge_gap);
+    edge_trial(1'b0, -1, 0);
+    edge_trial(1'b0, 0, 0);
+    edge_trial(1'b0, 1, 0);
+    edge_trial(1'b0, 0, 1);
+    edge_trial(1'b0, 1, 1);
+    // the random part starts as it would without these trials
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_models();
+    rng = edge_rng;
+    irq = irq_before;
+    route = route_before;
+    insts.delete();
+    directed = 0;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = 64'(seed) * 64'd2862933555777941757 + 64'd3037000493;
@@ -1071,6 +1213,8 @@ module tb_irq;
     // close in front at a delivered count: the checker is stalled, then the next epoch fails
     directed_trace(1'b1, '{4});
     insts.delete();
+    // a second edge before, in and after the decision cycle of the first
+    edge_cases();
 
     // random arrivals with rollbacks, closes in front, margin closes and injections
     @(negedge clk);
