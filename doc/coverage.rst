@@ -375,7 +375,8 @@ Point                            Case                                           
 Core contract
 -------------
 
-Each rule of the core contract is seen at the main core's ports.
+Each rule of the core contract is seen at the main core's ports, K5 by ``eb_cover_top`` at the
+top-level port and the others by ``eb_cover_pair``.
 
 ===================================  =========================================================  ===========================================
 Point                                Case                                                       Run
@@ -385,7 +386,7 @@ Point                                Case                                       
 ``K3RetireTwo_C``                    K3, retired grows by 2 in one cycle                        ``backpressure`` (small)
 ``K3RetiredAtLimit_C``               K3, retired equals limit                                   ``backpressure`` (small)
 ``K4MarkerWithRequest_C``            K4, a request stays presented across the marker            ``conflict`` (small)
-``K5CheckpointBackpressure_C``       K5, a checkpoint stream waits for ckpt_ready               none
+``K5CheckpointBackpressure_C``       K5, a main core's word waits for ckpt_ready at the port    ``cover_ckpt_wait`` (small)
 ``K6HaltWithRequest_C``              K6, halt while a request is presented                      ``commit_mismatch`` (small)
 ``K6AnswerDuringHalt_C``             K6, owed R beats answered during halt                      ``hang_fence`` (small)
 ``K7RestartReadOwed_C``              K7, restart after a halt with reads outstanding            ``irq_restore`` (small, halt_hold)

@@ -104,7 +104,6 @@ module eb_cover_pair
   logic   restore_seen_q;
   logic   irq_in_halt_q;
   logic   w_last_q;
-  logic   ckpt_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,12 +114,10 @@ module eb_cover_pair
       restore_seen_q <= 1'b0;
       irq_in_halt_q  <= 1'b0;
       w_last_q       <= 1'b0;
-      ckpt_wait_q    <= 1'b0;
     end else begin
       retired_q <= ctrl_main_i.retired;
       halt_q    <= ctrl_main_out_i.halt;
       w_last_q  <= main_req_i.w_valid && main_rsp_i.w_ready && main_req_i.w.last;
-      ckpt_wait_q <= ctrl_main_i.ckpt_valid && !ctrl_main_out_i.ckpt_ready;
       if (ctrl_main_out_i.halt && !halt_q) begin
         halt_read_q    <= reads_q != '0;
         halt_req_q     <= main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid;
@@ -212,7 +209,6 @@ module eb_cover_pair
   `EB_COVER(
       K4MarkerWithRequest_C,
       ctrl_main_i.marker && (main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid))
-  `EB_COVER(K5CheckpointBackpressure_C, ckpt_wait_q && ctrl_main_i.ckpt_valid)
   `EB_COVER(
       K6HaltWithRequest_C,
       ctrl_main_out_i.halt && !halt_q && (main_req_i.aw_valid || main_req_i.w_valid || main_req_i.ar_valid))

@@ -7,6 +7,8 @@ module eb_cover_top
     input logic                     clk_i,
     input logic                     rst_ni,
     input core_req_t [NumCores-1:0] core_req_i,
+    input ctrl_in_t  [NumCores-1:0] ctrl_i,
+    input ctrl_out_t [NumCores-1:0] ctrl_o,
     input mgr_req_t                 mgr_req_i,
     input mgr_rsp_t                 mgr_rsp_i,
     input apb_req_t                 apb_req_i,
@@ -118,12 +120,36 @@ module eb_cover_top
   `EB_COVER(MeetTwoPairsRefused_C, two_refused)
   `EB_COVER(MeetTwoPairsSameLine_C, same_line_writes)
 
+  // K5 at the port, where a main core's checkpoint word waits for ckpt_ready
+  logic [NumCores-1:0] ckpt_wait_q;
+  logic [NumCores-1:0] ckpt_still;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_wait_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCores; c++) begin
+        ckpt_wait_q[c] <= ctrl_i[c].ckpt_valid && !ctrl_o[c].ckpt_ready;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      ckpt_still[c] = ckpt_wait_q[c] && ctrl_i[c].ckpt_valid && (c % 2 == 0);
+    end
+  end
+
+  `EB_COVER(K5CheckpointBackpressure_C, |ckpt_still)
+
 endmodule
 
 bind eb_top eb_cover_top u_cover_top (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .core_req_i   (core_req_i),
+    .ctrl_i       (ctrl_i),
+    .ctrl_o       (ctrl_o),
     .mgr_req_i    (mgr_req_o),
     .mgr_rsp_i    (mgr_rsp_i),
     .apb_req_i    (apb_req_i),
