@@ -315,6 +315,7 @@ module eb_sbuf
   disc_cnt_t [NumPairs-1:0] disc_cnt_q;
   head_ent_t [NumPairs-1:0] head_q;
   logic [NumPairs-1:0] req_valid;
+  logic [NumPairs-1:0] req_quiet;
   sb_head_t [NumPairs-1:0] req;
   logic [NumPairs-1:0] beat_last;
 
@@ -336,7 +337,8 @@ module eb_sbuf
   end
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_req
-    assign req_valid[p] = head_q[p].valid && (head_q[p].cnt == disc_cnt_q[p]) && !discard_i[p];
+    assign req_quiet[p] = head_q[p].valid && (head_q[p].cnt == disc_cnt_q[p]);
+    assign req_valid[p] = req_quiet[p] && !discard_i[p];
     assign req[p] = '{addr: {head_q[p].addr, BeatOffW'(0)}, epoch: head_q[p].epoch};
     assign beat_last[p] = wr_valid_i[p] &&
                           (wr_i[p].addr[LineOffW-1:BeatOffW] == BeatIdxW'(BeatsPerLine - 1));
@@ -344,18 +346,23 @@ module eb_sbuf
 
   // gather registers and flush queues
   logic [NumPairs-1:0] need;
+  logic [NumPairs-1:0] need_quiet;
   logic [NumPairs-1:0] room;
   logic [NumPairs-1:0] steady;
   logic [NumPairs-1:0] inflight;
-  logic [NumPairs-1:0] take;
+  logic [NumPairs-1:0] take_quiet;
+  logic epoch_event;
   line_addr_t [NumPairs-1:0] take_line;
   epoch_t [NumPairs-1:0] take_epoch;
   logic [NumPairs-1:0] cancel;
   gather_t [NumPairs-1:0] swap;
+  gather_t [NumPairs-1:0] swap_quiet;
   gather_t [NumPairs-1:0] gather;
   gather_t [NumPairs-1:0][FlushDepth-1:0] queue;
   logic [NumPairs-1:0] flush_pop;
   logic [NumPairs-1:0] flush_busy;
+
+  assign epoch_event = (|commit_i) || (|discard_i);
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_gather
     eb_sbuf_gather u_gather (
@@ -369,18 +376,21 @@ module eb_sbuf
         .wr_ready_next_o(wr_ready_next_o[p]),
         .wr_line_next_o(wr_line_next_o[p]),
         .wr_epoch_next_o(wr_epoch_next_o[p]),
-        .req_valid_i   (req_valid[p]),
+        .req_quiet_i   (req_quiet[p]),
         .req_i         (req[p]),
         .need_o        (need[p]),
+        .need_quiet_o  (need_quiet[p]),
         .room_o        (room[p]),
         .steady_o      (steady[p]),
         .disc_cnt_i    (disc_cnt_q[p]),
         .flush_i       (flush_i[p]),
         .discard_i     (discard_i[p]),
         .late_discard_i(discard_q[p]),
+        .epoch_event_i (epoch_event),
         .inflight_i    (inflight[p]),
         .swap_i        (swap[p]),
-        .take_i        (take[p]),
+        .swap_quiet_i  (swap_quiet[p]),
+        .take_quiet_i  (take_quiet[p]),
         .take_line_i   (take_line[p]),
         .take_epoch_i  (take_epoch[p]),
         .cancel_i      (cancel[p]),
@@ -400,19 +410,22 @@ module eb_sbuf
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .wr_valid_i     (PairSlots'(req_valid)),
+      .wr_quiet_i     (PairSlots'(req_quiet)),
       .wr_i           (req),
       .need_i         (need),
+      .need_quiet_i   (need_quiet),
       .room_i         (room),
       .steady_i       (steady),
       .perm_i         (perm_i),
       .disc_cnt_i     (disc_cnt_q),
       .inflight_o     (inflight),
       .swap_o         (swap),
+      .swap_quiet_o   (swap_quiet),
       .head_valid_i   (head_valid_i),
       .head_i         (head_i),
       .beat_i         (wr_valid_i),
       .beat_last_i    (beat_last),
-      .take_o         (take),
+      .take_quiet_o   (take_quiet),
       .take_line_o    (take_line),
       .take_epoch_o   (take_epoch),
       .cancel_o       (cancel),

@@ -18,10 +18,11 @@ module eb_sbuf_gather
     output line_addr_t wr_line_next_o,
     output epoch_t     wr_epoch_next_o,
 
-    // head request of the pair in this cycle
-    input  logic     req_valid_i,
+    // head request of the pair in this cycle, before its discard
+    input  logic     req_quiet_i,
     input  sb_head_t req_i,
     output logic     need_o,
+    output logic     need_quiet_o,
     output logic     room_o,
     output logic     steady_o,
 
@@ -30,12 +31,16 @@ module eb_sbuf_gather
     input logic      discard_i,
     // discard of the pair, a cycle after the port
     input logic      late_discard_i,
+    // any commit or discard at the ports
+    input logic      epoch_event_i,
     input logic      inflight_i,
 
-    // line from the lookup in this cycle, the line it swaps in next cycle, and a swap of this
-    // cycle shown on the port but stopped by a discard of the pair
+    // Line from the lookup in this cycle, the line it swaps in next cycle, and a swap of this
+    // cycle shown on the port but stopped by a discard of the pair. The quiet swap and take are
+    // those of a cycle without a commit or discard at the ports.
     input gather_t    swap_i,
-    input logic       take_i,
+    input gather_t    swap_quiet_i,
+    input logic       take_quiet_i,
     input line_addr_t take_line_i,
     input epoch_t     take_epoch_i,
     input logic       cancel_i,
@@ -104,9 +109,10 @@ module eb_sbuf_gather
 
   assign room_o = count_q < QueueCntW'(FlushDepth);
   assign steady_o = !flush_i && !flush_pend_q;
-  assign need_o = req_valid_i && room_o &&
-                  !(port_valid_q && (req_i.addr[AddrW-1:LineOffW] == port_line_q) &&
-                    (req_i.epoch == port_epoch_q));
+  assign need_quiet_o = req_quiet_i && room_o &&
+                        !(port_valid_q && (req_i.addr[AddrW-1:LineOffW] == port_line_q) &&
+                          (req_i.epoch == port_epoch_q));
+  assign need_o = need_quiet_o && !discard_i;
 
   always_comb begin
     merged = gather_q;
@@ -165,17 +171,47 @@ module eb_sbuf_gather
     end
   end
 
-  // the port shows the line of the next cycle, a held line one cycle before its swap
+  // The port shows the line of the next cycle, a held line one cycle before its swap. It is
+  // formed without the discard and the commits of this cycle, which select the result last: the
+  // pair's discard stops its swap and flush, and any such event stops the take.
+  logic flush_quiet;
+  logic drop_quiet;
+  logic pend_quiet;
+  logic take;
+  logic kept_valid;
+  line_addr_t kept_line;
+  line_addr_t stopped_line;
+  epoch_t kept_epoch;
+  epoch_t stopped_epoch;
+
   always_comb begin
-    port_valid_d = gather_d.valid && !flush_pend_d;
-    port_line_d  = {gather_d.tag, gather_d.set};
-    port_epoch_d = gather_d.epoch;
-    if (take_i) begin
-      port_valid_d = 1'b1;
-      port_line_d  = take_line_i;
-      port_epoch_d = take_epoch_i;
+    flush_quiet = flush_pend_q && (flush_cnt_q == disc_cnt_i);
+    drop_quiet = flush_quiet && gather_q.valid &&
+                 (count_q + QueueCntW'(inflight_i) < QueueCntW'(FlushDepth));
+    pend_quiet = (flush_i || flush_quiet) &&
+                 (swap_quiet_i.valid ?
+                  (!gather_q.valid || (swap_quiet_i.epoch == gather_q.epoch)) :
+                  (flush_i || (gather_q.valid && !drop_quiet)));
+    kept_valid = (swap_quiet_i.valid || (gather_q.valid && !drop_quiet)) && !pend_quiet;
+    kept_line = swap_quiet_i.valid ? {swap_quiet_i.tag, swap_quiet_i.set} :
+                                     {gather_q.tag, gather_q.set};
+    kept_epoch = swap_quiet_i.valid ? swap_quiet_i.epoch : gather_q.epoch;
+    stopped_line = {gather_q.tag, gather_q.set};
+    stopped_epoch = gather_q.epoch;
+    if (late_discard_i) begin
+      kept_line = '0;
+      kept_epoch = '0;
+      stopped_line = '0;
+      stopped_epoch = '0;
     end
-    if (discard_i || late_discard_i) port_valid_d = 1'b0;
+  end
+
+  assign take = take_quiet_i && !epoch_event_i;
+
+  always_comb begin
+    port_valid_d = (take || kept_valid) && !discard_i && !late_discard_i;
+    port_line_d  = discard_i ? stopped_line : take ? take_line_i : kept_line;
+    port_epoch_d = discard_i ? stopped_epoch : take ? take_epoch_i : kept_epoch;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,6 +260,14 @@ module eb_sbuf_gather
   `EB_ASSERT(HeadValid, (count_q != '0) |-> queue_q[0].valid)
   `EB_ASSERT(NoSwapOnDiscard, late_discard_i |-> !swap_i.valid && !pop_i)
   `EB_ASSERT(BeatOnReady, wr_valid_i |-> wr_ready_o)
+  `EB_ASSERT(SwapQuiet, swap_i == (discard_i ? '0 : swap_quiet_i))
+  `EB_ASSERT(PortKeptQuiet,
+             !discard_i && !late_discard_i |-> (kept_valid == (gather_d.valid && !flush_pend_d)) &&
+                                               (kept_line == {gather_d.tag, gather_d.set}) &&
+                                               (kept_epoch == gather_d.epoch))
+  `EB_ASSERT(PortStoppedQuiet,
+             discard_i |-> (stopped_line == {gather_d.tag, gather_d.set}) &&
+                           (stopped_epoch == gather_d.epoch))
   `EB_ASSERT(PortKept, 1'b1 |=> !$past(wr_ready_next_o) || discard_i || wr_ready_o)
   `EB_ASSERT(BeatForPortLine,
              wr_valid_i |-> (wr_i.addr[AddrW-1:LineOffW] == port_line_q) &&

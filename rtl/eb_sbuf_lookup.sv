@@ -9,21 +9,25 @@ module eb_sbuf_lookup
 
     // head requests from the boundary register
     input  logic      [PairSlots-1:0] wr_valid_i,
+    input  logic      [PairSlots-1:0] wr_quiet_i,
     input  sb_head_t  [ NumPairs-1:0] wr_i,
     input  logic      [ NumPairs-1:0] need_i,
+    input  logic      [ NumPairs-1:0] need_quiet_i,
     input  logic      [ NumPairs-1:0] room_i,
     input  logic      [ NumPairs-1:0] steady_i,
     input  logic      [ NumPairs-1:0] perm_i,
     input  disc_cnt_t [ NumPairs-1:0] disc_cnt_i,
     output logic      [ NumPairs-1:0] inflight_o,
     output gather_t   [ NumPairs-1:0] swap_o,
+    output gather_t   [ NumPairs-1:0] swap_quiet_o,
 
-    // head requests of this cycle, which take a held result in the next cycle
+    // head requests of this cycle, which take a held result in the next cycle, and the take of
+    // the write port unless a commit or discard arrives at the ports
     input  logic       [NumPairs-1:0] head_valid_i,
     input  sb_head_t   [NumPairs-1:0] head_i,
     input  logic       [NumPairs-1:0] beat_i,
     input  logic       [NumPairs-1:0] beat_last_i,
-    output logic       [NumPairs-1:0] take_o,
+    output logic       [NumPairs-1:0] take_quiet_o,
     output line_addr_t [NumPairs-1:0] take_line_o,
     output epoch_t     [NumPairs-1:0] take_epoch_o,
     output logic       [NumPairs-1:0] cancel_o,
@@ -131,6 +135,24 @@ module eb_sbuf_lookup
   assign l1_keep = (|l1_head) && (l1_q.ahead || !pair_bit(ahead_wait, l1_q.pair));
   assign l1_convert = l1_keep && l1_q.ahead;
 
+  // The write port's take is formed again from copies of its terms as if no commit or discard
+  // arrived at the ports in this cycle. Such an event stops every take, so the port's next state
+  // applies it last and the epoch inputs stay off the compares and the turn.
+  logic [NumPairs-1:0] hold_wait_quiet;
+  logic [NumPairs-1:0] ahead_wait_quiet;
+  logic [NumPairs-1:0] l1_head_quiet;
+  logic l1_keep_quiet;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_l1_quiet
+    assign l1_head_quiet[p] = l1_q.valid && (l1_q.pair == pair_t'(p)) && need_quiet_i[p] &&
+                              (wr_line[p] == {l1_q.tag, l1_q.set}) &&
+                              (wr_epoch[p] == l1_q.epoch) && (l1_q.cnt == disc_cnt_i[p]) &&
+                              !inflight_q[p] && !refused[p] && !late_discard_i[p] &&
+                              !hold_wait_quiet[p];
+  end
+
+  assign l1_keep_quiet = (|l1_head_quiet) && (l1_q.ahead || !pair_bit(ahead_wait_quiet, l1_q.pair));
+
   // requests waiting in the boundary register come first
   logic [NumPairs-1:0] wait_req;
   logic wait_valid;
@@ -139,6 +161,11 @@ module eb_sbuf_lookup
 
   assign wait_req = need_i & ~inflight_q & ~refused & ~late_discard_i & ~hold_wait &
                     ~ahead_wait & ~(l1_keep ? l1_head : '0);
+  logic [NumPairs-1:0] wait_req_quiet;
+  assign wait_req_quiet = need_quiet_i & ~inflight_q & ~refused & ~late_discard_i &
+                          ~hold_wait_quiet & ~ahead_wait_quiet &
+                          ~(l1_keep_quiet ? l1_head_quiet : '0);
+
   assign wait_valid = (|wait_req) && !stall_i;
   assign wait_pair = rr_pair(wait_req, rr_ptr_q);
 
@@ -199,6 +226,11 @@ module eb_sbuf_lookup
                      wait_valid ? wait_ent.set : arrive_valid ? arrive_ent.set : ahead.set;
 
   // set view and decision
+  logic alloc_quiet;
+  set_t alloc_quiet_set;
+  logic l3_present_quiet;
+  logic l3_dirty_quiet;
+
   eb_sbuf_lookup_view u_view (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -210,17 +242,22 @@ module eb_sbuf_lookup
       .tag_err_o         (tag_err_o),
       .alloc_valid_i     (alloc_req_o.valid),
       .alloc_set_i       (alloc_req_o.set),
+      .alloc_quiet_valid_i(alloc_quiet),
+      .alloc_quiet_set_i (alloc_quiet_set),
       .alloc_late_valid_i(alloc_late_q),
       .alloc_late_set_i  (alloc_late_set_q),
       .epoch_event_i     (any_epoch_event),
       .free_valid_i      (free_pend_i),
       .free_set_i        (free_pend_set_i),
       .wr_valid_i        (wr_valid_i),
+      .wr_quiet_i        (wr_quiet_i),
       .wr_line_i         (wr_line),
       .active_i          (active_i),
       .may_alloc_i       (may_alloc_i),
       .view_set_o        (l2_set),
-      .dec_o             (l3_d)
+      .dec_o             (l3_d),
+      .present_quiet_o   (l3_present_quiet),
+      .dirty_quiet_o     (l3_dirty_quiet)
   );
 
   // apply, unless the set changed under the request or the request moved on
@@ -228,6 +265,8 @@ module eb_sbuf_lookup
   epoch_t l3_wr_epoch;
   logic l3_wr_valid;
   logic l3_fresh;
+  logic l3_wr_valid_quiet;
+  logic l3_fresh_quiet;
   logic l3_live;
   logic l3_apply;
   logic l3_alloc;
@@ -237,12 +276,16 @@ module eb_sbuf_lookup
     l3_wr_epoch = '0;
     l3_wr_valid = 1'b0;
     l3_fresh    = 1'b0;
+    l3_wr_valid_quiet = 1'b0;
+    l3_fresh_quiet = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == l3_q.pair) begin
         l3_wr_beat  = wr_i[p].addr[LineOffW-1:BeatOffW];
         l3_wr_epoch = wr_epoch[p];
         l3_wr_valid = wr_valid_i[p];
         l3_fresh    = (l3_q.cnt == disc_cnt_i[p]) && !discard_i[p];
+        l3_wr_valid_quiet = wr_quiet_i[p];
+        l3_fresh_quiet = l3_q.cnt == disc_cnt_i[p];
       end
     end
   end
@@ -261,6 +304,10 @@ module eb_sbuf_lookup
   // waits in the boundary register, so the write port shows the new line in the cycle of the
   // swap. The capture unit may accept a beat for that line on the strength of the port's next
   // state, so quota and permission are final here. Only a discard of the pair stops the swap.
+  logic [NumPairs-1:0] go_quiet;
+  logic [NumPairs-1:0] take_ready_quiet;
+  logic [NumPairs-1:0] l3_take_quiet;
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_go
     assign go_d[p] = l3_d.valid && !l3_d.ahead && !l3_d.dirty && l3_d.present &&
                      (l3_d.pair == pair_t'(p)) && (l3_d.dec != DecRefuse) &&
@@ -269,12 +316,44 @@ module eb_sbuf_lookup
                      (l3_d.cnt == disc_cnt_i[p]) && !discard_i[p] && perm_i[p] &&
                      wr_valid_i[p] && (wr_line[p] == {l3_d.tag, l3_d.set}) &&
                      (wr_epoch[p] == l3_d.epoch) && !port_epoch_event;
+    assign go_quiet[p] = l3_d.valid && !l3_d.ahead && !l3_dirty_quiet && l3_present_quiet &&
+                         (l3_d.pair == pair_t'(p)) && (l3_d.dec != DecRefuse) &&
+                         ((l3_d.dec != DecAlloc) || may_alloc_next_i[p]) &&
+                         !(free_next_i && (free_next_set_i == l2_set)) &&
+                         (l3_d.cnt == disc_cnt_i[p]) && perm_i[p] && wr_quiet_i[p] &&
+                         (wr_line[p] == {l3_d.tag, l3_d.set}) && (wr_epoch[p] == l3_d.epoch);
     assign l3_take[p] = go_q[p] && l3_q.valid && (l3_q.pair == pair_t'(p)) && l3_fresh;
-    assign take_o[p] = take_ready[p] || go_d[p];
-    assign take_line_o[p] = go_d[p] ? {l3_d.tag, l3_d.set} : take_line[p];
-    assign take_epoch_o[p] = go_d[p] ? l3_d.epoch : take_epoch[p];
+    assign l3_take_quiet[p] = go_q[p] && l3_q.valid && (l3_q.pair == pair_t'(p)) &&
+                              (l3_q.cnt == disc_cnt_i[p]);
+    assign take_quiet_o[p] = take_ready_quiet[p] || go_quiet[p];
+    assign take_line_o[p] = go_quiet[p] ? {l3_d.tag, l3_d.set} : take_line[p];
+    assign take_epoch_o[p] = go_quiet[p] ? l3_d.epoch : take_epoch[p];
     assign cancel_o[p] = (take_pend[p] && !take_live[p]) || (go_q[p] && !l3_take[p]);
   end
+
+  // allocation and refusal of this cycle for the quiet take
+  gather_t [NumPairs-1:0] take_swap_quiet;
+  logic front_quiet;
+
+  always_comb begin
+    alloc_quiet = 1'b0;
+    alloc_quiet_set = l3_q.set;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (take_swap_quiet[p].valid && !take_swap_quiet[p].rmw) begin
+        alloc_quiet = 1'b1;
+        alloc_quiet_set = take_swap_quiet[p].set;
+      end
+    end
+    if ((|l3_take_quiet) && (l3_q.dec == DecAlloc)) begin
+      alloc_quiet = 1'b1;
+      alloc_quiet_set = l3_q.set;
+    end
+  end
+
+  assign front_quiet = l3_q.valid && !l3_q.ahead && !l3_q.dirty && l3_q.present && !l3_free_q &&
+                       l3_fresh_quiet && l3_wr_valid_quiet && (l3_wr_epoch == l3_q.epoch) &&
+                       !any_epoch_event && (l3_q.dec == DecRefuse) &&
+                       (l3_q.reason != RefuseQuota);
 
   // The allocation of this cycle from registers alone, as if no discard stopped it. The quota
   // view of the next cycle is formed from it to keep the discard inputs off the port's next state.
@@ -301,6 +380,7 @@ module eb_sbuf_lookup
       .wr_valid_i        (wr_valid_i[NumPairs-1:0]),
       .wr_line_i         (wr_line),
       .wr_epoch_i        (wr_epoch),
+      .wr_quiet_i        (wr_quiet_i[NumPairs-1:0]),
       .room_i            (room_i),
       .steady_i          (steady_i),
       .perm_i            (perm_i),
@@ -331,13 +411,22 @@ module eb_sbuf_lookup
       .free_next_set_i   (free_next_set_i),
       .global_change_i   (global_change),
       .port_epoch_event_i(port_epoch_event),
+      .wait_req_quiet_i  (wait_req_quiet),
+      .alloc_quiet_valid_i(alloc_quiet),
+      .alloc_quiet_set_i (alloc_quiet_set),
+      .front_quiet_valid_i(front_quiet),
+      .front_quiet_set_i (l3_q.set),
+      .next_dirty_quiet_i(l3_dirty_quiet),
       .ahead_slot_i      (!stall_i && !(|wait_req) && !arrive_valid),
       .ahead_valid_o     (ahead_valid),
       .ahead_o           (ahead),
       .ahead_wait_o      (ahead_wait),
       .hold_valid_o      (hold_valid),
       .hold_wait_o       (hold_wait),
+      .ahead_wait_quiet_o(ahead_wait_quiet),
+      .hold_wait_quiet_o (hold_wait_quiet),
       .take_ready_o      (take_ready),
+      .take_ready_quiet_o(take_ready_quiet),
       .take_line_o       (take_line),
       .take_epoch_o      (take_epoch),
       .take_pend_o       (take_pend),
@@ -345,7 +434,8 @@ module eb_sbuf_lookup
       .take_allocs_o     (take_allocs),
       .take_allocs_ahead_o(take_allocs_ahead),
       .take_req_o        (take_req),
-      .take_swap_o       (take_swap)
+      .take_swap_o       (take_swap),
+      .take_swap_quiet_o (take_swap_quiet)
   );
 
   always_comb begin
@@ -392,6 +482,22 @@ module eb_sbuf_lookup
         swap_o[p].rmw   = l3_q.dec == DecHit;
         swap_o[p].first = '1;
         swap_o[p].last  = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    swap_quiet_o = take_swap_quiet;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (l3_take_quiet[p]) begin
+        swap_quiet_o[p].valid = 1'b1;
+        swap_quiet_o[p].set   = l3_q.set;
+        swap_quiet_o[p].way   = l3_q.way;
+        swap_quiet_o[p].tag   = l3_q.tag;
+        swap_quiet_o[p].epoch = l3_q.epoch;
+        swap_quiet_o[p].rmw   = l3_q.dec == DecHit;
+        swap_quiet_o[p].first = '1;
+        swap_quiet_o[p].last  = '0;
       end
     end
   end
@@ -486,9 +592,15 @@ module eb_sbuf_lookup
   `EB_ASSERT(CancelOnDiscard, (cancel_o & ~discard_i) == '0)
   `EB_ASSERT(AllocSeenAhead,
              alloc_o.valid |-> alloc_ahead_o && (alloc_ahead_pair_o == alloc_o.pair))
+  `EB_ASSERT(AllocQuiet, alloc_req_o.valid |-> alloc_quiet && (alloc_quiet_set == alloc_req_o.set))
+  `EB_ASSERT(FrontQuiet, front_o.valid |-> front_quiet)
+  `EB_ASSERT(TakeQuietStopped,
+             (take_ready | go_d) == (take_quiet_o & ~{NumPairs{port_epoch_event}}))
   `EB_ASSERT(NoSwapOnLateEvent, any_epoch_event |-> (swap_o == '0) && !alloc_req_o.valid)
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take_check
+    `EB_ASSERT(SwapQuietStopped, swap_o[p] == (discard_i[p] ? '0 : swap_quiet_o[p]))
+    `EB_ASSERT(WaitQuiet, !discard_i[p] && !port_epoch_event |-> wait_req[p] == wait_req_quiet[p])
     `EB_ASSERT(HeldHitOpen,
                take_swap[p].valid && take_swap[p].rmw |-> lines_i[line_index(
                    take_swap[p].set, take_swap[p].way

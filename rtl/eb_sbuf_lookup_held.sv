@@ -13,6 +13,7 @@ module eb_sbuf_lookup_held
     input logic       [NumPairs-1:0] wr_valid_i,
     input line_addr_t [NumPairs-1:0] wr_line_i,
     input epoch_t     [NumPairs-1:0] wr_epoch_i,
+    input logic       [NumPairs-1:0] wr_quiet_i,
 
     input logic      [NumPairs-1:0] room_i,
     input logic      [NumPairs-1:0] steady_i,
@@ -51,6 +52,14 @@ module eb_sbuf_lookup_held
     input logic                   global_change_i,
     input logic                   port_epoch_event_i,
 
+    // the terms above as if no commit or discard arrived at the ports
+    input logic [NumPairs-1:0] wait_req_quiet_i,
+    input logic                alloc_quiet_valid_i,
+    input set_t                alloc_quiet_set_i,
+    input logic                front_quiet_valid_i,
+    input set_t                front_quiet_set_i,
+    input logic                next_dirty_quiet_i,
+
     // lookahead reads, in cycles that no demand wants
     input  logic                   ahead_slot_i,
     output logic                   ahead_valid_o,
@@ -58,9 +67,12 @@ module eb_sbuf_lookup_held
     output logic    [NumPairs-1:0] ahead_wait_o,
     output logic    [NumPairs-1:0] hold_valid_o,
     output logic    [NumPairs-1:0] hold_wait_o,
+    output logic    [NumPairs-1:0] ahead_wait_quiet_o,
+    output logic    [NumPairs-1:0] hold_wait_quiet_o,
 
     // held results taken
     output logic       [NumPairs-1:0] take_ready_o,
+    output logic       [NumPairs-1:0] take_ready_quiet_o,
     output line_addr_t [NumPairs-1:0] take_line_o,
     output epoch_t     [NumPairs-1:0] take_epoch_o,
     output logic       [NumPairs-1:0] take_pend_o,
@@ -68,7 +80,8 @@ module eb_sbuf_lookup_held
     output logic       [NumPairs-1:0] take_allocs_o,
     output logic       [NumPairs-1:0] take_allocs_ahead_o,
     output alloc_req_t                take_req_o,
-    output gather_t    [NumPairs-1:0] take_swap_o
+    output gather_t    [NumPairs-1:0] take_swap_o,
+    output gather_t    [NumPairs-1:0] take_swap_quiet_o
 );
 
   // lookahead result held for the pair's next line
@@ -144,6 +157,12 @@ module eb_sbuf_lookup_held
     assign ahead_wait_o[p] = ahead_fly_q[p] && wr_valid_i[p] &&
                              (wr_line_i[p] == ahead_line_q[p]) &&
                              (wr_epoch_i[p] == ahead_epoch_q[p]);
+    assign hold_wait_quiet_o[p] = wr_quiet_i[p] && hold_ok[p] &&
+                                  (wr_line_i[p] == {hold_q[p].tag, hold_q[p].set}) &&
+                                  (wr_epoch_i[p] == hold_q[p].epoch);
+    assign ahead_wait_quiet_o[p] = ahead_fly_q[p] && wr_quiet_i[p] &&
+                                   (wr_line_i[p] == ahead_line_q[p]) &&
+                                   (wr_epoch_i[p] == ahead_epoch_q[p]);
     assign hold_valid_o[p] = hold_q[p].valid;
   end
 
@@ -151,10 +170,16 @@ module eb_sbuf_lookup_held
   // cycle, and allocates only on its pair's turn.
   logic next_alloc;
   logic next_front;
+  logic next_alloc_quiet;
+  logic next_front_quiet;
 
   assign next_alloc = next_i.valid && !next_i.ahead && !next_i.dirty && (next_i.dec == DecAlloc);
   assign next_front = next_i.valid && !next_i.ahead && !next_i.dirty &&
                       (next_i.dec == DecRefuse) && (next_i.reason != RefuseQuota);
+  assign next_alloc_quiet = next_i.valid && !next_i.ahead && !next_dirty_quiet_i &&
+                            (next_i.dec == DecAlloc);
+  assign next_front_quiet = next_i.valid && !next_i.ahead && !next_dirty_quiet_i &&
+                            (next_i.dec == DecRefuse) && (next_i.reason != RefuseQuota);
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_take
     logic set_busy;
@@ -176,6 +201,26 @@ module eb_sbuf_lookup_held
                              (hold_q[p].cnt == disc_cnt_i[p]) && !discard_i[p] &&
                              (!hold_q[p].alloc || ((turn_q == pair_t'(p)) &&
                                                    may_alloc_next_i[p]));
+
+    logic set_busy_quiet;
+    assign set_busy_quiet = held_set_event(
+        hold_q[p].set,
+        alloc_quiet_valid_i,
+        alloc_quiet_set_i,
+        free_valid_i,
+        free_set_i,
+        front_quiet_valid_i,
+        front_quiet_set_i
+    ) || (free_next_i && (free_next_set_i == hold_q[p].set)) ||
+        (next_alloc_quiet && (hold_q[p].alloc || (next_i.set == hold_q[p].set))) ||
+        (next_front_quiet && (next_i.set == hold_q[p].set));
+    assign take_ready_quiet_o[p] = hold_match[p] && room_i[p] && steady_i[p] && perm_i[p] &&
+                                   !inflight_i[p] && !refused_i[p] && !take_q[p].valid &&
+                                   !wait_req_quiet_i[p] && !global_change_i &&
+                                   !hold_free_q[p] && !set_busy_quiet &&
+                                   (hold_q[p].cnt == disc_cnt_i[p]) &&
+                                   (!hold_q[p].alloc || ((turn_q == pair_t'(p)) &&
+                                                         may_alloc_next_i[p]));
     // the port shows the held line from the cycle of the take, so only a discard stops it
     assign take_live_o[p] = take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p]) && !discard_i[p];
     assign take_allocs_o[p] = take_live_o[p] && take_q[p].alloc;
@@ -183,6 +228,22 @@ module eb_sbuf_lookup_held
     assign take_line_o[p] = {hold_q[p].tag, hold_q[p].set};
     assign take_epoch_o[p] = hold_q[p].epoch;
     assign take_pend_o[p] = take_q[p].valid;
+  end
+
+  always_comb begin
+    take_swap_quiet_o = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      if (take_q[p].valid && (take_q[p].cnt == disc_cnt_i[p])) begin
+        take_swap_quiet_o[p].valid = 1'b1;
+        take_swap_quiet_o[p].set   = take_q[p].set;
+        take_swap_quiet_o[p].way   = take_q[p].way;
+        take_swap_quiet_o[p].tag   = take_q[p].tag;
+        take_swap_quiet_o[p].epoch = take_q[p].epoch;
+        take_swap_quiet_o[p].rmw   = !take_q[p].alloc;
+        take_swap_quiet_o[p].first = '1;
+        take_swap_quiet_o[p].last  = '0;
+      end
+    end
   end
 
   always_comb begin
@@ -431,6 +492,8 @@ module eb_sbuf_lookup_held
     `EB_ASSERT(HoldKeptAsHeld,
                !take_ready_o[p] |-> hold_keep[p] == (hold_d[p].valid && hold_d[p].alloc))
     `EB_ASSERT(HeldAllocOnTurn, take_ready_o[p] && hold_q[p].alloc |-> turn_q == pair_t'(p))
+    `EB_ASSERT(TakeQuietStopped, take_ready_o[p] == (take_ready_quiet_o[p] && !port_epoch_event_i))
+    `EB_ASSERT(SwapQuietStopped, take_swap_o[p] == (discard_i[p] ? '0 : take_swap_quiet_o[p]))
   end
 
 endmodule

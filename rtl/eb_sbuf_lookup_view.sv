@@ -21,6 +21,8 @@ module eb_sbuf_lookup_view
     // events that repeat a lookup in their set
     input logic alloc_valid_i,
     input set_t alloc_set_i,
+    input logic alloc_quiet_valid_i,
+    input set_t alloc_quiet_set_i,
     input logic alloc_late_valid_i,
     input set_t alloc_late_set_i,
     input logic epoch_event_i,
@@ -28,12 +30,16 @@ module eb_sbuf_lookup_view
     input set_t free_set_i,
 
     input logic       [PairSlots-1:0] wr_valid_i,
+    input logic       [PairSlots-1:0] wr_quiet_i,
     input line_addr_t [ NumPairs-1:0] wr_line_i,
     input logic       [ NumPairs-1:0] active_i,
     input logic       [ NumPairs-1:0] may_alloc_i,
 
     output set_t    view_set_o,
-    output lk_dec_t dec_o
+    output lk_dec_t dec_o,
+    // the same two terms as if no commit or discard arrived at the ports
+    output logic    present_quiet_o,
+    output logic    dirty_quiet_o
 );
 
   localparam int unsigned WayCntW = $clog2(NumWays + 1);
@@ -114,12 +120,24 @@ module eb_sbuf_lookup_view
   logic present;
   always_comb begin
     present = 1'b0;
+    present_quiet_o = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       if (pair_t'(p) == view_q.pair) begin
         present = wr_valid_i[p] && (wr_line_i[p] == {view_q.tag, view_q.set});
+        present_quiet_o = wr_quiet_i[p] && (wr_line_i[p] == {view_q.tag, view_q.set});
       end
     end
   end
+
+  assign dirty_quiet_o = set_event(
+      view_q.dirty,
+      view_q.set,
+      epoch_event_i,
+      alloc_quiet_valid_i,
+      alloc_quiet_set_i,
+      free_valid_i,
+      free_set_i
+  );
 
   // decision: coalesce, allocate or refuse
   always_comb begin
