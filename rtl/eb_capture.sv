@@ -180,9 +180,7 @@ module eb_capture
   logic       aw_ready_d;
   logic       aw_queued_next;
   logic       burst_ok;
-  logic       page_hit;
-  req_class_e page_cls;
-  err_kind_e  page_err;
+  logic       page_cache;
 
   eb_capture_aw u_aw (
       .clk_i          (clk_i),
@@ -207,9 +205,7 @@ module eb_capture
       .err_o          (q_err),
       .resp_o         (q_resp),
       .burst_ok_o     (burst_ok),
-      .page_hit_o     (page_hit),
-      .page_cls_o     (page_cls),
-      .page_err_o     (page_err)
+      .page_cache_o   (page_cache)
   );
 
   assign axi_rsp_o.aw_ready = aw_ready_q;
@@ -223,6 +219,9 @@ module eb_capture
   core_aw_t aw_head;
   logic     head_err;
   logic     head_returns;
+  logic     epoch_hit;
+  logic     queued_line;
+  logic     arriving_line;
   logic     line_hit;
   logic     plain_hit;
 
@@ -234,7 +233,10 @@ module eb_capture
   assign head_returns = aw_fifo_valid && aw_fifo_head.user[AtopW-1];
 
   // the compare of w ready: the line and epoch of the store buffer port, no atomic, no exclusive
-  assign line_hit = (aw_head.addr[AddrW-1:LineOffW] == sb_wr_line_i) && (epoch_i == sb_wr_epoch_i);
+  assign epoch_hit = epoch_i == sb_wr_epoch_i;
+  assign queued_line = aw_fifo_head.addr[AddrW-1:LineOffW] == sb_wr_line_i;
+  assign arriving_line = axi_req_i.aw.addr[AddrW-1:LineOffW] == sb_wr_line_i;
+  assign line_hit = (aw_fifo_valid ? queued_line : arriving_line) && epoch_hit;
   assign plain_hit = head_present && line_hit && (aw_head.user == '0) && !aw_head.lock;
 
   // ready registers
@@ -258,7 +260,10 @@ module eb_capture
   logic       front_next;
   logic       store_hold;
   logic       dev_ending;
-  logic       io_ok;
+  logic       dev_ok;
+  logic       atom_ok;
+  logic       take_rest;
+  logic       take_atom;
   logic       chk_room;
 
   logic       queued_hit;
@@ -266,9 +271,7 @@ module eb_capture
   logic       front_stay;
 
   // exact while the head is queued, since w ready then depends on registers alone
-  assign queued_hit = (aw_fifo_head.addr[AddrW-1:LineOffW] == sb_wr_line_i) &&
-                      (epoch_i == sb_wr_epoch_i) && (aw_fifo_head.user == '0) &&
-                      !aw_fifo_head.lock;
+  assign queued_hit = queued_line && epoch_hit && (aw_fifo_head.user == '0) && !aw_fifo_head.lock;
   assign may_accept = take_q || (perm_q && (Checker || !aw_fifo_valid || queued_hit));
 
   // A head that stays holds the count in any case. The take register uses these forms so that
@@ -288,22 +291,20 @@ module eb_capture
                       (beat_q == aw_fifo_head.len);
   assign store_hold = (store_close_i || dev_ending) && !front_next && ((beat_q == '0) || may_pop);
 
-  always_comb begin
-    io_ok = 1'b0;
-    unique case (q_cls)
-      ClsDevice: io_ok = io_dw_ready_next_i;
-      ClsAtomPriv, ClsAtomShared: begin
-        io_ok = io_atom_ready_next_i &&
-                (!aw_fifo_head.user[AtopW-1] || (rd_room2 && cmp_atom_room_next_i)) &&
-                ((q_cls != ClsAtomShared) || (beat_q != '0) || front_stay);
-      end
-      default:   io_ok = 1'b0;
-    endcase
-  end
+  // i/o unit terms of the take register, the atomic's without the i/o unit's readiness
+  assign dev_ok = (q_cls == ClsDevice) && io_dw_ready_next_i;
+  assign atom_ok = ((q_cls == ClsAtomPriv) || (q_cls == ClsAtomShared)) &&
+                   (!aw_fifo_head.user[AtopW-1] || (rd_room2 && cmp_atom_room_next_i)) &&
+                   ((q_cls != ClsAtomShared) || (beat_q != '0) || front_stay);
 
   // the checker's beat waits a cycle in the w register, so the skew fifo entry it is compared
   // with must outlast the one in the register and one more beat of this cycle
   assign chk_room = 32'(cmp_skew_count_i) >= 32'(wq_push && cmp_wr_ready_i) + 32'(perm_q) + 1;
+
+  assign take_rest = head_stays && wr_room &&
+                     (halt_next_i || (q_known && retire_stay &&
+                                      ((q_err != ErrNone) || (dev_ok && cmp_room))));
+  assign take_atom = head_stays && wr_room && q_known && retire_stay && atom_ok && cmp_room;
 
   always_comb begin
     perm_d = 1'b0;
@@ -318,14 +319,15 @@ module eb_capture
                   (halt_next_i && aw_queued_next && wr_room3) ||
                   (head_stays && q_known && retire_next && (q_err != ErrNone) && wr_room3));
       end else begin
-        perm_d = retire_next && !halt_next_i && sb_wr_ready_next_i && cmp_room && wr_room &&
-                 !store_hold && !(head_stays && q_bad);
+        // The store buffer's next port follows the head request of this cycle, which an
+        // arriving aw can raise, and the atomic's readiness follows that port. Both gate
+        // their register last.
+        perm_d = retire_next && !halt_next_i && cmp_room && wr_room && !store_hold &&
+                 !(head_stays && q_bad) && sb_wr_ready_next_i;
         // A halted pair drops every write. A write whose aw arrives in this cycle, or that is
         // behind a head that may leave, is taken a cycle later, to keep the arriving aw off
         // this register.
-        take_d = head_stays && wr_room &&
-                 (halt_next_i || (q_known && retire_stay &&
-                                  ((q_err != ErrNone) || (io_ok && cmp_room))));
+        take_d = take_rest || (take_atom && io_atom_ready_next_i);
       end
     end
   end
@@ -405,13 +407,14 @@ module eb_capture
   // head request for a new line, from an arriving aw only when its page is known
   logic head_cache;
   logic head_front;
+  logic head_open;
 
   logic arrived_cache;
   logic arrived_cache_q;
 
   // an aw that arrived with a known page keeps its request up in its first cycle in the queue,
   // before its own verdict is registered, so that a held result is not lost
-  assign arrived_cache = arriving && page_hit && (page_cls == ClsCache) && (page_err == ErrNone);
+  assign arrived_cache = arriving && page_cache;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,8 +426,14 @@ module eb_capture
 
   assign head_cache = aw_fifo_valid ? (q_known ? !q_bad : arrived_cache_q) : arrived_cache;
   assign head_front = store_close_i && (beat_q == '0) && !(held2_q && front_clear_i);
-  assign sb_head_valid_o = !Checker && head_cache && !halt_i && retire_ok && wr_room1 &&
-                           !fence_clear_i && !head_front && !(sb_wr_ready_i && line_hit);
+  assign head_open = !Checker && !halt_i && retire_ok && wr_room1 && !fence_clear_i && !head_front;
+
+  // queued and arriving heads apart, so the arriving aw meets only its compares
+  assign sb_head_valid_o = head_open &&
+                           (aw_fifo_valid ? (q_known ? !q_bad : arrived_cache_q) &&
+                                            !(sb_wr_ready_i && epoch_hit && queued_line) :
+                                            arrived_cache &&
+                                            !(sb_wr_ready_i && epoch_hit && arriving_line));
   assign sb_head_o = '{addr: beat_addr, epoch: epoch_i};
   assign sb_wait_o = !Checker && axi_req_i.w_valid && head_cache && !halt_i && !w_fire;
 

@@ -30,10 +30,8 @@ module eb_capture_aw
     output axi_resp_e  resp_o,
 
     // arriving aw, known only by its burst shape and its page
-    output logic       burst_ok_o,
-    output logic       page_hit_o,
-    output req_class_e page_cls_o,
-    output err_kind_e  page_err_o
+    output logic burst_ok_o,
+    output logic page_cache_o
 );
 
   // the queue holds each aw as it came
@@ -140,19 +138,15 @@ module eb_capture_aw
   );
 
   eb_capture_page u_page (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .take_i      (fire),
-      .addr_i      (aw_i.addr),
-      .atomic_i    (atomic),
-      .burst_ok_i  (burst_ok_o),
-      .fw_i        (fw_i),
-      .domain_i    (domain_i),
-      .hit_o       (page_hit_o),
-      .cls_o       (page_cls_o),
-      .err_o       (page_err_o),
-      .resp_o      (),
-      .region_err_o()
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .take_i    (fire),
+      .addr_i    (aw_i.addr),
+      .atomic_i  (atomic),
+      .burst_ok_i(burst_ok_o),
+      .fw_i      (fw_i),
+      .domain_i  (domain_i),
+      .cache_o   (page_cache_o)
   );
   // verilator lint_on PINCONNECTEMPTY
 

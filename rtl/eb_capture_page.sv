@@ -14,11 +14,7 @@ module eb_capture_page
     input fw_table_t fw_i,
     input domain_t   domain_i,
 
-    output logic       hit_o,
-    output req_class_e cls_o,
-    output err_kind_e  err_o,
-    output axi_resp_e  resp_o,
-    output logic       region_err_o
+    output logic cache_o
 );
 
   localparam logic [2:0] FullSize = 3'($clog2(StrbW));
@@ -27,19 +23,15 @@ module eb_capture_page
 
   typedef struct packed {
     logic      device;
-    logic      shared;
     err_kind_e err;
-    axi_resp_e resp;
   } verdict_t;
 
   page_t    page_q;
   page_t    page_next_q;
   logic     page_valid_q;
   logic     moved_q;
-  logic     ready_q;
-  logic     next_ready_q;
-  verdict_t verdict_q;
-  verdict_t next_q;
+  logic     cache_q;
+  logic     next_cache_q;
   verdict_t lookup;
   verdict_t lookup_next;
   logic     same_page;
@@ -64,10 +56,10 @@ module eb_capture_page
       .domain_i  (domain_i),
       .cls_o     (),
       .err_o     (lookup.err),
-      .resp_o    (lookup.resp),
+      .resp_o    (),
       .burst_ok_o(),
       .device_o  (lookup.device),
-      .shared_o  (lookup.shared)
+      .shared_o  ()
   );
 
   eb_capture_class u_next_class (
@@ -80,10 +72,10 @@ module eb_capture_page
       .domain_i  (domain_i),
       .cls_o     (),
       .err_o     (lookup_next.err),
-      .resp_o    (lookup_next.resp),
+      .resp_o    (),
       .burst_ok_o(),
       .device_o  (lookup_next.device),
-      .shared_o  (lookup_next.shared)
+      .shared_o  ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -93,46 +85,26 @@ module eb_capture_page
       page_next_q  <= '0;
       page_valid_q <= 1'b0;
       moved_q      <= 1'b0;
-      ready_q      <= 1'b0;
-      next_ready_q <= 1'b0;
-      verdict_q    <= '{device: 1'b0, shared: 1'b0, err: ErrNone, resp: RespOkay};
-      next_q       <= '{device: 1'b0, shared: 1'b0, err: ErrNone, resp: RespOkay};
+      cache_q      <= 1'b0;
+      next_cache_q <= 1'b0;
     end else begin
       if (take_i) begin
         page_q <= addr_i[AddrW-1:RegionGranW];
       end
-      page_next_q  <= page_q + 1'b1;
+      page_next_q <= page_q + 1'b1;
       page_valid_q <= page_valid_q || take_i;
-      moved_q      <= moved;
-      verdict_q    <= lookup;
-      next_q       <= lookup_next;
-      ready_q      <= page_valid_q && !moved;
-      next_ready_q <= page_valid_q && !moved && !moved_q;
+      moved_q <= moved;
+      cache_q <= page_valid_q && !moved && !lookup.device && (lookup.err == ErrNone);
+      next_cache_q <= page_valid_q && !moved && !moved_q && !lookup_next.device &&
+                      (lookup_next.err == ErrNone);
     end
   end
 
-  // verdict of the arriving aw
-  verdict_t verdict;
-
-  assign hit_o = (ready_q && same_page) || (next_ready_q && next_page);
-  assign verdict = same_page ? verdict_q : next_q;
-  assign region_err_o = verdict.err != ErrNone;
-
-  always_comb begin
-    if (atomic_i) begin
-      cls_o = verdict.shared ? ClsAtomShared : ClsAtomPriv;
-    end else if (verdict.device) begin
-      cls_o = ClsDevice;
-    end else begin
-      cls_o = ClsCache;
-    end
-    err_o  = verdict.err;
-    resp_o = verdict.resp;
-    if ((verdict.err == ErrNone) && !burst_ok_i) begin
-      err_o  = ErrBurst;
-      resp_o = RespSlvErr;
-    end
-  end
+  // The arriving aw is a plain cacheable write in a known page. Both pages are classified into
+  // registers, so the aw meets only the page compares and a few gates on its way to the head
+  // request.
+  assign cache_o = !atomic_i && burst_ok_i &&
+                   ((same_page && cache_q) || (next_page && next_cache_q));
 
   // verilator lint_off UNUSEDSIGNAL
   // only the page bits of the address are compared
@@ -142,5 +114,6 @@ module eb_capture_page
   assign offset_unused = addr_i[RegionGranW-1:0];
 
   `EB_ASSERT(a_page_known, page_valid_q |-> !$isunknown(page_q))
+  `EB_ASSERT(a_pages_apart, next_cache_q |-> page_next_q != page_q)
 
 endmodule
