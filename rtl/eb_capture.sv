@@ -26,6 +26,8 @@ module eb_capture
     input  logic   retire_any_i,
     input  logic   retire_ok_next_i,
     input  logic   retire_any_next_i,
+    // the checker's limit of its epoch is issued and stands in the next cycle
+    input  logic   issued_next_i,
     input  logic   halt_i,
     input  logic   halt_next_i,
     input  logic   discard_i,
@@ -148,6 +150,7 @@ module eb_capture
   // request has stood for two cycles, because that count can be a cycle older than the request.
   logic retire_ok;
   logic retire_next;
+  logic copy_next;
   logic held_d;
   logic held_q;
   logic held2_q;
@@ -190,7 +193,7 @@ module eb_capture
       .early_rst_ni   (early_rst_ni),
       .clear_i        (fence_clear_i),
       .clear_next_i   (fence_clear_next_i),
-      .permit_next_i  (retire_next || halt_next_i),
+      .permit_next_i  (retire_next || halt_next_i || copy_next),
       .aw_valid_i     (axi_req_i.aw_valid),
       .aw_i           (axi_req_i.aw),
       .aw_ready_o     (aw_ready_q),
@@ -260,6 +263,7 @@ module eb_capture
   logic       dev_ending;
   logic       io_ok;
   logic       chk_room;
+  logic       copy_q;
 
   logic       queued_hit;
   logic       retire_stay;
@@ -305,6 +309,11 @@ module eb_capture
   // with must outlast the one in the register and one more beat of this cycle
   assign chk_room = 32'(cmp_skew_count_i) >= 32'(wq_push && cmp_wr_ready_i) + 32'(perm_q) + 1;
 
+  // The count holds the checker's own epoch only, so a main copy left for the next beat belongs
+  // to a store of that epoch, which is below the checker's issued limit whatever its count.
+  // Whether this cycle takes a beat is not known, so a beat that may be taken counts as taken.
+  assign copy_next = Checker && issued_next_i && !halt_next_i && chk_room;
+
   always_comb begin
     perm_d = 1'b0;
     take_d = 1'b0;
@@ -312,7 +321,8 @@ module eb_capture
       if (Checker) begin
         // the checker's beat register sorts its beats itself, so one ready register serves
         perm_d = !(wq_valid && !wq_done) &&
-                 ((retire_next && !halt_next_i && chk_room && (head_stays || aw_ready_d) &&
+                 ((((retire_next && !halt_next_i && chk_room) || copy_next) &&
+                   (head_stays || aw_ready_d) &&
                    (may_accept || wq_valid ? wr_room3 : wr_room2) &&
                    !(head_stays && q_known && (q_err != ErrNone))) ||
                   (halt_next_i && aw_queued_next && wr_room3) ||
@@ -334,9 +344,11 @@ module eb_capture
     if (!early_rst_ni) begin
       perm_q <= 1'b0;
       take_q <= 1'b0;
+      copy_q <= 1'b0;
     end else begin
       perm_q <= perm_d;
       take_q <= take_d;
+      copy_q <= copy_next && !fence_clear_next_i;
     end
   end
 
@@ -808,7 +820,7 @@ module eb_capture
   `EB_ASSERT(a_w_stable,
              axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> axi_req_i.w_valid && $stable
              (axi_req_i.w))
-  `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i)
+  `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i || copy_q)
 
   // promises of the ready registers
   `EB_ASSERT(a_w_after_aw, w_fire |-> head_present)
@@ -821,7 +833,12 @@ module eb_capture
   `EB_ASSERT(a_rd_tracker, rd_alloc |-> rd_room)
   `EB_ASSERT(a_one_read_alloc, !(ar_alloc && w_rd_alloc))
   `EB_ASSERT(a_plain_only, w_fire && !take_q && !Checker |-> (aw_head.user == '0) && !aw_head.lock)
-  `EB_ASSERT(a_retire_permitted, w_fire && !halt_i |-> retire_ok)
+  `EB_ASSERT(a_retire_permitted, w_fire && !halt_i |-> retire_ok || copy_q)
+  // a checker beat is taken only while the main copy of it and of the beat in the w register
+  // are held, unless the write is refused and answered here
+  `EB_ASSERT(a_chk_copy_held,
+             w_fire && !halt_i && !discard_i && !(aw_fifo_valid && q_known && (q_err != ErrNone))
+             |-> !Checker || (32'(cmp_skew_count_i) >= 32'(wq_push) + 1))
   `EB_ASSERT(
       a_halt_no_dispatch,
       halt_i |-> !sb_wr_valid_o && !sb_head_valid_o && !to_io && !fwd_req_valid_o && !cmp_rd_valid_o)

@@ -35,6 +35,7 @@ module eb_compare
     input  logic    chk_wr_valid_i,
     input  cmp_wr_t chk_wr_i,
     output logic    chk_wr_ready_o,
+    // skew fifo entries of the checker's epoch that the checker has not taken
     output logic    [SkewCntW-1:0] skew_count_o,
     input  logic    chk_rd_valid_i,
     input  cmp_rd_t chk_rd_i,
@@ -208,8 +209,31 @@ module eb_compare
   cmp_wr_t wr1_chk_q;
 
   assign chk_wr_ready_o = rst_ni && skew_head_valid && !stop;
-  assign skew_count_o = skew_cnt;
   assign wr_accept = chk_wr_valid_i && chk_wr_ready_o;
+
+  // skew fifo entries by epoch parity
+  // The fifo holds main beats of the two oldest open epochs at most, so the parity of the
+  // checker's epoch selects its own entries. An entry with an uncorrectable word stops compare
+  // in the cycle it reaches the head, so a popped epoch bit is always the pushed one.
+  logic [1:0][SkewCntW-1:0] skew_epoch_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skew_epoch_cnt_q <= '0;
+    end else if (flush) begin
+      skew_epoch_cnt_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        skew_epoch_cnt_q[p] <= skew_epoch_cnt_q[p] +
+                               SkewCntW'(main_wr_push && (main_wr_i.epoch[0] == p[0])) -
+                               SkewCntW'(wr_accept && (skew_head.epoch[0] == p[0]));
+      end
+    end
+  end
+
+  assign skew_count_o = skew_epoch_cnt_q[epoch_chk_i[0]];
+
+  `EB_ASSERT(SkewEpochSum_A, 32'(skew_epoch_cnt_q[0]) + 32'(skew_epoch_cnt_q[1]) == 32'(skew_cnt))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -34,6 +34,7 @@ module eb_epoch
     output logic   retire_ok_chk_next_o,
     output logic   retire_any_main_next_o,
     output logic   retire_any_chk_next_o,
+    output logic   issued_chk_next_o,
     input  logic   main_idle_i,
     input  logic   chk_idle_i,
 
@@ -666,6 +667,10 @@ module eb_epoch
   assign retire_ok_chk_next_o = run_next && held_next[Chk];
   assign retire_any_main_next_o = run_next && any_next[Main];
   assign retire_any_chk_next_o = run_next && any_next[Chk];
+
+  // The checker's limit of its epoch stands in the next cycle, unless the pair halts. A marker
+  // in this cycle ends that limit, so it is refused here.
+  assign issued_chk_next_o = enable_next_i && running && issued_q[Chk] && !marker[Chk];
   assign flush_o = flush_q;
   assign commit_o = commit_q;
   assign commit_epoch_o = commit_epoch_q;
@@ -738,6 +743,9 @@ module eb_epoch
   `EB_ASSERT(DiscardWithHalt, discard_o |-> halt_o)
   `EB_ASSERT(NoRetireHalted, halt_o |-> !(retire_ok_main_o || retire_ok_chk_o))
   `EB_ASSERT(FrontClearAhead, front_clear_next_o |=> front_clear_o)
+  `EB_ASSERT(IssuedChkAhead,
+             issued_chk_next_o && !halt_d |=> issued_q[Chk] && (ahead_q[Chk] != 2'd2) && running &&
+                                               (epoch_chk_o == $past(epoch_chk_o)))
   `EB_ASSERT(AnyWithinHeld,
              (!retire_any_main_o || retire_ok_main_o) && (!retire_any_chk_o || retire_ok_chk_o))
   `EB_ASSERT(LimitsKnown, !$isunknown({limit_q, halt_q, commit_q, discard_q}))

@@ -142,6 +142,7 @@ module eb_pair
   logic retire_ok_chk_next;
   logic retire_any_main_next;
   logic retire_any_chk_next;
+  logic issued_chk_next;
   epoch_t epoch_main;
   epoch_t epoch_chk;
   logic retire_ok_main;
@@ -253,6 +254,7 @@ module eb_pair
       .retire_any_i      (retire_any_main),
       .retire_ok_next_i  (retire_ok_main_next),
       .retire_any_next_i (retire_any_main_next),
+      .issued_next_i     (1'b0),
       .halt_next_i       (halt_next),
       .halt_i            (halt_o),
       .discard_i         (discard_o),
@@ -332,6 +334,7 @@ module eb_pair
       .retire_any_i      (retire_any_chk),
       .retire_ok_next_i  (retire_ok_chk_next),
       .retire_any_next_i (retire_any_chk_next),
+      .issued_next_i     (issued_chk_next),
       .halt_next_i       (halt_next),
       .halt_i            (halt_o),
       .discard_i         (discard_o),
@@ -466,6 +469,7 @@ module eb_pair
       .retire_ok_chk_next_o  (retire_ok_chk_next),
       .retire_any_main_next_o(retire_any_main_next),
       .retire_any_chk_next_o (retire_any_chk_next),
+      .issued_chk_next_o     (issued_chk_next),
       .main_idle_i           (main_idle),
       .chk_idle_i            (chk_idle),
       .cfg_i                 (cfg_i),
@@ -636,8 +640,10 @@ module eb_pair
   `EB_ASSERT(AtomicWriteAllowed_A, amo_wr_valid |-> amo_wr_head)
   `EB_ASSERT(MainWriteRetireOk_A,
              main_req_i.w_valid && main_rsp_o.w_ready && !halt_o |-> retire_ok_main)
+  // a checker write also retires while its limit stands and the main copy is held
   `EB_ASSERT(ChkWriteRetireOk_A,
-             chk_req_i.w_valid && chk_rsp_o.w_ready && !halt_o |-> retire_ok_chk)
+             chk_req_i.w_valid && chk_rsp_o.w_ready && !halt_o |->
+             retire_ok_chk || ($past(issued_chk_next && !halt_next) && (skew_count != '0)))
   `EB_ASSERT(NoRetireWhileHalted_A, halt_o |-> !retire_ok_main && !retire_ok_chk)
   `EB_ASSERT(RestoreBothCores_A, restore_valid_main_i == restore_valid_chk_i)
   `EB_ASSERT(NoWriteWhileHalted_A, halt_o |-> !sb_wr_valid_o)

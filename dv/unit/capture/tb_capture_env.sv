@@ -23,6 +23,9 @@ module tb_capture_env
   // the values of the next cycle, which the ready registers are formed from
   logic      retire_ok_nx;
   logic      retire_any_nx;
+  logic      issued_nx;
+  // the checker's permission from the main copies
+  bit        copy_ok;
   logic      halt_nx;
   logic      fence_clear_nx;
   bit        held_model;
@@ -97,6 +100,7 @@ module tb_capture_env
       .retire_any_i   (retire_any),
       .retire_ok_next_i(retire_ok_nx),
       .retire_any_next_i(retire_any_nx),
+      .issued_next_i  (issued_nx),
       .halt_i         (halt),
       .halt_next_i    (halt_nx),
       .discard_i      (discard),
@@ -155,6 +159,18 @@ module tb_capture_env
       .io_rsp_ready_o (io_rsp_ready),
       .err_o          (err)
   );
+
+  // The checker may also go on while its limit is issued and the skew fifo holds main copies for
+  // the beat in its register, a beat of this cycle and one more. The tb's count is taken as the
+  // unit sees it at the edge.
+  always @(posedge clk or negedge early_rst_n) begin
+    if (!early_rst_n) begin
+      copy_ok <= 1'b0;
+    end else begin
+      copy_ok <= Checker && issued_nx && !halt_nx && !fence_clear_nx &&
+          (skew >= int'(cmp_wr_valid && cmp_wr_ready) + int'(rsp.w_ready) + 1);
+    end
+  end
 
   function automatic int rnd(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -434,6 +450,7 @@ module tb_capture_env
 
   // policy
   int       retire_pct;
+  int       issue_pct;
   int       sb_pct;
   int       cmp_pct;
   int       fwd_req_pct;
@@ -506,6 +523,7 @@ module tb_capture_env
     retire_ok_nx = chance(retire_pct) && !halt_nx;
     // near the limit only the permission for an unmoved count is given
     retire_any_nx = retire_ok_nx && (retire_pct >= 100 || chance(50));
+    issued_nx = Checker && chance(issue_pct) && !halt_nx;
     // the store buffer shows a requested line in its gather register after a while
     if (sb_head_valid && chance(sb_pct)) begin
       sb_line  = sb_head.addr[AddrW-1:LineOffW];
@@ -626,9 +644,9 @@ module tb_capture_env
       fail("close_front at the front of the epoch");
 
     // gating by retire_ok, and by the permission for a moved count where nothing held it
-    if (!retire_ok && !halt && (rsp.aw_ready || rsp.w_ready))
+    if (!retire_ok && !copy_ok && !halt && (rsp.aw_ready || rsp.w_ready))
       fail("write accepted without retire_ok");
-    if (!retire_any && !halt && !dut.held2_q && (rsp.aw_ready || rsp.w_ready))
+    if (!retire_any && !copy_ok && !halt && !dut.held2_q && (rsp.aw_ready || rsp.w_ready))
       fail("write accepted for a count that may have moved");
     if (!retire_ok && !halt && !Checker && (cw_f || sb_f)) fail("write beat sent without retire_ok");
     if (halt && (sb_f || cw_f || cr_f || fq_f || io_f)) fail("request sent on during halt");
@@ -751,6 +769,10 @@ module tb_capture_env
     end else if (sb_f || (cw_f && !Checker) || io_wr_f) begin
       fail("sbuf, compare or io write beat without a w acceptance");
     end
+
+    // every checker beat on its way to compare has its main copy in the skew fifo
+    if (Checker && !halt && !discard && chk_exp.size() > skew)
+      fail($sformatf("%0d checker beats taken with %0d main copies", chk_exp.size(), skew));
 
     // a checker beat reaches compare from its register, in acceptance order
     if (Checker && cw_f) begin
@@ -1017,6 +1039,7 @@ module tb_capture_env
   task automatic set_policy(int retire, int sb, int cmp, int fwdq, int rspp, int rr, int br, int io,
                             int awp, int arp, int wp);
     retire_pct = retire;
+    issue_pct = retire;
     sb_pct = sb;
     cmp_pct = cmp;
     fwd_req_pct = fwdq;
@@ -1495,30 +1518,39 @@ module tb_capture_env
   endtask
 
   // a checker storing to a new line every cycle, with the main core's copies in the skew fifo,
-  // keeps one store a cycle (SR-9)
+  // keeps one store a cycle (SR-9), also with its count near the limit once its limit is issued
   task automatic test_checker_rate();
-    int start;
-    single_region(0, 0);
-    for (int i = 0; i < 40; i++) begin
-      add_write(1, 0, 0);
-      aw_list[$].aw.len = '0;
-      aw_list[$].aw.burst = BurstIncr;
-      aw_list[$].w = '{aw_list[$].w[0]};
-      aw_list[$].w[0].last = 1'b1;
-      aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+    for (int by_copy = 0; by_copy < 2; by_copy++) begin
+      int start;
+      int first;
+      single_region(0, 0);
+      first = w_burst;
+      for (int i = 0; i < 40; i++) begin
+        add_write(1, 0, 0);
+        aw_list[$].aw.len = '0;
+        aw_list[$].aw.burst = BurstIncr;
+        aw_list[$].w = '{aw_list[$].w[0]};
+        aw_list[$].w[0].last = 1'b1;
+        aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+      end
+      in_order = 1;
+      skew = SkewDepth;
+      set_policy(by_copy ? 0 : 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      issue_pct = 100;
+      start = 0;
+      while (w_burst < aw_list.size() && start < 200) begin
+        cycle();
+        start++;
+      end
+      if (Checker && start > 40 + 4)
+        fail($sformatf("checker rate: 40 stores took %0d cycles, retire permission %0d%%", start,
+                       retire_pct));
+      if (!Checker && by_copy && w_burst != first)
+        fail("main core: a write accepted without retire permission");
+      set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      drain("checker rate", 500);
+      in_order = 0;
     end
-    in_order = 1;
-    skew = SkewDepth;
-    set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
-    start = 0;
-    while (w_burst < aw_list.size() && start < 200) begin
-      cycle();
-      start++;
-    end
-    if (Checker && start > 40 + 4)
-      fail($sformatf("checker rate: 40 stores took %0d cycles", start));
-    drain("checker rate", 500);
-    in_order = 0;
   endtask
 
   // a checker beat taken in the cycle of a discard, or in the cycle before, never reaches
@@ -1744,6 +1776,7 @@ module tb_capture_env
     halt_nx = 0;
     retire_ok_nx = 0;
     retire_any_nx = 0;
+    issued_nx = 0;
     fence_clear = 0;
     fence_clear_nx = 0;
     front_clear = 1;
@@ -1812,6 +1845,7 @@ module tb_capture_env
     // no permission once this side is done, while the clock runs on for the other side
     retire_ok_nx = 0;
     retire_any_nx = 0;
+    issued_nx = 0;
     set_policy(0, 0, 0, 0, 0, 100, 100, 0, 0, 0, 0);
     repeat (2) cycle();
     done = 1;

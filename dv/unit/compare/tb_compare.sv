@@ -20,6 +20,7 @@ module tb_compare;
   logic                       chk_wr_valid;
   cmp_wr_t                    chk_wr;
   logic                       chk_wr_ready;
+  logic        [SkewCntW-1:0] skew_count;
   logic                       chk_rd_valid;
   cmp_rd_t                    chk_rd;
   logic                       chk_rd_ready;
@@ -91,6 +92,7 @@ module tb_compare;
       .chk_wr_valid_i   (chk_wr_valid),
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
+      .skew_count_o     (skew_count),
       .chk_rd_valid_i   (chk_rd_valid),
       .chk_rd_i         (chk_rd),
       .chk_rd_ready_o   (chk_rd_ready),
@@ -124,6 +126,7 @@ module tb_compare;
   int unsigned seed;
   int errors;
   longint cycles;
+  longint skew_counts_checked;
 
   // reference crc-64/ecma-182, bytewise, most significant byte of a word first
   function automatic logic [63:0] crc_byte(logic [63:0] crc, logic [7:0] b);
@@ -471,6 +474,18 @@ module tb_compare;
     if (!rst_n) return;
     if (model_on) stall_model();
 
+    // main beats not yet taken by the checker, of the checker's epoch parity
+    if (!halt && !discard) begin
+      int n;
+      n = 0;
+      for (int i = chk_wi; i < main_wi; i++) if (main_wl[i].epoch[0] == epoch_chk[0]) n++;
+      if (int'(skew_count) != n) begin
+        $error("skew count %0d for epoch %0d, expected %0d", skew_count, epoch_chk, n);
+        errors++;
+      end
+      skew_counts_checked++;
+    end
+
     // write beats
     if (main_wr_valid && main_wr_ready) begin
       if (main_wr.last) begin
@@ -796,13 +811,16 @@ module tb_compare;
     end
     max_lag = 0;
     // phases with the checker stopped, slow, then fast, so the lag runs from 0 to 32
+    // the checker's epoch selects the skew count and moves between phases
     for (int phase = 0; phase < 6 && main_wi < main_wl.size(); phase++) begin
+      epoch_chk = epoch_t'(rnd(0, 15));
       set_policy(rnd(50, 100), (phase % 2) ? rnd(70, 100) : rnd(0, 20), rnd(30, 90), rnd(30, 90),
                  rnd(40, 100), rnd(30, 100), rnd(30, 100), -1);
       repeat (rnd(50, 200)) cycle();
     end
     set_policy(100, 80, 80, 80, 90, rnd(40, 100), rnd(40, 100), -1);
     run_until_drained(what, 20000);
+    epoch_chk = '0;
     expect_no_mismatch(what);
     if (chk_r_seen == 0 || chk_b_seen == 0) begin
       $error("%s: no checker responses seen", what);
@@ -1761,6 +1779,7 @@ module tb_compare;
     void'($urandom(seed));
     errors = 0;
     cycles = 0;
+    skew_counts_checked = 0;
     rst_n = 0;
     halt = 0;
     discard = 0;
@@ -1825,6 +1844,11 @@ module tb_compare;
     test_random(400, 200, "random long");
     if (max_lag < SkewDepth - 4) begin
       $error("random: the checker lag reached only %0d beats", max_lag);
+      errors++;
+    end
+
+    if (skew_counts_checked < 1000) begin
+      $error("skew count checked in only %0d cycles", skew_counts_checked);
       errors++;
     end
 

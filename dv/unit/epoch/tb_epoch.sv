@@ -35,6 +35,7 @@ module tb_epoch;
   logic              retire_ok_chk;
   logic              retire_any_main;
   logic              retire_any_chk;
+  logic              issued_chk_next;
   logic              main_idle;
   logic              chk_idle;
   pair_cfg_t         cfg;
@@ -116,9 +117,11 @@ module tb_epoch;
       .retire_ok_chk_o  (retire_ok_chk),
       .retire_any_main_o(retire_any_main),
       .retire_any_chk_o (retire_any_chk),
+      .issued_chk_next_o(issued_chk_next),
       .main_idle_i      (main_idle),
       .chk_idle_i       (chk_idle),
       .cfg_i            (cfg),
+      .enable_next_i    (cfg.enable),
       .fence_clear_i    (fence_clear),
       .refuse_i         (refuse),
       .refuse_reason_i  (refuse ? RefuseSetFull : RefuseNone),
@@ -464,6 +467,20 @@ module tb_epoch;
     end
     prev2_restart = prev_restart;
     prev_restart = restart;
+
+    // The checker's limit is reported as standing from the cycle after the unit sees its marker
+    // until the unit gives a new limit, and it stands while the checker runs below its limit.
+    if (!over_pending && !extra_pending && !fault_marker_pending) begin
+      bit waits;
+      waits = mk_prev[Chk] || (cst[Chk] == CoreWait && !mk[Chk] && limit_chk <= cnt[Chk]);
+      if (issued_chk_next === 1'b1 && (halt || !active || restoring || fenced || waits))
+        fail($sformatf("checker limit reported as issued at count %0d, limit %0d, epoch %0d",
+                       cnt[Chk], limit_chk, ep[Chk]));
+      if (issued_chk_next !== 1'b1 && !halt && active && !restoring && !fenced &&
+          cst[Chk] == CoreRun && !mk[Chk] && !mk_prev[Chk] && limit_chk > cnt[Chk])
+        fail($sformatf("checker limit %0d above count %0d not reported as issued", limit_chk,
+                       cnt[Chk]));
+    end
     if (limit_main !== limit_chk && ep[Main] == ep[Chk] && cst[Main] == CoreRun && cst[Chk] == CoreRun
         && !halt && !mk[Main] && !mk[Chk] && !mk_prev[Main] && !mk_prev[Chk] && !wfi_hit[Main]
         && !wfi_hit[Chk])
