@@ -793,14 +793,15 @@ written back. Two reviewers worked cases through the change.
        is not the gather line is never taken: a halted pair's presented
        beat, a device write, a queued atomic, and a checker a line behind.
      - hang
-     - A checker's W ready is its register alone. A second register per
-       core takes queued writes that need no compare, and W ready is the OR
-       of the two terms.
+     - A checker's W ready is its register alone, set while its limit of
+       its epoch is given and the skew FIFO holds main copies of that epoch
+       for its next beats, whatever its count. A second register per core
+       takes queued writes that need no compare, and W ready is the OR of
+       the two terms.
      - wready_halt_drop and wready_held_first (device write and atomic) on
-       both builds, passed. wready_checker_rate fails on both builds: the
-       checker waits 2 to 10 times in about 1,930 beats near an epoch's
-       limit, so this finding is not yet covered (listed as a known
-       failure)
+       both builds, passed. wready_checker_rate on both builds, passed: no
+       wait in 1,803 to 1,880 beats a line behind per pair on the large
+       build and 4,888 on the small build
    * - SR-10
      - A beat accepted in the cycle of a detection sits in a new input
        register and is pushed into the skew FIFO after the pair's FIFOs were

@@ -295,7 +295,12 @@ beat of an atomic that returns a value follows the rule of its write.
 A checker write beat is accepted while the skew FIFO holds the main core's
 copy of it beyond the beats already accepted, and while the write's AW is
 queued or can be accepted, so the checker keeps one store a cycle after the
-main core moves to another line. A checker must therefore present a write's
+main core moves to another line. Only copies of the checker's own epoch count,
+and the checker's limit of that epoch must have been given. The checker's count
+therefore plays no part, and the rate holds up to its limit and in the cycles
+after a limit write. A beat that the permission of the cycle before allowed is
+counted as taken, so after a cycle with no beat the beat that meets the last
+copy of an epoch can wait one cycle. A checker must therefore present a write's
 AW no later than its first W beat, as every core model does. The beat waits one cycle in
 a register and is then compared, or dropped when it was refused or taken
 during a halt. A beat that is still in the register when the pair is

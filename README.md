@@ -44,7 +44,6 @@ four of them because their setup is no longer reached. `.ci/run`, `make ports`, 
 | Every unit at 480 MHz with 150 ps for layout | eb_capture meets with 36.3 ps to spare; eb_sbuf misses by 13.5 ps from the discard input to its next-cycle line ready | `make synth-unit UNIT=eb_sbuf` |
 | Layout of every block on this RTL | not run on this RTL. eb_quota passed on commit 406c540, whose eb_quota files this RTL keeps; the other blocks were laid out only on earlier RTL | `make pnr` |
 | New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
-| A checker one line behind stores one beat per cycle | waits 2 to 10 times per pair in about 1,930 beats, near an epoch's limit | `make test` (wready_checker_rate, listed) |
 
 ## Builds
 
@@ -453,7 +452,6 @@ The last results, from one run of `make regress` on earlier RTL (it has not been
 | Store buffer misses its unit clock | `make synth-unit UNIT=eb_sbuf` misses with the 150 ps for layout by 13.5 ps on the path from the discard input to the next-cycle line ready (wr_line_next_o), and the unit holds more cells than its share. |
 | A new line costs the first beat one cycle | The gather register takes a new line from registers, so the first beat of a store to the next line, held or in a new page, is accepted one cycle after its AW instead of in its cycle (release_store_rate on pair 3 of the large build: 488 of 496 next-line stores and all 8 new-page stores waited one cycle, the other 8 three cycles or more near a commit, and 5,604 stores to the gather line none). A pair streaming consecutive lines with AW and W together is accepted at 0.909 beats per cycle over that program, epoch ends included. A store to a line that no held result serves waits four cycles, one in the head request's boundary register and three of lookup, so a run of single stores to new lines is accepted at 0.200 stores per cycle (all 127 waited four cycles), against 0.25 with the three-cycle lookup before. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate, four pairs storing once to every line of a run, takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997), against 1 per cycle. tb_sbuf measures 192 lookups in 192 cycles with four pairs. Two designs of the registered lookup select were the attempts. The test is listed as failing. |
-| Checker waits near an epoch's limit | A checker one line behind its main core waits 2 to 10 times per pair in about 1,930 beats, each near the epoch's limit, although the main core's copy of its next write is in the skew FIFO. In every wait traced, only the checker's limit permission was low: on the large build in the cycle after a limit write, 8 to 34 instructions below the limit, and on the small build within 2 of the limit with the main core already in the next epoch (design review SR-9). A permission from the skew FIFO's entries of the checker's epoch would remove these waits, but it also needs the checker's limit to have been issued and an exact choice of the entry that the next beat meets, which is not designed yet. wready_checker_rate is listed as failing on both builds. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each in every window, against 0.571, 0.286 and 0.143. Each pair presents one request at a time under rule K1, and a store to a line that no held result serves waits four cycles, so the pairs cannot supply their shares. On earlier RTL, with a three-cycle wait, each pair was accepted about 0.149 writes per cycle over the whole program. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes. This is stated in the interface specification. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
