@@ -45,7 +45,6 @@ Known issues, are:
 | Every unit at 480 MHz with 150 ps for layout | eb_capture meets with 36.3 ps to spare; eb_sbuf misses by 13.5 ps from the discard input to its next-cycle line ready | `make synth-unit UNIT=eb_sbuf` |
 | Layout of every block on this RTL | not run on this RTL. eb_quota passed on commit 406c540, whose eb_quota files this RTL keeps; the other blocks were laid out only on earlier RTL | `make pnr` |
 | New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
-| A checker one line behind stores one beat per cycle | waits 2 to 10 times per pair in about 1,930 beats, near an epoch's limit | `make test` (wready_checker_rate, listed) |
 
 ## Builds
 
@@ -191,7 +190,6 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Store buffer misses its unit clock | `make synth-unit UNIT=eb_sbuf` misses with the 150 ps for layout by 13.5 ps from the discard input to the next-cycle line ready (`wr_line_next_o`), and the unit holds more cells than its share. |
 | A new line costs the first beat one cycle | The first beat of a store to the next line is accepted a cycle after its AW (488 of 496 next-line stores in release_store_rate), so a pair streaming consecutive lines is accepted at 0.909 beats per cycle. A store to a line that no held result serves waits four cycles, so single stores to new lines are accepted at 0.200 per cycle. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997) against 1 per cycle, while tb_sbuf measures 192 lookups in 192 cycles. Two designs of the registered lookup select were the attempts, and the test is listed as failing. |
-| Checker waits near an epoch's limit | A checker one line behind its main core waits 2 to 10 times per pair in about 1,930 beats, and in every wait traced only its limit permission was low (design review SR-9). A permission from the skew FIFO's entries of the checker's epoch is not designed yet, and wready_checker_rate is listed as failing on both builds. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each against 0.571, 0.286 and 0.143, because each pair presents one request at a time under rule K1 and a store to a line that no held result serves waits four cycles. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes, as the interface specification states. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
