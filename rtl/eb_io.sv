@@ -121,9 +121,9 @@ module eb_io
   assign dw_room = dw_mid_q || (32'(hold_free) >= 32'(io_req_i.len) + 1);
   assign dw_ready = !halt_i && dw_room && (!io_req_i.last || rsp_room);
   assign dw_accept = req_dw && dw_ready;
-  assign dw_ready_next_o = ((dw_mid_q && !io_req_i.last) ||
-                            (32'(hold_free) >= 32'(BeatsPerLine) + 1)) &&
-                           (32'(rsp_count) + 2 <= 32'(IoRspDepth));
+  // The permission asks for the room that acceptance asks for. A wider test would leave a write
+  // that fits neither taken nor refused, and only a refused write closes in front.
+  assign dw_ready_next_o = dw_room && (32'(rsp_count) + 2 <= 32'(IoRspDepth));
   assign rsp_push_dw = dw_accept && io_req_i.last;
 
   eb_io_hold u_hold (
@@ -338,6 +338,9 @@ module eb_io
 
   assign err_o = err_q;
 
+  `EB_ASSERT(DwPermissionKept,
+             dw_ready_next_o && !dw_accept && !halt_i |=>
+             dw_room || (io_req_i.len != $past(io_req_i.len)))
   `EB_ASSERT(RspNeverLost, (rsp_push_dw || rsp_push_head) |-> rsp_room)
   `EB_ASSERT(NoAnswerAcrossHalt, halt_i |=> !io_rsp_valid_o)
   `EB_ASSERT(ErrHoldNotLost, log_err.valid |-> !err_hold_q.valid)
