@@ -607,6 +607,32 @@ same way, by cases taken from the known-issues list and from the new rules.
      - the synchronizer case of tb_lib, and first_cycle, ras_reset_mid,
        the escalation runs and every run with reset in its name on both
        builds, passed
+   * - DR-57
+     - Device writes came back to back while the manager held its writes,
+       and the hold queue had room for the next write but not for a whole
+       line. The capture unit took a device write only with room for a
+       line, and the I/O unit refused one only when the write itself did
+       not fit, so the write was neither taken nor refused. No close in
+       front was raised, the epoch never ended and the hold queue was
+       never released.
+     - pair hangs
+     - The I/O unit's next-cycle permission for a device write asks for
+       the room of the write at its head, the same room that acceptance
+       asks for. A write that fits is taken, and one that does not is
+       refused and closes the epoch in front of it.
+     - cover_hold_full with +every=1 on the small build, and the other
+       cover_hold_full rows, io_ rows, uc3_replay and uc1_upset on both
+       builds, passed
+   * - DR-58
+     - An input edge arrived in the cycle in which the pending interrupt
+       of that input was chosen for delivery. The clear of the delivery
+       won over the edge, so the input was delivered once where the Inputs
+       rule of the interface specification makes it pending again.
+     - interrupt lost
+     - An edge in the decision cycle sets the input pending again, with
+       the routed pair of its own edge, and an assertion checks it.
+     - release_irq_edge_delivery on both builds and the decision-cycle
+       cases of tb_irq (mutant M52), passed
 
 Review of the store buffer state split and port timing
 ======================================================
