@@ -14,7 +14,7 @@ module eb_compare_sig
     input logic       word_valid_i,
     input ckpt_word_t word_i,
 
-    // completed epoch: marker count and stream signature
+    // completed epoch: marker count and stream signature (the crc times x^-64)
     output logic       res_valid_o,
     output epoch_t     res_epoch_o,
     output count_t     res_count_o,
@@ -28,6 +28,7 @@ module eb_compare_sig
   localparam int unsigned WordCntW = $clog2(CkptWords + 1);
   localparam int unsigned MarkW = EpochW + CountW;
   localparam int unsigned ResW = EpochW + CountW + CkptWordW;
+  localparam int unsigned BitW = $clog2(CkptWordW);
 
   function automatic ckpt_word_t crc_step(ckpt_word_t crc, ckpt_word_t data);
     ckpt_word_t next;
@@ -43,9 +44,21 @@ module eb_compare_sig
     return next;
   endfunction
 
+  // bits of a value that make up one bit of the value times x^64
+  function automatic ckpt_word_t shift_row(logic [BitW-1:0] bit_index);
+    ckpt_word_t row;
+    ckpt_word_t column;
+    for (int unsigned i = 0; i < CkptWordW; i++) begin
+      column = crc_step(ckpt_word_t'(1) << i, '0);
+      row[i] = column[bit_index];
+    end
+    return row;
+  endfunction
+
   logic       [WordCntW-1:0] word_cnt_q;
-  ckpt_word_t                crc_q;
-  ckpt_word_t                crc_next;
+  ckpt_word_t                sig_q;
+  ckpt_word_t                sig_shift;
+  ckpt_word_t                sig_next;
   logic                      last_word;
   logic                      word_take;
 
@@ -72,8 +85,18 @@ module eb_compare_sig
 
   // words that arrive with no marker waiting are the rest of a stream that a discard cut off
   assign word_take = word_valid && (mark_valid || marker);
-  assign crc_next  = crc_step(crc_q, word_i);
   assign last_word = word_take && (word_cnt_q == WordCntW'(CkptWords - 1));
+
+  // signature
+  // sig_q holds the running crc times x^-64, so the crc is sig_q times x^64 and a word is one xor
+  // away from the register. Multiplying by x^64 is one-to-one, so two results compare equal
+  // exactly when their crcs do, and the results are kept in this form.
+  for (genvar b = 0; b < CkptWordW; b++) begin : g_shift
+    localparam ckpt_word_t Row = shift_row(BitW'(b));
+    assign sig_shift[b] = ^(sig_q & Row);
+  end
+
+  assign sig_next = sig_shift ^ word_i;
 
   // markers waiting for their stream
   eb_fifo #(
@@ -101,7 +124,7 @@ module eb_compare_sig
       .rst_ni      (rst_ni),
       .flush_i     (flush_i),
       .push_valid_i(last_word && mark_valid),
-      .push_data_i ({mark_data, crc_next}),
+      .push_data_i ({mark_data, sig_next}),
       .push_ready_o(res_push_ready),
       .pop_valid_o (res_valid_o),
       .pop_data_o  (res_data),
@@ -114,13 +137,13 @@ module eb_compare_sig
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_cnt_q <= '0;
-      crc_q      <= '0;
+      sig_q      <= '0;
     end else if (flush_i) begin
       word_cnt_q <= '0;
-      crc_q      <= '0;
+      sig_q      <= '0;
     end else if (word_take) begin
       word_cnt_q <= last_word ? '0 : word_cnt_q + 1'b1;
-      crc_q      <= last_word ? '0 : crc_next;
+      sig_q      <= last_word ? '0 : sig_next;
     end
   end
 
