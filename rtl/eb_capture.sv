@@ -63,6 +63,7 @@ module eb_capture
     input  logic                   cmp_room_next_i,
     input  logic                   cmp_atom_room_next_i,
     input  logic    [SkewCntW-1:0] cmp_skew_count_i,
+    input  logic    [SkewCntW-1:0] cmp_skew_total_i,
     output logic                   cmp_rd_valid_o,
     output cmp_rd_t                cmp_rd_o,
     input  logic                   cmp_rd_ready_i,
@@ -268,6 +269,7 @@ module eb_capture
   logic       take_rest;
   logic       take_atom;
   logic       chk_room;
+  logic       chk_total_room;
   logic       copy_q;
 
   logic       queued_hit;
@@ -305,6 +307,11 @@ module eb_capture
   // with must outlast the one in the register and one more beat of this cycle
   assign chk_room = 32'(cmp_skew_count_i) >= 32'(wq_push && cmp_wr_ready_i) + 32'(perm_q) + 1;
 
+  // The retire permission counts every entry, so a checker beat of an epoch that its main core
+  // has already left still meets the entry of the next epoch and stops the pair on the mismatch.
+  assign chk_total_room = 32'(cmp_skew_total_i) >=
+                          32'(wq_push && cmp_wr_ready_i) + 32'(perm_q) + 1;
+
   assign take_rest = head_stays && wr_room &&
                      (halt_next_i || (q_known && retire_stay &&
                                       ((q_err != ErrNone) || (dev_ok && cmp_room))));
@@ -322,7 +329,7 @@ module eb_capture
       if (Checker) begin
         // the checker's beat register sorts its beats itself, so one ready register serves
         perm_d = !(wq_valid && !wq_done) &&
-                 ((((retire_next && !halt_next_i && chk_room) || copy_next) &&
+                 ((((retire_next && !halt_next_i && chk_total_room) || copy_next) &&
                    (head_stays || aw_ready_d) &&
                    (may_accept || wq_valid ? wr_room3 : wr_room2) &&
                    !(head_stays && q_known && (q_err != ErrNone))) ||
@@ -847,6 +854,11 @@ module eb_capture
   // are held, unless the write is refused and answered here
   `EB_ASSERT(a_chk_copy_held,
              w_fire && !halt_i && !discard_i && !(aw_fifo_valid && q_known && (q_err != ErrNone))
+             |-> !Checker || (32'(cmp_skew_total_i) >= 32'(wq_push) + 1))
+  // and a beat on the issued limit alone finds them in its own epoch
+  `EB_ASSERT(a_chk_copy_epoch,
+             w_fire && !halt_i && !discard_i && copy_q && !retire_ok &&
+             !(aw_fifo_valid && q_known && (q_err != ErrNone))
              |-> !Checker || (32'(cmp_skew_count_i) >= 32'(wq_push) + 1))
   `EB_ASSERT(
       a_halt_no_dispatch,

@@ -37,6 +37,8 @@ module eb_compare
     output logic    chk_wr_ready_o,
     // skew fifo entries of the checker's epoch that the checker has not taken
     output logic    [SkewCntW-1:0] skew_count_o,
+    // all skew fifo entries that the checker has not taken
+    output logic    [SkewCntW-1:0] skew_total_o,
     input  logic    chk_rd_valid_i,
     input  cmp_rd_t chk_rd_i,
     output logic    chk_rd_ready_o,
@@ -232,6 +234,7 @@ module eb_compare
   end
 
   assign skew_count_o = skew_epoch_cnt_q[epoch_chk_i[0]];
+  assign skew_total_o = skew_cnt;
 
   `EB_ASSERT(SkewEpochSum_A, 32'(skew_epoch_cnt_q[0]) + 32'(skew_epoch_cnt_q[1]) == 32'(skew_cnt))
 

@@ -201,6 +201,7 @@ module eb_pair
   logic main_wr_room_next;
   logic atom_room_next;
   logic [SkewCntW-1:0] skew_count;
+  logic [SkewCntW-1:0] skew_total;
   logic io_dw_ready_next;
   logic io_head_ready_next;
   logic io_head_write_next;
@@ -283,6 +284,7 @@ module eb_pair
       .cmp_room_next_i   (main_wr_room_next),
       .cmp_atom_room_next_i(atom_room_next),
       .cmp_skew_count_i  ('0),
+      .cmp_skew_total_i  ('0),
       .cmp_rd_valid_o    (main_rd_valid),
       .cmp_rd_o          (main_rd),
       .cmp_rd_ready_i    (main_rd_ready),
@@ -363,6 +365,7 @@ module eb_pair
       .cmp_room_next_i   (1'b0),
       .cmp_atom_room_next_i(1'b0),
       .cmp_skew_count_i  (skew_count),
+      .cmp_skew_total_i  (skew_total),
       .cmp_rd_valid_o    (chk_rd_valid),
       .cmp_rd_o          (chk_rd),
       .cmp_rd_ready_i    (chk_rd_ready),
@@ -418,6 +421,7 @@ module eb_pair
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
       .skew_count_o     (skew_count),
+      .skew_total_o     (skew_total),
       .chk_rd_valid_i   (chk_rd_valid),
       .chk_rd_i         (chk_rd),
       .chk_rd_ready_o   (chk_rd_ready),

@@ -51,7 +51,9 @@ module tb_capture_env
   logic      cmp_ok_nx;
   logic      io_ok_nx;
   logic      discard;
+  // main copies in the skew fifo, of the checker's epoch and of the next one behind them
   int        skew;
+  int        skew_ahead;
   line_addr_t sb_line;
   epoch_t    sb_epoch;
   logic      cmp_wr_valid;
@@ -130,6 +132,7 @@ module tb_capture_env
       .cmp_room_next_i(cmp_ok_nx),
       .cmp_atom_room_next_i(cmp_ok_nx),
       .cmp_skew_count_i(SkewCntW'(skew)),
+      .cmp_skew_total_i(SkewCntW'(skew + skew_ahead)),
       .cmp_rd_valid_o (cmp_rd_valid),
       .cmp_rd_o       (cmp_rd),
       .cmp_rd_ready_i (cmp_rd_ready),
@@ -451,6 +454,8 @@ module tb_capture_env
   // policy
   int       retire_pct;
   int       issue_pct;
+  int       ahead_pct;
+  int       advance_pct;
   int       sb_pct;
   int       cmp_pct;
   int       fwd_req_pct;
@@ -533,8 +538,18 @@ module tb_capture_env
     sb_wr_ready = sb_ready_nx;
     sb_ready_nx = chance(sb_pct);
     if (Checker) begin
-      if (skew < SkewDepth && chance(cmp_pct)) skew++;
-      cmp_wr_ready = skew > 0;
+      // once the main core has gone on to the next epoch its copies stay behind the checker's
+      if (skew + skew_ahead < SkewDepth && chance(cmp_pct)) begin
+        if (skew_ahead > 0 || chance(ahead_pct)) skew_ahead++;
+        else skew++;
+      end
+      // the checker reaches the next epoch with nothing of its own in flight
+      if (skew == 0 && skew_ahead > 0 && chk_exp.size() == 0 && !rsp.w_ready &&
+          chance(advance_pct)) begin
+        skew = skew_ahead;
+        skew_ahead = 0;
+      end
+      cmp_wr_ready = skew + skew_ahead > 0;
       cmp_ok_nx = 0;
     end else begin
       cmp_wr_ready = cmp_ok_nx;
@@ -771,12 +786,14 @@ module tb_capture_env
     end
 
     // every checker beat on its way to compare has its main copy in the skew fifo
-    if (Checker && !halt && !discard && chk_exp.size() > skew)
-      fail($sformatf("%0d checker beats taken with %0d main copies", chk_exp.size(), skew));
+    if (Checker && !halt && !discard && chk_exp.size() > skew + skew_ahead)
+      fail($sformatf("%0d checker beats taken with %0d main copies", chk_exp.size(),
+                     skew + skew_ahead));
 
     // a checker beat reaches compare from its register, in acceptance order
     if (Checker && cw_f) begin
-      skew--;
+      if (skew > 0) skew--;
+      else skew_ahead--;
       if (chk_exp.size() == 0) begin
         fail("checker compare beat without an accepted beat");
       end else begin
@@ -1040,6 +1057,8 @@ module tb_capture_env
                             int awp, int arp, int wp);
     retire_pct = retire;
     issue_pct = retire;
+    ahead_pct = 0;
+    advance_pct = 0;
     sb_pct = sb;
     cmp_pct = cmp;
     fwd_req_pct = fwdq;
@@ -1132,6 +1151,8 @@ module tb_capture_env
     repeat (300) cycle();
     set_policy(rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100), rnd(30, 100),
                rnd(30, 100), 0, 60, 60, 80);
+    ahead_pct = rnd(0, 10);
+    advance_pct = rnd(0, 30);
     drain(what, 20000);
     front_pct = 100;
     store_close_pct = 0;
@@ -1535,6 +1556,7 @@ module tb_capture_env
       end
       in_order = 1;
       skew = SkewDepth;
+      skew_ahead = 0;
       set_policy(by_copy ? 0 : 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
       issue_pct = 100;
       start = 0;
@@ -1553,6 +1575,45 @@ module tb_capture_env
     end
   endtask
 
+  // A checker whose main core has gone on to the next epoch takes its beats on the retire
+  // permission, which counts every main copy, so they meet the next epoch's copies in compare.
+  // The issued limit counts the copies of the checker's epoch only and takes none of them.
+  task automatic test_checker_ahead();
+    for (int by_copy = 0; by_copy < 2; by_copy++) begin
+      int first;
+      single_region(0, 0);
+      for (int i = 0; i < 8; i++) begin
+        add_write(1, 0, 0);
+        aw_list[$].aw.len = '0;
+        aw_list[$].aw.burst = BurstIncr;
+        aw_list[$].w = '{aw_list[$].w[0]};
+        aw_list[$].w[0].last = 1'b1;
+        aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+      end
+      in_order = 1;
+      skew = 0;
+      skew_ahead = SkewDepth;
+      set_policy(by_copy ? 0 : 100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      issue_pct = 100;
+      ahead_pct = 100;
+      // a permission given before the policy changed may still take a store
+      if (by_copy) begin
+        retire_ok_nx = 0;
+        retire_any_nx = 0;
+      end
+      repeat (2) cycle();
+      first = w_burst;
+      repeat (40) cycle();
+      if (!by_copy && w_burst == first) fail("ahead: no store taken on the retire permission");
+      if (by_copy && w_burst != first)
+        fail($sformatf("ahead: %0d stores taken on the issued limit with no copy of its epoch",
+                       w_burst - first));
+      set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      drain("checker ahead", 500);
+      in_order = 0;
+    end
+  endtask
+
   // a checker beat taken in the cycle of a discard, or in the cycle before, never reaches
   // compare, and it is answered like a beat taken during a halt (SR-10)
   task automatic test_discard();
@@ -1567,6 +1628,7 @@ module tb_capture_env
       aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
       target = aw_list.size() - 1;
       skew = SkewDepth;
+      skew_ahead = 0;
       set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
       while (w_burst <= target) begin
         @(negedge clk);
@@ -1787,6 +1849,7 @@ module tb_capture_env
     io_ok_nx = 0;
     discard = 0;
     skew = 0;
+    skew_ahead = 0;
     sb_epoch = '0;
     held_model = 0;
     held_model2 = 0;
@@ -1834,6 +1897,7 @@ module tb_capture_env
     test_atomic_return();
     test_gather_atomic();
     test_checker_rate();
+    test_checker_ahead();
     test_discard();
     test_exclusive_burst();
     test_attr_bits();

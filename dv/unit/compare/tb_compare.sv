@@ -21,6 +21,7 @@ module tb_compare;
   cmp_wr_t                    chk_wr;
   logic                       chk_wr_ready;
   logic        [SkewCntW-1:0] skew_count;
+  logic        [SkewCntW-1:0] skew_total;
   logic                       chk_rd_valid;
   cmp_rd_t                    chk_rd;
   logic                       chk_rd_ready;
@@ -93,6 +94,7 @@ module tb_compare;
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
       .skew_count_o     (skew_count),
+      .skew_total_o     (skew_total),
       .chk_rd_valid_i   (chk_rd_valid),
       .chk_rd_i         (chk_rd),
       .chk_rd_ready_o   (chk_rd_ready),
@@ -127,6 +129,7 @@ module tb_compare;
   int errors;
   longint cycles;
   longint skew_counts_checked;
+  longint skew_counts_apart;
 
   // reference crc-64/ecma-182, bytewise, most significant byte of a word first
   function automatic logic [63:0] crc_byte(logic [63:0] crc, logic [7:0] b);
@@ -474,7 +477,7 @@ module tb_compare;
     if (!rst_n) return;
     if (model_on) stall_model();
 
-    // main beats not yet taken by the checker, of the checker's epoch parity
+    // main beats not yet taken by the checker, of the checker's epoch parity and in all
     if (!halt && !discard) begin
       int n;
       n = 0;
@@ -483,7 +486,12 @@ module tb_compare;
         $error("skew count %0d for epoch %0d, expected %0d", skew_count, epoch_chk, n);
         errors++;
       end
+      if (int'(skew_total) != main_wi - chk_wi) begin
+        $error("skew total %0d, expected %0d", skew_total, main_wi - chk_wi);
+        errors++;
+      end
       skew_counts_checked++;
+      if (n != main_wi - chk_wi) skew_counts_apart++;
     end
 
     // write beats
@@ -1780,6 +1788,7 @@ module tb_compare;
     errors = 0;
     cycles = 0;
     skew_counts_checked = 0;
+    skew_counts_apart = 0;
     rst_n = 0;
     halt = 0;
     discard = 0;
@@ -1849,6 +1858,10 @@ module tb_compare;
 
     if (skew_counts_checked < 1000) begin
       $error("skew count checked in only %0d cycles", skew_counts_checked);
+      errors++;
+    end
+    if (skew_counts_apart == 0) begin
+      $error("the skew count never differed from the total");
       errors++;
     end
 
