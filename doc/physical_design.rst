@@ -234,7 +234,7 @@ eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 
 eb_fwd        ``make pnr-eb_fwd``        51,842     299.6 / 621.5        117.6 / 25.7        0     209.34 / 115.55                 196.6 / 107.3               proved, 34 s  cc549c2
 eb_epoch      ``make pnr-eb_epoch``
 eb_ckpt       ``make pnr-eb_ckpt``       21,884     524.3 / 984.0        121.3 / 26.6        0     200.46 / 106.19                 186.1 / 97.5                proved, 5 s   cc549c2
-eb_io         ``make pnr-eb_io``         42,470     71.5 / 522.5         124.5 / 31.3        0     205.81 / 111.80                 193.3 / 103.7               proved, 18 s  cc549c2
+eb_io         ``make pnr-eb_io``         42,729     89.6 / 522.2         127.1 / 32.1        0     205.06 / 106.93                 189.7 / 98.4                proved, 16 s  3289683
 eb_irq        ``make pnr-eb_irq``        22,700     100.8 / 520.4        120.6 / 34.2        0     162.99 / 82.71                  152.0 / 76.9                proved, 11 s  12401b5
 eb_drain      ``make pnr-eb_drain``      71,239     74.0 / 509.1         124.9 / 31.6        0     220.39 / 115.66                 202.1 / 105.2               proved, 35 s  cc549c2
 eb_ras        ``make pnr-eb_ras``        56,941     352.7 / 920.6        118.1 / 31.4        0     218.76 / 117.26                 210.7 / 111.7               proved, 50 s  cc549c2
@@ -242,9 +242,9 @@ eb_csr        ``make pnr-eb_csr``        17,347     602.7 / 1,073.0      113.2 /
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 
 The rows were measured on two or three cores while the machine carried
-other work. The units of the rows of commit cc549c2 have the same RTL in
-commit 12401b5. The eb_capture row is on earlier RTL, and the blocks
-without a row were not laid out on this RTL. Cells count every placed cell but fillers.
+other work. The RTL of each unit with a row of commit cc549c2, 12401b5 or
+3289683 is unchanged in commit b629956. The eb_capture row is on earlier RTL,
+and the blocks without a row were not laid out on the RTL of commit b629956. Cells count every placed cell but fillers.
 
 On the RTL of commit 4d55b76, before its units were kept as modules, the
 small build was laid out twice. The better layout missed setup at WC by
