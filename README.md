@@ -32,18 +32,17 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 ## Release
 
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
-the routed netlist and the netlist test) on the RTL of this repository, and no block has been
-laid out on it. The features of the requirements are all built. `make test` on this RTL showed
-no data corruption and no hang. Its failing rows are listed in `dv/tests/known_failing.txt`,
-four of them because their setup is no longer reached. `.ci/run`, `make ports`, `make mutants`,
-`make formal` and `make coverage` were not run on this RTL. The misses, each detailed under
-Known issues, are:
+the routed netlist and the netlist test) on the RTL of this repository. On it, eight units
+passed `make pnr-BLOCK` (eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq),
+while eb_capture, eb_compare, eb_epoch, eb_sbuf and the small build were not laid out on it, and
+`make pnr-gates` and `make regress` were not run on it. The features of the requirements are all
+built. The failing rows of `make test` are listed in `dv/tests/known_failing.txt`. The misses,
+each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
-| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | missed by 1.8 ps on the path from a main core's AW address to the capture unit's take register, so no spread is spared | `make synth` |
-| Every unit at 480 MHz with 150 ps for layout | eb_capture meets with 36.3 ps to spare; eb_sbuf misses by 13.5 ps from the discard input to its next-cycle line ready | `make synth-unit UNIT=eb_sbuf` |
-| Layout of every block on this RTL | not run on this RTL. eb_quota passed on commit 406c540, whose eb_quota files this RTL keeps; the other blocks were laid out only on earlier RTL | `make pnr` |
+| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | the clock is met with 160 ps to spare, and the worst path from an input to a register (a main core's AW address to the capture unit's take register) has 32.6 ps beyond the 150 ps, against a spread of about 200 ps | `make synth` |
+| Layout of every block on this RTL | eight of the twelve units pass, and four units and the small build were not laid out on this RTL | `make pnr-BLOCK` |
 | New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
 
 ## Builds
@@ -175,9 +174,9 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Line and branch coverage | 90% of each, per build | large 99.7% lines (2,708 of 2,717), 98.7% branches (1,727 of 1,750), small 98.0% lines (2,659 of 2,712), 91.7% branches (1,597 of 1,742), over 167 runs with the unit tests, all passing. Cover points 125 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | earlier RTL | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | of the 43 rows of that run, 38 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived. M46 to M51 were drawn later (M50 under Known issues) | earlier RTL | `make mutants` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock, and W ready of the eight cores is the only output not driven from a register | earlier RTL | `make ports` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | eb_capture meets with 36.3 ps to spare and eb_sbuf misses by 13.5 ps (Known issues). The other units met with 150 ps or more to spare when last synthesized alone | this RTL (eb_capture, eb_sbuf), earlier RTL (the others) | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout | missed by 1.8 ps, 679,476 cells (Known issues) | this RTL | `make synth` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | not run on this RTL. eb_quota and eb_capture passed on commit 406c540 (Physical design, Results), and the other blocks were laid out only on earlier RTL | 406c540 | `make pnr-BLOCK` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 164, eb_sbuf 161, eb_compare 154, eb_epoch 173, eb_irq 156, eb_io 152, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | this RTL | `make synth` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_capture, eb_compare, eb_epoch, eb_sbuf and the small build not laid out on it | this RTL (eight units) | `make pnr-BLOCK` |
 | Small build's layout netlist equal to its RTL, unit by unit | every part proved | every part proved, the store buffer's in 1,744 s of the 1,800 s budget, on the synthesized netlist (334,865 cells, 72,042 registers) | 406c540 | `make pnr-synth-small`, `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist above | 406c540 | `make pnr-gates` |
 
@@ -185,15 +184,14 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 
 | Item | Reason |
 |---|---|
-| Whole-block synthesis misses 480 MHz | `make synth` (679,476 cells) misses with the 150 ps for layout by 1.8 ps, on about 30 logic levels from a main core's AW address (pair 1) to the capture unit's take register, against the Port timing rule that an input is registered before it takes part in a decision. The other pairs have 23.8 to 68.5 ps on that path, no input path spares the large build's spread of tree latencies, and two designs of the registered write port were the attempts. |
-| Layout not run on this RTL | No block was laid out on this RTL. eb_quota passed `make pnr-eb_quota` on commit 406c540 and its files have not changed since. eb_capture passed on the same commit but its files have changed, and the other blocks were laid out only on earlier RTL. |
-| Store buffer misses its unit clock | `make synth-unit UNIT=eb_sbuf` misses with the 150 ps for layout by 13.5 ps from the discard input to the next-cycle line ready (`wr_line_next_o`), and the unit holds more cells than its share. |
+| Input paths do not spare the tree latency spread | `make synth` meets 480 MHz with 160 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 32.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
+| Layout of four units and the small build not run on this RTL | eb_capture, eb_compare, eb_epoch and eb_sbuf changed after their last layout and were not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. eb_capture passed `make pnr-eb_capture` on commit 406c540 (Physical design, Results). |
 | A new line costs the first beat one cycle | The first beat of a store to the next line is accepted a cycle after its AW (488 of 496 next-line stores in release_store_rate), so a pair streaming consecutive lines is accepted at 0.909 beats per cycle. A store to a line that no held result serves waits four cycles, so single stores to new lines are accepted at 0.200 per cycle. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997) against 1 per cycle, while tb_sbuf measures 192 lookups in 192 cycles. Two designs of the registered lookup select were the attempts, and the test is listed as failing. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each against 0.571, 0.286 and 0.143, because each pair presents one request at a time under rule K1 and a store to a line that no held result serves waits four cycles. The test stays listed. |
 | Shared atomics hold their line lock until their one-instruction epoch commits | Each shared atomic costs two epoch closes, as the interface specification states. |
 | One uncommitted interrupt per pair | A second pending interrupt waits for the commit of the first. Interrupt priority is fixed (the RAS interrupt, then the lowest input). |
-| Mutants M28, M44 and M50 not killed | Each changes a reset value that is read only under a qualifier, and none is proved equivalent on the large build: M28 (proved on the small build, undecided at 1,800 s and 2,400 s), M44 (stopped undecided after 540 s) and M50 (undecided at 1,200 s). Three are one more than the two that may stay waived, and M05 is proved only for the formal build. |
-| Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported, as the interface specification states. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. eb_epoch.sv holds about 640 lines of logic, past the split at about 600. |
+| Mutants M28 and M44 waived | Each changes a reset value that is read only under a qualifier. M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44 changes the reset value of the store buffer's drain output queue; its miter at the formal build passed the base case and its induction step was undecided after 38 minutes. These are the two that may stay waived. M05 is proved only for the formal build. |
+| Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported, as the interface specification states. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. A checker that is itself faulty can have a write accepted past its limit while the skew FIFO holds main copies of its epoch; the compare, the count checks or the stall timeout then detect it. The store buffer forms its take a second time for a cycle without a commit or discard, to keep those inputs off the port's next line; assertions tie the two forms together in simulation, and no proof does. eb_capture.sv, eb_epoch.sv, eb_sbuf.sv, eb_compare.sv and eb_io_head.sv hold about 615 to 700 lines of logic each, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run with a contended spinlock ends as inconclusive and fails. None occurred in the listed runs. |
 | Port timing across corners | The SDC's virtual clock has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path at WC are pessimistic by their difference (91 ps for eb_fwd and 199 ps for the small build, on earlier RTL). In the small build's two layouts on commit 4d55b76, hold repair padded input paths to about 180 ps at WC, and they then missed setup at WC by up to 76.1 ps. The flow sets up no timing mode for each corner. |
