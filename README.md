@@ -152,7 +152,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 
 | Target | Specification | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Restart after detection | 100 cycles at most | 91 cycles worst over 112 rollbacks in the uc1_upset runs (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds) | this RTL | `make test` |
+| Restart after detection | 100 cycles at most | 92 cycles worst over 110 rollbacks in the uc1_upset runs (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds) | this RTL | `make test` |
 | Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | this RTL | `make test` |
 | Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window, pair 0 fenced with its record (uc2_contain) | this RTL | `make test` |
 | Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay on large seed 1 and the small build, large seed 2 in `make regress`) | this RTL, seed 2 on earlier RTL | `make test`, `make regress` |
@@ -170,10 +170,10 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain, and no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | this RTL | `make test` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | this RTL | `make planted` |
 | Further seeds of CI runs | pass | uc1_upset +points=40 +halt_hold on large seeds 1 to 10 and small seeds 1 and 2 (181 rollbacks, worst restart 91 cycles), uc3_replay +points=12 +halt_hold, reclaim_bound (longest starvation 1,965 cycles against a bound of 25,285) and soak on large seed 2, all passed | earlier RTL | `make regress` |
-| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | earlier RTL | `make formal` |
+| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | this RTL | `make formal` |
 | Line and branch coverage | 90% of each, per build | large 99.7% lines (2,708 of 2,717), 98.7% branches (1,727 of 1,750), small 98.0% lines (2,659 of 2,712), 91.7% branches (1,597 of 1,742), over 167 runs with the unit tests, all passing. Cover points 125 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | earlier RTL | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | of the 43 rows of that run, 38 killed, 3 proved equivalent (M03 and M41 by the equivalence checker on the large build, M05 by a SymbiYosys miter on the formal build), M28 and M44 waived. M46 to M51 were drawn later (M50 under Known issues) | earlier RTL | `make mutants` |
-| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 28 groups, all W ready from the same core's AW valid, address bits 39:6, user and lock, and W ready of the eight cores is the only output not driven from a register | earlier RTL | `make ports` |
+| Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
+| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 164, eb_sbuf 161, eb_compare 154, eb_epoch 173, eb_irq 156, eb_io 152, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | this RTL | `make synth` |
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_capture, eb_compare, eb_epoch, eb_sbuf and the small build not laid out on it | this RTL (eight units) | `make pnr-BLOCK` |
