@@ -36,8 +36,9 @@ the routed netlist and the netlist test) on the RTL of this repository. On it, e
 passed `make pnr-BLOCK` (eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq),
 while eb_capture, eb_compare, eb_epoch, eb_sbuf and the small build were not laid out on it, and
 `make pnr-gates` and `make regress` were not run on it. The features of the requirements are all
-built. The failing rows of `make test` are listed in `dv/tests/known_failing.txt`. The misses,
-each detailed under Known issues, are:
+built. `make test` on this RTL passed 390 runs and failed the 2 listed in
+`dv/tests/known_failing.txt` (uc2_scatter and release_lookup_rate), with no data corruption
+and no hang. The misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
