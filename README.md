@@ -186,7 +186,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Item | Reason |
 |---|---|
 | Input paths do not spare the tree latency spread | `make synth` meets 480 MHz with 160 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 32.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
-| Layout of four units and the small build not run on this RTL | eb_capture, eb_compare, eb_epoch and eb_sbuf changed after their last layout and were not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. eb_capture passed `make pnr-eb_capture` on commit 406c540 (Physical design, Results). |
+| Layout of four units and the small build not run on this RTL | eb_capture, eb_compare, eb_epoch and eb_sbuf changed after their last layout and were not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. A layout of eb_sbuf on this RTL was stopped during the repair before detailed routing, with setup 52 ps short at that point, to leave the machine to other runs. eb_capture passed `make pnr-eb_capture` on commit 406c540 (Physical design, Results). |
 | A new line costs the first beat one cycle | The first beat of a store to the next line is accepted a cycle after its AW (488 of 496 next-line stores in release_store_rate), so a pair streaming consecutive lines is accepted at 0.909 beats per cycle. A store to a line that no held result serves waits four cycles, so single stores to new lines are accepted at 0.200 per cycle. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997) against 1 per cycle, while tb_sbuf measures 192 lookups in 192 cycles. Two designs of the registered lookup select were the attempts, and the test is listed as failing. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each against 0.571, 0.286 and 0.143, because each pair presents one request at a time under rule K1 and a store to a line that no held result serves waits four cycles. The test stays listed. |
