@@ -227,12 +227,12 @@ tree.
 Block         Target                     Cells      Setup WC / BC (ps)   Hold WC / BC (ps)   DRC   Measured latency WC / BC (ps)   Tree latency WC / BC (ps)   Equivalence   RTL
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 small         ``make pnr-small``
-eb_capture    ``make pnr-eb_capture``    16,222     93.5 / 475.6         118.1 / 33.5        0     145.78 / 73.67                  137.5 / 69.5                proved, 34 s  406c540
-eb_compare    ``make pnr-eb_compare``
+eb_capture    ``make pnr-eb_capture``    17,800     61.3 / 472.8         120.8 / 33.6        0     145.35 / 73.11                  138.3 / 70.1                proved, 6 s   b629956
+eb_compare    ``make pnr-eb_compare``    32,718     313.7 / 622.5        126.5 / 25.3        0     175.60 / 94.91                  160.6 / 85.2                proved, 11 s  b629956
 eb_sbuf       ``make pnr-eb_sbuf``
 eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 7 s   12401b5
 eb_fwd        ``make pnr-eb_fwd``        51,842     299.6 / 621.5        117.6 / 25.7        0     209.34 / 115.55                 196.6 / 107.3               proved, 34 s  cc549c2
-eb_epoch      ``make pnr-eb_epoch``
+eb_epoch      ``make pnr-eb_epoch``      8,290      110.6 / 482.7        108.0 / 33.7        0     129.66 / 65.95                  123.5 / 62.6                proved, 3 s   b629956
 eb_ckpt       ``make pnr-eb_ckpt``       21,884     524.3 / 984.0        121.3 / 26.6        0     200.46 / 106.19                 186.1 / 97.5                proved, 5 s   cc549c2
 eb_io         ``make pnr-eb_io``         42,729     89.6 / 522.2         127.1 / 32.1        0     205.06 / 106.93                 189.7 / 98.4                proved, 16 s  3289683
 eb_irq        ``make pnr-eb_irq``        22,700     100.8 / 520.4        120.6 / 34.2        0     162.99 / 82.71                  152.0 / 76.9                proved, 11 s  12401b5
@@ -243,8 +243,8 @@ eb_csr        ``make pnr-eb_csr``        17,347     602.7 / 1,073.0      113.2 /
 
 The rows were measured on two or three cores while the machine carried
 other work. The RTL of each unit with a row of commit cc549c2, 12401b5 or
-3289683 is unchanged in commit b629956. The eb_capture row is on earlier RTL,
-and the blocks without a row were not laid out on the RTL of commit b629956. Cells count every placed cell but fillers.
+3289683 is unchanged in commit b629956. eb_sbuf and the small build were not
+laid out on the RTL of commit b629956. Cells count every placed cell but fillers.
 
 On the RTL of commit 4d55b76, before its units were kept as modules, the
 small build was laid out twice. The better layout missed setup at WC by

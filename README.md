@@ -32,10 +32,9 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 ## Release
 
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
-the routed netlist and the netlist test) on the RTL of this repository. On it, eight units
-passed `make pnr-BLOCK` (eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq),
-while eb_capture, eb_compare, eb_epoch, eb_sbuf and the small build were not laid out on it, and
-`make pnr-gates` and `make regress` were not run on it. The features of the requirements are all
+the routed netlist and the netlist test) on the RTL of this repository. On it, eleven of the
+twelve units passed `make pnr-BLOCK`, while eb_sbuf and the small build were not laid out on it,
+and `make pnr-gates` and `make regress` were not run on it. The features of the requirements are all
 built. `make test` on this RTL passed 390 runs and failed the 2 listed in
 `dv/tests/known_failing.txt` (uc2_scatter and release_lookup_rate), with no data corruption
 and no hang. The misses, each detailed under Known issues, are:
@@ -43,7 +42,7 @@ and no hang. The misses, each detailed under Known issues, are:
 | Target | Best figure | Make target |
 |---|---|---|
 | Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | the clock is met with 160 ps to spare, and the worst path from an input to a register (a main core's AW address to the capture unit's take register) has 32.6 ps beyond the 150 ps, against a spread of about 200 ps | `make synth` |
-| Layout of every block on this RTL | eight of the twelve units pass, and four units and the small build were not laid out on this RTL | `make pnr-BLOCK` |
+| Layout of every block on this RTL | eleven of the twelve units pass, and eb_sbuf and the small build were not laid out on this RTL | `make pnr-BLOCK` |
 | New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
 
 ## Builds
@@ -177,7 +176,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 164, eb_sbuf 161, eb_compare 154, eb_epoch 173, eb_irq 156, eb_io 152, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | this RTL | `make synth` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_capture, eb_compare, eb_epoch, eb_sbuf and the small build not laid out on it | this RTL (eight units) | `make pnr-BLOCK` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_capture, eb_compare, eb_epoch, eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_sbuf and the small build not laid out on it | this RTL (eleven units) | `make pnr-BLOCK` |
 | Small build's layout netlist equal to its RTL, unit by unit | every part proved | every part proved, the store buffer's in 1,744 s of the 1,800 s budget, on the synthesized netlist (334,865 cells, 72,042 registers) | 406c540 | `make pnr-synth-small`, `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist above | 406c540 | `make pnr-gates` |
 
@@ -186,7 +185,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Item | Reason |
 |---|---|
 | Input paths do not spare the tree latency spread | `make synth` meets 480 MHz with 160 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 32.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
-| Layout of four units and the small build not run on this RTL | eb_capture, eb_compare, eb_epoch and eb_sbuf changed after their last layout and were not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. A layout of eb_sbuf on this RTL was stopped during the repair before detailed routing, with setup 52 ps short at that point, to leave the machine to other runs. eb_capture passed `make pnr-eb_capture` on commit 406c540 (Physical design, Results). |
+| Layout of eb_sbuf and the small build not run on this RTL | eb_sbuf changed after its last layout and was not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. A layout of eb_sbuf on this RTL was stopped during the repair before detailed routing, with setup 52 ps short at that point, to leave the machine to other runs. |
 | A new line costs the first beat one cycle | The first beat of a store to the next line is accepted a cycle after its AW (488 of 496 next-line stores in release_store_rate), so a pair streaming consecutive lines is accepted at 0.909 beats per cycle. A store to a line that no held result serves waits four cycles, so single stores to new lines are accepted at 0.200 per cycle. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997) against 1 per cycle, while tb_sbuf measures 192 lookups in 192 cycles. Two designs of the registered lookup select were the attempts, and the test is listed as failing. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each against 0.571, 0.286 and 0.143, because each pair presents one request at a time under rule K1 and a store to a line that no held result serves waits four cycles. The test stays listed. |
