@@ -342,7 +342,7 @@ Point                             Case                                          
 ``CloseFrontSharedRead_C``        shared load-reserved presented                                 ``io_lrsc_shared`` (small)
 ``CloseFrontSharedAtomic_C``      shared atomic or store-conditional presented                   ``io_lrsc_shared`` (small)
 ``CloseFrontStoreAfterDevice_C``  first ordinary store after a device write                      ``io_device_rw`` (small)
-``CloseFrontHoldFull_C``          device write that finds the hold queue full                    none
+``CloseFrontHoldFull_C``          device write that finds the hold queue full                    hit (make coverage)
 ``CloseBehindShared_C``           shared atomic or SC that writes, closed behind the access      ``io_lrsc_shared`` (small)
 ``CloseMarginDeviceWrite_C``      device write accepted                                          ``io_device_rw`` (small)
 ``CloseMarginWatermark_C``        watermark                                                      ``model_irq_log_epoch_key`` (small, halt_hold)

@@ -115,8 +115,8 @@ kept in `tools/`, and `tools/README.rst` lists which tool runs each step.
 `.ci/run` installs what the tests need (the RISC-V cross compiler and the device tree compiler
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
 mutants, coverage, formal and ports. Its stages add up to about 19,400 s of CPU, or about 40
-minutes of 8 cores with no core idle. The last whole run, on earlier RTL in a fresh clone on the
-8 cores of this machine, passed in 30 minutes.
+minutes of 8 cores with no core idle. On this RTL, `.ci/run` in a fresh clone with an empty HOME passed in
+about 87 minutes on the 8 cores of this machine while layouts and synthesis ran beside it.
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
 gcc-riscv64-unknown-elf for rv64ima and run on Spike with `--log-commits`. They have a
@@ -171,7 +171,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | this RTL | `make planted` |
 | Further seeds of CI runs | pass | uc1_upset +points=40 +halt_hold on large seeds 1 to 10 and small seeds 1 and 2 (181 rollbacks, worst restart 91 cycles), uc3_replay +points=12 +halt_hold, reclaim_bound (longest starvation 1,965 cycles against a bound of 25,285) and soak on large seed 2, all passed | earlier RTL | `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | this RTL | `make formal` |
-| Line and branch coverage | 90% of each, per build | large 99.7% lines (2,708 of 2,717), 98.7% branches (1,727 of 1,750), small 98.0% lines (2,659 of 2,712), 91.7% branches (1,597 of 1,742), over 167 runs with the unit tests, all passing. Cover points 125 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | earlier RTL | `make coverage` |
+| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,836 of 2,860), 98.9% branches (1,847 of 1,868), small 97.6% lines (2,787 of 2,855), 91.8% branches (1,708 of 1,860), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | this RTL | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 164, eb_sbuf 161, eb_compare 154, eb_epoch 173, eb_irq 156, eb_io 152, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
