@@ -59,6 +59,8 @@ module eb_capture
     output logic                   cmp_wr_valid_o,
     output cmp_wr_t                cmp_wr_o,
     input  logic                   cmp_wr_ready_i,
+    // checker: a write whose AW or W beat is presented or queued and not yet taken
+    output logic                   cmp_wr_wait_o,
     input  logic                   cmp_room_i,
     input  logic                   cmp_room_next_i,
     input  logic                   cmp_atom_room_next_i,
@@ -565,6 +567,8 @@ module eb_capture
     assign wq_err = ErrNone;
     assign wq_addr = '0;
   end
+
+  assign cmp_wr_wait_o = 1'b0;
 
   always_comb begin
     if (Checker) begin

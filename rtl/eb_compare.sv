@@ -35,6 +35,8 @@ module eb_compare
     input  logic    chk_wr_valid_i,
     input  cmp_wr_t chk_wr_i,
     output logic    chk_wr_ready_o,
+    // the checker's write waits at its port or in its capture queue for a beat to be taken
+    input  logic    chk_wr_wait_i,
     // skew fifo entries of the checker's epoch that the checker has not taken
     output logic    [SkewCntW-1:0] skew_count_o,
     // all skew fifo entries that the checker has not taken
@@ -94,6 +96,8 @@ module eb_compare
   // verilator lint_on UNUSEDSIGNAL
 
   assign inj_unused = inj_i;
+  logic chk_wr_wait_unused;
+  assign chk_wr_wait_unused = chk_wr_wait_i;
 
   assign flush = discard_i;
 

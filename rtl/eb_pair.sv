@@ -217,6 +217,7 @@ module eb_pair
 
   // checker core towards compare
   logic chk_wr_valid;
+  logic chk_wr_wait;
   cmp_wr_t chk_wr;
   logic chk_wr_ready;
   logic chk_rd_valid;
@@ -280,6 +281,7 @@ module eb_pair
       .cmp_wr_valid_o    (main_wr_valid),
       .cmp_wr_o          (main_wr),
       .cmp_wr_ready_i    (main_wr_ready),
+      .cmp_wr_wait_o     (),
       .cmp_room_i        (main_wr_room),
       .cmp_room_next_i   (main_wr_room_next),
       .cmp_atom_room_next_i(atom_room_next),
@@ -361,6 +363,7 @@ module eb_pair
       .cmp_wr_valid_o    (chk_wr_valid),
       .cmp_wr_o          (chk_wr),
       .cmp_wr_ready_i    (chk_wr_ready),
+      .cmp_wr_wait_o     (chk_wr_wait),
       .cmp_room_i        (1'b0),
       .cmp_room_next_i   (1'b0),
       .cmp_atom_room_next_i(1'b0),
@@ -418,6 +421,7 @@ module eb_pair
       .repl_b_valid_i   (repl_b_valid),
       .repl_b_i         (repl_b),
       .chk_wr_valid_i   (chk_wr_valid),
+      .chk_wr_wait_i    (chk_wr_wait),
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
       .skew_count_o     (skew_count),

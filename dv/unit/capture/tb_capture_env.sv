@@ -128,6 +128,7 @@ module tb_capture_env
       .cmp_wr_valid_o (cmp_wr_valid),
       .cmp_wr_o       (cmp_wr),
       .cmp_wr_ready_i (cmp_wr_ready),
+      .cmp_wr_wait_o  (),
       .cmp_room_i     (cmp_ok_nx),
       .cmp_room_next_i(cmp_ok_nx),
       .cmp_atom_room_next_i(cmp_ok_nx),

@@ -91,6 +91,7 @@ module tb_compare;
       .repl_b_valid_i   (repl_b_valid),
       .repl_b_i         (repl_b),
       .chk_wr_valid_i   (chk_wr_valid),
+      .chk_wr_wait_i    (1'b0),
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
       .skew_count_o     (skew_count),
