@@ -249,7 +249,7 @@ accepted in the cycle it is presented, also in the cycle its AW arrives,
 whatever the page of the AW. A write to another line first asks the store
 buffer for its line (see Store buffer write port). An arriving AW asks in the
 cycle it arrives when it lies in the 4 KB page of the core's previous AW or in
-the page after it, and one cycle later otherwise. The first beat is accepted
+the page after it, and two cycles later otherwise. The first beat is accepted
 one cycle after the request when a held lookahead result serves it, and three
 or four cycles after the request when it waits for a lookup (see Store buffer
 lookup), which serves one new line per cycle for all pairs. The first beat of a main core's device
@@ -257,9 +257,9 @@ write, atomic or refused write (other than one to the port's line) is taken
 from registered state, three cycles after its AW at the earliest, because the
 verdict of a queued AW is registered. A read is accepted only while the core's
 outstanding R beats (accepted reads whose last beat has not been returned),
-including its own, stay at or below 64. The checker's requests, device writes
-and atomics among them, are accepted when they can be compared with the main
-core's (see Checker).
+including its own, stay at or below 64. The checker's requests that are not
+refused, device writes and atomics among them, are accepted when they can be
+compared with the main core's (see Checker).
 
 An AW or AR is classified when it reaches the head of its queue. A change of
 the region table or of the domain applies to every request classified from
@@ -287,10 +287,13 @@ The checker's requests never reach the store buffer or the manager port. Each
 checker write beat is compared with the oldest main-core beat in the skew FIFO
 (address, data, strobes, attributes and epoch), and each checker read request
 with the oldest main-core read record (ID, address and attributes, not the
-epoch). The checker gets exactly the R beats and B responses that the main
-core got, in the same order, R beats of read k only after its read request k
-compared equal and B of write k only after its write k compared equal. The R
-beat of an atomic that returns a value follows the rule of its write.
+epoch). For requests that are not refused, the checker gets exactly the R
+beats and B responses that the main core got, in the same order, R beats of
+read k only after its read request k compared equal and B of write k only
+after its write k compared equal. The R beat of an atomic that returns a value
+follows the rule of its write. A refused request of either core is answered at
+its own port and is not compared, so the checker's answer to it can come
+before the main core presents the request.
 
 A checker write beat is accepted while the skew FIFO holds the main core's
 copy of it beyond the beats already accepted, and while the write's AW is
@@ -484,6 +487,10 @@ last answer to an outstanding request                   68 at most
 last of 80 restore words                                94 at most
 ``restart`` pulse, ``halt`` deasserted                  100 at most
 ======================================================  ========================
+
+The first-answer bound counts requests whose last beat was taken before the
+halt. A write whose beats are still presented is answered after its last
+beat, within the 68-cycle bound.
 
 The block answers every outstanding request of both cores with OKAY and
 undefined data, one R beat per cycle and one B per cycle on each core,
@@ -1307,13 +1314,17 @@ cycle after the release. The first stage, which can be metastable in the cycle
 in which ``rst_ni`` rises, drives no other register. While it is low, and until the synchronized release, no port
 accepts a transfer: every ready and every valid output is low, PREADY is low,
 ``nmi_o`` is low and ``fault_no`` is high. The first cycle after the release
-accepts a transfer on every port. Reset clears every control register, every
+accepts a transfer on every port: a core's AR, the APB setup phase and the
+manager port's R and B. A core's AW and W are taken only while its count is
+below its limit, so not before its pair's first commit. Reset clears every control register, every
 count, the locks, the error records and the cycle counter. RAM contents are
 not reset and are never read before they are written. The block has one clock
 domain, so there is no partial reset. A pair that is fenced is restarted by
 fence_clear, which acts on that pair alone as a reset of its state.
 
-After reset every pair is disabled. A disabled pair accepts no write, device
+After reset every pair is disabled. A disabled pair still takes its cores'
+reset checkpoints, and it gives them no limit above 0 until it is enabled. A
+disabled pair accepts no write, device
 access or atomic, and is given no new limit, so after reset its cores see a
 limit of 0. A pair disabled while it runs keeps the limit it was given and
 is given the next one once it is enabled again.
@@ -1511,8 +1522,9 @@ found free before the write-back, in which case nothing is written and the
 word is replaced at the way's next allocation. The record holds the owner of
 the line at the read, the corrected tag and the set as the line address, and
 the syndrome. A read made before the write-back took effect is not recorded
-again, so one single-bit upset gives exactly one corrected record, and one
-count in ERR_COUNT and the bucket. Corrected tags of several ways written back
+again, so one single-bit upset gives at most one corrected record, and at most
+one count in ERR_COUNT and the bucket. An upset in a tag that no read decodes
+while its line lives is not recorded. Corrected tags of several ways written back
 in one cycle give one record (the lowest way) and count once each.
 
 An uncorrectable tag is never written back, because its correct value is not
@@ -1757,17 +1769,17 @@ Borrowable lines are not part of cap.
 Performance
 ===========
 
-=======================================================  ==========================
+=======================================================  ============================================================
 Target                                                   Figure
-=======================================================  ==========================
+=======================================================  ============================================================
 Restart after detection                                  100 cycles
 Drain port use while committed data waits                90% of write beats
-Healthy pair's drained bytes per 10,000 cycles           within 5% of weight share
+Healthy pair's drained bytes per 10,000 cycles           within 5% of its weight share (0.95 to 1.05 times the share)
 Fatal error to NMI / fault_n                             24 / 48 cycles
 Write acceptance, one pair, within a line                1 beat per cycle
 Write acceptance, one pair, consecutive lines            1 beat per cycle, one cycle more at each new line
 New-line lookups, all pairs                              1 per cycle
-=======================================================  ==========================
+=======================================================  ============================================================
 
 The set rule bounds the number of uncommitted lines a pair can hold in one set.
 With four active pairs every pair holds at most one uncommitted line per set,

@@ -25,6 +25,9 @@ PSLVERR is asserted, and a write then has no effect at all, in these cases:
 * a pair field at or above the number of pairs (IRQ_ROUTE, ERR_INJECT, RAS_CTRL)
 * an access that the RAS unit refuses (see RAS registers)
 
+An address that is not word aligned is refused by the port after one wait
+state, also in the RAS window.
+
 A write that leaves every locked field at its current value is accepted after
 LOCK is set, so a read-modify-write of PAIR_CTRL can still change the enable
 bit. While the reset is asserted PREADY is low and no transfer completes. A
@@ -107,6 +110,7 @@ strobe set on the manager port counts once, for lines and device writes alike.
 
 The commit, rollback and drained byte counters count from reset. A
 fence_clear restarts the pair's epochs but leaves its counters as they are.
+Enable and domain take the values written with fence_clear.
 
 Firewall registers
 ------------------
@@ -154,7 +158,7 @@ to bit 0. Target values 10 to 15 arm
 nothing. A write while armed replaces the pending
 injection. A forced mismatch is raised by the compare unit of the chosen pair
 once per arming. The error that follows is recorded by the RAS unit like any
-other. A single flip in a tag is recorded once, as a corrected store buffer
+other. A single flip in a tag is recorded at most once, as a corrected store buffer
 error whose address is the first byte of the line, when the tag is written
 back after its first read (interface specification, Tag errors). A double
 flip in a tag is recorded at every read of its set until the line is removed.
