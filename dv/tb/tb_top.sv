@@ -616,17 +616,20 @@ module tb_top;
     end
   endtask
 
-  // upsets at random points, one outstanding at a time
-  task automatic inject_faults(int unsigned points);
-    int unsigned done;
+  // upsets at random points, one outstanding at a time. With all_points set, a run whose
+  // programs end before every point is injected and rolled back fails.
+  task automatic inject_faults(int unsigned points, bit all_points = 0);
+    int unsigned done, rolled_back, worst;
     done = 0;
+    rolled_back = 0;
     while (done < points && !programs_done()) begin
-      int unsigned p, c;
+      int unsigned p, c, halts;
       longint unsigned now, point;
       p = $urandom_range(NumPairs - 1);
       if (!pair_on[p]) continue;
-      c   = 2 * p + $urandom_range(1);
-      now = ctrl_in[c].retired;
+      c     = 2 * p + $urandom_range(1);
+      halts = refs[p].rollbacks;
+      now   = ctrl_in[c].retired;
       if (now + 1000 >= traces[p].n) begin
         @(posedge clk);
         continue;
@@ -653,11 +656,24 @@ module tb_top;
           dump_ports();
           finish_test();
         end
+        if (refs[p].rollbacks > halts) rolled_back++;
       end
       repeat ($urandom_range(200, 20)) @(posedge clk);
     end
-    $display("%0d upsets injected", done);
+
+    worst = 0;
+    for (int p = 0; p < NumPairs; p++)
+      if (pair_on[p] && refs[p].restart_max > worst) worst = refs[p].restart_max;
+    $display("%0d of %0d upsets injected, %0d rolled back, worst restart %0d cycles", done, points,
+             rolled_back, worst);
     if (done == 0) fail("no upset could be injected");
+    if (all_points && (done < points || rolled_back < points))
+      fail($sformatf(
+           "%0d of %0d upsets injected and %0d rolled back before the programs ended",
+           done,
+           points,
+           rolled_back
+           ));
   endtask
 
   task automatic check_fairness();

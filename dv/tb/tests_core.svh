@@ -194,7 +194,9 @@ endtask
 task automatic test_uc1_upset();
   int unsigned points;
   if (!$value$plusargs("points=%d", points)) points = 40;
-  select_pairs("stream", NumPairs);
+
+  // stream_half leaves room for 40 upsets one at a time
+  select_pairs("stream_half", NumPairs);
   if (NumPairs > 1) program_of[1] = "sameline";
   if (NumPairs > 2) program_of[2] = "basic";
   for (int p = 0; p < NumPairs; p++) budget[p] = 256;
@@ -204,7 +206,7 @@ task automatic test_uc1_upset();
   @(posedge clk);
   configure();
   start_cores();
-  inject_faults(points);
+  inject_faults(points, 1);
   wait_done();
   check_memory();
   read_counters();
