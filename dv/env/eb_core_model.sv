@@ -492,8 +492,9 @@ module eb_core_model
       irq_pend = 0;
       marker_at[CoreIdx].delete();
       hung[CoreIdx] = 0;
-      marker_wait   = 0;
-      limit_quiet   = 0;
+      frozen[CoreIdx] = 0;
+      marker_wait = 0;
+      limit_quiet = 0;
       irq_taken[CoreIdx].delete();
       ck_active  = 0;
       next_slot  = 0;
@@ -709,6 +710,10 @@ module eb_core_model
         owed_b_pos.delete();
         shape_resp.delete();
         ack_delay = $urandom_range(6, 1);
+        if (frozen[CoreIdx]) begin
+          frozen[CoreIdx] = 0;
+          freeze_at[CoreIdx] = 0;
+        end
         rs_ptr = 0;
         marker_wait = 0;
         limit_quiet = 0;
@@ -873,7 +878,7 @@ module eb_core_model
           $display("[%0d] core %0d hangs at count %0d with %0d reads outstanding", cycle, CoreIdx,
                    count, reads_out[CoreIdx]);
         end
-        if (hung[CoreIdx]) stalled = 1;
+        if (hung[CoreIdx] || frozen[CoreIdx]) stalled = 1;
 
         // a write retires once both channels are taken, an atomic at its answer
         retired = 0;
@@ -1064,6 +1069,16 @@ module eb_core_model
           else if (ctrl_i.limit > count) state = StOpen;
         end
 
+        // a frozen core stops in front of its next request
+        if (!frozen[CoreIdx] && freeze_at[CoreIdx] != 0 && count >= freeze_at[CoreIdx] &&
+            !op_active && state == StOpen) begin
+          frozen[CoreIdx] = 1;
+          stalled = 1;
+          ref_model.injected(pos);
+          $display("[%0d] core %0d stops at count %0d with %0d reads outstanding", cycle, CoreIdx,
+                   count, reads_out[CoreIdx]);
+        end
+
         // checkpoint stream
         if (ck_active && !ctl.ckpt_valid && !hung[CoreIdx] && !chance(ckpt_gap_pct)) begin
           ctl.ckpt_valid = 1'b1;
@@ -1151,6 +1166,13 @@ module eb_core_model
           req.w_valid = w_lag == 0;
           aw_wait = aw_lag;
           w_wait = w_lag;
+          if (split_at[CoreIdx] != 0 && count == split_at[CoreIdx] && op_kind == OpStore) begin
+            req.aw_valid = 1'b1;
+            req.w_valid = split_lag[CoreIdx] == 0;
+            aw_wait = 0;
+            w_wait = split_lag[CoreIdx];
+            split_at[CoreIdx] = 0;
+          end
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;
           op_strb = shape_beats.size() > 0 || op_kind == OpShape ? '0 : req.w.strb;

@@ -608,6 +608,16 @@ package eb_env_pkg;
   longint unsigned hang_at[NumCores];
   bit hung[NumCores];
 
+  // a core that stops once its count reaches freeze_at (0 never): it retires and presents
+  // nothing more until its next halt, which it acknowledges, and then runs on as before
+  longint unsigned freeze_at[NumCores];
+  bit frozen[NumCores];
+
+  // the store presented at count split_at (0 never) presents its W beat split_lag cycles after
+  // its AW, once
+  longint unsigned split_at[NumCores];
+  int unsigned split_lag[NumCores];
+
   // epoch ends sent and the count of the last restore, per core
   longint unsigned marker_at[NumCores][$];
   longint unsigned restored_at[NumCores];
@@ -1182,6 +1192,10 @@ package eb_env_pkg;
       reads_out[c] = 0;
       hang_at[c] = 0;
       hung[c] = 0;
+      freeze_at[c] = 0;
+      frozen[c] = 0;
+      split_at[c] = 0;
+      split_lag[c] = 0;
       restored_at[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;

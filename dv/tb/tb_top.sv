@@ -887,6 +887,7 @@ module tb_top;
   `EB_TEST("rules_inject_replace", rules_inject_replace_test())
   `EB_TEST("rules_read_shapes", rules_read_shapes_test())
   `EB_TEST("rules_fw_regions", rules_fw_regions_test())
+  `EB_TEST("rules_hang_main", rules_hang_main_test())
   `EB_TEST("release_read_shapes", release_read_shapes_test())
   `EB_TEST("release_stale_io", release_stale_io_test())
   `EB_TEST("release_irq_ras_order", release_irq_ras_order_test())

@@ -1831,3 +1831,176 @@ task automatic rules_fw_regions_test();
              probes[p]
              ));
 endtask
+
+// the main core stops for good in front of an ordinary 16-byte store, below its limit and with
+// nothing outstanding, while its checker presents that store's AW and W together (or, with
+// +queued_aw, its AW alone, the W beat following only after the stall timeout): the checker's
+// write has nothing to compare with, so the compare times out PAIR_TIMEOUT stall cycles after
+// the checker's last event, the pair rolls back and the program ends at its image (+pair)
+localparam int unsigned RulesHangTimeout = 200;
+localparam int unsigned RulesHangBudget = 400;
+localparam longint unsigned RulesHangFrom = 1000;
+localparam int unsigned RulesHangWait = 5200;
+
+function automatic longint signed rules_hang_store(int unsigned pair, longint unsigned from);
+  for (longint unsigned i = from; i + 1 < traces[pair].n; i++) begin
+    rec_t first, second, previous;
+    first = traces[pair].recs[i];
+    second = traces[pair].recs[i+1];
+    previous = traces[pair].recs[i-1];
+    if (first.kind != KindStore || second.kind != KindStore || is_device(first.addr)) continue;
+    if ((first.addr & 15) == 0 && (second.addr >> 4) == (first.addr >> 4) &&
+        !(previous.kind == KindStore && (previous.addr >> 4) == (first.addr >> 4)))
+      return longint'(i);
+  end
+  return -1;
+endfunction
+
+task automatic rules_hang_main_test();
+  int unsigned pair, main_core, check_core;
+  bit queued;
+  longint signed at;
+  longint unsigned start, aw_seen, w_seen, detected;
+  ras_rec_t rec;
+  logic [31:0] status;
+  pair    = first_pair_arg();
+  queued  = $test$plusargs("queued_aw");
+  main_core  = 2 * pair;
+  check_core = main_core + 1;
+  select_pairs("stream", NumPairs);
+  for (int p = 0; p < NumPairs; p++) pair_on[p] = p == pair;
+  budget[pair] = RulesHangBudget;
+  merge_stores = 1;
+  load_programs();
+  at = rules_hang_store(pair, RulesHangFrom);
+  if (at < 0) begin
+    fail("test setup: program stream has no 16-byte store to stop at");
+    return;
+  end
+  freeze_at[main_core] = longint'(at);
+  if (queued) begin
+    split_at[check_core]  = longint'(at);
+    split_lag[check_core] = RulesHangTimeout + 30;
+  end
+  rules_begin();
+  clear_marks();
+  do_reset(5);
+  @(posedge clk);
+  configure();
+  u_apb.write(pair_reg(pair, OffTimeout), RulesHangTimeout);
+  checker_pair   = pair;
+  checker_last   = 0;
+  checker_free   = 0;
+  checker_frozen = 0;
+  watch_checker  = 1;
+  start_cores();
+
+  // the checker reaches the store while the main core stands in front of it
+  start   = cycle;
+  aw_seen = 0;
+  w_seen  = 0;
+  while (!ctrl_out[main_core].halt && cycle - start < 40000) begin
+    @(posedge clk);
+    if (ctrl_in[check_core].retired == longint'(at) && core_req[check_core].aw_valid &&
+        aw_seen == 0) begin
+      aw_seen = cycle;
+      $display("[%0d] checker presents the store at count %0d: aw 0x%0h size %0d, w %0b", cycle,
+               at, core_req[check_core].aw.addr, core_req[check_core].aw.size,
+               core_req[check_core].w_valid);
+      if (!frozen[main_core] || ctrl_in[main_core].retired != longint'(at) ||
+          reads_out[main_core] != 0 || core_req[main_core].aw_valid ||
+          core_req[main_core].w_valid || core_req[main_core].ar_valid)
+        fail($sformatf(
+             "test setup: main core at count %0d (frozen %0b, %0d reads out) when the checker presents its store at %0d",
+             ctrl_in[main_core].retired,
+             frozen[main_core],
+             reads_out[main_core],
+             at
+             ));
+      if (core_req[check_core].aw.size != 3'd4)
+        fail($sformatf(
+             "test setup: the checker's store at %0d has size %0d, not 16 bytes",
+             at,
+             core_req[check_core].aw.size
+             ));
+    end
+    if (aw_seen != 0 && w_seen == 0 && core_req[check_core].w_valid) w_seen = cycle;
+    if (aw_seen != 0 && cycle - aw_seen > RulesHangWait) break;
+  end
+  if (aw_seen == 0) begin
+    fail($sformatf("test setup: the checker never presented its store at count %0d", at));
+    dump_ports();
+    finish_test();
+  end
+  if (!ctrl_out[main_core].halt) begin
+    u_apb.read(rec_reg(7 * pair + SrcTimeout, OffErrStatus), status);
+    fail($sformatf(
+         "pair %0d not halted %0d cycles after its checker presented the store at count %0d with the main core stopped there (PAIR_TIMEOUT %0d, timeout record status 0x%03h)",
+         pair,
+         cycle - aw_seen,
+         at,
+         RulesHangTimeout,
+         status
+         ));
+    dump_ports();
+    dump_status();
+    finish_test();
+  end
+  repeat (2) @(posedge clk);
+  $display(
+      "[%0d] pair %0d halted at %0d: checker's store presented at %0d (W at %0d), its last event at %0d",
+      cycle, pair, halt_rise[pair], aw_seen, w_seen, checker_last);
+  if (queued && w_seen != 0 && w_seen <= halt_rise[pair])
+    fail("test setup: the checker's W beat came before the halt");
+  if (halt_rise[pair] < checker_last + RulesHangTimeout - 2 ||
+      halt_rise[pair] > checker_last + RulesHangTimeout + 10)
+    fail($sformatf(
+         "pair %0d halted %0d cycles after its checker's last event, PAIR_TIMEOUT is %0d",
+         pair,
+         halt_rise[pair] - checker_last,
+         RulesHangTimeout
+         ));
+
+  // the record of the timeout: no main-core beat waits, so its address is 0
+  repeat (8) @(posedge clk);
+  read_record(7 * pair + SrcTimeout, rec);
+  expect_record(rec, 7 * pair + SrcTimeout, ErrTimeout, SevUncorrected);
+  detected = stamp_cycle(rec.stamp);
+  $display("pair %0d: timeout recorded at %0d, %0d cycles after the checker's last event", pair,
+           detected, detected - checker_last);
+  if (detected < checker_last + RulesHangTimeout - 2 ||
+      detected > checker_last + RulesHangTimeout + 8)
+    fail($sformatf(
+         "pair %0d timeout recorded %0d cycles after its checker's last event, expected %0d stall cycles",
+         pair,
+         detected - checker_last,
+         RulesHangTimeout
+         ));
+  if (rec.addr != 0)
+    fail($sformatf("timeout record address 0x%0h, no main-core beat was waiting", rec.addr));
+  if (rec.status[1]) fail("timeout record shows overflow for one timeout");
+  first_expect_empty(7 * pair + SrcMismatch);
+  first_expect_empty(7 * pair + SrcFence);
+
+  // the rollback restarts the pair, which runs to its end
+  wait_done();
+  watch_checker = 0;
+  check_memory();
+  read_counters();
+  rules_end_checks();
+  if (halts_seen[pair] != 1 || refs[pair].restarts != 1)
+    fail($sformatf(
+         "pair %0d halted %0d times and restarted %0d times, expected one rollback",
+         pair,
+         halts_seen[pair],
+         refs[pair].restarts
+         ));
+  if (restored_at[main_core] > longint'(at) || restored_at[main_core] != restored_at[check_core])
+    fail($sformatf(
+         "pair %0d restored counts %0d/%0d, expected one committed end at or below %0d",
+         pair,
+         restored_at[main_core],
+         restored_at[check_core],
+         at
+         ));
+endtask
