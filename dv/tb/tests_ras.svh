@@ -1049,3 +1049,88 @@
       if (nmi[p] !== 1'b0) fail($sformatf("nmi_o[%0d] raised for corrected errors", p));
     if (fault_n !== 1'b1) fail("fault_no fell for corrected errors");
   endtask
+
+  // a double flip that puts one bit into each word of the interrupt log entry (+bit_pos 71, the
+  // count word's last check bit and ID bit 0, or 85, the ID's last check bit and count bit 0):
+  // both words are corrected, each error counts once, the empty record takes two errors in one
+  // cycle and so sets overflow, and the interrupt reaches both cores with its own ID (+pair)
+  localparam int unsigned IrqLogWordBit = 39;
+
+  task automatic ras_irq_log_double_test();
+    int unsigned pair, bit_pos, source, id, pulses;
+    longint unsigned start;
+    logic [31:0] status;
+    ras_rec_t rec;
+    bit done;
+    pair = first_pair_arg();
+    if (!$value$plusargs("bit_pos=%d", bit_pos)) bit_pos = 71;
+    source = 7 * pair + SrcIoLog;
+    id = pair;
+    select_pairs("irq_traffic", NumPairs);
+    for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+    io_prepare();
+    irq_prepare();
+    io_start();
+    irq_configure_all();
+    set_ras_policy(pair, 1'b0, 16'hffff, 16'hffff);
+    clear_marks();
+    u_apb.read(rec_reg(source, OffErrStatus), status);
+    if (status[0])
+      fail($sformatf("record %0d holds an error before the flip, status 0x%03h", source, status));
+    inject(InjIrqLog, pair, 1'b0, 1'b1, bit_pos);
+    repeat (1000) @(posedge clk);
+    pulses = irq_pulses[2*pair];
+    irq_raise(id);
+    start = cycle;
+    while (irq_pulses[2*pair] == pulses && cycle - start < 20000) @(posedge clk);
+    if (irq_pulses[2*pair] == pulses) begin
+      fail($sformatf("interrupt %0d never delivered to pair %0d", id, pair));
+      dump_status();
+      finish_test();
+    end
+    if (irq_last_id[2*pair] != id || irq_last_id[2*pair+1] != id)
+      fail($sformatf(
+           "interrupt %0d delivered to pair %0d with ids %0d and %0d",
+           id,
+           pair,
+           irq_last_id[2*pair],
+           irq_last_id[2*pair+1]
+           ));
+    wait_injected(2000, done);
+    if (!done) finish_test();
+
+    repeat (16) @(posedge clk);
+    read_record(source, rec);
+    expect_record(rec, source, ErrIoLogEcc, SevCorrected);
+    if (rec.count[15:0] != 2 || rec.bucket[15:0] != 2)
+      fail($sformatf(
+           "record %0d counts %0d with bucket level %0d for one corrected error in each word, expected 2 and 2",
+           source,
+           rec.count[15:0],
+           rec.bucket[15:0]
+           ));
+    if (!rec.status[1])
+      fail($sformatf("record %0d took two errors in one cycle and shows no overflow", source));
+    if (!rec.addr[IrqLogWordBit] || (rec.addr & ~(64'h1 << IrqLogWordBit)) > 1)
+      fail($sformatf("record %0d address 0x%0h names no interrupt log word", source, rec.addr));
+    if (rec.syndrome == 0) fail($sformatf("record %0d has a zero syndrome", source));
+
+    // the corrected entry is held until its epoch commits, and counts nothing more
+    io_finish();
+    irq_finish(1);
+    read_record(source, rec);
+    if (rec.count[15:0] != 2 || rec.bucket[15:0] != 2)
+      fail($sformatf(
+           "record %0d counts %0d with bucket level %0d at the end, expected 2 and 2",
+           source,
+           rec.count[15:0],
+           rec.bucket[15:0]
+           ));
+    for (int p = 0; p < NumPairs; p++)
+      if (nmi_rise[p] != 0) fail($sformatf("nmi_o[%0d] rose for corrected errors", p));
+    if (fault_fall != 0) fail("fault_no fell for corrected errors");
+    for (int p = 0; p < NumPairs; p++) begin
+      u_apb.read(pair_reg(p, OffStatus), status);
+      if (status[1]) fail($sformatf("pair %0d fenced, status 0x%08h", p, status));
+    end
+  endtask
