@@ -839,6 +839,7 @@ module tb_top;
   `EB_TEST("first_ckpt_upset", first_ckpt_upset_test())
   `EB_TEST("first_chk_write_upset", first_chk_write_upset_test())
   `EB_TEST("first_fence", first_fence_test())
+  `EB_TEST("first_fence_replays", first_fence_replays_test())
   `EB_TEST("ras_sbuf_copies", ras_sbuf_copies_test())
   `EB_TEST("ras_irq_log_double", ras_irq_log_double_test())
   `EB_TEST("io_mgr_err_fwd", io_mgr_err_fwd_test())

@@ -214,3 +214,77 @@ task automatic first_fence_test();
     fail($sformatf("fenced pair %0d does not keep its cores halted", pair));
   first_others_clean(pair);
 endtask
+
+// every reset checkpoint of the main core is flipped: a detection before the first commit is
+// the failure of the first run, so the pair restarts after each of the first MaxRetries
+// detections (its failed replays) and is fenced at the next one, with its record, as an epoch
+// after the first commit would be; the other pairs run to their own images
+task automatic first_fence_replays_test();
+  int unsigned pair;
+  logic [31:0] status;
+  longint unsigned start;
+  ras_rec_t rec;
+  pair = first_pair_arg();
+  select_pairs("stream", NumPairs);
+  if (NumPairs > 2) program_of[(pair+1)%NumPairs] = "sameline";
+  for (int p = 0; p < NumPairs; p++) budget[p] = 512;
+  fault_kind[2*pair]  = FaultCkpt;
+  fault_point[2*pair] = 0;
+  fault_bit[2*pair]   = 23;
+  fault_every[2*pair] = 1;
+  start_run();
+  clear_marks();
+  start_cores();
+  start  = cycle;
+  status = '0;
+  while (!status[1] && cycle - start < 20000) begin
+    repeat (16) @(posedge clk);
+    u_apb.read(pair_reg(pair, OffStatus), status);
+  end
+  if (!status[1]) begin
+    fail($sformatf(
+         "pair %0d not fenced %0d cycles after its start, %0d halts, %0d restarts",
+         pair,
+         cycle - start,
+         halts_seen[pair],
+         refs[pair].restarts
+         ));
+    dump_ports();
+    finish_test();
+  end
+  $display("[%0d] pair %0d fenced after %0d detections and %0d restarts with no restore words",
+           cycle, pair, halts_seen[pair], refs[pair].first_restarts);
+  if (halts_seen[pair] != MaxRetries + 1 || refs[pair].restarts != MaxRetries ||
+      refs[pair].first_restarts != MaxRetries)
+    fail($sformatf(
+         "pair %0d halted %0d times and restarted %0d times (%0d with no restore words), expected the fence at detection %0d after %0d failed replays, each restarted with none",
+         pair,
+         halts_seen[pair],
+         refs[pair].restarts,
+         refs[pair].first_restarts,
+         MaxRetries + 1,
+         MaxRetries
+         ));
+  if (!status[2]) fail($sformatf("fenced pair %0d status 0x%08h, cores not halted", pair, status));
+  check_fence_record(pair, release_cycle);
+  read_record(pair * 7 + SrcFence, rec);
+  if (rec.addr != 0)
+    fail($sformatf("fence record names epoch %0d, the oldest uncommitted is 0", rec.addr));
+
+  pair_on[pair] = 0;
+  wait_done();
+  for (int p = 0; p < NumPairs; p++) if (pair_on[p]) void'(refs[p].compare_image(memory));
+  read_counters();
+  pair_on[pair] = 1;
+  if (refs[pair].drained_bytes != 0) fail($sformatf("fenced pair %0d drained bytes", pair));
+  if (restarts_seen[pair] != MaxRetries)
+    fail($sformatf(
+         "pair %0d restarted %0d times by the end, expected %0d",
+         pair,
+         restarts_seen[pair],
+         MaxRetries
+         ));
+  if (!ctrl_out[2*pair].halt || !ctrl_out[2*pair+1].halt)
+    fail($sformatf("fenced pair %0d does not keep its cores halted", pair));
+  first_others_clean(pair);
+endtask
