@@ -156,7 +156,10 @@ module eb_axi_mem
         entry.due  = cycle + $urandom_range(mgr_lat_max, 1);
 
         // a device read is served in the order it is issued
-        if (is_device(longint'(mgr_req_i.ar.addr))) begin
+        if (is_device(longint'(mgr_req_i.ar.addr)) && devices.regs_on) begin
+          devices.register_issue(longint'(mgr_req_i.ar.addr));
+          if (devices.read_latency != 0) entry.due = cycle + devices.read_latency;
+        end else if (is_device(longint'(mgr_req_i.ar.addr))) begin
           if (mgr_req_i.ar.len != 0)
             fail($sformatf(
                  "manager device read at 0x%0h has %0d beats",
@@ -262,7 +265,8 @@ module eb_axi_mem
           longint unsigned addr;
           addr = beat_addr(ar_q[r_cur].ax, ar_q[r_cur].beat);
           rsp.r.id = ar_q[r_cur].ax.id;
-          if (is_device(addr))
+          if (is_device(addr) && devices.regs_on) rsp.r.data = devices.register_read(addr);
+          else if (is_device(addr))
             rsp.r.data = devices.answer(addr, ar_q[r_cur].generation, ar_q[r_cur].dev_data);
           else rsp.r.data = memory.beats.exists(addr >> 4) ? memory.beats[addr>>4] : '0;
           rsp.r.resp = RespOkay;

@@ -239,6 +239,13 @@ module eb_core_model
     return -1;
   endfunction
 
+  // an in-order read takes only a shape that replaces its own request
+  function automatic bit read_shape_applies(rec_t rec, longint unsigned at);
+    int k;
+    k = read_shape_find(at);
+    return k >= 0 && (!in_order(rec) || shaped_reads[PairIdx][k].replace);
+  endfunction
+
   // a rollback to position at presents the shaped writes and reads from there on again
   function automatic void shape_rewind(longint unsigned at);
     for (int k = 0; k < shaped_writes[PairIdx].size(); k++)
@@ -1245,7 +1252,7 @@ module eb_core_model
               entry.port  = 1;
               reads.push_back(entry);
               put_read(req, s, rec, 1'b0);
-              if (!in_order(rec) && read_shape_find(issue_next) >= 0) begin
+              if (read_shape_applies(rec, issue_next)) begin
                 int k;
                 k = read_shape_find(issue_next);
                 read_shape_used[k] = 1;

@@ -19,6 +19,13 @@ class eb_dev_model;
 
   localparam logic [DataW-1:0] StaleAnswer = {StrbW{8'he7}};
 
+  // registers in place of the commit log's values, for reads of any burst shape: each 8-byte
+  // register reads as its own address under a tag, and every beat read is kept in order
+  localparam longint unsigned RegisterTag = 64'hdec0_0000_0000_0000;
+
+  bit regs_on;
+  longint unsigned regs_seen[NumPairs][$];
+
   function new();
     if (!$value$plusargs("dev_read_lat=%d", read_latency)) read_latency = 0;
     for (int p = 0; p < NumPairs; p++) begin
@@ -29,6 +36,7 @@ class eb_dev_model;
       stale_cycle[p] = 0;
       hold_stale[p] = 0;
     end
+    regs_on = 0;
   endfunction
 
   // the pair runs its program again from reset
@@ -61,6 +69,25 @@ class eb_dev_model;
     int p;
     p = pair_of(addr);
     return (p < 0) ? 0 : generation[p];
+  endfunction
+
+  function logic [DataW-1:0] register_beat(longint unsigned addr);
+    longint unsigned beat;
+    beat = addr & ~64'hf;
+    return {RegisterTag | (beat + 8), RegisterTag | beat};
+  endfunction
+
+  function void register_issue(longint unsigned addr);
+    int p;
+    p = pair_of(addr);
+    if (p >= 0) reads_done[p]++;
+  endfunction
+
+  function logic [DataW-1:0] register_read(longint unsigned addr);
+    int p;
+    p = pair_of(addr);
+    if (p >= 0) regs_seen[p].push_back(addr & ~64'hf);
+    return register_beat(addr);
   endfunction
 
   function logic [DataW-1:0] read(longint unsigned addr, int unsigned size);
