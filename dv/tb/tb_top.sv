@@ -733,6 +733,7 @@ module tb_top;
   `include "tests_release.svh"
   `include "tests_sbuf.svh"
   `include "tests_wready.svh"
+  `include "tests_head.svh"
 
   initial begin
     init_env();
@@ -828,6 +829,9 @@ module tb_top;
   `EB_TEST("io_log_ecc_single", io_log_ecc_test(0))
   `EB_TEST("io_log_ecc_double", io_log_ecc_test(1))
   `EB_TEST("io_reset_mid", io_reset_mid_test())
+  `EB_TEST("io_dev_wrap", io_dev_wrap_test())
+  `EB_TEST("io_lr_read_behind", io_lr_read_behind_test())
+  `EB_TEST("io_sc_pairing", io_sc_pairing_test())
   `EB_TEST("irq_all_pairs", irq_all_pairs_test())
   `EB_TEST("irq_restore", irq_restore_test())
   `EB_TEST("irq_front_device", irq_front_device_test())

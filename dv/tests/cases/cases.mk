@@ -66,6 +66,17 @@ CASES_SRC_io_spinlock := io_spinlock.c
 CASES_PROGRAMS += gather_atomic
 CASES_SRC_gather_atomic := gather_atomic.c
 
+# one request of the I/O unit's head at a fixed count: wrap device reads, a load behind a
+# shared load-reserved, and a store-conditional after load-reserveds of both region kinds
+CASES_PROGRAMS += io_head_wrap io_head_lr io_head_sc_shared io_head_sc_private
+CASES_SRC_io_head_wrap := io_head.c
+CASES_DEF_io_head_wrap := -DHEAD_WRAP
+CASES_SRC_io_head_lr := io_head.c
+CASES_DEF_io_head_lr := -DHEAD_LR
+CASES_SRC_io_head_sc_shared := io_head.c
+CASES_DEF_io_head_sc_shared := -DHEAD_X_SHARED
+CASES_SRC_io_head_sc_private := io_head.c
+
 # error accounting
 CASES_PROGRAMS += ecc_copies
 CASES_SRC_ecc_copies := ecc_copies.c
