@@ -311,17 +311,20 @@ The compare stalls while a request, response or checkpoint word of one core
 waits for its counterpart from the other core: a main-core beat or read record
 that the checker has not matched, a checker request with nothing to compare
 with, an R beat or B response the checker has not taken, or one core ahead in
-the checkpoint stream. A cycle in which only the checker waits, for a main
-core whose presented request waits for the block (a write beat for a line, a
-read for fwd or the manager port, a device access or atomic at the I/O unit),
-is not a stall, and neither is a cycle in which the pair is halted. A cycle
-in which any main-core beat, read record, R beat, B response or checkpoint
-word waits for the checker is a stall whatever the main core waits for,
-because the block's own wait can depend on the checker (a line that frees
-only after the checker ends its epoch). The compare times out (ErrTimeout) after
-PAIR_TIMEOUT stall cycles with no request compared, response taken or
-checkpoint word paired in between. A write that waits for a line, however
-long the manager holds the drain, therefore never times out its pair.
+the checkpoint stream. A checker write waits in each cycle that follows one in
+which its W beat was presented and not accepted, or its AW was queued with no
+beat accepted, and then until its accepted beat is compared. A cycle in which
+only the checker waits, for a main core whose presented request waits for the
+block (a write beat for a line, a read for fwd or the manager port, a device
+access or atomic at the I/O unit), is not a stall, and neither is a cycle in
+which the pair is halted. A cycle in which any main-core beat, read record, R
+beat, B response or checkpoint word waits for the checker is a stall whatever
+the main core waits for, because the block's own wait can depend on the
+checker (a line that frees only after the checker ends its epoch). The
+compare times out (ErrTimeout) after PAIR_TIMEOUT stall cycles with no request
+compared, response taken or checkpoint word paired in between. A write that
+waits for a line, however long the manager holds the drain, therefore never
+times out its pair.
 
 Control port
 ============

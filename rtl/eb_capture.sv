@@ -568,7 +568,19 @@ module eb_capture
     assign wq_addr = '0;
   end
 
-  assign cmp_wr_wait_o = 1'b0;
+  // checker write wait for the stall count
+  // Registered to keep w valid off the compare unit's count, which sees each cycle a cycle late.
+  logic wr_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_wait_q <= 1'b0;
+    end else begin
+      wr_wait_q <= Checker && !halt_i && (axi_req_i.w_valid || aw_fifo_valid) && !w_fire;
+    end
+  end
+
+  assign cmp_wr_wait_o = wr_wait_q;
 
   always_comb begin
     if (Checker) begin
@@ -841,6 +853,8 @@ module eb_capture
              axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> axi_req_i.w_valid && $stable
              (axi_req_i.w))
   `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i || copy_q)
+  `EB_ASSERT(a_wr_wait_held,
+             axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> !Checker || cmp_wr_wait_o)
 
   // promises of the ready registers
   `EB_ASSERT(a_w_after_aw, w_fire |-> head_present)

@@ -96,8 +96,6 @@ module eb_compare
   // verilator lint_on UNUSEDSIGNAL
 
   assign inj_unused = inj_i;
-  logic chk_wr_wait_unused;
-  assign chk_wr_wait_unused = chk_wr_wait_i;
 
   assign flush = discard_i;
 
@@ -586,8 +584,8 @@ module eb_compare
   logic                stall_last;
   logic                timeout_q;
 
-  assign waiting = (skew_cnt != '0) || (rec_cnt != '0) || chk_wr_valid_i || chk_rd_valid_i ||
-                   (r_cnt != '0) || (b_cnt != '0) || sig_uneven;
+  assign waiting = (skew_cnt != '0) || (rec_cnt != '0) || chk_wr_valid_i || chk_wr_wait_i ||
+                   chk_rd_valid_i || (r_cnt != '0) || (b_cnt != '0) || sig_uneven;
   assign main_waiting = (skew_cnt != '0) || (rec_cnt != '0) || (r_cnt != '0) || (b_cnt != '0) ||
                         sig_main_ahead;
 
