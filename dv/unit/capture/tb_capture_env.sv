@@ -59,6 +59,7 @@ module tb_capture_env
   logic      cmp_wr_valid;
   cmp_wr_t   cmp_wr;
   logic      cmp_wr_ready;
+  logic      cmp_wr_wait;
   logic      cmp_rd_valid;
   cmp_rd_t   cmp_rd;
   logic      cmp_rd_ready;
@@ -128,7 +129,7 @@ module tb_capture_env
       .cmp_wr_valid_o (cmp_wr_valid),
       .cmp_wr_o       (cmp_wr),
       .cmp_wr_ready_i (cmp_wr_ready),
-      .cmp_wr_wait_o  (),
+      .cmp_wr_wait_o  (cmp_wr_wait),
       .cmp_room_i     (cmp_ok_nx),
       .cmp_room_next_i(cmp_ok_nx),
       .cmp_atom_room_next_i(cmp_ok_nx),
@@ -469,6 +470,8 @@ module tb_capture_env
   int       w_pct;
   int       front_pct;
   bit       in_order;
+  // the checker's write wait as the compare sees it, a cycle after the port
+  bit       wait_model;
   int       store_close_pct;
   bit       fwd_pause;
 
@@ -646,8 +649,15 @@ module tb_capture_env
       held_model = 0;
       held_model2 = 0;
       margin_exp = 0;
+      wait_model = 0;
+      if (cmp_wr_wait) fail("write wait raised in reset");
       return;
     end
+
+    // a w beat presented and not taken, or a queued aw with no beat taken, outside a halt
+    if (cmp_wr_wait !== wait_model)
+      fail($sformatf("write wait %0b, expected %0b", cmp_wr_wait, wait_model));
+    wait_model = Checker && !halt && (req.w_valid || aw_idx > w_burst) && !w_f;
 
     // a write that stood at the port in the last cycle holds the count (rule K2)
     if (held_model && !dut.held_q) fail("count not held behind an open write");
@@ -1576,6 +1586,61 @@ module tb_capture_env
     end
   endtask
 
+  // a checker store with no main copy waits at the port, its w beat presented with its aw or its
+  // aw queued alone, and the compare is told so from the cycle after; the main core never tells
+  task automatic test_checker_wait();
+    for (int alone = 0; alone < 2; alone++) begin
+      int hold;
+      int accepted;
+      int seen;
+      int expected;
+      int first;
+      string what;
+      what = alone ? "write wait, aw alone" : "write wait, aw and w";
+      single_region(0, 0);
+      add_write(1, 0, 0);
+      aw_list[$].aw.len = '0;
+      aw_list[$].aw.burst = BurstIncr;
+      aw_list[$].w = '{aw_list[$].w[0]};
+      aw_list[$].w[0].last = 1'b1;
+      aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+      first = w_burst;
+      in_order = 1;
+      skew = 0;
+      skew_ahead = 0;
+      set_policy(100, 100, 0, 100, 100, 100, 100, 100, 100, 100, alone ? 0 : 100);
+      hold = 40;
+      accepted = -1;
+      seen = 0;
+      for (int n = 0; n < hold; n++) begin
+        cycle();
+        if (aw_fired && accepted < 0) accepted = n;
+        if (cmp_wr_wait) seen++;
+      end
+      if (Checker && w_burst != first)
+        fail($sformatf("%s: the store was taken with no main copy", what));
+      // the w beat waits from the first cycle, an aw alone from the cycle after its acceptance
+      if (!Checker) expected = 0;
+      else if (!alone) expected = hold - 1;
+      else expected = (accepted < 0) ? 0 : hold - accepted - 2;
+      if (Checker && alone && accepted < 0) fail($sformatf("%s: the aw was never accepted", what));
+      if (seen != expected)
+        fail($sformatf("%s: wait shown in %0d of %0d cycles, expected %0d (aw taken in cycle %0d)",
+                       what, seen, hold, expected, accepted));
+
+      // the main copy comes, the beat is taken and the wait ends a cycle later
+      skew = SkewDepth;
+      set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      for (int n = 0; n < 50 && w_burst < aw_list.size(); n++) cycle();
+      if (w_burst < aw_list.size()) fail($sformatf("%s: the store was not taken", what));
+      cycle();
+      if (cmp_wr_wait) fail($sformatf("%s: wait still shown after the beat was taken", what));
+      set_policy(100, 100, 100, 100, 100, 100, 100, 100, 100, 100, 100);
+      drain(what, 500);
+      in_order = 0;
+    end
+  endtask
+
   // A checker whose main core has gone on to the next epoch takes its beats on the retire
   // permission, which counts every main copy, so they meet the next epoch's copies in compare.
   // The issued limit counts the copies of the checker's epoch only and takes none of them.
@@ -1857,6 +1922,7 @@ module tb_capture_env
     margin_exp = 0;
     store_close = 0;
     in_order = 0;
+    wait_model = 0;
     front_pct = 100;
     store_close_pct = 0;
     epoch = '0;
@@ -1899,6 +1965,7 @@ module tb_capture_env
     test_gather_atomic();
     test_checker_rate();
     test_checker_ahead();
+    test_checker_wait();
     test_discard();
     test_exclusive_burst();
     test_attr_bits();

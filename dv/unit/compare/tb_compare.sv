@@ -20,6 +20,7 @@ module tb_compare;
   logic                       chk_wr_valid;
   cmp_wr_t                    chk_wr;
   logic                       chk_wr_ready;
+  logic                       chk_wr_wait;
   logic        [SkewCntW-1:0] skew_count;
   logic        [SkewCntW-1:0] skew_total;
   logic                       chk_rd_valid;
@@ -91,7 +92,7 @@ module tb_compare;
       .repl_b_valid_i   (repl_b_valid),
       .repl_b_i         (repl_b),
       .chk_wr_valid_i   (chk_wr_valid),
-      .chk_wr_wait_i    (1'b0),
+      .chk_wr_wait_i    (chk_wr_wait),
       .chk_wr_i         (chk_wr),
       .chk_wr_ready_o   (chk_wr_ready),
       .skew_count_o     (skew_count),
@@ -206,6 +207,8 @@ module tb_compare;
   int               rready_pct;
   int               bready_pct;
   int               lag_cap;
+  // the capture unit's report of a checker write waiting at its port
+  int               chk_wait_pct;
 
   // expected mismatch
   bit               mm_expect;
@@ -270,6 +273,7 @@ module tb_compare;
     ck_chk_open = 0;
     mark_main = 0;
     mark_chk = 0;
+    chk_wait_pct = 0;
   endtask
 
   // stimulus generation
@@ -391,6 +395,7 @@ module tb_compare;
       chk_rd_valid = (chk_ri < chk_rl.size()) && chance(chk_r_pct);
       if (chk_rd_valid) chk_rd = chk_rl[chk_ri];
     end
+    chk_wr_wait = (chk_wait_pct != 0) && chance(chk_wait_pct);
     r_pick = chance(repl_pct) ? pick_r() : -1;
     repl_r_valid = (r_pick >= 0);
     if (repl_r_valid)
@@ -452,7 +457,7 @@ module tb_compare;
     end
     main_waits = (main_wi > chk_wi) || (main_ri > chk_ri) || (r_given.size() != 0) ||
         (b_given.size() != 0) || ck_main_open;
-    chk_waits = chk_wr_valid || chk_rd_valid || ck_chk_open;
+    chk_waits = chk_wr_valid || chk_wr_wait || chk_rd_valid || ck_chk_open;
     progress = chk_wr_fired || chk_rd_fired || (chk_r_valid && chk_r_ready) ||
         (chk_b_valid && chk_b_ready);
     if (progress) begin
@@ -673,6 +678,7 @@ module tb_compare;
   task automatic idle_inputs();
     main_wr_valid = 0;
     chk_wr_valid = 0;
+    chk_wr_wait = 0;
     main_rd_valid = 0;
     chk_rd_valid = 0;
     main_blocked = 0;
@@ -1052,6 +1058,61 @@ module tb_compare;
     stall_end(what, 1);
   endtask
 
+  // a checker write that waits at its port with nothing to compare with stalls like a checker
+  // request at compare: alone it times out, a blocked main core holds its count, a halt stops it
+  task automatic test_write_wait();
+    int n;
+    int lead;
+    stall_start(rnd(20, 100));
+    set_policy(0, 0, 0, 0, 100, 100, 100, -1);
+    chk_wait_pct = 100;
+    cycles_to_report(int'(stall_timeout) + 20, n);
+    if (n != int'(stall_timeout) + 1 || mm_seen_kind != ErrTimeout) begin
+      $error("write wait: report kind %0d in cycle %0d, expected a timeout in cycle %0d", mm_seen_kind,
+             n, int'(stall_timeout) + 1);
+      errors++;
+    end
+    stall_end("write wait", 1);
+
+    // the main write that the checker waits for is held by the block
+    stall_start(64);
+    lead = rnd(1, 40);
+    add_write(1, 4'd2);
+    set_policy(0, 0, 0, 0, 100, 100, 100, -1);
+    chk_wait_pct = 100;
+    repeat (lead) cycle();
+    hold_wr = 1;
+    repeat (3 * 64) cycle();
+    if (mm_seen || model_count != lead || model_excused != 3 * 64) begin
+      $error("write wait held: report %0b, count %0d and %0d cycles excused, expected %0d and %0d",
+             mm_seen, model_count, model_excused, lead, 3 * 64);
+      errors++;
+    end
+    hold_wr = 0;
+    cycles_to_report(100, n);
+    if (n != 64 - lead + 1 || mm_seen_kind != ErrTimeout) begin
+      $error("write wait held: report kind %0d in cycle %0d after the hold, expected a timeout in %0d",
+             mm_seen_kind, n, 64 - lead + 1);
+      errors++;
+    end
+    stall_end("write wait held", 1);
+
+    // no count while halted
+    stall_start(64);
+    set_policy(0, 0, 0, 0, 100, 100, 100, -1);
+    chk_wait_pct = 100;
+    halt = 1;
+    repeat (3 * 64) cycle();
+    if (mm_seen || model_count != 0) begin
+      $error("write wait halted: report %0b with count %0d", mm_seen, model_count);
+      errors++;
+    end
+    chk_wait_pct = 0;
+    cycle();
+    halt = 0;
+    stall_end("write wait halted", 0);
+  endtask
+
   // the wait moves between a held write and a held read with no progress, and then restarts
   task automatic test_held_switch();
     int n;
@@ -1291,6 +1352,7 @@ module tb_compare;
         main_r = 0;
       end
       set_policy(main_w, chk_w, main_r, chk_r, rnd(40, 100), r_take, b_take, -1);
+      chk_wait_pct = chance(50) ? 0 : rnd(20, 100);
       hold_wr = chance(40);
       hold_rd = chance(40);
       n = rnd(4, 3 * int'(stall_timeout));
@@ -1832,6 +1894,7 @@ module tb_compare;
     test_held(1, 63, 1);
     for (int kind = 0; kind < 4; kind++) test_silent(kind);
     test_held_switch();
+    test_write_wait();
     test_blocked_behind(0);
     test_blocked_behind(1);
     test_blocked_ckpt_main();
