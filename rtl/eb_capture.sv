@@ -59,7 +59,7 @@ module eb_capture
     output logic                   cmp_wr_valid_o,
     output cmp_wr_t                cmp_wr_o,
     input  logic                   cmp_wr_ready_i,
-    // checker: a write whose AW or W beat is presented or queued and not yet taken
+    // a write whose AW or W beat is presented or queued and not yet taken
     output logic                   cmp_wr_wait_o,
     input  logic                   cmp_room_i,
     input  logic                   cmp_room_next_i,
@@ -568,7 +568,7 @@ module eb_capture
     assign wq_addr = '0;
   end
 
-  // checker write wait for the stall count
+  // write wait for the stall count
   // Registered to keep w valid off the compare unit's count, which sees each cycle a cycle late.
   logic wr_wait_q;
 
@@ -576,7 +576,7 @@ module eb_capture
     if (!rst_ni) begin
       wr_wait_q <= 1'b0;
     end else begin
-      wr_wait_q <= Checker && !halt_i && (axi_req_i.w_valid || aw_fifo_valid) && !w_fire;
+      wr_wait_q <= !halt_i && (axi_req_i.w_valid || aw_fifo_valid) && !w_fire;
     end
   end
 
@@ -854,7 +854,7 @@ module eb_capture
              (axi_req_i.w))
   `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i || copy_q)
   `EB_ASSERT(a_wr_wait_held,
-             axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> !Checker || cmp_wr_wait_o)
+             axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> cmp_wr_wait_o)
 
   // promises of the ready registers
   `EB_ASSERT(a_w_after_aw, w_fire |-> head_present)

@@ -218,6 +218,7 @@ module eb_pair
   // checker core towards compare
   logic chk_wr_valid;
   logic chk_wr_wait;
+  logic main_wr_wait;
   cmp_wr_t chk_wr;
   logic chk_wr_ready;
   logic chk_rd_valid;
@@ -281,7 +282,7 @@ module eb_pair
       .cmp_wr_valid_o    (main_wr_valid),
       .cmp_wr_o          (main_wr),
       .cmp_wr_ready_i    (main_wr_ready),
-      .cmp_wr_wait_o     (),
+      .cmp_wr_wait_o     (main_wr_wait),
       .cmp_room_i        (main_wr_room),
       .cmp_room_next_i   (main_wr_room_next),
       .cmp_atom_room_next_i(atom_room_next),
@@ -618,9 +619,9 @@ module eb_pair
   assign sb_wr_valid_o = cap_wr_valid || (amo_wr_valid && amo_wr_ready);
   assign sb_wr_o = cap_wr_valid ? cap_wr : amo_wr;
 
-  // main request waiting for a line, for fwd or for the i/o unit
+  // main request waiting for a line, for fwd, for the i/o unit or at the limit
   assign main_blocked = cap_wait || (cap_rd_valid && !cap_rd_ready) ||
-                        (io_req_valid && !io_req_ready);
+                        (io_req_valid && !io_req_ready) || main_wr_wait;
 
   // control ports of both cores
   always_comb begin

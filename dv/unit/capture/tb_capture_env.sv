@@ -657,7 +657,7 @@ module tb_capture_env
     // a w beat presented and not taken, or a queued aw with no beat taken, outside a halt
     if (cmp_wr_wait !== wait_model)
       fail($sformatf("write wait %0b, expected %0b", cmp_wr_wait, wait_model));
-    wait_model = Checker && !halt && (req.w_valid || aw_idx > w_burst) && !w_f;
+    wait_model = !halt && (req.w_valid || aw_idx > w_burst) && !w_f;
 
     // a write that stood at the port in the last cycle holds the count (rule K2)
     if (held_model && !dut.held_q) fail("count not held behind an open write");
@@ -1587,7 +1587,7 @@ module tb_capture_env
   endtask
 
   // a checker store with no main copy waits at the port, its w beat presented with its aw or its
-  // aw queued alone, and the compare is told so from the cycle after; the main core never tells
+  // aw queued alone, and the compare is told so from the cycle after
   task automatic test_checker_wait();
     for (int alone = 0; alone < 2; alone++) begin
       int hold;
@@ -1620,8 +1620,8 @@ module tb_capture_env
       if (Checker && w_burst != first)
         fail($sformatf("%s: the store was taken with no main copy", what));
       // the w beat waits from the first cycle, an aw alone from the cycle after its acceptance
-      if (!Checker) expected = 0;
-      else if (!alone) expected = hold - 1;
+      if (!Checker && w_burst != first) fail($sformatf("%s: the held store was taken", what));
+      if (!alone) expected = hold - 1;
       else expected = (accepted < 0) ? 0 : hold - accepted - 2;
       if (Checker && alone && accepted < 0) fail($sformatf("%s: the aw was never accepted", what));
       if (seen != expected)
