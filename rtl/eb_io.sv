@@ -63,6 +63,7 @@ module eb_io
     input  rd_rsp_t rd_rsp_i,
     input  logic    cap_rsp_ready_i,
     output logic    amo_rsp_take_o,
+    output logic    cap_rd_hold_o,
 
     // private atomics and exclusives: the write into the store buffer
     output logic   amo_wr_valid_o,
@@ -260,6 +261,7 @@ module eb_io
       .amo_rd_ready_i (amo_rd_ready_i),
       .rd_rsp_i       (rd_rsp_i),
       .amo_rsp_take_i (amo_rsp_take_o),
+      .cap_rd_hold_o  (cap_rd_hold_o),
       .amo_wr_valid_o (amo_wr_valid_o),
       .amo_wr_o       (amo_wr_o),
       .amo_wr_ready_i (amo_wr_ready_i),

@@ -48,6 +48,7 @@ module eb_io_head
     input  logic    amo_rd_ready_i,
     input  rd_rsp_t rd_rsp_i,
     input  logic    amo_rsp_take_i,
+    output logic    cap_rd_hold_o,
 
     // private atomics and exclusives: the write into the store buffer
     output logic   amo_wr_valid_o,
@@ -107,6 +108,7 @@ module eb_io_head
   addr_t addr_q;
   logic [7:0] len_q;
   logic [2:0] size_q;
+  axi_burst_e burst_q;
   logic [AtopW-1:0] atop_q;
   data_t operand_q;
   logic gen_q;
@@ -147,9 +149,12 @@ module eb_io_head
   logic log_rd_fatal;
   logic log_busy_unused;
 
-  // reservation of private exclusives
+  // the pair's one reservation, kept here for a private line and in the store buffer for a
+  // shared one
   logic res_valid_q;
   line_addr_t res_line_q;
+  logic res_drop_q;
+  logic excl_take;
 
   // atomic result
   data_t alu_new;
@@ -237,6 +242,7 @@ module eb_io_head
   end
 
   assign head_take   = req_head_i && !halt_i && (state_q == HIdle);
+  assign excl_take = head_take && ((io_req_i.kind == IoExclRead) || (io_req_i.kind == IoExclWrite));
 
   // the private write enters the buffer in the cycle the access is accepted, so both carry the
   // same epoch
@@ -470,6 +476,7 @@ module eb_io_head
       addr_q      <= '0;
       len_q       <= '0;
       size_q      <= '0;
+      burst_q     <= BurstIncr;
       atop_q      <= '0;
       operand_q   <= '0;
       gen_q       <= 1'b0;
@@ -495,6 +502,7 @@ module eb_io_head
         addr_q    <= io_req_i.addr;
         len_q     <= io_req_i.len;
         size_q    <= io_req_i.size;
+        burst_q   <= io_req_i.burst;
         atop_q    <= io_req_i.atop;
         operand_q <= io_req_i.data;
         gen_q     <= io_req_i.gen;
@@ -513,13 +521,15 @@ module eb_io_head
           wr_strb_q <= io_req_i.strb;
         end else if (io_req_i.kind == IoExclWrite) begin
           // a store-conditional without its reservation fails and writes nothing
-          b_owed_q    <= 1'b1;
-          b_resp_q    <= sc_holds ? RespExOkay : RespOkay;
-          wr_en_q     <= sc_holds;
-          wr_data_q   <= io_req_i.data;
-          wr_strb_q   <= io_req_i.strb;
-          res_valid_q <= 1'b0;
+          b_owed_q  <= 1'b1;
+          b_resp_q  <= sc_holds ? RespExOkay : RespOkay;
+          wr_en_q   <= sc_holds;
+          wr_data_q <= io_req_i.data;
+          wr_strb_q <= io_req_i.strb;
         end
+      end
+      if (excl_take) begin
+        res_valid_q <= 1'b0;
       end
 
       // shared access found in the log
@@ -604,7 +614,7 @@ module eb_io_head
       .alloc_i        (log_alloc),
       .alloc_issue_i  (state_q == HLook),
       .alloc_count_i  (count_q),
-      .alloc_req_i    ('{addr: addr_q, len: len_q, size: size_q, burst: BurstIncr, tag: '0}),
+      .alloc_req_i    ('{addr: addr_q, len: len_q, size: size_q, burst: burst_q, tag: '0}),
       .alloc_idx_o    (log_alloc_idx),
       .ird_valid_o    (ird_valid_o),
       .ird_o          (ird_o),
@@ -655,7 +665,24 @@ module eb_io_head
   assign res_set_o = (state_q == HShReadWait) && amo_rsp_take_i && (kind_q == IoExclRead) &&
                      (rd_rsp_i.resp == RespOkay);
   assign res_line_o = addr_q[AddrW-1:LineOffW];
-  assign res_clear_o = (state_q == HShCalc) && !replay_q && (kind_q == IoExclWrite);
+  assign res_clear_o = ((state_q == HShCalc) && !replay_q && (kind_q == IoExclWrite)) || res_drop_q;
+
+  // a shared store-conditional clears the shared reservation once it holds the lock, every other
+  // exclusive and every rollback clears it a cycle after its take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_drop_q <= 1'b0;
+    end else begin
+      res_drop_q <= discard_i ||
+                    (excl_take && !((io_req_i.kind == IoExclWrite) && io_req_i.shared));
+    end
+  end
+
+  // the capture unit answers the reads accepted behind a shared access after the access, so
+  // they are kept out of fwd until its own read has gone ahead of them
+  assign cap_rd_hold_o = ((state_q == HShWait) || (state_q == HShPre) || (state_q == HShLock)) &&
+                         ((kind_q == IoExclRead) || ((kind_q == IoAtomShared) && alu_returns));
+
   // the count behind the access is formed ahead of the close, off the epoch decision path
   assign close_after_o = (state_q == HShClose) && !halt_i;
 
@@ -693,7 +720,7 @@ module eb_io_head
   logic unused;
   // verilator lint_on UNUSEDSIGNAL
   assign unused = ^{
-    cmp_i, io_req_i.burst, io_req_i.last, log_hit_len, log_busy_unused, rd_rsp_i.id, rd_rsp_i.gen,
+    cmp_i, io_req_i.last, log_hit_len, log_busy_unused, rd_rsp_i.id, rd_rsp_i.gen,
     rd_rsp_i.last, idx_q
   };
 
@@ -706,5 +733,7 @@ module eb_io_head
              amo_rsp_take_i |-> (state_q == HReadWait) || (state_q == HShReadWait))
   `EB_ASSERT(LockOwnHeld, lock_own_q |-> lock_held_i)
   `EB_ASSERT(SharedWriteLocked, sh_write |-> lock_held_i)
+  `EB_ASSERT(OneReservation, res_set_o |-> !res_valid_q)
+  `EB_ASSERT(HoldWithoutRead, cap_rd_hold_o |-> !amo_rd_valid_o)
 
 endmodule

@@ -182,6 +182,7 @@ module eb_pair
   logic amo_rd_valid;
   rd_req_t amo_rd;
   logic amo_rsp_take;
+  logic io_rd_hold;
   logic cap_head_valid;
   sb_head_t cap_head;
   logic cap_perm;
@@ -571,6 +572,7 @@ module eb_pair
       .rd_rsp_i       (rd_rsp_i),
       .cap_rsp_ready_i(cap_rsp_ready),
       .amo_rsp_take_o (amo_rsp_take),
+      .cap_rd_hold_o  (io_rd_hold),
       .amo_wr_valid_o (amo_wr_valid),
       .amo_wr_o       (amo_wr),
       .amo_wr_ready_i (amo_wr_ready),
@@ -597,7 +599,7 @@ module eb_pair
   // the i/o unit's reads share the pair's path to fwd, and fwd answers a pair in request order
   assign rd_req_valid_o = amo_rd_valid || cap_rd_valid;
   assign rd_req_o = amo_rd_valid ? amo_rd : cap_rd;
-  assign cap_rd_ready = rd_req_ready_i && !amo_rd_valid;
+  assign cap_rd_ready = rd_req_ready_i && !amo_rd_valid && !io_rd_hold;
   assign cap_rsp_valid = rd_rsp_valid_i && !amo_rsp_take;
   assign rd_rsp_ready_o = amo_rsp_take || cap_rsp_ready;
 
