@@ -28,6 +28,7 @@ module tb_io;
     logic [DataW-1:0] data;
     logic [3:0][DataW-1:0] wdata;
     int              sub;
+    bit              wrap;
   } op_t;
 
   typedef struct {
@@ -55,6 +56,7 @@ module tb_io;
 
   typedef struct {
     bit               amo;
+    bit               young;
     logic [DataW-1:0] data;
     axi_resp_e        resp;
     int               due;
@@ -106,6 +108,7 @@ module tb_io;
   rd_req_t     amo_rd;
   logic        amo_rd_ready;
   logic        cap_rd_fire;
+  logic        cap_rd_hold;
   logic        rd_rsp_valid;
   rd_rsp_t     rd_rsp;
   logic        cap_rsp_ready;
@@ -168,6 +171,7 @@ module tb_io;
       .amo_rd_o       (amo_rd),
       .amo_rd_ready_i (amo_rd_ready),
       .cap_rd_fire_i  (cap_rd_fire),
+      .cap_rd_hold_o  (cap_rd_hold),
       .rd_rsp_valid_i (rd_rsp_valid),
       .rd_rsp_i       (rd_rsp),
       .cap_rsp_ready_i(cap_rsp_ready),
@@ -253,8 +257,9 @@ module tb_io;
   int ird_serial;
   int ird_slow;
 
-  // reservation
+  // the pair's one reservation, of either region kind
   bit res_valid;
+  bit res_shared;
   longint unsigned res_line;
 
   // shared accesses: log model, lock and reservation of this pair
@@ -282,6 +287,7 @@ module tb_io;
   int full_committed;
 
   // run state
+  bit directed;
   bit abort;
   bit rb_request;
   int rollbacks;
@@ -582,6 +588,7 @@ module tb_io;
   end
 
   longint unsigned issued_key;
+  mrd_req_t last_ird;
   longint unsigned head_count;
   bit head_active;
   bit rb_issue_ok;
@@ -596,7 +603,12 @@ module tb_io;
       if (head_active && lines_q.size() != 0) fail("device read issued before the pair's committed lines were freed");
       if (dw_q.size() != 0 || dw_wait_b || dw_started) fail("device read issued before earlier device writes had their b");
       if (issued_at.exists(head_count)) fail($sformatf("device read at %0d issued twice", head_count));
-      if (ird.addr != addr_t'(prog[head_count].addr) || ird.len != 8'(prog[head_count].len)) fail("device read shape differs");
+      // the manager read has the shape of the core's request
+      if (ird.addr != addr_t'(prog[head_count].addr) || ird.len != 8'(prog[head_count].len) ||
+          ird.size != 3'(prog[head_count].size) ||
+          ird.burst != (prog[head_count].wrap ? BurstWrap : BurstIncr))
+        fail($sformatf("device read at %0d issued as addr %h len %0d size %0d burst %0d", head_count, ird.addr, ird.len, ird.size, ird.burst));
+      last_ird = ird;
       issued_at[head_count] = 1;
       issued_key = head_count;
       rb_issue_ok = 1'b0;
@@ -642,7 +654,8 @@ module tb_io;
         if (sh_active && !sh_replay && sh_op.sub == 2) begin
           sh_log_t e;
           e.old = '0;
-          e.wrote = res_model && (res_model_line == line_addr_t'(sh_op.addr >> 6));
+          e.wrote = res_model && (res_model_line == line_addr_t'(sh_op.addr >> 6)) &&
+                    res_valid && res_shared && (res_line == (sh_op.addr >> 6));
           e.resp = e.wrote ? RespExOkay : RespOkay;
           e.wdata = sh_req.data;
           e.wstrb = sh_req.strb;
@@ -670,7 +683,7 @@ module tb_io;
   end
 
   always @(negedge clk) begin
-    if (rst_n && !sh_active && $urandom_range(0, 199) == 0) res_model = 1'b0;
+    if (rst_n && !sh_active && !directed && $urandom_range(0, 199) == 0) res_model = 1'b0;
     sh_res_valid <= rst_n && res_model;
     sh_res_line <= res_model_line;
     if (sh_window > 0) sh_window--;
@@ -738,11 +751,20 @@ module tb_io;
   axi_resp_e amo_old_resp;
   bit amo_old_valid;
 
+  // the capture unit answers a core's reads in acceptance order, so the answer of a read that
+  // it accepted behind an exclusive read or a returning atomic waits for that access's answer
+  bit rd_order_hold;
+  bit force_rd;
+  int young_fired;
+
   always @(negedge clk) begin
+    bit behind;
+    behind = rd_order_hold && fwd_q.size() != 0 && fwd_q[0].young;
     amo_rd_ready <= ($urandom_range(0, 2) != 0);
-    cap_rsp_ready <= ($urandom_range(0, 2) != 0);
+    cap_rsp_ready <= ($urandom_range(0, 2) != 0) && !behind;
     cap_rd_fire <= 1'b0;
-    if (!halt && rst_n && !amo_rd_valid && fwd_q.size() < 4 && $urandom_range(0, 9) == 0) begin
+    if (!halt && rst_n && !amo_rd_valid && !cap_rd_hold && fwd_q.size() < 4 &&
+        (force_rd || (!directed && $urandom_range(0, 9) == 0))) begin
       cap_rd_fire <= 1'b1;
     end
     rd_rsp_valid <= 1'b0;
@@ -756,7 +778,11 @@ module tb_io;
 
   always @(posedge clk) begin
     if (rst_n && cap_rd_fire) begin
-      fwd_q.push_back('{amo: 1'b0, data: '0, resp: RespOkay, due: int'(cycle) + $urandom_range(1, 8)});
+      fwd_q.push_back('{amo: 1'b0, young: rd_order_hold, data: '0, resp: RespOkay, due: int'(cycle) + $urandom_range(1, 8)});
+      if (rd_order_hold) begin
+        young_fired++;
+        force_rd = 1'b0;
+      end
     end
     if (rst_n && amo_rd_valid && amo_rd_ready && sh_active) begin
       if (sh_replay) fail("a logged shared access read again");
@@ -765,8 +791,8 @@ module tb_io;
     end
     if (rst_n && amo_rd_valid && amo_rd_ready) begin
       axi_resp_e r;
-      r = ($urandom_range(0, 14) == 0) ? RespSlvErr : RespOkay;
-      fwd_q.push_back('{amo: 1'b1, data: view_beat(longint'(amo_rd.addr)), resp: r, due: int'(cycle) + $urandom_range(1, 8)});
+      r = (!directed && $urandom_range(0, 14) == 0) ? RespSlvErr : RespOkay;
+      fwd_q.push_back('{amo: 1'b1, young: 1'b0, data: view_beat(longint'(amo_rd.addr)), resp: r, due: int'(cycle) + $urandom_range(1, 8)});
     end
     if (rst_n && rd_rsp_valid && !halt) begin
       if (amo_rsp_take != fwd_q[0].amo) fail("fwd answer steered to the wrong reader");
@@ -864,6 +890,8 @@ module tb_io;
   end
 
   // waits that give up when a rollback is requested
+  io_rsp_t last_rsp;
+
   task automatic wait_rsp(output io_rsp_t r);
     while (rsp_q.size() == 0 && !rb_request) @(negedge clk);
     if (rb_request) begin
@@ -871,7 +899,14 @@ module tb_io;
       return;
     end
     r = rsp_q.pop_front();
+    last_rsp = r;
   endtask
+
+  // the reads accepted behind an answered access may be answered
+  function automatic void release_order();
+    rd_order_hold = 1'b0;
+    foreach (fwd_q[i]) fwd_q[i].young = 1'b0;
+  endfunction
 
   // beats in the hold queue, from the accepted writes not yet issued and the one issuing
   function automatic int hold_beats();
@@ -941,7 +976,7 @@ module tb_io;
     req.addr = addr_t'(op.addr);
     req.len = 8'(op.len);
     req.size = 3'(op.size);
-    req.burst = BurstIncr;
+    req.burst = op.wrap ? BurstWrap : BurstIncr;
     req.last = 1'b1;
     case (op.kind)
       OpNop: ;
@@ -1054,7 +1089,7 @@ module tb_io;
         wr_seen = 1'b0;
         amo_old_valid = 1'b0;
         if (op.kind == OpSc) begin
-          exp_wr = res_valid && (res_line == (op.addr >> 6));
+          exp_wr = res_valid && !res_shared && (res_line == (op.addr >> 6));
           exp_wr_data = req.data;
           exp_wr_strb = req.strb;
         end
@@ -1074,6 +1109,9 @@ module tb_io;
         end
         present(req);
         if (op.kind == OpShared) amo_ref(op.atop, op.size, off, '0, req.data, nb, ns, w, ret);
+        if (op.kind == OpLr || (op.kind == OpShared && (op.sub == 1 || (op.sub == 0 && ret)))) begin
+          rd_order_hold = 1'b1;
+        end
         if (op.kind == OpAmo) begin
           if (!amo_old_valid) fail("atomic accepted before its read returned");
           amo_ref(op.atop, op.size, off, amo_old, req.data, nb, ns, w, ret);
@@ -1090,10 +1128,13 @@ module tb_io;
         end else if (op.kind == OpLr) begin
           wait_rsp(r);
           if (abort) return;
+          release_order();
           if (r.is_b || !amo_old_valid || r.data != amo_old) fail("load-reserved data differs");
+          res_valid = 1'b0;
           if (amo_old_resp == RespOkay) begin
             if (r.resp != RespExOkay) fail("load-reserved not exokay");
             res_valid = 1'b1;
+            res_shared = 1'b0;
             res_line = op.addr >> 6;
           end else if (r.resp != RespSlvErr) fail("load-reserved error lost");
         end else if (op.kind == OpSc) begin
@@ -1107,6 +1148,7 @@ module tb_io;
           if (op.sub == 1 || (op.sub == 0 && ret)) begin
             wait_rsp(r);
             if (abort) return;
+            release_order();
             if (!sh_log.exists(c)) fail("shared access answered without a result");
             else begin
               e = sh_log[c];
@@ -1127,6 +1169,13 @@ module tb_io;
             if (sh_wr_seen != e.wrote) fail($sformatf("shared write at %0d seen %0d, expected %0d", c, sh_wr_seen, e.wrote));
             if (after_pending != e.wrote) fail("close behind the shared write differs");
             if (op.sub == 1 && e.resp == RespExOkay && !sh_replay && !res_model) fail($sformatf("load-reserved at %0d set no reservation", c));
+            // a replayed load-reserved takes its logged data and sets no reservation
+            if (op.sub != 0) res_valid = 1'b0;
+            if (op.sub == 1 && e.resp == RespExOkay && !sh_replay) begin
+              res_valid = 1'b1;
+              res_shared = 1'b1;
+              res_line = op.addr >> 6;
+            end
           end
           if (sh_replay) shared_replays++;
           shared_done++;
@@ -1165,6 +1214,7 @@ module tb_io;
     sh_active = 1'b0;
     view.boundary = '1;
     fwd_q.delete();
+    release_order();
     rsp_q.delete();
     rb_issue_ok = head_active && !issued_at.exists(head_count);
     head_active = 1'b0;
@@ -1205,6 +1255,7 @@ module tb_io;
     dw_q.delete();
     lines_q.delete();
     fwd_q.delete();
+    release_order();
     ird_q.delete();
     rsp_q.delete();
     log_data.delete();
@@ -1272,6 +1323,134 @@ module tb_io;
     end
   endtask
 
+  // directed cases, run with no upsets, manager errors or reservation losses to other pairs
+
+  task automatic step(int c);
+    @(negedge clk);
+    run_op(c);
+    if (abort) rollback();
+    else retire_op();
+  endtask
+
+  // device reads with WRAP bursts at an offset inside the wrap window
+  task automatic case_wrap_read();
+    int c;
+    quiet_epoch();
+    c = int'(retired);
+    prog[c] = '{kind: OpDevRead, addr: DevBase + 64'h250, len: 1, size: 4, wrap: 1'b1, default: '0};
+    prog[c+1] = '{kind: OpDevRead, addr: DevBase + 64'h2b0, len: 3, size: 4, wrap: 1'b1, default: '0};
+    for (int k = 0; k < 2; k++) begin
+      int issued;
+      issued = dr_checked;
+      step(c + k);
+      if (dr_checked == issued) fail($sformatf("wrap read at %0d was not issued", c + k));
+      else if (last_ird.burst != BurstWrap) fail($sformatf("wrap read at %0d issued with burst %0d", c + k, last_ird.burst));
+    end
+  endtask
+
+  // a shared load-reserved held for the commit in front, with a read accepted behind it
+  task automatic case_read_behind_lr();
+    int c;
+    bit done;
+    int rb;
+    quiet_epoch();
+    c = int'(retired);
+    prog[c] = '{kind: OpNop, default: '0};
+    prog[c+1] = '{kind: OpShared, sub: 1, size: 3, addr: SharedBase + 64'h88, default: '0};
+    step(c);
+    rb = rollbacks;
+    commit_hold = 1'b1;
+    young_fired = 0;
+    force_rd = 1'b1;
+    done = 1'b0;
+    fork
+      begin
+        repeat (40) @(negedge clk);
+        commit_hold = 1'b0;
+        for (int k = 0; k < 3000 && !done; k++) @(negedge clk);
+        if (!done) begin
+          fail("shared load-reserved with a read behind it was never answered");
+          rb_request = 1'b1;
+        end
+      end
+    join_none
+    step(c + 1);
+    done = 1'b1;
+    force_rd = 1'b0;
+    if (rollbacks == rb) begin
+      if (last_rsp.is_b || last_rsp.resp != RespExOkay) fail("shared load-reserved not answered exokay");
+      if (young_fired == 0) fail("no read was accepted behind the shared load-reserved");
+      for (int k = 0; k < 100 && fwd_q.size() != 0; k++) @(negedge clk);
+      if (fwd_q.size() != 0) fail("the read behind the shared load-reserved was never answered");
+    end
+    wait fork;
+  endtask
+
+  // exclusives of both region kinds: the pair holds one reservation, which every load-reserved
+  // replaces and every store-conditional and rollback clears
+  task automatic case_one_reservation();
+    typedef struct {
+      op_e             kind;
+      int              sub;
+      longint unsigned addr;
+      int              expect_ok;
+    } excl_t;
+    localparam longint unsigned SharedX = SharedBase + 64'h100;
+    localparam longint unsigned SharedY = SharedBase + 64'h140;
+    localparam longint unsigned PrivX = PrivBase + 64'h200;
+    localparam longint unsigned PrivY = PrivBase + 64'h240;
+    excl_t seq[$];
+    int rb;
+    // store-conditionals expect 1 (succeeds) or 0 (fails), others -1
+    seq = '{
+        '{OpShared, 1, SharedX, -1}, '{OpLr, 0, PrivY, -1}, '{OpShared, 2, SharedX, 0},
+        '{OpLr, 0, PrivX, -1}, '{OpShared, 1, SharedY, -1}, '{OpSc, 0, PrivX, 0},
+        '{OpShared, 1, SharedX, -1}, '{OpSc, 0, PrivY, 0}, '{OpShared, 2, SharedX, 0},
+        '{OpLr, 0, PrivX, -1}, '{OpShared, 2, SharedY, 0}, '{OpSc, 0, PrivX, 0},
+        '{OpShared, 1, SharedX, -1}, '{OpShared, 2, SharedX, 1},
+        '{OpLr, 0, PrivX, -1}, '{OpSc, 0, PrivX, 1}
+    };
+    quiet_epoch();
+    rb = rollbacks;
+    foreach (seq[i]) begin
+      int c;
+      bit wrote;
+      c = int'(retired);
+      prog[c] = '{kind: seq[i].kind, sub: seq[i].sub, addr: seq[i].addr, size: 3, default: '0};
+      for (int b = 0; b < 4; b++) prog[c].wdata[b] = {$urandom, $urandom, $urandom, $urandom};
+      step(c);
+      if (rollbacks != rb) begin
+        fail("exclusive sequence interrupted by a rollback");
+        break;
+      end
+      wrote = (seq[i].kind == OpSc) ? wr_seen : sh_wr_seen;
+      if (seq[i].expect_ok >= 0 &&
+          (!last_rsp.is_b || last_rsp.resp != (seq[i].expect_ok ? RespExOkay : RespOkay) ||
+           wrote != seq[i].expect_ok))
+        fail($sformatf("store-conditional %0d at %0d answered %0d and %0s, expected %0s", i, c,
+                       last_rsp.resp, wrote ? "wrote" : "wrote nothing",
+                       seq[i].expect_ok ? "exokay with a write" : "okay and no write"));
+    end
+
+    // a rollback clears a shared reservation whose load-reserved has committed
+    begin
+      int c;
+      c = int'(retired);
+      prog[c] = '{kind: OpShared, sub: 1, addr: SharedX, size: 3, default: '0};
+      step(c);
+      close_epoch();
+      while (closed_q.size() != 0) @(negedge clk);
+      rb_request = 1'b1;
+      abort = 1'b1;
+      rollback();
+      c = int'(retired);
+      prog[c] = '{kind: OpShared, sub: 2, addr: SharedX, size: 3, default: '0};
+      step(c);
+      if (!last_rsp.is_b || last_rsp.resp != RespOkay || sh_wr_seen)
+        fail("store-conditional after a rollback succeeded on the reservation from before it");
+    end
+  endtask
+
   // all outputs low in reset
   always @(posedge clk) begin
     if (!rst_n && (io_req_ready || io_rsp_valid || dwr_valid || ird_valid || amo_rd_valid || amo_wr_valid))
@@ -1303,6 +1482,13 @@ module tb_io;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+
+    directed = 1'b1;
+    case_wrap_read();
+    case_read_behind_lr();
+    case_one_reservation();
+    directed = 1'b0;
+    inj_phase = 1'b0;
 
     // random program with upsets, backpressure and manager errors
     dwr_stall = 1'b0;
@@ -1526,6 +1712,7 @@ module tb_io;
       discard = 1'b0;
       head_active = 1'b0;
       fwd_q.delete();
+      release_order();
       foreach (epoch_writes[e]) epoch_writes.delete(e);
       epoch_lines.delete();
       defer_need.delete();
