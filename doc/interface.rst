@@ -728,15 +728,21 @@ lookup, and a discard after it drops the allocated line with the rest of the
 atomic's epoch. Either way the replay starts again at step 1.
 
 A shared load-reserved executes once over committed state like a device read.
-It reads through fwd, logs its data, answers EXOKAY and sets a reservation for
-the pair and line. Another pair's commit of an epoch that holds a line with
-that address, or another pair's lock on it, clears the reservation. The store
-buffer reads the set of the reserved line when the reservation is set, and
-defers every other pair's commit until that read is done. A shared
+It reads through fwd, logs its data, answers EXOKAY and sets the pair's
+reservation for its line. Another pair's commit of an epoch that holds a line
+with that address, or another pair's lock on it, clears the reservation. The
+store buffer reads the set of the reserved line when the reservation is set,
+and defers every other pair's commit until that read is done. A shared
 store-conditional takes the lock like an atomic and succeeds only if the
 reservation holds when the lock is taken. It clears the reservation, and its
 outcome is logged as in I3 and I4, so a replay that reaches it gets the first
 outcome and writes the same data again only if it succeeded.
+
+A pair holds one reservation, for a line of a shared or a private region.
+Every load-reserved replaces it, and every store-conditional and every
+rollback clears it, whichever region each lies in. A store-conditional
+therefore succeeds only when the pair's latest load-reserved was to its line
+in a region of the same kind and nothing has cleared the reservation since.
 
 Atomic operations
 -----------------
@@ -770,15 +776,14 @@ exactly as it moves an ordinary store, so the compare records of both cores
 carry the same epoch. When the read returns an error, nothing is written and R
 and B carry SLVERR.
 
-Private exclusive accesses use one reservation per pair with a granule of one
+Private exclusive accesses use the pair's reservation with a granule of one
 64-byte line. A private load-reserved reads through fwd, answers EXOKAY and
 sets the reservation. A private store-conditional succeeds while the
-reservation holds for its line, is written like an ordinary store in the
-cycle it is accepted and answers EXOKAY. Otherwise it answers OKAY and writes
-nothing. Every store-conditional and every rollback clears the reservation. A
-replay can therefore fail a private store-conditional that succeeded in the
-discarded run, which changes no committed state because that run's write was
-discarded with its epoch.
+reservation holds for its line, is written like an ordinary store in the cycle
+it is accepted and answers EXOKAY. Otherwise it answers OKAY and writes
+nothing. Because a rollback clears the reservation, a replay can fail a
+private store-conditional that succeeded in the discarded run, which changes
+no committed state because that run's write was discarded with its epoch.
 
 I/O unit
 --------
