@@ -182,6 +182,8 @@ module eb_irq
   // pairs
   logic [NumPairs-1:0]              err;
   logic [NumPairs-1:0]              err_double;
+  logic [NumPairs-1:0]              err_multi;
+  logic [NumPairs-1:0]              err_extra;
   logic [NumPairs-1:0]              err_word;
   logic [NumPairs-1:0][EccSynW-1:0] err_syndrome;
   logic [NumPairs-1:0]              serve;
@@ -208,6 +210,8 @@ module eb_irq
         .inj_hit_o     (inj_hit[p]),
         .err_o         (err[p]),
         .err_double_o  (err_double[p]),
+        .err_multi_o   (err_multi[p]),
+        .err_extra_o   (err_extra[p]),
         .err_word_o    (err_word[p]),
         .err_syndrome_o(err_syndrome[p]),
         .serve_i       (serve[p]),
@@ -220,8 +224,8 @@ module eb_irq
     );
   end
 
-  // one log error is reported and repaired a cycle, lowest pair first; the others keep their
-  // error until served
+  // the log errors of one pair are reported and repaired a cycle, lowest pair first; the others
+  // keep their errors until served
   err_evt_t ecc_d;
   err_evt_t ecc_q;
 
@@ -241,6 +245,8 @@ module eb_irq
         ecc_d.addr[LogFlagBit] = 1'b1;
         ecc_d.syndrome = err_syndrome[p];
         ecc_d.corrected = !err_double[p];
+        ecc_d.multi = err_multi[p];
+        ecc_d.corr_extra = ErrCntW'(err_extra[p]);
       end
     end
   end

@@ -34,6 +34,8 @@ module eb_irq_pair
     // log ecc, reported and repaired when served
     output logic               err_o,
     output logic               err_double_o,
+    output logic               err_multi_o,
+    output logic               err_extra_o,
     output logic               err_word_o,
     output logic [EccSynW-1:0] err_syndrome_o,
     input  logic               serve_i,
@@ -84,10 +86,12 @@ module eb_irq_pair
   logic    [ EccSynW-1:0] count_syn;
   logic                   count_single;
   logic                   count_double;
+  logic                   count_err;
   logic    [EccDataW-1:0] id_data;
   logic    [ EccSynW-1:0] id_syn;
   logic                   id_single;
   logic                   id_double;
+  logic                   id_err;
   count_t                 ent_count;
   irq_id_t                ent_id;
   logic                   usable;
@@ -115,9 +119,15 @@ module eb_irq_pair
 
   assign ent_count = ent_count_q;
   assign ent_id = ent_id_q;
-  assign err_o = ent_valid_q && (count_single || count_double || id_single || id_double);
+  // both words are checked and repaired together, so one report carries the more severe word,
+  // the count word at equal severity, and counts a corrected error of the other word as extra
+  assign count_err = count_single || count_double;
+  assign id_err = id_single || id_double;
+  assign err_o = ent_valid_q && (count_err || id_err);
   assign err_double_o = ent_valid_q && (count_double || id_double);
-  assign err_word_o = !(count_single || count_double) || (id_double && !count_double);
+  assign err_multi_o = ent_valid_q && count_err && id_err;
+  assign err_extra_o = err_multi_o && (err_word_o ? count_single : id_single);
+  assign err_word_o = !count_err || (id_double && !count_double);
   assign err_syndrome_o = err_word_o ? id_syn : count_syn;
 
   // whether the entry can be used is registered, so that no decoder lies on the paths to the

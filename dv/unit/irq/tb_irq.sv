@@ -269,8 +269,13 @@ module tb_irq;
   // injection expectations
   bit     inj_expect;
   bit     inj_double;
+  bit     inj_both;
+  int     inj_word;
   int     inj_pair;
   int     inj_wait;
+  bit     log_directed;
+  err_evt_t log_events[$];
+  int     n_two_words;
   int     n_deliveries;
   int     n_replays;
   int     n_holds;
@@ -695,7 +700,26 @@ module tb_irq;
     pos = (int'(inj.bit_pos) >= LogBits) ? int'(inj.bit_pos) - LogBits : int'(inj.bit_pos);
     pos2 = (pos == LogBits - 1) ? 0 : pos + 1;
     inj_double = inj.double_bit && ((pos < EccCodeW) == (pos2 < EccCodeW));
+    // flips on both sides of the end of a word are a corrected error in each word, reported
+    // together as the count word's with one more corrected error
+    inj_both = inj.double_bit && !inj_double;
+    inj_word = (inj_both || pos < EccCodeW) ? 0 : 1;
     inj_pair = int'(inj.pair);
+  endtask
+
+  // fields of an interrupt log report
+  task automatic check_log_report(err_evt_t evt, int pair, int word, bit corrected, bit multi,
+                                  int extra);
+    addr_t addr;
+    addr = addr_t'(word);
+    addr[AddrW-1] = 1'b1;
+    if (evt.kind != ErrIoLogEcc || int'(evt.pair) != pair || evt.addr != addr ||
+        evt.corrected != corrected || evt.multi != multi || int'(evt.corr_extra) != extra ||
+        evt.syndrome == '0)
+      fail($sformatf(
+           "log report kind %s pair %0d addr 0x%0h corrected %0b multi %0b extra %0d syndrome 0x%0h, expected pair %0d word %0d corrected %0b multi %0b extra %0d",
+           evt.kind.name(), evt.pair, evt.addr, evt.corrected, evt.multi, evt.corr_extra,
+           evt.syndrome, pair, word, corrected, multi, extra));
   endtask
 
   // one clock of the environment and the checks
@@ -737,7 +761,7 @@ module tb_irq;
           front_at[p] = -1;
           front_closed[p] = 0;
         end
-        if (fatal[p]) begin
+        if (fatal[p] && !log_directed) begin
           n_fatal++;
           if (!(inj_expect && inj_double && inj_pair == p) && inj_wait == 0)
             fail($sformatf("pair %0d: fatal without an uncorrectable injection", p));
@@ -776,15 +800,21 @@ module tb_irq;
       end
 
       // ecc events
-      if (ecc.valid) begin
+      if (ecc.valid && log_directed) begin
+        log_events.push_back(ecc);
+      end else if (ecc.valid) begin
         if (ecc.kind != ErrIoLogEcc || int'(ecc.pair) != inj_pair || !inj_expect)
           fail("unexpected interrupt log ecc event");
         else if (ecc.corrected == inj_double)
           fail("interrupt log ecc event of the wrong severity");
-        else if (ecc.corrected) n_corrected++;
+        else begin
+          check_log_report(ecc, inj_pair, inj_word, !inj_double, inj_both, inj_both ? 1 : 0);
+          if (ecc.corrected) n_corrected++;
+          if (inj_both) n_two_words++;
+        end
         inj_expect = 0;
       end
-      if (inj_done) begin
+      if (inj_done && !log_directed) begin
         inj.arm <= 1'b0;
         inj_expect = 1;
         inj_wait = 8;
@@ -1184,6 +1214,136 @@ module tb_irq;
     directed = 0;
   endtask
 
+  // errors in both words of one log entry of the last pair. An injection that straddles the end
+  // of the count word gives a corrected error in each word. One injection cannot make a word
+  // uncorrectable beside a corrected one, so for those cases the injection mask is widened by
+  // force for the write. Either way one report carries every error of the entry.
+  localparam int LogPair = NumPairs - 1;
+  localparam int LogId = 4;
+
+  task automatic log_trial(int bit_pos, int count_flips, int id_flips);
+    int left;
+    int word;
+    int extra;
+    bit corrected;
+    int fatals;
+    directed = 1;
+    traffic = 0;
+    chk_stall_at = -1;
+    log_directed = 1;
+    log_events.delete();
+    @(negedge clk);
+    rst_n = 1'b0;
+    irq = '0;
+    route = '0;
+    route[LogId].en = 1'b1;
+    route[LogId].pair = pair_t'(LogPair);
+    setup(1);
+    for (int p = 0; p < NumPairs; p++) begin
+      cfg[p].budget = BudgetW'(2);
+      directed_fronts[p].delete();
+      directed_bad_end[p].delete();
+    end
+    reset_models();
+    insts.delete();
+    inj = '0;
+    inj.arm = 1'b1;
+    inj.target = InjIrqLog;
+    inj.pair = pair_t'(LogPair);
+    inj.double_bit = 1'b1;
+    inj.bit_pos = 7'((bit_pos >= 0) ? bit_pos : 10);
+    if (bit_pos < 0) begin
+      logic [LogBits-1:0] mask;
+      mask = '0;
+      mask[5] = 1'b1;
+      if (count_flips == 2) mask[66] = 1'b1;
+      mask[EccCodeW+2] = 1'b1;
+      if (id_flips == 2) mask[EccCodeW+9] = 1'b1;
+      force dut.inj_mask = mask;
+      force dut.inj_double = 1'b1;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    while (lim_of(2 * LogPair) == 0) @(negedge clk);
+    irq[LogId] = 1'b1;
+    left = 4000;
+    while (left > 0 && !irq_valid[LogPair]) begin
+      @(negedge clk);
+      left--;
+    end
+    if (left == 0) begin
+      fail("log case: no delivery");
+      release dut.inj_mask;
+      release dut.inj_double;
+      log_directed = 0;
+      directed = 0;
+      return;
+    end
+    if (irq_id[LogPair] != irq_id_t'(LogId))
+      fail($sformatf("log case: delivered id %0d, expected %0d", irq_id[LogPair], LogId));
+
+    // exactly one report, and for a corrected entry the interrupt is still taken
+    fatals = 0;
+    repeat (40) begin
+      @(negedge clk);
+      if (fatal[LogPair]) fatals++;
+      if (inj_done) inj.arm = 1'b0;
+    end
+    release dut.inj_mask;
+    release dut.inj_double;
+    if (bit_pos >= 0) begin
+      word = 0;
+      corrected = 1;
+      extra = 1;
+    end else begin
+      word = (count_flips == 1 && id_flips == 2) ? 1 : 0;
+      corrected = 0;
+      extra = (word == 0) ? int'(id_flips == 1) : int'(count_flips == 1);
+    end
+    if (log_events.size() != 1)
+      fail($sformatf("log case: %0d reports, expected one", log_events.size()));
+    else check_log_report(log_events[0], LogPair, word, corrected, 1'b1, extra);
+    if (fatals != (corrected ? 0 : 1))
+      fail($sformatf("log case: %0d fatal pulses, expected %0d", fatals, corrected ? 0 : 1));
+    if (corrected) begin
+      left = 4000;
+      while (left > 0 && !(insts.size() == 1 && all_committed())) begin
+        @(negedge clk);
+        left--;
+      end
+      if (left == 0) fail("log case: corrected interrupt never taken");
+    end
+    $display("log case: bit %0d, flips %0d and %0d, %0d reports, fatal %0d", bit_pos,
+             count_flips, id_flips, log_events.size(), fatals);
+    inj = '0;
+    log_directed = 0;
+    directed = 0;
+  endtask
+
+  task automatic log_cases();
+    logic [63:0] rng_before;
+    logic [NumIrqs-1:0] irq_before;
+    irq_route_t [NumIrqs-1:0] route_before;
+    rng_before = rng;
+    irq_before = irq;
+    route_before = route;
+    // straddling the end of the count word, and the end of the entry
+    log_trial(EccCodeW - 1, 0, 0);
+    log_trial(LogBits - 1, 0, 0);
+    // uncorrectable count word with a corrected id word, the reverse, and both uncorrectable
+    log_trial(-1, 2, 1);
+    log_trial(-1, 1, 2);
+    log_trial(-1, 2, 2);
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_models();
+    rng = rng_before;
+    irq = irq_before;
+    route = route_before;
+    insts.delete();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = 64'(seed) * 64'd2862933555777941757 + 64'd3037000493;
@@ -1196,6 +1356,8 @@ module tb_irq;
     inj = '0;
     inj_expect = 0;
     inj_wait = 0;
+    log_directed = 0;
+    n_two_words = 0;
     irq = '0;
     route = '0;
     ras_irq = 1'b0;
@@ -1215,6 +1377,8 @@ module tb_irq;
     insts.delete();
     // a second edge before, in and after the decision cycle of the first
     edge_cases();
+    // errors in both words of a log entry
+    log_cases();
 
     // random arrivals with rollbacks, closes in front, margin closes and injections
     @(negedge clk);
@@ -1273,6 +1437,7 @@ module tb_irq;
              n_rollbacks, n_fence, n_holds, n_corrected, n_fatal, n_resets);
     $display("early ends at wfi %0d, wakes %0d, deliveries in a halt's first cycle %0d",
              n_wfi_ends, n_wfi_wakes, n_halt_deliveries);
+    $display("injections into both words of an entry %0d", n_two_words);
     if (n_deliveries < 50 || n_replays == 0 || n_front_deliveries == 0 || n_holds == 0 ||
         n_first_cycle != 2 || n_wfi_ends == 0 || n_wfi_wakes == 0)
       fail("scenario coverage too low");
