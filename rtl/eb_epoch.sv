@@ -204,7 +204,6 @@ module eb_epoch
   logic                  margin_ok;
   logic   [         1:0] retries_eff;
   logic   [NumRoles-1:0] limit_we;
-  logic                  has_ckpt_eff;
   logic   [NumRoles-1:0] marker_run;
 
   assign running = state_q == StRun;
@@ -236,15 +235,12 @@ module eb_epoch
   // detection and fence
   assign detect = running && (mismatch_i.valid || uncorr_i || sig_bad || marker_bad || over_bad);
   assign retries_eff = commit_now ? 2'd0 : retries_q;
-  assign has_ckpt_eff = has_ckpt_q || commit_now;
   // the acknowledgements come through the port registers, so the count runs a cycle longer
   assign halt_timeout = (state_q == StHalt) && (halt_cnt_q == HaltCntW'(HaltAckLimit))
       && !((acked_q[Main] || ack[Main]) && (acked_q[Chk] || ack[Chk]));
-  // with no committed checkpoint every detection is a failed replay of the first epoch
   assign fence_now = (state_q != StFenced)
       && (fatal_i
-          || (detect && ((retries_eff == 2'(MaxRetries))
-                         || (!has_ckpt_eff && (retries_eff == 2'(MaxRetries - 1)))))
+          || (detect && (retries_eff == 2'(MaxRetries)))
           || halt_timeout
           || ((state_q == StRestore) && restore_err_i));
   assign rollback_now = detect && !fence_now;

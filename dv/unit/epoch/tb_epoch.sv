@@ -651,9 +651,8 @@ module tb_epoch;
       det_at = cycle;
       acks_at = -1;
       rb = RbHalt;
-      // before the first commit the first detection is already a failed replay
-      expect_fence = (!cond_prev && (rollbacks == ((committed < 0) ? MaxRetries - 1 : MaxRetries)))
-          || timeout_case;
+      // the failed run and its failed replays, before the first commit as after it
+      expect_fence = (!cond_prev && (rollbacks == MaxRetries)) || timeout_case;
       fence_due = timeout_case ? cycle + HaltAckLimit + 2 : cycle + 1;
       if (same_cycle_armed) begin
         if (!cond_prev) fail("same-cycle case without commit conditions");
@@ -1149,8 +1148,13 @@ module tb_epoch;
     if (!halt) fail(what);
   endtask
 
+  // the reset checkpoints fail to compare every time: the first detection is the failure of
+  // the first run, and each restart with no restore words is a replay of it, so the pair is
+  // fenced at the detection after the last allowed replay
   task automatic first_epoch_failures();
+    int restarts;
     if (committed >= 0) fail("first epoch case after a commit");
+    restarts = n_no_restore;
     sig_bad_next = 1;
     expect_halt("unequal reset checkpoints not detected");
     if (halt) n_sig_bad++;
@@ -1158,15 +1162,20 @@ module tb_epoch;
     sig_bad_next = 0;
     if (fenced || retries != 2'd1) fail($sformatf("first failure left retries %0d", retries));
     commit_defer = 1'b1;
-    for (int i = 2; i <= MaxRetries; i++) begin
+    for (int i = 2; i <= MaxRetries + 1; i++) begin
       repeat (3 + rnd() % 120) @(negedge clk);
       if (committed >= 0) fail("reset checkpoint committed under deferral");
-      detect_once((i == 2) ? 0 : 2);
+      detect_once((i % 2 == 0) ? 0 : 2);
       wait_rollback_end();
-      if (i < MaxRetries && (fenced || retries != 2'(i)))
-        fail($sformatf("failure %0d before the first commit left retries %0d", i, retries));
+      if (i <= MaxRetries && (fenced || retries != 2'(i)))
+        fail($sformatf("failure %0d before the first commit left retries %0d, fenced %0b", i,
+                       retries, fenced));
     end
-    if (!fenced) fail("third failure before the first commit did not fence");
+    if (!fenced)
+      fail($sformatf("failure %0d before the first commit did not fence", MaxRetries + 1));
+    if (n_no_restore - restarts != MaxRetries)
+      fail($sformatf("%0d restarts with no restore words before the fence, expected %0d",
+                     n_no_restore - restarts, MaxRetries));
     commit_defer = 1'b0;
   endtask
 
@@ -1256,7 +1265,7 @@ module tb_epoch;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // detections before the first commit restart without restore, and the third fences
+    // detections before the first commit restart without restore, and the fourth fences
     first_epoch_failures();
     clear_fence();
     wait_commits(2);
