@@ -465,10 +465,11 @@ reset checkpoints, an uncorrectable word in them, or a compare timeout) has no
 checkpoint to restore. Both cores have retired nothing and still hold their
 reset state. The block halts the pair, discards both streams, and once both
 cores have acknowledged the halt it pulses ``restart`` with no restore words
-and a limit of 0, so the cores send the reset checkpoint again. This counts as
-a failed replay of the first epoch: the third failure in a row fences the pair
-with a fence record, and the restart comes within 100 cycles of detection like
-every other.
+and a limit of 0, so the cores send the reset checkpoint again. The first
+detection counts as the failure of the first run and each later one as a
+failed replay, so the fourth detection in a row fences the pair with a fence
+record, as in any other epoch. The restart comes within 100 cycles of
+detection like every other.
 
 Halt, restore and restart
 -------------------------
@@ -951,8 +952,9 @@ in a word is corrected in place and recorded once as a corrected error. An
 uncorrectable error loses the entry and is fatal for the pair, which is fenced.
 The error is recorded with kind ``ErrIoLogEcc`` in the I/O log ECC source of
 the pair, with bit 39 of ERR_ADDR set and bit 0 naming the word (0 count,
-1 ID). One interrupt log error is recorded per cycle, lowest pair first, and
-the others are held until recorded.
+1 ID). The errors of both words of an entry are reported together, as one
+unit's errors of one cycle. One pair is reported a cycle, lowest pair first,
+and the other pairs hold their errors until reported.
 
 ERR_INJECT target 7 flips bit_pos, and with double_bit also the next bit, of
 the next entry written for the target pair. Bits 0 to 71 are the count word
@@ -1151,14 +1153,14 @@ the next error.
 
 One unit can detect several errors in one cycle, for example in two banks of
 the store buffer, in the skew and the replication FIFO of one pair, in the
-checkpoint words of both cores, or a corrected and an uncorrectable word
-together. Its report then carries the most severe of them (at equal severity
-the lowest bank, FIFO or core), the number of further corrected errors, and a
-flag that more than one error was seen. Every one of these errors is counted:
-each corrected error adds one to ERR_COUNT and to the bucket level, exactly as
-if it had come in a cycle of its own. A record that is already valid, or that
-takes two or more errors in one cycle, whether from one report or from
-several, sets overflow.
+checkpoint words of both cores, in both words of an interrupt log entry, or a
+corrected and an uncorrectable word together. Its report then carries the most
+severe of them (at equal severity the lowest bank, FIFO, core or word), the
+number of further corrected errors, and a flag that more than one error was
+seen. Every one of these errors is counted: each corrected error adds one to
+ERR_COUNT and to the bucket level, exactly as if it had come in a cycle of its
+own. A record that is already valid, or that takes two or more errors in one
+cycle, whether from one report or from several, sets overflow.
 
 The checkpoint store reports each pair apart, so that the errors of one pair
 are never counted in the record of another. In the compare unit an
