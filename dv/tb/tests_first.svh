@@ -152,8 +152,9 @@ task automatic first_chk_write_upset_test();
   first_others_clean(pair);
 endtask
 
-// every reset checkpoint of the main core is flipped: the third detection before the first
-// commit fences the pair with its record, and the other pairs run to their own images
+// every reset checkpoint of the main core is flipped: the first run and its three replays fail,
+// so the fourth detection before the first commit fences the pair with its record, and the
+// other pairs run to their own images
 task automatic first_fence_test();
   int unsigned pair;
   logic [31:0] status;
@@ -184,16 +185,16 @@ task automatic first_fence_test();
   end
   $display("[%0d] pair %0d fenced after %0d halts and %0d restarts with no restore words", cycle,
            pair, halts_seen[pair], refs[pair].first_restarts);
-  if (halts_seen[pair] != MaxRetries || refs[pair].restarts != MaxRetries - 1 ||
-      refs[pair].first_restarts != MaxRetries - 1)
+  if (halts_seen[pair] != MaxRetries + 1 || refs[pair].restarts != MaxRetries ||
+      refs[pair].first_restarts != MaxRetries)
     fail($sformatf(
          "pair %0d halted %0d times and restarted %0d times (%0d with no restore words), expected %0d halts and %0d restarts with none",
          pair,
          halts_seen[pair],
          refs[pair].restarts,
          refs[pair].first_restarts,
-         MaxRetries,
-         MaxRetries - 1
+         MaxRetries + 1,
+         MaxRetries
          ));
   if (!status[2]) fail($sformatf("fenced pair %0d status 0x%08h, cores not halted", pair, status));
   check_fence_record(pair, release_cycle);
@@ -207,9 +208,9 @@ task automatic first_fence_test();
   read_counters();
   pair_on[pair] = 1;
   if (refs[pair].drained_bytes != 0) fail($sformatf("fenced pair %0d drained bytes", pair));
-  if (restarts_seen[pair] != MaxRetries - 1)
+  if (restarts_seen[pair] != MaxRetries)
     fail($sformatf("pair %0d restarted %0d times by the end, expected %0d", pair,
-                   restarts_seen[pair], MaxRetries - 1));
+                   restarts_seen[pair], MaxRetries));
   if (!ctrl_out[2*pair].halt || !ctrl_out[2*pair+1].halt)
     fail($sformatf("fenced pair %0d does not keep its cores halted", pair));
   first_others_clean(pair);
