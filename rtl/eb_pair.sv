@@ -598,7 +598,7 @@ module eb_pair
   assign inj_done_o = cmp_inj_done || io_inj_done;
 
   // the i/o unit's reads share the pair's path to fwd, and fwd answers a pair in request order
-  assign rd_req_valid_o = amo_rd_valid || cap_rd_valid;
+  assign rd_req_valid_o = amo_rd_valid || (cap_rd_valid && !io_rd_hold);
   assign rd_req_o = amo_rd_valid ? amo_rd : cap_rd;
   assign cap_rd_ready = rd_req_ready_i && !amo_rd_valid && !io_rd_hold;
   assign cap_rsp_valid = rd_rsp_valid_i && !amo_rsp_take;
