@@ -337,9 +337,10 @@ same way, by cases taken from the known-issues list and from the new rules.
      - hang of one pair
      - The first limit above 0 is given only when the reset checkpoint has
        committed. A detection before that restarts both cores with no restore
-       words, and it counts as a failed replay, so the third fences the pair.
-     - tb_epoch, passed. first_ckpt_upset, first_chk_write_upset and
-       first_fence on both builds, passed
+       words. It counts as the failure of the first run, so three replays
+       follow and the fourth detection in a row fences the pair (DR-64).
+     - tb_epoch, passed. first_ckpt_upset, first_chk_write_upset,
+       first_fence and first_fence_replays on both builds, passed
    * - DR-34
      - One load read two copies of a line with a corrected word each, in two
        banks in one cycle. The store buffer reported one error, so ERR_COUNT
@@ -621,7 +622,7 @@ same way, by cases taken from the known-issues list and from the new rules.
        asks for. A write that fits is taken, and one that does not is
        refused and closes the epoch in front of it.
      - cover_hold_full with +every=1 on the small build, and the other
-       cover_hold_full rows, io_ rows, uc3_replay and uc1_upset on both
+       cover_hold_full rows, io rows, uc3_replay and uc1_upset on both
        builds, passed
    * - DR-58
      - An input edge arrived in the cycle in which the pending interrupt
@@ -633,6 +634,76 @@ same way, by cases taken from the known-issues list and from the new rules.
        the routed pair of its own edge, and an assertion checks it.
      - release_irq_edge_delivery on both builds and the decision-cycle
        cases of tb_irq (mutant M52), passed
+   * - DR-59
+     - Both cores presented a device read as a WRAP burst of two or four
+       beats. The I/O unit issued it at the manager port as INCR from the
+       core's address, so the device returned the registers after the
+       address instead of those of the wrap window, and a four-beat read ran
+       into the next line.
+     - wrong device registers read, wrong data
+     - The I/O unit keeps the burst of the core's request with its address,
+       size and length, and issues the device read or shared atomic's read
+       in that shape.
+     - io_dev_wrap on both builds and the WRAP case of tb_io, passed
+   * - DR-60
+     - The main core hung below its limit with nothing presented, while its
+       checker presented the next store. The checker's AW was accepted and
+       its W beat waited for a main-core copy. The compare counted a checker
+       write only once its beat was taken, so no cycle was a stall and the
+       pair never timed out.
+     - pair hangs
+     - The checker's capture unit reports each cycle in which its W beat is
+       presented and not taken or its AW is queued with no beat taken, and
+       the compare counts it as a stall. The main core's own write held at
+       its port excuses that wait, like a write waiting for a line, so a
+       pair whose main core waits at its limit is not timed out.
+     - rules_hang_main with the beat presented and with the AW alone on both
+       builds, and the write wait cases of tb_capture and tb_compare, passed
+   * - DR-61
+     - An upset flipped a bit in each of the two words of an interrupt log
+       entry. Both were corrected in place, but the interrupt unit reported
+       one error a cycle, so the record counted one corrected error and
+       kept overflow clear. An uncorrectable word beside a corrected one
+       lost the flag for more than one error.
+     - errors lost from the count
+     - The interrupt unit reports both words of an entry in one report,
+       with the flag for more than one error and the count of further
+       corrected ones, as the other sources do.
+     - ras_irq_log_double (bit 71 and bit 85) on both builds and the log
+       word cases of tb_irq, passed
+   * - DR-62
+     - A shared load-reserved waited at the I/O unit for the commit in front
+       of it, while a private load accepted after it went to fwd at once.
+       fwd answers a pair in request order and the capture unit answers a
+       core in acceptance order, so the load's answer waited for the
+       load-reserved and the load-reserved's read waited behind the load.
+     - pair hangs
+     - While the I/O unit holds a shared load-reserved or a shared atomic
+       that returns a value, the capture unit's reads are held from fwd, so
+       the I/O unit's read reaches fwd first.
+     - io_lr_read_behind on both builds and the read-behind case of tb_io,
+       passed
+   * - DR-63
+     - A pair held a private and a shared reservation apart. A store-
+       conditional to a shared line succeeded after a later load-reserved
+       of a private line, and the same with the kinds swapped, so a store
+       that the ISA fails was committed and drained.
+     - data written that the program did not write
+     - A pair holds one reservation. Every load-reserved replaces it, and
+       every store-conditional and every rollback clears it, whichever
+       region each lies in (interface specification, Atomics).
+     - io_sc_pairing with X shared and with X private on both builds and
+       the mixed exclusive cases of tb_io, passed
+   * - DR-64
+     - One core's reset checkpoint differed in every stream it sent, so
+       every run ended in a mismatch before the first commit. The first
+       detection was counted as a failed replay, and the pair was fenced
+       after two replays where every later epoch gets three.
+     - pair fenced one replay early
+     - A detection before the first commit counts as the failure of the
+       first run, and the fourth detection in a row fences the pair.
+     - first_fence_replays and first_fence on both builds and
+       first_epoch_failures of tb_epoch, passed
 
 Review of the store buffer state split and port timing
 ======================================================
