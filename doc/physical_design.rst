@@ -227,24 +227,24 @@ tree.
 Block         Target                     Cells      Setup WC / BC (ps)   Hold WC / BC (ps)   DRC   Measured latency WC / BC (ps)   Tree latency WC / BC (ps)   Equivalence   RTL
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 small         ``make pnr-small``
-eb_capture    ``make pnr-eb_capture``    17,800     61.3 / 472.8         120.8 / 33.6        0     145.35 / 73.11                  138.3 / 70.1                proved, 6 s   b629956
-eb_compare    ``make pnr-eb_compare``    32,718     313.7 / 622.5        126.5 / 25.3        0     175.60 / 94.91                  160.6 / 85.2                proved, 11 s  b629956
+eb_capture    ``make pnr-eb_capture``    17,432     69.4 / 485.8         105.8 / 33.2        0     131.49 / 68.82                  124.7 / 64.8                proved, 16 s  0993021
+eb_compare    ``make pnr-eb_compare``    32,658     166.2 / 516.8        124.8 / 24.9        0     178.97 / 95.86                  168.2 / 88.9                proved, 25 s  0993021
 eb_sbuf       ``make pnr-eb_sbuf``
 eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 7 s   12401b5
 eb_fwd        ``make pnr-eb_fwd``        51,842     299.6 / 621.5        117.6 / 25.7        0     209.34 / 115.55                 196.6 / 107.3               proved, 34 s  cc549c2
-eb_epoch      ``make pnr-eb_epoch``      8,290      110.6 / 482.7        108.0 / 33.7        0     129.66 / 65.95                  123.5 / 62.6                proved, 3 s   b629956
+eb_epoch      ``make pnr-eb_epoch``      8,380      119.0 / 500.7        112.0 / 32.8        0     125.79 / 62.79                  120.1 / 59.8                proved, 10 s  0993021
 eb_ckpt       ``make pnr-eb_ckpt``       21,884     524.3 / 984.0        121.3 / 26.6        0     200.46 / 106.19                 186.1 / 97.5                proved, 5 s   cc549c2
-eb_io         ``make pnr-eb_io``         42,729     89.6 / 522.2         127.1 / 32.1        0     205.06 / 106.93                 189.7 / 98.4                proved, 16 s  3289683
-eb_irq        ``make pnr-eb_irq``        22,700     100.8 / 520.4        120.6 / 34.2        0     162.99 / 82.71                  152.0 / 76.9                proved, 11 s  12401b5
+eb_io         ``make pnr-eb_io``         42,821     179.0 / 532.5        113.4 / 30.5        0     213.41 / 109.90                 200.2 / 102.6               proved, 26 s  0993021
+eb_irq        ``make pnr-eb_irq``        22,255     93.5 / 513.0         119.8 / 31.5        0     154.25 / 83.89                  144.6 / 78.1                proved, 20 s  0993021
 eb_drain      ``make pnr-eb_drain``      71,239     74.0 / 509.1         124.9 / 31.6        0     220.39 / 115.66                 202.1 / 105.2               proved, 35 s  cc549c2
 eb_ras        ``make pnr-eb_ras``        56,941     352.7 / 920.6        118.1 / 31.4        0     218.76 / 117.26                 210.7 / 111.7               proved, 50 s  cc549c2
 eb_csr        ``make pnr-eb_csr``        17,347     602.7 / 1,073.0      113.2 / 32.3        0     142.09 / 75.56                  136.3 / 72.2                proved, 11 s  cc549c2
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 
 The rows were measured on two or three cores while the machine carried
-other work. The RTL of each unit with a row of commit cc549c2, 12401b5 or
-3289683 is unchanged in commit b629956. eb_sbuf and the small build were not
-laid out on the RTL of commit b629956. Cells count every placed cell but fillers.
+other work. The RTL of each unit with a row of commit cc549c2 or 12401b5 is
+unchanged in commit 0993021. eb_sbuf and the small build were not laid out on
+the RTL of commit 0993021. Cells count every placed cell but fillers.
 
 On the RTL of commit 4d55b76, before its units were kept as modules, the
 small build was laid out twice. The better layout missed setup at WC by

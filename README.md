@@ -34,14 +34,14 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
 the routed netlist and the netlist test) on the RTL of this repository. On it, eleven of the
 twelve units passed `make pnr-BLOCK`, while eb_sbuf and the small build were not laid out on it,
-and `make pnr-gates` and `make regress` were not run on it. The features of the requirements are all
-built. `make test` on this RTL passed 390 runs and failed the 2 listed in
-`dv/tests/known_failing.txt` (uc2_scatter and release_lookup_rate), with no data corruption
-and no hang. The misses, each detailed under Known issues, are:
+and `make pnr-gates`, `make regress` and `make synth` were not run on it. The features of the
+requirements are all built. The runs of `make test` listed in `dv/tests/known_failing.txt`
+(uc2_scatter and release_lookup_rate) fail, and no known failure is a data corruption or a hang.
+The misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
-| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | the clock is met with 160 ps to spare, and the worst path from an input to a register (a main core's AW address to the capture unit's take register) has 32.6 ps beyond the 150 ps, against a spread of about 200 ps | `make synth` |
+| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | on the RTL of commit b629956, the clock is met with 160 ps to spare, and the worst path from an input to a register (a main core's AW address to the capture unit's take register) has 32.6 ps beyond the 150 ps, against a spread of about 200 ps | `make synth` |
 | Layout of every block on this RTL | eleven of the twelve units pass, and eb_sbuf and the small build were not laid out on this RTL | `make pnr-BLOCK` |
 | New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
 
@@ -146,36 +146,37 @@ it has been checked on this RTL.
 ## Measured results
 
 Each row gives the make target and the RTL it was measured on. This RTL is that of this
-repository. The synthesis script aims at 0.928 of the period, so a unit that meets its clock
+repository. Rows that name an earlier commit were not measured again after the RTL changed. The synthesis script aims at 0.928 of the period, so a unit that meets its clock
 shows about 150 ps to spare and that time is kept for the wires of layout (see
 `tools/README.rst`).
 
 | Target | Specification | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Restart after detection | 100 cycles at most | 92 cycles worst over 110 rollbacks in the uc1_upset runs (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds) | this RTL | `make test` |
-| Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | this RTL | `make test` |
-| Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window, pair 0 fenced with its record (uc2_contain) | this RTL | `make test` |
-| Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay on large seed 1 and the small build, large seed 2 in `make regress`) | this RTL, seed 2 on earlier RTL | `make test`, `make regress` |
-| Use case 4, drain port use while committed data waits | 90% of write beats | 99.4%, W beats in 16,388 of 16,484 cycles with committed data waiting, each pair storing 64 KB (uc4_drain) | this RTL | `make test` |
-| Use case 5, fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | this RTL | `make test` |
-| Detection before the first commit | restart without restore, fence at the third | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence) | this RTL | `make test` |
-| Compare skew | 32 writes | 32 writes of skew and 128 replicated read beats reached on every pair, memory equals Spike's (skew, both builds) | this RTL | `make test` |
-| Manager port transactions outstanding | 32 reads and 32 writes at most, PAIR_CREDITS reads per pair | writes reach 32, each pair's reads reach its 8 credits, at most 29 at once with four pairs (mgr_outstanding, both builds), and the memory model fails any run that passes 32 | this RTL | `make test` |
-| Write acceptance within a line | 1 beat per cycle | 96 beats with no stall (tb_sbuf), 5,604 stores to the gather line with AW and W together and none waiting (release_store_rate, both builds) | this RTL | `make test` |
-| Write acceptance across consecutive lines | 1 beat per cycle, one cycle more at each new line | 32 consecutive lines per pair: 31 stalled cycles for one pair, one at each line after the first, and 128 for four pairs together (tb_sbuf) | this RTL | `make test` |
-| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf), and at the top level 1,928 of the 1,934 cycles that owe a new line take one (release_lookup_rate, listed as failing) | this RTL | `make test` |
-| Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain) | this RTL | `make test` |
-| Writes waiting for lines while the manager holds AW and W ready low | no compare timeout, rollback or fence | writes waited up to 16,652 cycles against a PAIR_TIMEOUT of 4,096 with no timeout, and memory equals Spike's (mgr_hold, both builds). A checker that stops presenting still times out 4,096 cycles after its last compare (mgr_hold_timeout, both builds) | this RTL | `make test` |
-| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,020 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 194 cycles with a write response latency of 100, 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | this RTL, seed 2 of reclaim_bound on earlier RTL | `make test`, `make regress` |
-| Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain, and no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | this RTL | `make test` |
-| Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | this RTL | `make planted` |
+| Restart after detection | 100 cycles at most | 92 cycles worst over 240 rollbacks in the uc1_upset runs (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds) | 9c48d9c | `make test` |
+| Upsets of use case 1 | 200 points on fixed seeds | 240 upsets injected and rolled back, 40 in each uc1_upset run (large seeds 1 to 5, small seed 1), and a run that injects or rolls back fewer than its 40 fails | 9c48d9c | `make test` |
+| Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | b629956 | `make test` |
+| Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window, pair 0 fenced with its record (uc2_contain) | b629956 | `make test` |
+| Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay on large seed 1 and the small build, large seed 2 in `make regress`) | b629956, seed 2 on earlier RTL | `make test`, `make regress` |
+| Use case 4, drain port use while committed data waits | 90% of write beats | 99.4%, W beats in 16,388 of 16,484 cycles with committed data waiting, each pair storing 64 KB (uc4_drain) | b629956 | `make test` |
+| Use case 5, fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | b629956 | `make test` |
+| Detection before the first commit | restart without restore, three failed replays, fence at the fourth detection | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence, first_fence_replays) | b629956 | `make test` |
+| Compare skew | 32 writes | 32 writes of skew and 128 replicated read beats reached on every pair, memory equals Spike's (skew, both builds) | b629956 | `make test` |
+| Manager port transactions outstanding | 32 reads and 32 writes at most, PAIR_CREDITS reads per pair | writes reach 32, each pair's reads reach its 8 credits, at most 29 at once with four pairs (mgr_outstanding, both builds), and the memory model fails any run that passes 32 | b629956 | `make test` |
+| Write acceptance within a line | 1 beat per cycle | 96 beats with no stall (tb_sbuf), 5,604 stores to the gather line with AW and W together and none waiting (release_store_rate, both builds) | b629956 | `make test` |
+| Write acceptance across consecutive lines | 1 beat per cycle, one cycle more at each new line | 32 consecutive lines per pair: 31 stalled cycles for one pair, one at each line after the first, and 128 for four pairs together (tb_sbuf) | b629956 | `make test` |
+| New-line lookups, all pairs | 1 per cycle | 192 lookups in 192 cycles with 4 pairs (tb_sbuf), and at the top level 1,928 of the 1,934 cycles that owe a new line take one (release_lookup_rate, listed as failing) | b629956 | `make test` |
+| Manager port wait of a pair with committed data | the bound of the interface specification (Manager port) | longest wait 70 cycles under the bound for every pair (tb_drain) | b629956 | `make test` |
+| Writes waiting for lines while the manager holds AW and W ready low | no compare timeout, rollback or fence | writes waited up to 16,652 cycles against a PAIR_TIMEOUT of 4,096 with no timeout, and memory equals Spike's (mgr_hold, both builds). A checker that stops presenting still times out 4,096 cycles after its last compare (mgr_hold_timeout, both builds) | b629956 | `make test` |
+| Return of borrowed lines | the bound of the interface specification (Quota) | longest starvation 1,020 cycles against a bound of 18,517 (starve), 1,968 against 25,300 (reclaim_bound, seeds 1 and 2, seed 2 in `make regress`) and 97 and 194 cycles with a write response latency of 100, 585 and 480 cycles against bounds of 1,900 and 1,823 (tb_drain seeds 1 and 2) | b629956, seed 2 of reclaim_bound on earlier RTL | `make test`, `make regress` |
+| Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain, and no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | b629956 | `make test` |
+| Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | b629956 | `make planted` |
 | Further seeds of CI runs | pass | uc1_upset +points=40 +halt_hold on large seeds 1 to 10 and small seeds 1 and 2 (181 rollbacks, worst restart 91 cycles), uc3_replay +points=12 +halt_hold, reclaim_bound (longest starvation 1,965 cycles against a bound of 25,285) and soak on large seed 2, all passed | earlier RTL | `make regress` |
-| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | this RTL | `make formal` |
-| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,836 of 2,860), 98.9% branches (1,847 of 1,868), small 97.6% lines (2,787 of 2,855), 91.8% branches (1,708 of 1,860), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | this RTL | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
-| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 164, eb_sbuf 161, eb_compare 154, eb_epoch 173, eb_irq 156, eb_io 152, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | this RTL | `make synth` |
+| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | b629956 | `make formal` |
+| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,836 of 2,860), 98.9% branches (1,847 of 1,868), small 97.6% lines (2,787 of 2,855), 91.8% branches (1,708 of 1,860), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | b629956 | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | b629956 | `make mutants` |
+| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | b629956 | `make ports` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 152, eb_sbuf 161, eb_compare 154, eb_epoch 166, eb_irq 153, eb_io 158, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | b629956 | `make synth` |
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_capture, eb_compare, eb_epoch, eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_sbuf and the small build not laid out on it | this RTL (eleven units) | `make pnr-BLOCK` |
 | Small build's layout netlist equal to its RTL, unit by unit | every part proved | every part proved, the store buffer's in 1,744 s of the 1,800 s budget, on the synthesized netlist (334,865 cells, 72,042 registers) | 406c540 | `make pnr-synth-small`, `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
 | Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist above | 406c540 | `make pnr-gates` |
@@ -184,8 +185,8 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 
 | Item | Reason |
 |---|---|
-| Input paths do not spare the tree latency spread | `make synth` meets 480 MHz with 160 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 32.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
-| Layout of eb_sbuf and the small build not run on this RTL | eb_sbuf changed after its last layout and was not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. A layout of eb_sbuf on this RTL was stopped during the repair before detailed routing, with setup 52 ps short at that point, to leave the machine to other runs. |
+| Input paths do not spare the tree latency spread | On the RTL of commit b629956, `make synth` meets 480 MHz with 160 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 32.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
+| Layout of eb_sbuf and the small build not run on this RTL | eb_sbuf changed after its last layout and was not laid out again, so the small build was not laid out either, and `make pnr-gates` was not run. A layout of eb_sbuf on the RTL of commit b629956 was stopped during the repair before detailed routing, with setup 52 ps short at that point. The units changed since (eb_capture, eb_compare, eb_epoch, eb_io and eb_irq) were laid out again and passed; the pair wiring of eb_pair is laid out only inside the small build. |
 | A new line costs the first beat one cycle | The first beat of a store to the next line is accepted a cycle after its AW (488 of 496 next-line stores in release_store_rate), so a pair streaming consecutive lines is accepted at 0.909 beats per cycle. A store to a line that no held result serves waits four cycles, so single stores to new lines are accepted at 0.200 per cycle. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997) against 1 per cycle, while tb_sbuf measures 192 lookups in 192 cycles. Two designs of the registered lookup select were the attempts, and the test is listed as failing. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each against 0.571, 0.286 and 0.143, because each pair presents one request at a time under rule K1 and a store to a line that no held result serves waits four cycles. The test stays listed. |
@@ -194,4 +195,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Mutants M28 and M44 waived | Each changes a reset value that is read only under a qualifier. M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44 changes the reset value of the store buffer's drain output queue; its miter at the formal build passed the base case and its induction step was undecided after 38 minutes. These are the two that may stay waived. M05 is proved only for the formal build. |
 | Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported, as the interface specification states. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. A checker that is itself faulty can have a write accepted past its limit while the skew FIFO holds main copies of its epoch; the compare, the count checks or the stall timeout then detect it. The store buffer forms its take a second time for a cycle without a commit or discard, to keep those inputs off the port's next line; assertions tie the two forms together in simulation, and no proof does. eb_capture.sv, eb_epoch.sv, eb_sbuf.sv, eb_compare.sv and eb_io_head.sv hold about 615 to 700 lines of logic each, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run with a contended spinlock ends as inconclusive and fails. None occurred in the listed runs. |
+| A pair disabled longer than PAIR_TIMEOUT can time out | A pair whose PAIR_CTRL.enable is cleared for longer than PAIR_TIMEOUT while its checker has not matched every main-core beat in the skew FIFO takes a compare timeout and a rollback, because a main-core beat that waits for the checker is a stall whatever the main core waits for (interface specification, Checker). A probe run of rules_disable with a hold of 6,000 cycles, with the checker write wait and on the RTL before it, rolled back each held pair once and ended at its image. The specification states no exception for a disabled pair, so no test asserts either outcome. |
+| A main core's held write excuses the checker's wait, tested in the unit only | The main core's write held at its port (a device write or atomic at its limit) excuses a checker write that waits for it. The capture unit's testbench checks the wait flag of both cores in every cycle, but no top-level run holds a main core's device write at its limit for longer than PAIR_TIMEOUT. |
+| A replayed shared load-reserved sets no reservation | A rollback clears the pair's reservation, and a replayed shared load-reserved is answered from the I/O log without setting it again, so the store-conditional after it fails, which the ISA allows as a spurious failure. |
 | Port timing across corners | The SDC's virtual clock has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path at WC are pessimistic by their difference (91 ps for eb_fwd and 199 ps for the small build, on earlier RTL). In the small build's two layouts on commit 4d55b76, hold repair padded input paths to about 180 ps at WC, and they then missed setup at WC by up to 76.1 ps. The flow sets up no timing mode for each corner. |
