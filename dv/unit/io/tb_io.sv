@@ -1386,15 +1386,16 @@ module tb_io;
     wait fork;
   endtask
 
+  typedef struct {
+    op_e             kind;
+    int              sub;
+    longint unsigned addr;
+    int              expect_ok;
+  } excl_t;
+
   // exclusives of both region kinds: the pair holds one reservation, which every load-reserved
   // replaces and every store-conditional and rollback clears
   task automatic case_one_reservation();
-    typedef struct {
-      op_e             kind;
-      int              sub;
-      longint unsigned addr;
-      int              expect_ok;
-    } excl_t;
     localparam longint unsigned SharedX = SharedBase + 64'h100;
     localparam longint unsigned SharedY = SharedBase + 64'h140;
     localparam longint unsigned PrivX = PrivBase + 64'h200;
