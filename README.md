@@ -34,7 +34,8 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 This is not a release. A release needs every block through `make pnr` (layout, equivalence of
 the routed netlist and the netlist test) on the RTL of this repository. On it, eleven of the
 twelve units passed `make pnr-BLOCK`, while eb_sbuf and the small build were not laid out on it,
-and `make pnr-gates`, `make regress` and `make synth` were not run on it. The features of the
+and `make regress` and `make synth` were not run on it. The small build's synthesized netlist
+passed `make pnr-gates`, and its equivalence check proved every unit but not the top. The features of the
 requirements are all built. The runs of `make test` listed in `dv/tests/known_failing.txt`
 (uc2_scatter and release_lookup_rate) fail, and no known failure is a data corruption or a hang.
 The misses, each detailed under Known issues, are:
@@ -171,15 +172,16 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Write beats issued after a firewall change | at most 13 (interface specification, Manager port) | at most 8, with AW or W held by the manager, by allow bit and by domain, and no AR first offered against a firewall older than two cycles (fw_write_held, fw_read_held, fw_domain_change, both builds) | b629956 | `make test` |
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | b629956 | `make planted` |
 | Further seeds of CI runs | pass | uc1_upset +points=40 +halt_hold on large seeds 1 to 10 and small seeds 1 and 2 (181 rollbacks, worst restart 91 cycles), uc3_replay +points=12 +halt_hold, reclaim_bound (longest starvation 1,965 cycles against a bound of 25,285) and soak on large seed 2, all passed | earlier RTL | `make regress` |
-| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | b629956 | `make formal` |
+| Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | this RTL | `make formal` |
 | Line and branch coverage | 90% of each, per build | large 99.2% lines (2,836 of 2,860), 98.9% branches (1,847 of 1,868), small 97.6% lines (2,787 of 2,855), 91.8% branches (1,708 of 1,860), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | b629956 | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | b629956 | `make mutants` |
-| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | b629956 | `make ports` |
+| Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
+| Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 152, eb_sbuf 161, eb_compare 154, eb_epoch 166, eb_irq 153, eb_io 158, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
 | Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | b629956 | `make synth` |
 | Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_capture, eb_compare, eb_epoch, eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_sbuf and the small build not laid out on it | this RTL (eleven units) | `make pnr-BLOCK` |
 | Small build's layout netlist equal to its RTL, unit by unit | every part proved | every part proved, the store buffer's in 1,744 s of the 1,800 s budget, on the synthesized netlist (334,865 cells, 72,042 registers) | 406c540 | `make pnr-synth-small`, `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist above | 406c540 | `make pnr-gates` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist of this RTL (340,792 cells), 40 upsets injected and rolled back, worst restart 92 cycles | this RTL | `make pnr-synth-small`, `make pnr-gates` |
+| Small build's synthesized netlist of this RTL equal to its RTL, unit by unit | every part proved | the twelve units proved (the store buffer in 50 s), the top with the units as black boxes ended inconclusive at the reset synchronizer's register (Known issues) | this RTL | `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
 
 ## Known issues
 
@@ -195,6 +197,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Mutants M28 and M44 waived | Each changes a reset value that is read only under a qualifier. M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44 changes the reset value of the store buffer's drain output queue; its miter at the formal build passed the base case and its induction step was undecided after 38 minutes. These are the two that may stay waived. M05 is proved only for the formal build. |
 | Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported, as the interface specification states. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. A checker that is itself faulty can have a write accepted past its limit while the skew FIFO holds main copies of its epoch; the compare, the count checks or the stall timeout then detect it. The store buffer forms its take a second time for a cycle without a commit or discard, to keep those inputs off the port's next line; assertions tie the two forms together in simulation, and no proof does. eb_capture.sv, eb_epoch.sv, eb_sbuf.sv, eb_compare.sv and eb_io_head.sv hold about 615 to 700 lines of logic each, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run with a contended spinlock ends as inconclusive and fails. None occurred in the listed runs. |
+| Top of the small build's netlist not proved equal | `make pnr-equiv-small PNR_EQ_NETLIST=synth` on this RTL proved the twelve units, but the top part, with the units as black boxes, ended inconclusive in 2 s because the equivalence checker found no partner in the RTL for the reset synchronizer's register. The same check proved the top on the RTL of commit 406c540, which had the same synchronizer. The cause was not looked into. |
 | A pair disabled longer than PAIR_TIMEOUT can time out | A pair whose PAIR_CTRL.enable is cleared for longer than PAIR_TIMEOUT while its checker has not matched every main-core beat in the skew FIFO takes a compare timeout and a rollback, because a main-core beat that waits for the checker is a stall whatever the main core waits for (interface specification, Checker). A probe run of rules_disable with a hold of 6,000 cycles, with the checker write wait and on the RTL before it, rolled back each held pair once and ended at its image. The specification states no exception for a disabled pair, so no test asserts either outcome. |
 | A main core's held write excuses the checker's wait, tested in the unit only | The main core's write held at its port (a device write or atomic at its limit) excuses a checker write that waits for it. The capture unit's testbench checks the wait flag of both cores in every cycle, but no top-level run holds a main core's device write at its limit for longer than PAIR_TIMEOUT. |
 | A replayed shared load-reserved sets no reservation | A rollback clears the pair's reservation, and a replayed shared load-reserved is answered from the I/O log without setting it again, so the store-conditional after it fails, which the ISA allows as a spurious failure. |
