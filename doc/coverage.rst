@@ -122,18 +122,18 @@ default arms in            the enum or the branch above leaves no value for them
 Results
 -------
 
-Both figures come from one full run of ``make coverage`` in ``.ci/run`` on
-commit 51a7f7f (161 runs: 104 for the large build with its unit tests, 57 for
-the small build with ``csr_small`` and ``ras_small``), with the exclusions of
-the list above. Every run passed.
+Both figures come from the coverage stage of ``.ci/run`` on the RTL of commit
+0993021 (168 runs: 107 for the large build with its unit tests, 61 for the
+small build with ``csr_small`` and ``ras_small``), with the exclusions of the
+list above. Every run passed.
 
 =====  ==================================  ===============  ===============  ============
 Build  Runs merged                         Lines            Branches         Cover points
 =====  ==================================  ===============  ===============  ============
-small  top-level runs, ``csr_small`` and   2,461 of 2,515   1,485 of 1,610   133 of 156
-       ``ras_small``                       (97.9%)          (92.2%)
-large  top-level runs and the other unit   2,513 of 2,519   1,589 of 1,618   123 of 158
-       tests                               (99.8%)          (98.2%)
+small  top-level runs, ``csr_small`` and   2,789 of 2,857   1,714 of 1,866   136 of 155
+       ``ras_small``                       (97.6%)          (91.9%)
+large  top-level runs and the other unit   2,838 of 2,862   1,852 of 1,874   126 of 157
+       tests                               (99.2%)          (98.8%)
 =====  ==================================  ===============  ===============  ============
 
 The large ``skew`` run, which had failed its own check in Verilator, passes in

@@ -116,8 +116,10 @@ kept in `tools/`, and `tools/README.rst` lists which tool runs each step.
 `.ci/run` installs what the tests need (the RISC-V cross compiler and the device tree compiler
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
 mutants, coverage, formal and ports. Its stages add up to about 19,400 s of CPU, or about 40
-minutes of 8 cores with no core idle. On this RTL, `.ci/run` in a fresh clone with an empty HOME passed in
-about 87 minutes on the 8 cores of this machine while layouts and synthesis ran beside it.
+minutes of 8 cores with no core idle. On this RTL, `.ci/run` in a fresh clone with an empty HOME
+passed lint, elab, test, mutants, formal and ports, and failed the coverage stage, because
+Verilator could not build the I/O unit's testbench. With that testbench fixed and two exclusions
+moved to their lines, the coverage stage (`make coverage-runs` after that model's build) passed in the same clone.
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
 gcc-riscv64-unknown-elf for rv64ima and run on Spike with `--log-commits`. They have a
@@ -153,14 +155,14 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 
 | Target | Specification | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Restart after detection | 100 cycles at most | 92 cycles worst over 240 rollbacks in the uc1_upset runs (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds) | 9c48d9c | `make test` |
-| Upsets of use case 1 | 200 points on fixed seeds | 240 upsets injected and rolled back, 40 in each uc1_upset run (large seeds 1 to 5, small seed 1), and a run that injects or rolls back fewer than its 40 fails | 9c48d9c | `make test` |
-| Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | b629956 | `make test` |
+| Restart after detection | 100 cycles at most | 92 cycles worst over 240 rollbacks in the uc1_upset runs (large seeds 1 to 5, small seed 1) and rollback_many_reads with eight 4-beat fills outstanding (both builds) | this RTL | `make test` |
+| Upsets of use case 1 | 200 points on fixed seeds | 240 upsets injected and rolled back, 40 in each uc1_upset run (large seeds 1 to 5, small seed 1), and a run that injects or rolls back fewer than its 40 fails | this RTL | `make test` |
+| Faulty bytes at the manager port, use case 1 | none | none, final memory equals Spike's in every uc1_upset run | this RTL | `make test` |
 | Use case 2, healthy pair's share per 10,000 cycles | within 5% of its weight share | within about 1% of 0.571, 0.286 and 0.143 in every window, pair 0 fenced with its record (uc2_contain) | b629956 | `make test` |
 | Use case 3, device reads and interrupts | each device read once, replays from the log, interrupts at the instruction count of the fault-free run | device reads once each over 12 upsets per run, every interrupt that no rollback overtook taken at its fault-free count and every discarded delivery taken again at the same count, final memory equals Spike's (uc3_replay on large seed 1 and the small build, large seed 2 in `make regress`) | b629956, seed 2 on earlier RTL | `make test`, `make regress` |
 | Use case 4, drain port use while committed data waits | 90% of write beats | 99.4%, W beats in 16,388 of 16,484 cycles with committed data waiting, each pair storing 64 KB (uc4_drain) | b629956 | `make test` |
 | Use case 5, fatal error to NMI / fault_n | 24 / 48 cycles | 2 / 2 cycles after the report reaches the RAS unit, 3 / 3 after the word leaves the RAM (uc5_escalation on every pair and the small build, tb_ras) | b629956 | `make test` |
-| Detection before the first commit | restart without restore, three failed replays, fence at the fourth detection | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence, first_fence_replays) | b629956 | `make test` |
+| Detection before the first commit | restart without restore, three failed replays, fence at the fourth detection | passes on both builds (first_ckpt_upset, first_chk_write_upset, first_fence, first_fence_replays) | this RTL | `make test` |
 | Compare skew | 32 writes | 32 writes of skew and 128 replicated read beats reached on every pair, memory equals Spike's (skew, both builds) | b629956 | `make test` |
 | Manager port transactions outstanding | 32 reads and 32 writes at most, PAIR_CREDITS reads per pair | writes reach 32, each pair's reads reach its 8 credits, at most 29 at once with four pairs (mgr_outstanding, both builds), and the memory model fails any run that passes 32 | b629956 | `make test` |
 | Write acceptance within a line | 1 beat per cycle | 96 beats with no stall (tb_sbuf), 5,604 stores to the gather line with AW and W together and none waiting (release_store_rate, both builds) | b629956 | `make test` |
@@ -173,7 +175,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | b629956 | `make planted` |
 | Further seeds of CI runs | pass | uc1_upset +points=40 +halt_hold on large seeds 1 to 10 and small seeds 1 and 2 (181 rollbacks, worst restart 91 cycles), uc3_replay +points=12 +halt_hold, reclaim_bound (longest starvation 1,965 cycles against a bound of 25,285) and soak on large seed 2, all passed | earlier RTL | `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | this RTL | `make formal` |
-| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,836 of 2,860), 98.9% branches (1,847 of 1,868), small 97.6% lines (2,787 of 2,855), 91.8% branches (1,708 of 1,860), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | b629956 | `make coverage` |
+| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,838 of 2,862), 98.8% branches (1,852 of 1,874), small 97.6% lines (2,789 of 2,857), 91.9% branches (1,714 of 1,866), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | this RTL | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 152, eb_sbuf 161, eb_compare 154, eb_epoch 166, eb_irq 153, eb_io 158, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
