@@ -365,6 +365,16 @@ module tb_capture_env
     aw_list.push_back(q);
   endtask
 
+  // one legal cacheable store of a single INCR beat
+  task automatic add_single_write();
+    add_write(1, 0, 0);
+    aw_list[$].aw.len = '0;
+    aw_list[$].aw.burst = BurstIncr;
+    aw_list[$].w = '{aw_list[$].w[0]};
+    aw_list[$].w[0].last = 1'b1;
+    aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+  endtask
+
   task automatic add_read(bit legal_only, bit device_ok);
     rreq_t q;
     addr_t a;
@@ -1558,12 +1568,7 @@ module tb_capture_env
       single_region(0, 0);
       first = w_burst;
       for (int i = 0; i < 40; i++) begin
-        add_write(1, 0, 0);
-        aw_list[$].aw.len = '0;
-        aw_list[$].aw.burst = BurstIncr;
-        aw_list[$].w = '{aw_list[$].w[0]};
-        aw_list[$].w[0].last = 1'b1;
-        aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+        add_single_write();
       end
       in_order = 1;
       skew = SkewDepth;
@@ -1598,12 +1603,7 @@ module tb_capture_env
       string what;
       what = alone ? "write wait, aw alone" : "write wait, aw and w";
       single_region(0, 0);
-      add_write(1, 0, 0);
-      aw_list[$].aw.len = '0;
-      aw_list[$].aw.burst = BurstIncr;
-      aw_list[$].w = '{aw_list[$].w[0]};
-      aw_list[$].w[0].last = 1'b1;
-      aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+      add_single_write();
       first = w_burst;
       in_order = 1;
       skew = 0;
@@ -1649,12 +1649,7 @@ module tb_capture_env
       int first;
       single_region(0, 0);
       for (int i = 0; i < 8; i++) begin
-        add_write(1, 0, 0);
-        aw_list[$].aw.len = '0;
-        aw_list[$].aw.burst = BurstIncr;
-        aw_list[$].w = '{aw_list[$].w[0]};
-        aw_list[$].w[0].last = 1'b1;
-        aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+        add_single_write();
       end
       in_order = 1;
       skew = 0;
@@ -1686,12 +1681,7 @@ module tb_capture_env
     for (int when = 0; when < 3; when++) begin
       int target;
       single_region(0, 0);
-      add_write(1, 0, 0);
-      aw_list[$].aw.len = '0;
-      aw_list[$].aw.burst = BurstIncr;
-      aw_list[$].w = '{aw_list[$].w[0]};
-      aw_list[$].w[0].last = 1'b1;
-      aw_list[$].v = classify(aw_list[$].aw.addr, '0, aw_list[$].aw.size, BurstIncr, 0);
+      add_single_write();
       target = aw_list.size() - 1;
       skew = SkewDepth;
       skew_ahead = 0;

@@ -1093,6 +1093,18 @@ module tb_irq;
     return 1;
   endfunction
 
+  // configuration of a directed case, epochs of two instructions and empty models
+  task automatic directed_setup();
+    setup(1);
+    for (int p = 0; p < NumPairs; p++) begin
+      cfg[p].budget = BudgetW'(2);
+      directed_fronts[p].delete();
+      directed_bad_end[p].delete();
+    end
+    reset_models();
+    insts.delete();
+  endtask
+
   task automatic edge_trial(bit probe, int offset, int second_pair);
     longint first_at;
     longint decide;
@@ -1107,14 +1119,7 @@ module tb_irq;
     route = '0;
     route[EdgeId].en = 1'b1;
     rng = edge_rng;
-    setup(1);
-    for (int p = 0; p < NumPairs; p++) begin
-      cfg[p].budget = BudgetW'(2);
-      directed_fronts[p].delete();
-      directed_bad_end[p].delete();
-    end
-    reset_models();
-    insts.delete();
+    directed_setup();
     @(negedge clk);
     rst_n = 1'b1;
 
@@ -1238,14 +1243,7 @@ module tb_irq;
     route = '0;
     route[LogId].en = 1'b1;
     route[LogId].pair = pair_t'(LogPair);
-    setup(1);
-    for (int p = 0; p < NumPairs; p++) begin
-      cfg[p].budget = BudgetW'(2);
-      directed_fronts[p].delete();
-      directed_bad_end[p].delete();
-    end
-    reset_models();
-    insts.delete();
+    directed_setup();
     inj = '0;
     inj.arm = 1'b1;
     inj.target = InjIrqLog;
