@@ -570,13 +570,15 @@ module eb_capture
 
   // write wait for the stall count
   // Registered to keep w valid off the compare unit's count, which sees each cycle a cycle late.
+  // A checker write waits from its queued aw on; a main-core write waits for the block only while
+  // its beat is presented and not taken, since a queued aw alone waits for the core's own beat.
   logic wr_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_wait_q <= 1'b0;
     end else begin
-      wr_wait_q <= !halt_i && (axi_req_i.w_valid || aw_fifo_valid) && !w_fire;
+      wr_wait_q <= !halt_i && (axi_req_i.w_valid || (Checker && aw_fifo_valid)) && !w_fire;
     end
   end
 
@@ -855,6 +857,9 @@ module eb_capture
   `EB_ASSERT(a_aw_ready_permitted, aw_ready_q |-> retire_ok || halt_i || copy_q)
   `EB_ASSERT(a_wr_wait_held,
              axi_req_i.w_valid && !axi_rsp_o.w_ready && !halt_i |=> cmp_wr_wait_o)
+  if (!Checker) begin : g_main_wait
+    `EB_ASSERT(a_wr_wait_main_beat, !axi_req_i.w_valid |=> !cmp_wr_wait_o)
+  end
 
   // promises of the ready registers
   `EB_ASSERT(a_w_after_aw, w_fire |-> head_present)

@@ -664,10 +664,11 @@ module tb_capture_env
       return;
     end
 
-    // a w beat presented and not taken, or a queued aw with no beat taken, outside a halt
+    // a w beat presented and not taken, or a checker's queued aw with no beat taken, outside a
+    // halt; a main core's queued aw alone waits for the core's own beat, not for the block
     if (cmp_wr_wait !== wait_model)
       fail($sformatf("write wait %0b, expected %0b", cmp_wr_wait, wait_model));
-    wait_model = !halt && (req.w_valid || aw_idx > w_burst) && !w_f;
+    wait_model = !halt && (req.w_valid || (Checker && aw_idx > w_burst)) && !w_f;
 
     // a write that stood at the port in the last cycle holds the count (rule K2)
     if (held_model && !dut.held_q) fail("count not held behind an open write");
@@ -1592,7 +1593,8 @@ module tb_capture_env
   endtask
 
   // a checker store with no main copy waits at the port, its w beat presented with its aw or its
-  // aw queued alone, and the compare is told so from the cycle after
+  // aw queued alone, and the compare is told so from the cycle after; a main-core store waits
+  // only while its beat is presented
   task automatic test_checker_wait();
     for (int alone = 0; alone < 2; alone++) begin
       int hold;
@@ -1622,6 +1624,7 @@ module tb_capture_env
       // the w beat waits from the first cycle, an aw alone from the cycle after its acceptance
       if (!Checker && w_burst != first) fail($sformatf("%s: the held store was taken", what));
       if (!alone) expected = hold - 1;
+      else if (!Checker) expected = 0;
       else expected = (accepted < 0) ? 0 : hold - accepted - 2;
       if (Checker && alone && accepted < 0) fail($sformatf("%s: the aw was never accepted", what));
       if (seen != expected)
