@@ -595,7 +595,9 @@ never commits. The pair rolls back at the first of these detections:
   the next epoch while the partner's copy carries the ended one
   (``ErrMmEpoch``),
 * the second marker of the epoch arrives with another count
-  (``ErrMmMarker``).
+  (``ErrMmMarker``),
+* the stall timeout (``ErrTimeout``), when a write of the core that ended
+  early waits for a line and its partner waits for that write's copy.
 
 A core that has not sent the marker of the oldest open epoch and whose
 ``retired`` is above its ``limit`` can no longer end that epoch. The block
