@@ -106,6 +106,7 @@ module eb_core_model
   axi_resp_e                   sc_resp;
   int unsigned                 aw_wait;
   int unsigned                 w_wait;
+  bit                          w_held;
 
   // shaped write bursts: beats still to present, answers owed, entries presented in this pass
   axi_w_t                      shape_beats    [       $];
@@ -495,6 +496,7 @@ module eb_core_model
       read_shape_used.delete();
       aw_wait = 0;
       w_wait = 0;
+      w_held = 0;
       op_active = 0;
       irq_pend = 0;
       marker_at[CoreIdx].delete();
@@ -721,6 +723,12 @@ module eb_core_model
           frozen[CoreIdx] = 0;
           freeze_at[CoreIdx] = 0;
         end
+
+        // a held W beat is still owed to the write whose AW was accepted (K6)
+        if (w_held) begin
+          w_held = 0;
+          w_wait = $urandom_range(8, 1);
+        end
         rs_ptr = 0;
         marker_wait = 0;
         limit_quiet = 0;
@@ -771,7 +779,7 @@ module eb_core_model
           irq_pend = 0;
           ctl.halt_ack = 1'b0;
           if (req.ar_valid || req.aw_valid || req.w_valid || aw_wait > 0 || w_wait > 0 ||
-              shape_beats.size() > 0)
+              w_held || shape_beats.size() > 0)
             fail($sformatf(
                  "core %0d restarted with a request presented at halt not accepted", CoreIdx));
 
@@ -1179,6 +1187,15 @@ module eb_core_model
             aw_wait = 0;
             w_wait = split_lag[CoreIdx];
             split_at[CoreIdx] = 0;
+            if (split_hold[CoreIdx]) begin
+              req.w_valid = 1'b0;
+              w_wait = 0;
+              w_held = 1;
+              split_hold[CoreIdx] = 0;
+              ref_model.injected(pos);
+              $display("[%0d] core %0d holds the W beat of its store at count %0d until halt",
+                       cycle, CoreIdx, count);
+            end
           end
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;

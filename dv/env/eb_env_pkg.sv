@@ -614,9 +614,11 @@ package eb_env_pkg;
   bit frozen[NumCores];
 
   // the store presented at count split_at (0 never) presents its W beat split_lag cycles after
-  // its AW, once
+  // its AW, once. With split_hold the W beat waits for the core's next halt instead, and the
+  // core stops behind the accepted AW until then.
   longint unsigned split_at[NumCores];
   int unsigned split_lag[NumCores];
+  bit split_hold[NumCores];
 
   // epoch ends sent and the count of the last restore, per core
   longint unsigned marker_at[NumCores][$];
@@ -1196,6 +1198,7 @@ package eb_env_pkg;
       frozen[c] = 0;
       split_at[c] = 0;
       split_lag[c] = 0;
+      split_hold[c] = 0;
       restored_at[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;

@@ -1836,7 +1836,10 @@ endtask
 // nothing outstanding, while its checker presents that store's AW and W together (or, with
 // +queued_aw, its AW alone, the W beat following only after the stall timeout): the checker's
 // write has nothing to compare with, so the compare times out PAIR_TIMEOUT stall cycles after
-// the checker's last event, the pair rolls back and the program ends at its image (+pair)
+// the checker's last event, the pair rolls back and the program ends at its image (+pair).
+// With +main_aw the main core presents the store's AW, which is taken, and then stops with its
+// W beat held until the halt. A core whose AW was taken and which presents no beat does not
+// wait for the block, so the checker's waiting W beat is a stall all the same.
 localparam int unsigned RulesHangTimeout = 200;
 localparam int unsigned RulesHangBudget = 400;
 localparam longint unsigned RulesHangFrom = 1000;
@@ -1858,13 +1861,20 @@ endfunction
 
 task automatic rules_hang_main_test();
   int unsigned pair, main_core, check_core;
-  bit queued;
+  bit queued, main_aw, held_bad, w_bad;
   longint signed at;
   longint unsigned start, aw_seen, w_seen, detected;
+  longint unsigned main_taken, w_blocked, since;
+  addr_t main_addr;
   ras_rec_t rec;
   logic [31:0] status;
   pair    = first_pair_arg();
   queued  = $test$plusargs("queued_aw");
+  main_aw = $test$plusargs("main_aw");
+  if (queued && main_aw) begin
+    fail("test setup: +queued_aw and +main_aw together");
+    return;
+  end
   main_core  = 2 * pair;
   check_core = main_core + 1;
   select_pairs("stream", NumPairs);
@@ -1877,7 +1887,12 @@ task automatic rules_hang_main_test();
     fail("test setup: program stream has no 16-byte store to stop at");
     return;
   end
-  freeze_at[main_core] = longint'(at);
+  if (main_aw) begin
+    split_at[main_core]   = longint'(at);
+    split_hold[main_core] = 1;
+  end else begin
+    freeze_at[main_core] = longint'(at);
+  end
   if (queued) begin
     split_at[check_core]  = longint'(at);
     split_lag[check_core] = RulesHangTimeout + 30;
@@ -1895,21 +1910,71 @@ task automatic rules_hang_main_test();
   watch_checker  = 1;
   start_cores();
 
-  // the checker reaches the store while the main core stands in front of it
-  start   = cycle;
-  aw_seen = 0;
-  w_seen  = 0;
+  // the checker reaches the store while the main core stands in front of it, or with +main_aw
+  // behind the store's taken AW
+  start      = cycle;
+  aw_seen    = 0;
+  w_seen     = 0;
+  main_taken = 0;
+  main_addr  = '0;
+  w_blocked  = 0;
+  held_bad   = 0;
+  w_bad      = 0;
   while (!ctrl_out[main_core].halt && cycle - start < 40000) begin
     @(posedge clk);
+
+    // main core's store: AW taken, then nothing until the halt
+    if (main_aw && main_taken == 0 && ctrl_in[main_core].retired == longint'(at) &&
+        core_req[main_core].aw_valid && core_rsp[main_core].aw_ready) begin
+      main_taken = cycle;
+      main_addr  = core_req[main_core].aw.addr;
+      $display("[%0d] main core's store at count %0d: aw 0x%0h size %0d taken, w %0b", cycle, at,
+               core_req[main_core].aw.addr, core_req[main_core].aw.size,
+               core_req[main_core].w_valid);
+      if (core_req[main_core].w_valid || core_req[main_core].ar_valid ||
+          reads_out[main_core] != 0 || core_req[main_core].aw.size != 3'd4 ||
+          ctrl_out[main_core].limit <= longint'(at))
+        fail($sformatf(
+             "test setup: main core's store at %0d taken with w %0b, ar %0b, %0d reads out, size %0d, limit %0d",
+             at,
+             core_req[main_core].w_valid,
+             core_req[main_core].ar_valid,
+             reads_out[main_core],
+             core_req[main_core].aw.size,
+             ctrl_out[main_core].limit
+             ));
+    end else if (main_aw && main_taken != 0 && !held_bad &&
+                 (core_req[main_core].aw_valid || core_req[main_core].w_valid ||
+                  core_req[main_core].ar_valid || ctrl_in[main_core].retired != longint'(at))) begin
+      held_bad = 1;
+      fail($sformatf(
+           "test setup: main core presents aw %0b w %0b ar %0b at count %0d, %0d cycles after its store's AW was taken",
+           core_req[main_core].aw_valid,
+           core_req[main_core].w_valid,
+           core_req[main_core].ar_valid,
+           ctrl_in[main_core].retired,
+           cycle - main_taken
+           ));
+    end
+
     if (ctrl_in[check_core].retired == longint'(at) && core_req[check_core].aw_valid &&
         aw_seen == 0) begin
       aw_seen = cycle;
       $display("[%0d] checker presents the store at count %0d: aw 0x%0h size %0d, w %0b", cycle,
                at, core_req[check_core].aw.addr, core_req[check_core].aw.size,
                core_req[check_core].w_valid);
-      if (!frozen[main_core] || ctrl_in[main_core].retired != longint'(at) ||
-          reads_out[main_core] != 0 || core_req[main_core].aw_valid ||
-          core_req[main_core].w_valid || core_req[main_core].ar_valid)
+      if (main_aw && (main_taken == 0 || core_req[check_core].aw.addr != main_addr))
+        fail($sformatf(
+             "test setup: checker presents its store at 0x%0h, the main core's AW %s",
+             core_req[check_core].aw.addr,
+             main_taken == 0 ? "was not taken before" : $sformatf(
+                 "was 0x%0h", main_addr
+             )
+             ));
+      if (main_aw ? reads_out[main_core] != 0 : (!frozen[main_core] ||
+          ctrl_in[main_core].retired != longint'(at) || reads_out[main_core] != 0 ||
+          core_req[main_core].aw_valid || core_req[main_core].w_valid ||
+          core_req[main_core].ar_valid))
         fail($sformatf(
              "test setup: main core at count %0d (frozen %0b, %0d reads out) when the checker presents its store at %0d",
              ctrl_in[main_core].retired,
@@ -1925,6 +1990,24 @@ task automatic rules_hang_main_test();
              ));
     end
     if (aw_seen != 0 && w_seen == 0 && core_req[check_core].w_valid) w_seen = cycle;
+
+    // the checker's W beat has no main-core copy: presented, and not taken before the halt
+    if (main_aw && aw_seen != 0 && !ctrl_out[main_core].halt && !w_bad) begin
+      if (core_req[check_core].w_valid && core_rsp[check_core].w_ready) begin
+        w_bad = 1;
+        fail($sformatf(
+             "checker's W beat of the store at %0d taken at %0d (waiting from %0d), the main core presented none",
+             at,
+             cycle,
+             w_blocked
+             ));
+      end else if (w_blocked == 0 && core_req[check_core].w_valid) begin
+        w_blocked = cycle;
+      end else if (w_blocked != 0 && !core_req[check_core].w_valid) begin
+        w_bad = 1;
+        fail("test setup: the checker withdrew its W beat");
+      end
+    end
     if (aw_seen != 0 && cycle - aw_seen > RulesHangWait) break;
   end
   if (aw_seen == 0) begin
@@ -1952,28 +2035,44 @@ task automatic rules_hang_main_test();
       cycle, pair, halt_rise[pair], aw_seen, w_seen, checker_last);
   if (queued && w_seen != 0 && w_seen <= halt_rise[pair])
     fail("test setup: the checker's W beat came before the halt");
-  if (halt_rise[pair] < checker_last + RulesHangTimeout - 2 ||
-      halt_rise[pair] > checker_last + RulesHangTimeout + 10)
+
+  // with +main_aw the stall begins once the checker's W beat waits, or at a later checker event
+  since = checker_last;
+  if (main_aw) begin
+    if (main_taken == 0 || w_blocked == 0) begin
+      fail($sformatf(
+           "test setup: main core's AW taken at %0d, checker's W beat waiting from %0d",
+           main_taken,
+           w_blocked
+           ));
+      finish_test();
+    end
+    if (w_blocked > since) since = w_blocked;
+    $display("[%0d] main core's AW taken at %0d, checker's W beat waiting from %0d", cycle,
+             main_taken, w_blocked);
+  end
+  if (halt_rise[pair] < since + RulesHangTimeout - 2 ||
+      halt_rise[pair] > since + RulesHangTimeout + 10)
     fail($sformatf(
-         "pair %0d halted %0d cycles after its checker's last event, PAIR_TIMEOUT is %0d",
+         "pair %0d halted %0d cycles after its checker's last event or wait, PAIR_TIMEOUT is %0d",
          pair,
-         halt_rise[pair] - checker_last,
+         halt_rise[pair] - since,
          RulesHangTimeout
          ));
 
-  // the record of the timeout: no main-core beat waits, so its address is 0
+  // the record of the timeout: no main-core beat waits, also with +main_aw, whose main core
+  // presented no beat, so its address is 0
   repeat (8) @(posedge clk);
   read_record(7 * pair + SrcTimeout, rec);
   expect_record(rec, 7 * pair + SrcTimeout, ErrTimeout, SevUncorrected);
   detected = stamp_cycle(rec.stamp);
-  $display("pair %0d: timeout recorded at %0d, %0d cycles after the checker's last event", pair,
-           detected, detected - checker_last);
-  if (detected < checker_last + RulesHangTimeout - 2 ||
-      detected > checker_last + RulesHangTimeout + 8)
+  $display("pair %0d: timeout recorded at %0d, %0d cycles after the checker's last event or wait",
+           pair, detected, detected - since);
+  if (detected < since + RulesHangTimeout - 2 || detected > since + RulesHangTimeout + 8)
     fail($sformatf(
-         "pair %0d timeout recorded %0d cycles after its checker's last event, expected %0d stall cycles",
+         "pair %0d timeout recorded %0d cycles after its checker's last event or wait, expected %0d stall cycles",
          pair,
-         detected - checker_last,
+         detected - since,
          RulesHangTimeout
          ));
   if (rec.addr != 0)
