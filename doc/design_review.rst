@@ -704,6 +704,21 @@ same way, by cases taken from the known-issues list and from the new rules.
        first run, and the fourth detection in a row fences the pair.
      - first_fence_replays and first_fence on both builds and
        first_epoch_failures of tb_epoch, passed
+   * - DR-65
+     - The main core stopped after the AW of an ordinary store was accepted
+       and before it presented the W beat. Its checker presented the same
+       store, whose beat waited for the main copy. The main core's queued
+       AW counted as a write held by the block, so every cycle of the
+       checker's wait was excused and the pair never timed out.
+     - pair hangs
+     - A main core's write counts as held by the block only while its W
+       beat is presented and not taken. A queued AW alone waits for the
+       core's own beat, so the checker's wait for it is a stall. The other
+       terms of the excuse (a beat waiting for a line, a read at fwd or the
+       manager port, a request at the I/O unit) each need a presented beat
+       or an accepted read.
+     - rules_hang_main with the main core's AW alone on both builds, and
+       the write wait cases of tb_capture, passed
 
 Review of the store buffer state split and port timing
 ======================================================

@@ -201,6 +201,6 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run with a contended spinlock ends as inconclusive and fails. None occurred in the listed runs. |
 | Top of the small build's netlist not proved equal | `make pnr-equiv-small PNR_EQ_NETLIST=synth` on this RTL proved the twelve units, but the top part, with the units as black boxes, ended inconclusive in 2 s because the equivalence checker found no partner in the RTL for the reset synchronizer's register. The same check proved the top on the RTL of commit 406c540, which had the same synchronizer. The cause was not looked into. |
 | A pair disabled longer than PAIR_TIMEOUT can time out | A pair whose PAIR_CTRL.enable is cleared for longer than PAIR_TIMEOUT while its checker has not matched every main-core beat in the skew FIFO takes a compare timeout and a rollback, because a main-core beat that waits for the checker is a stall whatever the main core waits for (interface specification, Checker). A probe run of rules_disable with a hold of 6,000 cycles, with the checker write wait and on the RTL before it, rolled back each held pair once and ended at its image. The specification states no exception for a disabled pair, so no test asserts either outcome. |
-| A main core's held write excuses the checker's wait, tested in the unit only | The main core's write held at its port (a device write or atomic at its limit) excuses a checker write that waits for it. The capture unit's testbench checks the wait flag of both cores in every cycle, but no top-level run holds a main core's device write at its limit for longer than PAIR_TIMEOUT. |
+| A main core's held write excuses the checker's wait, tested in the unit only | The main core's W beat presented and not taken at its port (a device write or atomic at its limit) excuses a checker write that waits for it, and an accepted AW whose beat the main core has not presented excuses nothing. The capture unit's testbench checks the wait flag of both cores in every cycle, but no top-level run holds a main core's device write at its limit for longer than PAIR_TIMEOUT. |
 | A replayed shared load-reserved sets no reservation | A rollback clears the pair's reservation, and a replayed shared load-reserved is answered from the I/O log without setting it again, so the store-conditional after it fails, which the ISA allows as a spurious failure. |
 | Port timing across corners | The SDC's virtual clock has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path at WC are pessimistic by their difference (91 ps for eb_fwd and 199 ps for the small build, on earlier RTL). In the small build's two layouts on commit 4d55b76, hold repair padded input paths to about 180 ps at WC, and they then missed setup at WC by up to 76.1 ps. The flow sets up no timing mode for each corner. |
