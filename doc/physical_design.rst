@@ -227,7 +227,7 @@ tree.
 Block         Target                     Cells      Setup WC / BC (ps)   Hold WC / BC (ps)   DRC   Measured latency WC / BC (ps)   Tree latency WC / BC (ps)   Equivalence   RTL
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 small         ``make pnr-small``
-eb_capture    ``make pnr-eb_capture``    17,432     69.4 / 485.8         105.8 / 33.2        0     131.49 / 68.82                  124.7 / 64.8                proved, 16 s  0993021
+eb_capture    ``make pnr-eb_capture``    17,439     94.2 / 487.7         106.8 / 34.4        0     129.00 / 67.21                  122.3 / 63.6                proved, 2 s   403597a
 eb_compare    ``make pnr-eb_compare``    32,658     166.2 / 516.8        124.8 / 24.9        0     178.97 / 95.86                  168.2 / 88.9                proved, 25 s  0993021
 eb_sbuf       ``make pnr-eb_sbuf``
 eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 7 s   12401b5
@@ -241,10 +241,10 @@ eb_ras        ``make pnr-eb_ras``        56,941     352.7 / 920.6        118.1 /
 eb_csr        ``make pnr-eb_csr``        17,347     602.7 / 1,073.0      113.2 / 32.3        0     142.09 / 75.56                  136.3 / 72.2                proved, 11 s  cc549c2
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 
-The rows were measured on two or three cores while the machine carried
-other work. The RTL of each unit with a row of commit cc549c2 or 12401b5 is
-unchanged in commit 0993021. eb_sbuf and the small build were not laid out on
-the RTL of commit 0993021. Cells count every placed cell but fillers.
+The rows were measured on two to four cores while the machine carried
+other work. The RTL of each unit with a row of an earlier commit is unchanged
+in commit 403597a. eb_sbuf and the small build were not laid out on the RTL of
+commit 403597a. Cells count every placed cell but fillers.
 
 On the RTL of commit 4d55b76, before its units were kept as modules, the
 small build was laid out twice. The better layout missed setup at WC by
