@@ -107,6 +107,10 @@ module eb_core_model
   int unsigned                 aw_wait;
   int unsigned                 w_wait;
 
+  // W beats a cut write still presents before it holds back the rest
+  bit                          cut_on;
+  int unsigned                 cut_left;
+
   // shaped write bursts: beats still to present, answers owed, entries presented in this pass
   axi_w_t                      shape_beats    [       $];
   axi_resp_e                   shape_resp     [       $];
@@ -495,6 +499,8 @@ module eb_core_model
       read_shape_used.delete();
       aw_wait = 0;
       w_wait = 0;
+      cut_on = 0;
+      cut_held[CoreIdx] = 0;
       op_active = 0;
       irq_pend = 0;
       marker_at[CoreIdx].delete();
@@ -531,6 +537,14 @@ module eb_core_model
         end else begin
           req.w_valid = 1'b0;
           op_w_done   = 1;
+        end
+        if (cut_on) begin
+          cut_left--;
+          if (cut_left == 0) begin
+            cut_on = 0;
+            cut_held[CoreIdx] = req.w_valid;
+            req.w_valid = 1'b0;
+          end
         end
         if (!IsChecker && state != StHalted && !ctrl_i.halt && count >= ctrl_i.limit)
           fail($sformatf(
@@ -697,6 +711,11 @@ module eb_core_model
         ctl.ckpt_valid = 1'b0;
         op_active = 0;
         ck_active = 0;
+        cut_on = 0;
+        if (cut_held[CoreIdx]) begin
+          req.w_valid = 1'b1;
+          cut_held[CoreIdx] = 0;
+        end
         begin
           int unsigned fills;
           fills = 0;
@@ -1179,6 +1198,20 @@ module eb_core_model
             aw_wait = 0;
             w_wait = split_lag[CoreIdx];
             split_at[CoreIdx] = 0;
+          end
+          if (cut_at[CoreIdx] != 0 && count == cut_at[CoreIdx] &&
+              op_kind inside {OpStore, OpAmo}) begin
+            cut_at[CoreIdx] = 0;
+            cut_left = cut_beats[CoreIdx];
+            cut_on = cut_left > 0;
+            cut_held[CoreIdx] = cut_left == 0;
+            req.aw_valid = 1'b1;
+            req.w_valid = cut_left > 0;
+            aw_wait = 0;
+            w_wait = 0;
+            ref_model.injected(pos);
+            $display("[%0d] core %0d cuts its write at count %0d after %0d W beats", cycle,
+                     CoreIdx, count, cut_left);
           end
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;

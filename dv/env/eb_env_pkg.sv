@@ -618,6 +618,13 @@ package eb_env_pkg;
   longint unsigned split_at[NumCores];
   int unsigned split_lag[NumCores];
 
+  // the write or atomic presented at count cut_at (0 never) presents its AW and its first
+  // cut_beats W beats, and holds the rest back until its core is halted, once. cut_held is set
+  // while a beat is held back
+  longint unsigned cut_at[NumCores];
+  int unsigned cut_beats[NumCores];
+  bit cut_held[NumCores];
+
   // epoch ends sent and the count of the last restore, per core
   longint unsigned marker_at[NumCores][$];
   longint unsigned restored_at[NumCores];
@@ -1196,6 +1203,9 @@ package eb_env_pkg;
       frozen[c] = 0;
       split_at[c] = 0;
       split_lag[c] = 0;
+      cut_at[c] = 0;
+      cut_beats[c] = 0;
+      cut_held[c] = 0;
       restored_at[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;
