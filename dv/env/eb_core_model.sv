@@ -106,7 +106,10 @@ module eb_core_model
   axi_resp_e                   sc_resp;
   int unsigned                 aw_wait;
   int unsigned                 w_wait;
-  bit                          w_held;
+
+  // W beats a cut write still presents before it holds back the rest
+  bit                          cut_on;
+  int unsigned                 cut_left;
 
   // shaped write bursts: beats still to present, answers owed, entries presented in this pass
   axi_w_t                      shape_beats    [       $];
@@ -496,7 +499,8 @@ module eb_core_model
       read_shape_used.delete();
       aw_wait = 0;
       w_wait = 0;
-      w_held = 0;
+      cut_on = 0;
+      cut_held[CoreIdx] = 0;
       op_active = 0;
       irq_pend = 0;
       marker_at[CoreIdx].delete();
@@ -533,6 +537,14 @@ module eb_core_model
         end else begin
           req.w_valid = 1'b0;
           op_w_done   = 1;
+        end
+        if (cut_on) begin
+          cut_left--;
+          if (cut_left == 0) begin
+            cut_on = 0;
+            cut_held[CoreIdx] = req.w_valid;
+            req.w_valid = 1'b0;
+          end
         end
         if (!IsChecker && state != StHalted && !ctrl_i.halt && count >= ctrl_i.limit)
           fail($sformatf(
@@ -699,6 +711,11 @@ module eb_core_model
         ctl.ckpt_valid = 1'b0;
         op_active = 0;
         ck_active = 0;
+        cut_on = 0;
+        if (cut_held[CoreIdx]) begin
+          req.w_valid = 1'b1;
+          cut_held[CoreIdx] = 0;
+        end
         begin
           int unsigned fills;
           fills = 0;
@@ -722,12 +739,6 @@ module eb_core_model
         if (frozen[CoreIdx]) begin
           frozen[CoreIdx] = 0;
           freeze_at[CoreIdx] = 0;
-        end
-
-        // a held W beat is still owed to the write whose AW was accepted (K6)
-        if (w_held) begin
-          w_held = 0;
-          w_wait = $urandom_range(8, 1);
         end
         rs_ptr = 0;
         marker_wait = 0;
@@ -779,7 +790,7 @@ module eb_core_model
           irq_pend = 0;
           ctl.halt_ack = 1'b0;
           if (req.ar_valid || req.aw_valid || req.w_valid || aw_wait > 0 || w_wait > 0 ||
-              w_held || shape_beats.size() > 0)
+              shape_beats.size() > 0)
             fail($sformatf(
                  "core %0d restarted with a request presented at halt not accepted", CoreIdx));
 
@@ -1187,15 +1198,20 @@ module eb_core_model
             aw_wait = 0;
             w_wait = split_lag[CoreIdx];
             split_at[CoreIdx] = 0;
-            if (split_hold[CoreIdx]) begin
-              req.w_valid = 1'b0;
-              w_wait = 0;
-              w_held = 1;
-              split_hold[CoreIdx] = 0;
-              ref_model.injected(pos);
-              $display("[%0d] core %0d holds the W beat of its store at count %0d until halt",
-                       cycle, CoreIdx, count);
-            end
+          end
+          if (cut_at[CoreIdx] != 0 && count == cut_at[CoreIdx] &&
+              op_kind inside {OpStore, OpAmo}) begin
+            cut_at[CoreIdx] = 0;
+            cut_left = cut_beats[CoreIdx];
+            cut_on = cut_left > 0;
+            cut_held[CoreIdx] = cut_left == 0;
+            req.aw_valid = 1'b1;
+            req.w_valid = cut_left > 0;
+            aw_wait = 0;
+            w_wait = 0;
+            ref_model.injected(pos);
+            $display("[%0d] core %0d cuts its write at count %0d after %0d W beats", cycle,
+                     CoreIdx, count, cut_left);
           end
           op_addr = longint'(req.aw.addr);
           op_data = req.w.data;

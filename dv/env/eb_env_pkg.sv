@@ -614,11 +614,16 @@ package eb_env_pkg;
   bit frozen[NumCores];
 
   // the store presented at count split_at (0 never) presents its W beat split_lag cycles after
-  // its AW, once. With split_hold the W beat waits for the core's next halt instead, and the
-  // core stops behind the accepted AW until then.
+  // its AW, once
   longint unsigned split_at[NumCores];
   int unsigned split_lag[NumCores];
-  bit split_hold[NumCores];
+
+  // the write or atomic presented at count cut_at (0 never) presents its AW and its first
+  // cut_beats W beats, and holds the rest back until its core is halted, once. cut_held is set
+  // while a beat is held back
+  longint unsigned cut_at[NumCores];
+  int unsigned cut_beats[NumCores];
+  bit cut_held[NumCores];
 
   // epoch ends sent and the count of the last restore, per core
   longint unsigned marker_at[NumCores][$];
@@ -1198,7 +1203,9 @@ package eb_env_pkg;
       frozen[c] = 0;
       split_at[c] = 0;
       split_lag[c] = 0;
-      split_hold[c] = 0;
+      cut_at[c] = 0;
+      cut_beats[c] = 0;
+      cut_held[c] = 0;
       restored_at[c] = 0;
       probe_done[c] = 0;
       fault_kind[c] = FaultNone;

@@ -1888,8 +1888,8 @@ task automatic rules_hang_main_test();
     return;
   end
   if (main_aw) begin
-    split_at[main_core]   = longint'(at);
-    split_hold[main_core] = 1;
+    cut_at[main_core]    = longint'(at);
+    cut_beats[main_core] = 0;
   end else begin
     freeze_at[main_core] = longint'(at);
   end
