@@ -717,7 +717,9 @@ same way, by cases taken from the known-issues list and from the new rules.
        terms of the excuse (a beat waiting for a line, a read at fwd or the
        manager port, a request at the I/O unit) each need a presented beat
        or an accepted read.
-     - rules_hang_main with the main core's AW alone on both builds, and
+     - rules_hang_main with the main core's AW alone, rules_hang_main_kinds
+       with a burst cut after its first beat, a device write and an atomic
+       (private and shared) cut before their beat, each on both builds, and
        the write wait cases of tb_capture, passed
 
 Review of the store buffer state split and port timing
