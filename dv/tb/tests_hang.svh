@@ -33,10 +33,9 @@ task automatic rules_hang_main_kinds_test();
   int unsigned pair, main_core, check_core, beats;
   int unsigned main_beats, check_beats, main_extra;
   longint signed at;
-  longint unsigned start, main_aw, main_aw_taken, check_aw, wait_start, stall_start, detected;
+  longint unsigned start, main_aw, main_aw_taken, check_aw, wait_start, stall_start;
   core_aw_t main_req, check_req;
   bit held, shared, right_kind;
-  ras_rec_t rec;
   logic [31:0] status;
 
   if (!$value$plusargs("kind=%s", kind)) kind = "burst";
@@ -226,23 +225,7 @@ task automatic rules_hang_main_kinds_test();
 
   // no main-core beat waits, so the record address is 0
   repeat (8) @(posedge clk);
-  read_record(7 * pair + SrcTimeout, rec);
-  expect_record(rec, 7 * pair + SrcTimeout, ErrTimeout, SevUncorrected);
-  detected = stamp_cycle(rec.stamp);
-  $display("pair %0d: timeout recorded at %0d, %0d cycles after the stall began, address 0x%0h",
-           pair, detected, longint'(detected) - longint'(stall_start), rec.addr);
-  if (detected < stall_start + HangTimeout - 3 || detected > stall_start + HangTimeout + 9)
-    fail($sformatf(
-         "pair %0d timeout recorded %0d cycles after the stall began, expected %0d stall cycles",
-         pair,
-         longint'(detected) - longint'(stall_start),
-         HangTimeout
-         ));
-  if (rec.addr != 0)
-    fail($sformatf("timeout record address 0x%0h, no main-core beat was waiting", rec.addr));
-  if (rec.status[1]) fail("timeout record shows overflow for one timeout");
-  first_expect_empty(7 * pair + SrcMismatch);
-  first_expect_empty(7 * pair + SrcFence);
+  hang_expect_timeout(pair, stall_start, HangTimeout, 3, 9);
 
   // the replay runs to the program's end
   if (kind == "burst") begin
@@ -254,19 +237,5 @@ task automatic rules_hang_main_kinds_test();
   end
   watch_checker = 0;
   rules_end_checks();
-  if (halts_seen[pair] != 1 || refs[pair].restarts != 1)
-    fail($sformatf(
-         "pair %0d halted %0d times and restarted %0d times, expected one rollback",
-         pair,
-         halts_seen[pair],
-         refs[pair].restarts
-         ));
-  if (restored_at[main_core] > longint'(at) || restored_at[main_core] != restored_at[check_core])
-    fail($sformatf(
-         "pair %0d restored counts %0d/%0d, expected one committed end at or below %0d",
-         pair,
-         restored_at[main_core],
-         restored_at[check_core],
-         at
-         ));
+  hang_expect_one_rollback(pair, at);
 endtask

@@ -1832,6 +1832,50 @@ task automatic rules_fw_regions_test();
              ));
 endtask
 
+// the timeout record of a stall that began at since, with no main-core beat waiting, stamped
+// from early to late cycles after PAIR_TIMEOUT stall cycles
+task automatic hang_expect_timeout(int unsigned pair, longint unsigned since,
+                                   int unsigned timeout, int unsigned early, int unsigned late);
+  ras_rec_t rec;
+  longint unsigned detected;
+  read_record(7 * pair + SrcTimeout, rec);
+  expect_record(rec, 7 * pair + SrcTimeout, ErrTimeout, SevUncorrected);
+  detected = stamp_cycle(rec.stamp);
+  $display("pair %0d: timeout recorded at %0d, %0d cycles after the stall began, address 0x%0h",
+           pair, detected, longint'(detected) - longint'(since), rec.addr);
+  if (detected < since + timeout - early || detected > since + timeout + late)
+    fail($sformatf(
+         "pair %0d timeout recorded %0d cycles after the stall began, expected %0d stall cycles",
+         pair,
+         longint'(detected) - longint'(since),
+         timeout
+         ));
+  if (rec.addr != 0)
+    fail($sformatf("timeout record address 0x%0h, no main-core beat was waiting", rec.addr));
+  if (rec.status[1]) fail("timeout record shows overflow for one timeout");
+  first_expect_empty(7 * pair + SrcMismatch);
+  first_expect_empty(7 * pair + SrcFence);
+endtask
+
+// one rollback, to a committed end at or below the count at which the main core stopped
+task automatic hang_expect_one_rollback(int unsigned pair, longint signed at);
+  if (halts_seen[pair] != 1 || refs[pair].restarts != 1)
+    fail($sformatf(
+         "pair %0d halted %0d times and restarted %0d times, expected one rollback",
+         pair,
+         halts_seen[pair],
+         refs[pair].restarts
+         ));
+  if (restored_at[2*pair] > longint'(at) || restored_at[2*pair] != restored_at[2*pair+1])
+    fail($sformatf(
+         "pair %0d restored counts %0d/%0d, expected one committed end at or below %0d",
+         pair,
+         restored_at[2*pair],
+         restored_at[2*pair+1],
+         at
+         ));
+endtask
+
 // the main core stops for good in front of an ordinary 16-byte store, below its limit and with
 // nothing outstanding, while its checker presents that store's AW and W together (or, with
 // +queued_aw, its AW alone, the W beat following only after the stall timeout): the checker's
@@ -1863,10 +1907,9 @@ task automatic rules_hang_main_test();
   int unsigned pair, main_core, check_core;
   bit queued, main_aw, held_bad, w_bad;
   longint signed at;
-  longint unsigned start, aw_seen, w_seen, detected;
+  longint unsigned start, aw_seen, w_seen;
   longint unsigned main_taken, w_blocked, since;
   addr_t main_addr;
-  ras_rec_t rec;
   logic [31:0] status;
   pair    = first_pair_arg();
   queued  = $test$plusargs("queued_aw");
@@ -2063,23 +2106,7 @@ task automatic rules_hang_main_test();
   // the record of the timeout: no main-core beat waits, also with +main_aw, whose main core
   // presented no beat, so its address is 0
   repeat (8) @(posedge clk);
-  read_record(7 * pair + SrcTimeout, rec);
-  expect_record(rec, 7 * pair + SrcTimeout, ErrTimeout, SevUncorrected);
-  detected = stamp_cycle(rec.stamp);
-  $display("pair %0d: timeout recorded at %0d, %0d cycles after the checker's last event or wait",
-           pair, detected, detected - since);
-  if (detected < since + RulesHangTimeout - 2 || detected > since + RulesHangTimeout + 8)
-    fail($sformatf(
-         "pair %0d timeout recorded %0d cycles after its checker's last event or wait, expected %0d stall cycles",
-         pair,
-         detected - since,
-         RulesHangTimeout
-         ));
-  if (rec.addr != 0)
-    fail($sformatf("timeout record address 0x%0h, no main-core beat was waiting", rec.addr));
-  if (rec.status[1]) fail("timeout record shows overflow for one timeout");
-  first_expect_empty(7 * pair + SrcMismatch);
-  first_expect_empty(7 * pair + SrcFence);
+  hang_expect_timeout(pair, since, RulesHangTimeout, 2, 8);
 
   // the rollback restarts the pair, which runs to its end
   wait_done();
@@ -2087,19 +2114,5 @@ task automatic rules_hang_main_test();
   check_memory();
   read_counters();
   rules_end_checks();
-  if (halts_seen[pair] != 1 || refs[pair].restarts != 1)
-    fail($sformatf(
-         "pair %0d halted %0d times and restarted %0d times, expected one rollback",
-         pair,
-         halts_seen[pair],
-         refs[pair].restarts
-         ));
-  if (restored_at[main_core] > longint'(at) || restored_at[main_core] != restored_at[check_core])
-    fail($sformatf(
-         "pair %0d restored counts %0d/%0d, expected one committed end at or below %0d",
-         pair,
-         restored_at[main_core],
-         restored_at[check_core],
-         at
-         ));
+  hang_expect_one_rollback(pair, at);
 endtask
