@@ -323,7 +323,11 @@ access or atomic at the I/O unit), is not a stall, and neither is a cycle in
 which the pair is halted. A cycle in which any main-core beat, read record, R
 beat, B response or checkpoint word waits for the checker is a stall whatever
 the main core waits for, because the block's own wait can depend on the
-checker (a line that frees only after the checker ends its epoch). The
+checker (a line that frees only after the checker ends its epoch). So is a
+cycle in which either core is ahead in the checkpoint stream: the main
+core's stream waits for no request, and a checker that has ended an epoch
+that its main core has not keeps that epoch from closing in front of the main
+core's request (see Early ends). The
 compare times out (ErrTimeout) after PAIR_TIMEOUT stall cycles with no request
 compared, response taken or checkpoint word paired in between. A write that
 waits for a line, however long the manager holds the drain, therefore never
@@ -597,7 +601,11 @@ never commits. The pair rolls back at the first of these detections:
 * the second marker of the epoch arrives with another count
   (``ErrMmMarker``),
 * the stall timeout (``ErrTimeout``), when a write of the core that ended
-  early waits for a line and its partner waits for that write's copy.
+  early waits for a line and its partner waits for that write's copy, or when
+  the checker ended early and a request of the main core waits for a close in
+  front that cannot come (a refused write, a device read or shared atomic, the
+  first store after a device write). The checker is then ahead in the
+  checkpoint stream, which no wait of the main core excuses (see Checker).
 
 A core that has not sent the marker of the oldest open epoch and whose
 ``retired`` is above its ``limit`` can no longer end that epoch. The block

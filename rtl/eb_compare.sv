@@ -589,10 +589,13 @@ module eb_compare
   assign main_waiting = (skew_cnt != '0) || (rec_cnt != '0) || (r_cnt != '0) || (b_cnt != '0) ||
                         sig_main_ahead;
 
-  // a blocked main core excuses only a checker that waits for it. Anything of the main core
-  // that waits for the checker still counts, because the block can be waiting on the checker
-  // too (a line that frees only when the checker ends its epoch).
-  assign excused = main_blocked_i && !main_waiting;
+  // a blocked main core excuses only a checker request that waits for it. Anything of the main
+  // core that waits for the checker still counts, because the block can be waiting on the
+  // checker too (a line that frees only when the checker ends its epoch). So does a checker
+  // ahead in the checkpoint stream: the main core's stream waits for no request, and a checker
+  // that has ended an epoch its main core has not keeps that epoch from closing in front of the
+  // main core's waiting request.
+  assign excused = main_blocked_i && !main_waiting && !sig_uneven;
   assign progress = wr_accept || rd_accept || r_pop || b_pop || sig_pair || sig_word_paired;
   assign stall = waiting && !progress && !halt_i && !failed_q && !excused;
   assign stall_last = (stall_cnt_q + 1'b1 == stall_timeout_i) && (stall_timeout_i != '0);
@@ -792,6 +795,7 @@ module eb_compare
   `EB_ASSERT(a_repl_r_owed, repl_r_valid_i && !halt_i && !flush |-> r_cnt < ReplCntW'(ReplDepth))
   `EB_ASSERT(a_blocked_hold, excused && !progress && !flush |=> $stable(stall_cnt_q))
   `EB_ASSERT(a_main_wait_stalls, main_waiting && !progress && !halt_i && !failed_q |-> stall)
+  `EB_ASSERT(a_stream_wait_stalls, sig_uneven && !progress && !halt_i && !failed_q |-> stall)
   `EB_ASSERT_KNOWN(a_mismatch_known, mismatch_o.valid)
 
 endmodule
