@@ -1051,8 +1051,10 @@ module eb_core_model
         end
 
         // epoch end at the limit, or in wfi under a close request
-        early = marker_armed[CoreIdx] && marker_gap[CoreIdx] != 0 && pos > 0 &&
-            count + marker_gap[CoreIdx] == ctrl_i.limit;
+        early = marker_armed[CoreIdx] && pos > 0 &&
+            ((marker_gap[CoreIdx] != 0 && count + marker_gap[CoreIdx] == ctrl_i.limit) ||
+             (marker_count[CoreIdx] != 0 && count == marker_count[CoreIdx] &&
+              count < ctrl_i.limit));
 
         // a core may send its marker some cycles after it reaches the limit
         if (state == StOpen && count == ctrl_i.limit && !early &&

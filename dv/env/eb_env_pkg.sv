@@ -657,6 +657,10 @@ package eb_env_pkg;
   int unsigned marker_gap[NumCores];
   bit marker_armed[NumCores];
 
+  // the same upset at a fixed count instead (0 never): once armed, the core ends its epoch when
+  // its count reaches marker_count below its limit
+  longint unsigned marker_count[NumCores];
+
   // cycles a core waits at its limit before it sends the marker
   int unsigned marker_delay[NumCores];
 
@@ -1212,6 +1216,7 @@ package eb_env_pkg;
       fault_armed[c] = 0;
       fault_every[c] = 0;
       marker_gap[c] = 0;
+      marker_count[c] = 0;
       marker_delay[c] = 0;
       marker_armed[c] = 0;
     end

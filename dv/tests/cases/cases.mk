@@ -44,6 +44,11 @@ CASES_PROGRAMS += conflict_load
 CASES_SRC_conflict_load := conflict.c
 CASES_DEF_conflict_load := -DLOAD_BACK
 
+# the conflict set with about 80 register-only instructions between stores
+CASES_PROGRAMS += conflict_spaced
+CASES_SRC_conflict_spaced := conflict.c
+CASES_DEF_conflict_spaced := -DSPACING=16
+
 # device accesses, atomics and interrupts
 CASES_PROGRAMS += io_dev io_denied io_doorbell io_setfill irq_traffic
 CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinlock
