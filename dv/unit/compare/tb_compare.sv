@@ -433,10 +433,10 @@ module tb_compare;
 
   // a cycle stalls when something of one core waits for the other core and the pair is not
   // halted. A blocked main core excuses the cycle only if nothing of the main core waits for the
-  // checker. A main entry waits from the cycle after it was taken, a core is ahead in the
-  // checkpoint stream from the cycle after its marker, and a timeout is reported in the cycle
-  // after the last stall cycle. The model pairs no checkpoint results, so at most one core sends
-  // a marker while it runs.
+  // checker and neither core is ahead in the checkpoint stream. A main entry waits from the cycle
+  // after it was taken, a core is ahead in the checkpoint stream from the cycle after its marker,
+  // and a timeout is reported in the cycle after the last stall cycle. The model pairs no
+  // checkpoint results, so at most one core sends a marker while it runs.
   task automatic stall_model();
     bit main_waits;
     bit chk_waits;
@@ -462,7 +462,7 @@ module tb_compare;
         (chk_b_valid && chk_b_ready);
     if (progress) begin
       model_count = 0;
-    end else if (chk_waits && !main_waits && !halt && main_blocked) begin
+    end else if (chk_waits && !main_waits && !ck_chk_open && !halt && main_blocked) begin
       model_excused++;
       if (model_count != 0) model_held++;
     end else if ((main_waits || chk_waits) && !halt) begin
@@ -1222,18 +1222,37 @@ module tb_compare;
   endtask
 
   // checker ahead in the checkpoint stream and presenting its write while the main write is
-  // blocked; only the checker waits, then both streams pair equal
+  // blocked: nothing is excused from the cycle after the marker, and the pair times out unless
+  // the main checkpoint pairs first
   task automatic test_blocked_ckpt_chk();
     string what;
     logic [63:0] words[$];
     count_t count;
     int n;
+    int held;
     what = "blocked main behind the checker's checkpoint";
     stall_start(64);
+    epoch_main = 4'd6;
+    epoch_chk  = 4'd6;
+    for (int i = 0; i < CkptWords; i++) ck_chk_words.push_back({$urandom, $urandom});
+    ctrl_chk.retired = count_t'({$urandom, $urandom});
+    add_write(1, 4'd7);
+    set_policy(100, 100, 0, 0, 100, 100, 100, -1);
+    hold_wr  = 1;
+    mark_chk = 1;
+    cycles_to_report(64 + 20, n);
+    if (n != 64 + 2 || mm_seen_kind != ErrTimeout || !main_blocked || model_excused != 1) begin
+      $error("%s: kind %0d in cycle %0d, expected a timeout in %0d (blocked %0b, %0d excused)",
+             what, mm_seen_kind, n, 64 + 2, main_blocked, model_excused);
+      errors++;
+    end
+    stall_end(what, 1);
+
+    // the main checkpoint comes within the timeout and both streams pair equal
+    what = "blocked main behind the checker's checkpoint, paired in time";
+    stall_start(1000);
     for (int i = 0; i < CkptWords; i++) words.push_back({$urandom, $urandom});
     count = count_t'({$urandom, $urandom});
-    epoch_main = 4'd6;
-    epoch_chk = 4'd6;
     ctrl_main.retired = count;
     ctrl_chk.retired = count;
     ck_chk_words = words;
@@ -1241,15 +1260,16 @@ module tb_compare;
     set_policy(100, 100, 0, 0, 100, 100, 100, -1);
     hold_wr = 1;
     mark_chk = 1;
-    n = 0;
-    while (ck_chk_idx < CkptWords && n < 1000) begin
+    held = 0;
+    while (ck_chk_idx < CkptWords && held < 800) begin
       cycle();
-      n++;
+      held++;
     end
-    repeat (3 * 64) cycle();
-    if (mm_seen || ck_chk_idx != CkptWords || model_count != 0 || model_excused < 3 * 64) begin
-      $error("%s: report %0b, %0d words sent, count %0d and %0d cycles excused", what, mm_seen,
-             ck_chk_idx, model_count, model_excused);
+    repeat (64) cycle();
+    held += 64;
+    if (mm_seen || ck_chk_idx != CkptWords || model_count != held - 1 || model_excused != 1) begin
+      $error("%s: report %0b, %0d words sent, count %0d after %0d cycles and %0d excused", what,
+             mm_seen, ck_chk_idx, model_count, held, model_excused);
       errors++;
     end
 
@@ -1311,6 +1331,53 @@ module tb_compare;
       errors++;
     end
     stall_end(what, 0);
+  endtask
+
+  // the checker ends its epoch early and its stream is taken, while the main core, with no
+  // marker, finishes its loads and then presents a write that the block holds. The checker's copy
+  // waits at its port or at compare, and the timeout is reported the timeout after the last load
+  // beat taken, or after the marker cycle when there are no loads.
+  task automatic test_early_end(bit at_port, int loads);
+    string what;
+    int n;
+    int last;
+    what =
+        $sformatf("early end, checker write at %s, %0d loads", at_port ? "port" : "compare", loads);
+    stall_start(rnd(300, 600));
+    epoch_main = 4'd4;
+    epoch_chk  = 4'd5;
+    for (int i = 0; i < CkptWords; i++) ck_chk_words.push_back({$urandom, $urandom});
+    ctrl_chk.retired = count_t'({$urandom, $urandom});
+    for (int i = 0; i < loads; i++) add_read(rnd(0, 3), 4'd4);
+    add_write(1, 4'd4);
+    set_policy(0, at_port ? 0 : 100, 100, 100, 100, 100, 100, -1);
+    chk_wait_pct = at_port ? 100 : 0;
+    hold_wr = 1;
+    mark_chk = 1;
+    n = 0;
+    last = 1;
+    while (!mm_seen && n < int'(stall_timeout) + 1000) begin
+      cycle();
+      n++;
+      if (chk_rd_fired || chk_wr_fired || (chk_r_valid && chk_r_ready) ||
+          (chk_b_valid && chk_b_ready)) begin
+        last = n;
+      end
+    end
+    if (!mm_seen || mm_seen_kind != ErrTimeout || n != last + int'(stall_timeout) + 1) begin
+      $error("%s: report %0b kind %0d in cycle %0d, expected a timeout in %0d (timeout %0d)", what,
+             mm_seen, mm_seen_kind, n, last + int'(stall_timeout) + 1, stall_timeout);
+      errors++;
+    end
+    if (chk_reads != loads || r_given.size() != 0 || ck_chk_idx != CkptWords || !main_blocked ||
+        model_excused != 1) begin
+      $error("%s: %0d loads compared, %0d r beats owed, %0d words sent, blocked %0b, %0d excused",
+             what, chk_reads, r_given.size(), ck_chk_idx, main_blocked, model_excused);
+      errors++;
+    end
+    stall_end(what, 1);
+    epoch_main = '0;
+    epoch_chk  = '0;
   endtask
 
   // random holds, checker stops and traffic; the model decides every timeout
@@ -1900,6 +1967,10 @@ module tb_compare;
     test_blocked_ckpt_main();
     test_blocked_ckpt_chk();
     test_blocked_ckpt_partial();
+    for (int at_port = 0; at_port < 2; at_port++) begin
+      test_early_end(at_port[0], 0);
+      test_early_end(at_port[0], rnd(1, 6));
+    end
     test_stall_random(20000);
     test_ecc(0, 0);
     test_ecc(0, 1);
