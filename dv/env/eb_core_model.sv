@@ -148,6 +148,11 @@ module eb_core_model
     return ($urandom_range(99) < pct);
   endfunction
 
+  // an armed upset count holds the core there until its marker is sent
+  function automatic bit upset_due();
+    return marker_armed[CoreIdx] && marker_count[CoreIdx] != 0 && count == marker_count[CoreIdx];
+  endfunction
+
   function automatic longint unsigned load_value(logic [LineW-1:0] data, rec_t rec);
     longint unsigned raw;
     int unsigned bytes;
@@ -995,6 +1000,7 @@ module eb_core_model
         // retire in order, two per cycle
         while (!stalled && retired < 2 && state == StOpen && count < ctrl_i.limit && !op_active) begin
           if (irq_pend && count == irq_pend_count) break;
+          if (upset_due()) break;
           if (pos >= trace.n) begin
             if (wfi_end) break;
             count++;
@@ -1130,7 +1136,7 @@ module eb_core_model
           owed_b.push_back(BStore);
           owed_b_pos.push_back(pos);
         end else if (!stalled && !op_active && (state == StOpen || writes_at_limit) &&
-                     pos < trace.n && !(irq_pend && count == irq_pend_count) &&
+                     pos < trace.n && !(irq_pend && count == irq_pend_count) && !upset_due() &&
                      (count < ctrl_i.limit ||
                       (writes_at_limit && count == ctrl_i.limit && trace.recs[pos].kind == KindStore)) &&
                      trace.recs[pos].kind inside {KindStore, KindAmo, KindSc}) begin

@@ -658,7 +658,8 @@ package eb_env_pkg;
   bit marker_armed[NumCores];
 
   // the same upset at a fixed count instead (0 never): once armed, the core ends its epoch when
-  // its count reaches marker_count below its limit
+  // its count reaches marker_count below its limit. It retires no further until then, also while
+  // its previous checkpoint stream is still going, so a count passed within a cycle is not missed.
   longint unsigned marker_count[NumCores];
 
   // cycles a core waits at its limit before it sends the marker
