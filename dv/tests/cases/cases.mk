@@ -55,6 +55,11 @@ CASES_PROGRAMS += io_amo io_amo_shared io_lrsc io_lrsc_shared io_race io_spinloc
 CASES_SRC_io_dev := io_dev.c
 CASES_SRC_io_denied := io_dev.c
 CASES_DEF_io_denied := -DIO_DENIED -DROUNDS=8
+
+# a device read and the first store after a device write, each some instructions into its epoch
+CASES_PROGRAMS += io_dev_front
+CASES_SRC_io_dev_front := io_dev.c
+CASES_DEF_io_dev_front := -DFRONT -DROUNDS=16
 CASES_SRC_io_doorbell := io_doorbell.c
 CASES_SRC_io_setfill := io_setfill.c
 CASES_SRC_irq_traffic := irq_traffic.c

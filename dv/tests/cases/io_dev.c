@@ -6,6 +6,9 @@
 
 static volatile uint64_t table[64];
 static volatile uint64_t result[2];
+#ifdef FRONT
+static volatile uint64_t fresh[ROUNDS * 8] __attribute__((aligned(64)));
+#endif
 
 int main(void) {
   volatile uint64_t *dev = io_dev();
@@ -16,10 +19,19 @@ int main(void) {
   for (int r = 0; r < ROUNDS; r++) {
     table[r & 63] = sum + (uint64_t)r;
     dev[r & 7] = sum ^ (uint64_t)r;
+#ifdef FRONT
+    // a load of a line the core has not seen, then the first ordinary store after the device write
+    sum += fresh[8 * r];
+    table[(r + 32) & 63] = sum;
+#endif
     dev32[16 + (r & 7)] = (uint32_t)(r * 7 + 1);
     sum += dev[(r + 1) & 7];
     sum += dev32[16 + ((r + 3) & 7)];
     for (int k = 0; k < 24; k++) sum += table[(r + k) & 63] ^ (uint64_t)k;
+#ifdef FRONT
+    // a device read far from the start of its epoch
+    sum += dev[(r + 5) & 7];
+#endif
   }
 #ifdef IO_DENIED
   // one write and one read of a page that no domain may use
