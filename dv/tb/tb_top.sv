@@ -734,6 +734,7 @@ module tb_top;
   `include "tests_rules.svh"
   `include "tests_hang.svh"
   `include "tests_early.svh"
+  `include "tests_early_io.svh"
 
   // records of the traced pair at each of its halts
   initial begin
@@ -914,6 +915,7 @@ module tb_top;
   `EB_TEST("rules_hang_main", rules_hang_main_test())
   `EB_TEST("rules_hang_main_kinds", rules_hang_main_kinds_test())
   `EB_TEST("rules_early_refuse", rules_early_refuse_test())
+  `EB_TEST("rules_early_front", rules_early_front_test())
   `EB_TEST("release_read_shapes", release_read_shapes_test())
   `EB_TEST("release_stale_io", release_stale_io_test())
   `EB_TEST("release_irq_ras_order", release_irq_ras_order_test())
