@@ -1053,7 +1053,7 @@ module eb_core_model
         // epoch end at the limit, or in wfi under a close request
         early = marker_armed[CoreIdx] && pos > 0 &&
             ((marker_gap[CoreIdx] != 0 && count + marker_gap[CoreIdx] == ctrl_i.limit) ||
-             (marker_count[CoreIdx] != 0 && count == marker_count[CoreIdx] &&
+             (marker_count[CoreIdx] != 0 && count >= marker_count[CoreIdx] &&
               count < ctrl_i.limit));
 
         // a core may send its marker some cycles after it reaches the limit

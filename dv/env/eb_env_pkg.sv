@@ -657,8 +657,9 @@ package eb_env_pkg;
   int unsigned marker_gap[NumCores];
   bit marker_armed[NumCores];
 
-  // the same upset at a fixed count instead (0 never): once armed, the core ends its epoch when
-  // its count reaches marker_count below its limit
+  // the same upset at a fixed count instead (0 never): once armed, the core ends its epoch at
+  // the first cycle in which its count has reached marker_count, is below its limit and no
+  // checkpoint stream of its own is running, since a count can be passed two at a time
   longint unsigned marker_count[NumCores];
 
   // cycles a core waits at its limit before it sends the marker
