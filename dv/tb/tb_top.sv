@@ -733,6 +733,7 @@ module tb_top;
   `include "tests_fw.svh"
   `include "tests_rules.svh"
   `include "tests_hang.svh"
+  `include "tests_marker.svh"
 
   // records of the traced pair at each of its halts
   initial begin
@@ -912,6 +913,7 @@ module tb_top;
   `EB_TEST("rules_fw_regions", rules_fw_regions_test())
   `EB_TEST("rules_hang_main", rules_hang_main_test())
   `EB_TEST("rules_hang_main_kinds", rules_hang_main_kinds_test())
+  `EB_TEST("marker_upset_sweep", marker_upset_sweep_test())
   `EB_TEST("release_read_shapes", release_read_shapes_test())
   `EB_TEST("release_stale_io", release_stale_io_test())
   `EB_TEST("release_irq_ras_order", release_irq_ras_order_test())

@@ -1096,13 +1096,22 @@ task automatic cover_discard_atomic_test();
   if (refs[0].rollbacks == 0) fail("no forced mismatch rolled the pair back");
 endtask
 
+// trace index of the first write at or after from and below to, or -1
+function automatic longint signed marker_first_write(int unsigned pair, longint unsigned from,
+                                                     longint unsigned to);
+  for (longint unsigned i = from; i < to && i < traces[pair].n; i++)
+    if (traces[pair].recs[i].kind inside {KindStore, KindAmo, KindSc}) return longint'(i);
+  return -1;
+endfunction
+
 // an upset in the epoch control of one core (+core=main or checker) ends its epoch +gap=N
 // instructions below its limit. The pair records a marker mismatch, or an epoch mismatch when
 // the main core ended early with a store before its limit, and rolls back once
 task automatic cover_marker_upset_test();
   int unsigned pair, core, gap;
   string which;
-  longint unsigned shot_count, shot_limit, shot_cycle, first_write, stamped;
+  longint unsigned shot_count, shot_limit, shot_cycle, stamped;
+  longint signed first_write;
   bit fired, write_between;
   logic [31:0] commits;
   ras_rec_t rec;
@@ -1139,15 +1148,8 @@ task automatic cover_marker_upset_test();
   end
 
   // the program takes no interrupt, so a count is a trace position
-  write_between = 0;
-  first_write   = 0;
-  for (longint unsigned i = shot_count; i < shot_limit && i < traces[pair].n; i++) begin
-    if (traces[pair].recs[i].kind inside {KindStore, KindAmo, KindSc}) begin
-      write_between = 1;
-      first_write   = i;
-      break;
-    end
-  end
+  first_write   = marker_first_write(pair, shot_count, shot_limit);
+  write_between = first_write >= 0;
   $display("[%0d] core %0d ended its epoch at %0d below limit %0d, %s between", shot_cycle, core,
            shot_count, shot_limit, write_between ? "a store" : "no store");
 
