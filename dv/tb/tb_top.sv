@@ -735,6 +735,7 @@ module tb_top;
   `include "tests_hang.svh"
   `include "tests_early.svh"
   `include "tests_early_io.svh"
+  `include "tests_marker.svh"
 
   // records of the traced pair at each of its halts
   initial begin
@@ -916,6 +917,7 @@ module tb_top;
   `EB_TEST("rules_hang_main_kinds", rules_hang_main_kinds_test())
   `EB_TEST("rules_early_refuse", rules_early_refuse_test())
   `EB_TEST("rules_early_front", rules_early_front_test())
+  `EB_TEST("marker_upset_sweep", marker_upset_sweep_test())
   `EB_TEST("release_read_shapes", release_read_shapes_test())
   `EB_TEST("release_stale_io", release_stale_io_test())
   `EB_TEST("release_irq_ras_order", release_irq_ras_order_test())
