@@ -721,6 +721,24 @@ same way, by cases taken from the known-issues list and from the new rules.
        with a burst cut after its first beat, a device write and an atomic
        (private and shared) cut before their beat, each on both builds, and
        the write wait cases of tb_capture, passed
+   * - DR-66
+     - An upset ended a checker's epoch below its limit. The main core's
+       next store went to a line whose set already held the pair's line of
+       that epoch, and the set rule refused it. The refusal could not close
+       the epoch in front of the store, because the checker had left it, and
+       the checker's copy waited for the main copy. The blocked main core
+       excused every cycle of that wait, so the pair never timed out.
+     - pair hangs
+     - A cycle in which either core is ahead in the checkpoint stream is a
+       stall, whatever the main core waits for. The stall timeout then ends
+       every epoch that a checker left early while its main core waits for a
+       close in front (interface specification, Checker and Early ends).
+     - rules_early_refuse (set rule on the large build, set full on the
+       small build, at PAIR_TIMEOUT 4,096 and 200), rules_early_front with a
+       device read, a shared atomic and the first store after a device
+       write, each on both builds, marker_upset_sweep on large seeds 1 to 40
+       and small seeds 1 and 2, and the early end cases of tb_compare,
+       passed
 
 Review of the store buffer state split and port timing
 ======================================================
