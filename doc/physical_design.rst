@@ -226,9 +226,9 @@ tree.
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
 Block         Target                     Cells      Setup WC / BC (ps)   Hold WC / BC (ps)   DRC   Measured latency WC / BC (ps)   Tree latency WC / BC (ps)   Equivalence   RTL
 ============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
-small         ``make pnr-small``         482,758    -1,253.3 / -1,224.7  92.0 / 23.3         0     575.38 / 333.66                 518.9 / 294.8               refused       403597a
+small         ``make pnr-small``         479,642    -125.6 / -44.8       100.3 / 21.8        0     508.53 / 291.84                 462.0 / 261.5               refused       3dc4e40
 eb_capture    ``make pnr-eb_capture``    17,439     94.2 / 487.7         106.8 / 34.4        0     129.00 / 67.21                  122.3 / 63.6                proved, 2 s   403597a
-eb_compare    ``make pnr-eb_compare``    32,658     166.2 / 516.8        124.8 / 24.9        0     178.97 / 95.86                  168.2 / 88.9                proved, 25 s  0993021
+eb_compare    ``make pnr-eb_compare``    32,837     223.9 / 551.9        125.7 / 30.0        0     166.81 / 91.07                  151.9 / 82.5                proved, 6 s   3dc4e40
 eb_sbuf       ``make pnr-eb_sbuf``
 eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 7 s   12401b5
 eb_fwd        ``make pnr-eb_fwd``        51,842     299.6 / 621.5        117.6 / 25.7        0     209.34 / 115.55                 196.6 / 107.3               proved, 34 s  cc549c2
@@ -243,54 +243,56 @@ eb_csr        ``make pnr-eb_csr``        17,347     602.7 / 1,073.0      113.2 /
 
 The rows were measured on two to four cores while the machine carried
 other work. The RTL of each unit with a row of an earlier commit is unchanged
-in commit 403597a. eb_sbuf was not laid out on the RTL of commit 403597a.
+in commit 3dc4e40. eb_sbuf was not laid out on the RTL of commit 3dc4e40.
 Cells count every placed cell but fillers.
 
 On the RTL of commit 4d55b76, before its units were kept as modules, the
 small build was laid out twice. The better layout missed setup at WC by
 71.4 ps, and neither routed netlist was proved equal to the RTL.
 
-The small build's row comes from a third layout, on the RTL of commit
-403597a with the units kept as modules. It also misses setup, with 690
-failing ends and 1,016 max slew violations. The worst path runs from the
-reset synchronizer's last stage into a net of the drain unit that drives
-1,017 clear and set pins, which the repair left unbuffered, so the far pin
-sees a slew of 5.2 ns and the recovery check fails. The equivalence checker
-refused the routed netlist of 11 of the 14 parts because nets that they
-compare have no driver.
+The small build's row comes from a fourth layout, on the RTL of commit
+3dc4e40 with the units kept as modules. It routes every net with no DRC but
+misses setup, with 41 failing ends, 1,015 max slew violations and one max
+capacitance violation. The worst path runs from the reset synchronizer's last
+stage into a net of the drain unit that drives 1,017 clear and set pins, which
+the repair leaves unbuffered, so the far pin sees a slew of about 4.2 ns and
+the recovery check fails. The equivalence checker refuses the routed netlist
+of 11 of the 14 parts because nets that they compare have no driver. The third
+layout, on the RTL of commit 403597a, failed in the same way with setup at
+-1,253.3 ps (WC).
 
 The synthesized netlist of the small build was proved unit by unit with
 ``make pnr-synth-small`` and ``make pnr-equiv-small PNR_EQ_NETLIST=synth`` on
-the RTL of commits 406c540 and 403597a. Synthesis gave 334,865 cells (72,042
-registers) on the first and 341,335 cells (72,832 registers) on the second, and
+the RTL of commits 406c540 and 3dc4e40. Synthesis gave 334,865 cells (72,042
+registers) on the first and 342,191 cells (72,832 registers) on the second, and
 kept every unit as a module. ``make pnr-gates`` passed on both netlists. On
-406c540 every part was proved. On 403597a every unit was proved, and the top
+406c540 every part was proved. On 3dc4e40 every unit was proved, and the top
 part met all 13,859 of its goals but ended inconclusive on the checker's
-control rule, which finds no partner of its own for the last stage of the
-reset synchronizer. That stage clears the control port's input registers,
-which lie in the top part from commit 6df0e9b on. The parts ran one after
-another, at a load average of about 50 from other work on 406c540 and of
-about 5 on 403597a. Only the top's proof is guided by the synthesis stages,
-because the stages describe the whole top. On 403597a they were over the
-checker's size limit and were left out.
+control rule, which finds no partner
+of its own for the last stage of the reset synchronizer. That stage clears the
+control port's input registers, which lie in the top part from commit 6df0e9b
+on. The parts ran one after another, at a load average of about 50 from other
+work on 406c540 and of about 6 on 3dc4e40. Only the top's proof is guided by
+the synthesis stages, because the stages describe the whole top. On 3dc4e40
+they were over the checker's size limit and were left out.
 
 ==========================  ===========================  =============  ==============
-Part                        Parameters                   Proof 406c540  Proof 403597a
+Part                        Parameters                   Proof 406c540  Proof 3dc4e40
 ==========================  ===========================  =============  ==============
 top                                                      5 s            inconclusive
-eb_capture (main core)      Checker 0, Pair 0            36 s           5 s
-eb_capture (checker)        Checker 1, Pair 0            34 s           6 s
-eb_ckpt                                                  33 s           4 s
-eb_compare                  Pair 0                       78 s           7 s
-eb_csr                                                   75 s           5 s
-eb_drain                                                 187 s          13 s
-eb_epoch                    Pair 0                       43 s           3 s
-eb_fwd                                                   185 s          9 s
-eb_io                       Pair 0                       207 s          14 s
-eb_irq                                                   56 s           5 s
-eb_quota                                                 36 s           1 s
-eb_ras                                                   106 s          7 s
-eb_sbuf                                                  1,744 s        43 s
+eb_capture (main core)      Checker 0, Pair 0            36 s           7 s
+eb_capture (checker)        Checker 1, Pair 0            34 s           4 s
+eb_ckpt                                                  33 s           3 s
+eb_compare                  Pair 0                       78 s           8 s
+eb_csr                                                   75 s           7 s
+eb_drain                                                 187 s          18 s
+eb_epoch                    Pair 0                       43 s           5 s
+eb_fwd                                                   185 s          13 s
+eb_io                       Pair 0                       207 s          10 s
+eb_irq                                                   56 s           8 s
+eb_quota                                                 36 s           2 s
+eb_ras                                                   106 s          5 s
+eb_sbuf                                                  1,744 s        76 s
 ==========================  ===========================  =============  ==============
 
 On 406c540 the store buffer's part ended 56 s inside the default budget of 1,800 s, and
