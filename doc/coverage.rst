@@ -123,17 +123,20 @@ Results
 -------
 
 Both figures come from the coverage stage of ``.ci/run`` on the RTL of commit
-0993021 (168 runs: 107 for the large build with its unit tests, 61 for the
+3dc4e40 (168 runs: 107 for the large build with its unit tests, 61 for the
 small build with ``csr_small`` and ``ras_small``), with the exclusions of the
-list above. Every run passed.
+list above. Every run passed. The large build hits two branches fewer than
+on the RTL of commit 0993021. The missed branches include the hold arm of
+eb_io's error register, taken only when a log error and a manager error come
+in one cycle. The two runs were not compared branch by branch.
 
 =====  ==================================  ===============  ===============  ============
 Build  Runs merged                         Lines            Branches         Cover points
 =====  ==================================  ===============  ===============  ============
 small  top-level runs, ``csr_small`` and   2,789 of 2,857   1,714 of 1,866   136 of 155
        ``ras_small``                       (97.6%)          (91.9%)
-large  top-level runs and the other unit   2,838 of 2,862   1,852 of 1,874   126 of 157
-       tests                               (99.2%)          (98.8%)
+large  top-level runs and the other unit   2,838 of 2,862   1,850 of 1,874   126 of 157
+       tests                               (99.2%)          (98.7%)
 =====  ==================================  ===============  ===============  ============
 
 The large ``skew`` run, which had failed its own check in Verilator, passes in

@@ -118,9 +118,8 @@ kept in `tools/`, and `tools/README.rst` lists which tool runs each step.
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
 mutants, coverage, formal and ports. Its stages add up to about 19,400 s of CPU, or about 40
 minutes of 8 cores with no core idle. On this RTL, `.ci/run` in a fresh clone with an empty HOME
-passed lint, elab, test, mutants, formal and ports, and failed the coverage stage, because
-Verilator could not build the I/O unit's testbench. With that testbench fixed and two exclusions
-moved to their lines, the coverage stage (`make coverage-runs` after that model's build) passed in the same clone.
+passed every stage in about 50 minutes: `make test` passed 439 runs, and the 2 runs listed as
+known failures failed as listed.
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
 gcc-riscv64-unknown-elf for rv64ima and run on Spike with `--log-commits`. They have a
@@ -177,7 +176,7 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Property assertions in simulation | each fires on its planted fault | 5 of 5 fire (commit gate, single drain, reservation return, drain turn, firewall) | b629956 | `make planted` |
 | Further seeds of CI runs | pass | uc1_upset +points=40 +halt_hold on large seeds 1 to 10 and small seeds 1 and 2 (181 rollbacks, worst restart 91 cycles), uc3_replay +points=12 +halt_hold, reclaim_bound (longest starvation 1,965 cycles against a bound of 25,285) and soak on large seed 2, all passed | earlier RTL | `make regress` |
 | Formal proofs of the five properties | each proved, bounded proofs state their depth | commit gate (k-induction, depth 4), reservation return (k-induction, depth 8, with a cover run reaching a set-full starvation), drain turn (k-induction, depth 3, the full bound of the Manager port section), firewall (k-induction, depth 2), single drain (bounded, depth 14), all PASS | this RTL | `make formal` |
-| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,838 of 2,862), 98.8% branches (1,852 of 1,874), small 97.6% lines (2,789 of 2,857), 91.9% branches (1,714 of 1,866), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | this RTL | `make coverage` |
+| Line and branch coverage | 90% of each, per build | large 99.2% lines (2,838 of 2,862), 98.7% branches (1,850 of 1,874), small 97.6% lines (2,789 of 2,857), 91.9% branches (1,714 of 1,866), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | this RTL | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
 | Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 161, eb_sbuf 161, eb_compare 161, eb_epoch 166, eb_irq 153, eb_io 158, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
