@@ -15,13 +15,17 @@ longint unsigned early_last;
 
 initial early_watch = 0;
 
+// an AR or W beat accepted, or an R or B beat taken, at core c's port in this cycle
+function automatic bit core_port_transfer(int unsigned c);
+  return (core_req[c].ar_valid && core_rsp[c].ar_ready) ||
+      (core_req[c].w_valid && core_rsp[c].w_ready) ||
+      (core_rsp[c].r_valid && core_req[c].r_ready) || (core_rsp[c].b_valid && core_req[c].b_ready);
+endfunction
+
 always @(posedge clk) begin
   if (rst_n && early_watch && !ctrl_out[2*early_pair].halt)
     for (int c = 2 * early_pair; c < 2 * early_pair + 2; c++)
-    if ((core_req[c].ar_valid && core_rsp[c].ar_ready) ||
-        (core_req[c].w_valid && core_rsp[c].w_ready) ||
-        (core_rsp[c].r_valid && core_req[c].r_ready) || (core_rsp[c].b_valid && core_req[c].b_ready))
-      early_last = cycle;
+    if (core_port_transfer(c)) early_last = cycle;
 end
 
 // trace index of the store after a, when it writes another line of a's set with loads between

@@ -175,11 +175,7 @@ task automatic marker_upset_sweep_test();
     if (ctrl_out[main_core].halt || cycle - last_event > MarkerTimeout + MarkerGrace ||
         cycle - shot_cycle > MarkerHaltWait)
       break;
-    if ((core_req[check_core].ar_valid && core_rsp[check_core].ar_ready) ||
-        (core_req[check_core].w_valid && core_rsp[check_core].w_ready) ||
-        (core_rsp[check_core].r_valid && core_req[check_core].r_ready) ||
-        (core_rsp[check_core].b_valid && core_req[check_core].b_ready))
-      last_check = cycle;
+    if (core_port_transfer(check_core)) last_check = cycle;
     if (last_check > last_event) last_event = last_check;
     if ((ctrl_in[main_core].ckpt_valid && ctrl_out[main_core].ckpt_ready) ||
         (ctrl_in[check_core].ckpt_valid && ctrl_out[check_core].ckpt_ready))

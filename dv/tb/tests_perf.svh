@@ -845,11 +845,7 @@
       c = m + 1;
       if (ctrl_out[m].halt) begin
         checker_frozen = 1;
-      end else if ((core_req[c].aw_valid && core_rsp[c].aw_ready) ||
-                   (core_req[c].w_valid && core_rsp[c].w_ready) ||
-                   (core_req[c].ar_valid && core_rsp[c].ar_ready) ||
-                   (core_rsp[c].r_valid && core_req[c].r_ready) ||
-                   (core_rsp[c].b_valid && core_req[c].b_ready) ||
+      end else if (core_port_transfer(c) || (core_req[c].aw_valid && core_rsp[c].aw_ready) ||
                    (ctrl_in[c].ckpt_valid && ctrl_out[c].ckpt_ready)) begin
         checker_last = cycle;
         checker_free = 0;
