@@ -189,6 +189,7 @@ module eb_drain
   // responses
   logic                                         b_fire;
   logic                                         b_valid_q;
+  logic                                         b_ready_q;
   trk_t                                         b_trk_q;
   axi_resp_e                                    b_resp_q;
   wtrk_t                                        b_meta;
@@ -653,7 +654,17 @@ module eb_drain
   // manager write channels
   assign mgr_req_o.aw       = aw_q;
   assign mgr_req_o.aw_valid = aw_valid_q;
-  assign mgr_req_o.b_ready  = rst_ni;
+  assign mgr_req_o.b_ready  = b_ready_q;
+
+  // B ready leaves from a register released a cycle ahead of rst_ni, so that it is high in the
+  // first cycle after the release and the port does not share the unit's reset net
+  always_ff @(posedge clk_i or negedge early_rst_ni) begin
+    if (!early_rst_ni) begin
+      b_ready_q <= 1'b0;
+    end else begin
+      b_ready_q <= 1'b1;
+    end
+  end
 
   // bursts owed data, for the check that w follows aw
 `ifndef EB_NO_SVA
@@ -672,6 +683,7 @@ module eb_drain
 `endif
 
   // axi handshakes
+  `EB_ASSERT(BReadyOutOfReset, mgr_req_o.b_ready)
   `EB_ASSERT(aw_stable, mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready |=> mgr_req_o.aw_valid && $stable
                         (mgr_req_o.aw))
   `EB_ASSERT(w_after_aw, mgr_req_o.w_valid |-> w_owed_q != '0)

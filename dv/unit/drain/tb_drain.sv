@@ -662,6 +662,8 @@ module tb_drain;
         fail("no pick in the first cycle after reset");
       if ((frd_valid | ird_valid) != '0 && (frd_ready | ird_ready) == '0)
         fail("no read taken in the first cycle after reset");
+      if (!mgr_req.b_ready || !mgr_req.r_ready)
+        fail("manager B or R ready low in the first cycle after reset");
       check_first = 1'b0;
       first_checks++;
     end
