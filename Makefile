@@ -82,9 +82,12 @@ synth-unit:
 PNR_BLOCKS := small eb_capture eb_compare eb_sbuf eb_quota eb_fwd eb_epoch eb_ckpt eb_io eb_irq \
   eb_drain eb_ras eb_csr
 PNR_UNITS := $(filter-out small,$(PNR_BLOCKS))
+# The small build also keeps its reset synchronizer as a module, because the equivalence check
+# finds no partner for a register that clears other registers of the same part.
+PNR_KEEP := $(PNR_UNITS) eb_rst_sync
 pnr_top = $(if $(filter small,$(1)),eb_top,$(1))
 pnr_list = $(if $(filter small,$(1)),rtl/eb_small.f,rtl/eb_large.f)
-pnr_units = $(if $(filter small,$(1)),$(PNR_UNITS))
+pnr_units = $(if $(filter small,$(1)),$(PNR_KEEP))
 
 pnr: $(PNR_BLOCKS:%=pnr-%) pnr-gates
 
