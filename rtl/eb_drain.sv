@@ -683,7 +683,7 @@ module eb_drain
 `endif
 
   // axi handshakes
-  `EB_ASSERT(BReadyOutOfReset, mgr_req_o.b_ready)
+  `EB_ASSERT(BReadyOutOfReset, rst_ni |-> mgr_req_o.b_ready)
   `EB_ASSERT(aw_stable, mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready |=> mgr_req_o.aw_valid && $stable
                         (mgr_req_o.aw))
   `EB_ASSERT(w_after_aw, mgr_req_o.w_valid |-> w_owed_q != '0)
