@@ -47,7 +47,6 @@ export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_snap.tcl
 ifeq ($(BLOCK),small)
 export OPENROAD_HIERARCHICAL = 1
 export PRE_FLOORPLAN_TCL = $(PNR_ROOT)/syn/pnr/unit_ports.tcl
-export POST_FLOORPLAN_TCL = $(PNR_ROOT)/syn/pnr/unit_ports_release.tcl
 endif
 
 # The macro placer had not placed the earlier store buffer's 16 macros after 20 minutes (614,000
