@@ -103,7 +103,8 @@ pnr-synth-%:
 pnr-check-%:
 	$(PYTHON) syn/pnr/check_reports.py build/pnr/$*
 
-# a build laid out whole is proved unit by unit
+# the small build: its synthesized netlist unit by unit against the rtl, then the routed netlist
+# against the synthesized one
 pnr-equiv-%:
 	$(if $(call pnr_units,$*),$(call pnr_equiv_units,$*,$(call pnr_top,$*),$(call pnr_list,$*),$(call pnr_units,$*)),$(call pnr_equiv,$*,$(call pnr_top,$*),$(call pnr_list,$*)))
 

@@ -182,29 +182,42 @@ and a run that ends without an answer fails. Synthesis for layout assumes no
 power-up value for a register without reset (``PNR_SYNTH_ARGS``, see
 ``tools/README.rst``), so the netlist behaves as silicon that starts unknown.
 
-The small build is too large for one flat proof, so it is proved unit by
-unit. Synthesis keeps its twelve units as modules. Each is built in place with
-the timing of the whole design, but no logic or constant crosses its ports, so
-each module stands for its unit's RTL alone. The two places of eb_capture have other parameters and become two
-modules. The layout reads the netlist with its hierarchy and gives the units no
-new ports, so buffers and the clock tree stay on one side of each port.
-``make pnr-equiv-small`` then proves these parts, each as a proof of its own
-within the budget:
+The small build is too large for one proof against its RTL, so its routed
+netlist is proved in two steps, and ``make pnr-equiv-small`` runs both:
 
-=====================  ==========================  ============================
-Part                   Golden                      Netlist
-=====================  ==========================  ============================
-top                    small build RTL with the    the top module, with the
-                       units as black boxes        units' modules as the same
-                                                   black boxes
-each unit place        unit RTL at the parameters  the unit's module
-                       of its place
-=====================  ==========================  ============================
+1. The synthesized netlist is proved part by part against the RTL. Synthesis
+   keeps the twelve units and the reset synchronizer as modules. Each is built
+   in place with the timing of the whole design, but no logic or constant
+   crosses its ports, so each module stands for its unit's RTL alone. The two
+   places of eb_capture have other parameters and become two modules. The
+   reset synchronizer is kept because the equivalence checker finds no
+   partner for a register that clears other registers of the same part (the
+   control port's input registers lie in the top). Each part is a proof of its
+   own within the budget:
 
-The parts are paired by instance name, and the check fails when a unit is not
-a module of the netlist. It passes only when every part is proved.
-``PNR_EQ_NETLIST=synth`` runs the same check on the synthesized netlist,
-which shows whether synthesis kept the hierarchy before any layout is run.
+   ===============  ==========================  ==============================
+   Part             Golden                      Netlist
+   ===============  ==========================  ==============================
+   top              small build RTL with the    the top module, with the
+                    units as black boxes        units' modules as the same
+                                                black boxes
+   each unit place  unit RTL at the parameters  the unit's module
+                    of its place
+   ===============  ==========================  ==============================
+
+   The parts are paired by instance name, and the check fails when a unit is
+   not a module of the netlist.
+
+2. The routed netlist is proved against the whole synthesized netlist, from
+   reset with reset held for four cycles and registers free. The layout reads
+   the synthesized netlist flat, so its repairs may buffer across unit ports,
+   and the floorplan and the repairs remove logic on which no output of the
+   block depends, such as a unit output that the top leaves unread. Neither
+   changes what the block's outputs do, which is what this step proves.
+
+The check passes only when every part and the second step are proved.
+``PNR_EQ_NETLIST=synth`` runs the first step alone, which shows whether
+synthesis kept the hierarchy before any layout is run.
 
 Netlist test
 ------------

@@ -42,12 +42,9 @@ export MACRO_PLACE_HALO ?= 4 2
 # their west edge sit on the M3 and M5 tracks.
 export POST_MACRO_PLACE_TCL = $(PNR_ROOT)/syn/pnr/macro_snap.tcl
 
-# The small build is read with its units as modules, which synthesis kept, so that its routed
-# netlist can be proved unit by unit.
-ifeq ($(BLOCK),small)
-export OPENROAD_HIERARCHICAL = 1
-export PRE_FLOORPLAN_TCL = $(PNR_ROOT)/syn/pnr/unit_ports.tcl
-endif
+# The small build's netlist keeps its units as modules, for the proof of the synthesized netlist
+# unit by unit, and the layout reads it flat. Its routed netlist is then proved against the
+# synthesized one whole.
 
 # The macro placer had not placed the earlier store buffer's 16 macros after 20 minutes (614,000
 # cells), so the store buffer's macros are placed by a script: the bank macros in rows along the
