@@ -66,11 +66,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 # (pnr_repair.tcl before the clock tree, global and detailed routing) at a higher price of
 # period, which the core's free room allows, and the routed repair takes any gain. laypnr's own
 # variables for these settings reach no step of the stock flow, so a hook sets them.
-# The small build also keeps the ports of its units from the first step on (pnr_hier.tcl).
 PNR_REPAIR_TCL := $(abspath tools/pnr_repair.tcl)
 PNR_REPAIR_small := PRE_CTS_TCL=$(PNR_REPAIR_TCL) PRE_GLOBAL_ROUTE_TCL=$(PNR_REPAIR_TCL) \
-  PRE_DETAIL_ROUTE_TCL=$(PNR_REPAIR_TCL) PNR_ROUTED_ALL_GAINS=1 \
-  PRE_SYNTH_TCL=$(abspath tools/pnr_hier.tcl)
+  PRE_DETAIL_ROUTE_TCL=$(PNR_REPAIR_TCL) PNR_ROUTED_ALL_GAINS=1
 
 # no power-up value for an unreset register, so the netlist behaves as silicon that starts unknown
 PNR_SYNTH_ARGS ?= --keep-power-up
@@ -127,9 +125,9 @@ define pnr_equiv
 	tools/pnr_equiv.sh $(1) $(2) $(3) $(PNR_EQ_BUDGET)
 endef
 
-# pnr_equiv_units BLOCK TOP FILELIST UNITS: the same unit by unit and the top with the units as
-# boxes, within PNR_EQ_BUDGET seconds each, on the routed netlist or (PNR_EQ_NETLIST=synth) the
-# synthesized one
+# pnr_equiv_units BLOCK TOP FILELIST UNITS: the synthesized netlist unit by unit and the top with
+# the units as boxes, then the routed netlist against the synthesized one, within PNR_EQ_BUDGET
+# seconds each; PNR_EQ_NETLIST=synth stops after the synthesized netlist
 PNR_EQ_NETLIST ?= routed
 
 define pnr_equiv_units

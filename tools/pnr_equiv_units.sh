@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# proves a netlist that keeps its units as modules part by part: each unit against its own rtl
-# at the parameters of its place, and the top's own logic with the units as black boxes
+# proves the routed netlist of a block whose synthesis kept its units as modules, in two steps:
+# the synthesized netlist part by part against the rtl (each unit against its own rtl at the
+# parameters of its place, and the top's own logic with the units as black boxes), and then the
+# routed netlist, written flat, against the whole synthesized netlist
 # usage: tools/pnr_equiv_units.sh BLOCK TOP FILELIST BUDGET_SECONDS UNIT..
-# PNR_EQ_NETLIST=synth takes the synthesized netlist in place of the routed one
+# PNR_EQ_NETLIST=synth proves the synthesized netlist alone
 set -euo pipefail
 
 block=$1
@@ -14,10 +16,11 @@ units=("$@")
 root=$(cd "$(dirname "$0")/.." && pwd -P)
 run=$root/build/pnr/$block
 work=$run/eq_units
+netlist=$run/synth/$top.v
 
 case ${PNR_EQ_NETLIST:-routed} in
-  routed) netlist=$run/results/asap7/$block/base/6_final.v ;;
-  synth) netlist=$run/synth/$top.v ;;
+  routed) routed=$run/results/asap7/$block/base/6_final.v ;;
+  synth) routed="" ;;
   *) echo "PNR_EQ_NETLIST must be routed or synth"; exit 5 ;;
 esac
 
@@ -28,7 +31,7 @@ print-libs:
 MK
 )
 
-for input in "$netlist" "$run/synth/stages"; do
+for input in "$netlist" "$run/synth/stages" $routed; do
   if [ ! -e "$input" ]; then
     echo "missing $input"
     exit 5
@@ -38,6 +41,9 @@ done
 rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v"
+if [ -n "$routed" ]; then
+  cp "$routed" "$work/in/routed.v"
+fi
 cp -r "$run/synth/stages" "$work/in/stages"
 
 lib_flags=()
@@ -112,6 +118,30 @@ while read -r name module unit values; do
   parts+=("$name")
 done < "$work/parts.txt"
 
+# The routed netlist against the synthesized one, both whole and with the same libraries. The
+# layout flattens the units and may remove logic that no output of the block depends on, so
+# registers are free, as in the proofs against the rtl.
+if [ -n "$routed" ]; then
+  mkdir -p "$work/routed/in"
+  ln -f "$work/in/net.v" "$work/routed/in/synth.v"
+  ln -f "$work/in/routed.v" "$work/routed/in/routed.v"
+  cat > "$work/routed/job.yaml" <<JOB
+input_paths: ['in/synth.v', 'in/routed.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+golden_x: free
+mode: reset
+reset: {rst_ni: 0}
+reset_cycles: 4
+clock: ['clk_i']
+report_json: 'report.json'
+log_file: 'eq.log'
+budget_wall_s: $budget
+JOB
+  parts+=(routed)
+fi
+
 failed=0
 for part in "${parts[@]}"; do
   cd "$work/$part"
@@ -122,7 +152,11 @@ for part in "${parts[@]}"; do
   set -e
   seconds=$(( $(date +%s) - start ))
   case $code in
-    0) echo "$block: $part equal to the rtl in $seconds s" ;;
+    0) if [ "$part" = routed ]; then
+         echo "$block: routed netlist equal to the synthesized netlist in $seconds s"
+       else
+         echo "$block: $part of the synthesized netlist equal to the rtl in $seconds s"
+       fi ;;
     2) echo "$block: $part no answer after $seconds s, budget_wall_s $budget (a failure)" ;;
     *) echo "$block: $part failed with exit $code after $seconds s"; tail -n 4 run.log ;;
   esac
