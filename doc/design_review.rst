@@ -860,8 +860,9 @@ cases of tb_sbuf and tb_quota and the top-level tests that cover them.
        (92.23 and 47.15 ps, 145.78 and 73.67 ps) were used by the repair
        after the tree, global routing, detailed routing and the final
        report, passed. The check fails a layout of the earlier flow and a
-       report in which a step used other values. Not yet run on the present
-       RTL
+       report in which a step used other values. Layout report check of
+       ``make pnr`` on the present RTL, every block (small build 474.93 and
+       273.83 ps), passed
 
 Review of the registered inputs, W ready and tag write-back
 ===========================================================

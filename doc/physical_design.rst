@@ -231,82 +231,64 @@ through reset and the 16 cycles after it. It needs the netlist of
 Results
 =======
 
-Each row is filled from one run of its target on the RTL named in the last
-column. Tree latency is the median clock arrival at the register clock pins of
-the routed design, and the measured latency is that of the update after the
-tree.
+The rows come from one run of ``make synth`` and then ``make pnr`` from a
+clean checkout of this repository, on the RTL of commit e42173d, on 8 cores
+with the layout on four of them. Tree latency is the median clock arrival at
+the register clock pins of the routed design, and the measured latency is
+that of the update after the tree. Cells count every placed cell but fillers.
+The small build's equivalence column gives the proof of its routed netlist
+against its synthesized netlist.
 
-============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
-Block         Target                     Cells      Setup WC / BC (ps)   Hold WC / BC (ps)   DRC   Measured latency WC / BC (ps)   Tree latency WC / BC (ps)   Equivalence   RTL
-============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
-small         ``make pnr-small``         479,642    -125.6 / -44.8       100.3 / 21.8        0     508.53 / 291.84                 462.0 / 261.5               refused       3dc4e40
-eb_capture    ``make pnr-eb_capture``    17,439     94.2 / 487.7         106.8 / 34.4        0     129.00 / 67.21                  122.3 / 63.6                proved, 2 s   403597a
-eb_compare    ``make pnr-eb_compare``    32,837     223.9 / 551.9        125.7 / 30.0        0     166.81 / 91.07                  151.9 / 82.5                proved, 6 s   3dc4e40
-eb_sbuf       ``make pnr-eb_sbuf``
-eb_quota      ``make pnr-eb_quota``      4,589      259.7 / 864.6        85.2 / 32.9         0     92.23 / 47.15                   88.0 / 45.0                 proved, 7 s   12401b5
-eb_fwd        ``make pnr-eb_fwd``        51,842     299.6 / 621.5        117.6 / 25.7        0     209.34 / 115.55                 196.6 / 107.3               proved, 34 s  cc549c2
-eb_epoch      ``make pnr-eb_epoch``      8,380      119.0 / 500.7        112.0 / 32.8        0     125.79 / 62.79                  120.1 / 59.8                proved, 10 s  0993021
-eb_ckpt       ``make pnr-eb_ckpt``       21,884     524.3 / 984.0        121.3 / 26.6        0     200.46 / 106.19                 186.1 / 97.5                proved, 5 s   cc549c2
-eb_io         ``make pnr-eb_io``         42,821     179.0 / 532.5        113.4 / 30.5        0     213.41 / 109.90                 200.2 / 102.6               proved, 26 s  0993021
-eb_irq        ``make pnr-eb_irq``        22,255     93.5 / 513.0         119.8 / 31.5        0     154.25 / 83.89                  144.6 / 78.1                proved, 20 s  0993021
-eb_drain      ``make pnr-eb_drain``      71,239     74.0 / 509.1         124.9 / 31.6        0     220.39 / 115.66                 202.1 / 105.2               proved, 35 s  cc549c2
-eb_ras        ``make pnr-eb_ras``        56,941     352.7 / 920.6        118.1 / 31.4        0     218.76 / 117.26                 210.7 / 111.7               proved, 50 s  cc549c2
-eb_csr        ``make pnr-eb_csr``        17,347     602.7 / 1,073.0      113.2 / 32.3        0     142.09 / 75.56                  136.3 / 72.2                proved, 11 s  cc549c2
-============  =========================  =========  ===================  ==================  ====  ==============================  ==========================  ============  ========
+==========  =======================  =======  ==================  =================  ===  =============================  =========================  =============
+Block       Target                   Cells    Setup WC / BC (ps)  Hold WC / BC (ps)  DRC  Measured latency WC / BC (ps)  Tree latency WC / BC (ps)  Equivalence
+==========  =======================  =======  ==================  =================  ===  =============================  =========================  =============
+small       ``make pnr-small``       475,689  5.7 / 526.2         100.8 / 25.1       0    474.93 / 273.83                438.8 / 249.2              proved, 15 s
+eb_capture  ``make pnr-eb_capture``  17,439   94.2 / 487.7        106.8 / 34.4       0    129.00 / 67.21                 122.3 / 63.6               proved, 4 s
+eb_compare  ``make pnr-eb_compare``  32,837   223.9 / 551.9       125.7 / 30.0       0    166.81 / 91.07                 151.9 / 82.5               proved, 6 s
+eb_sbuf     ``make pnr-eb_sbuf``     416,111  4.8 / 520.8         101.7 / 26.2       0    476.82 / 270.55                468.5 / 261.0              proved, 241 s
+eb_quota    ``make pnr-eb_quota``    4,589    259.7 / 864.6       85.2 / 32.9        0    92.23 / 47.15                  88.0 / 45.0                proved, 4 s
+eb_fwd      ``make pnr-eb_fwd``      51,842   299.6 / 621.5       117.6 / 25.7       0    209.34 / 115.55                196.6 / 107.3              proved, 18 s
+eb_epoch    ``make pnr-eb_epoch``    8,380    119.0 / 500.7       112.0 / 32.8       0    125.79 / 62.79                 120.1 / 59.8               proved, 3 s
+eb_ckpt     ``make pnr-eb_ckpt``     21,884   524.3 / 984.0       121.3 / 26.6       0    200.46 / 106.19                186.1 / 97.5               proved, 3 s
+eb_io       ``make pnr-eb_io``       42,821   179.0 / 532.5       113.4 / 30.5       0    213.41 / 109.90                200.2 / 102.6              proved, 10 s
+eb_irq      ``make pnr-eb_irq``      22,255   93.5 / 513.0        119.8 / 31.5       0    154.25 / 83.89                 144.6 / 78.1               proved, 8 s
+eb_drain    ``make pnr-eb_drain``    70,351   90.6 / 505.8        115.3 / 30.7       0    236.92 / 122.47                216.5 / 111.1              proved, 14 s
+eb_ras      ``make pnr-eb_ras``      56,941   352.7 / 920.6       118.1 / 31.4       0    218.76 / 117.26                210.7 / 111.7              proved, 12 s
+eb_csr      ``make pnr-eb_csr``      17,347   602.7 / 1,073.0     113.2 / 32.3       0    142.09 / 75.56                 136.3 / 72.2               proved, 6 s
+==========  =======================  =======  ==================  =================  ===  =============================  =========================  =============
 
-The rows were measured on two to four cores while the machine carried
-other work. The RTL of each unit with a row of an earlier commit is unchanged
-in commit 3dc4e40. eb_sbuf was not laid out on the RTL of commit 3dc4e40.
-Cells count every placed cell but fillers.
+The setup slack at WC of the small build and of eb_sbuf is thin, and both
+worst paths start at an input, launched at the virtual clock's late latency
+with the 600 ps input delay. The small build's runs from a main core's request
+(``core_req_i[236]``) to the head register of the capture unit's AW queue.
+eb_sbuf's runs from ``may_alloc_i[7]`` to the output ``wr_epoch_next_o[11]``,
+and the next from ``lock_line_i[106]`` to a register of the atomic watch.
 
-On the RTL of commit 4d55b76, before its units were kept as modules, the
-small build was laid out twice. The better layout missed setup at WC by
-71.4 ps, and neither routed netlist was proved equal to the RTL.
+Synthesis for the small build's layout (``make pnr-synth-small``) gave
+343,395 cells, 72,833 of them registers, and kept every unit and the reset
+synchronizer as a module. ``make pnr-equiv-small`` proved its parts one after
+another:
 
-The small build's row comes from a fourth layout, on the RTL of commit
-3dc4e40 with the units kept as modules. It routes every net with no DRC but
-misses setup, with 41 failing ends, 1,015 max slew violations and one max
-capacitance violation. The worst path runs from the reset synchronizer's last
-stage into a net of the drain unit that drives 1,017 clear and set pins, which
-the repair leaves unbuffered, so the far pin sees a slew of about 4.2 ns and
-the recovery check fails. The equivalence checker refuses the routed netlist
-of 11 of the 14 parts because nets that they compare have no driver. The third
-layout, on the RTL of commit 403597a, failed in the same way with setup at
--1,253.3 ps (WC).
+==================================  ===========================  ========
+Part                                Parameters                   Proof
+==================================  ===========================  ========
+top                                                              3 s
+eb_capture (main core)              Checker 0, Pair 0            6 s
+eb_capture (checker)                Checker 1, Pair 0            6 s
+eb_ckpt                                                          3 s
+eb_compare                          Pair 0                       8 s
+eb_csr                                                           7 s
+eb_drain                                                         16 s
+eb_epoch                            Pair 0                       5 s
+eb_fwd                                                           10 s
+eb_io                               Pair 0                       12 s
+eb_irq                                                           4 s
+eb_quota                                                         1 s
+eb_ras                                                           6 s
+eb_rst_sync (reset synchronizer)                                 2 s
+eb_sbuf                                                          54 s
+routed against synthesized                                       15 s
+==================================  ===========================  ========
 
-The synthesized netlist of the small build was proved unit by unit with
-``make pnr-synth-small`` and ``make pnr-equiv-small PNR_EQ_NETLIST=synth`` on
-the RTL of commits 406c540 and 3dc4e40. Synthesis gave 334,865 cells (72,042
-registers) on the first and 342,191 cells (72,832 registers) on the second, and
-kept every unit as a module. ``make pnr-gates`` passed on both netlists. On
-406c540 every part was proved. On 3dc4e40 every unit was proved, and the top
-part met all 13,859 of its goals but ended inconclusive on the checker's
-control rule, which finds no partner
-of its own for the last stage of the reset synchronizer. That stage clears the
-control port's input registers, which lie in the top part from commit 6df0e9b
-on. The parts ran one after another, at a load average of about 50 from other
-work on 406c540 and of about 6 on 3dc4e40. Only the top's proof is guided by
-the synthesis stages, because the stages describe the whole top. On 3dc4e40
-they were over the checker's size limit and were left out.
-
-==========================  ===========================  =============  ==============
-Part                        Parameters                   Proof 406c540  Proof 3dc4e40
-==========================  ===========================  =============  ==============
-top                                                      5 s            inconclusive
-eb_capture (main core)      Checker 0, Pair 0            36 s           7 s
-eb_capture (checker)        Checker 1, Pair 0            34 s           4 s
-eb_ckpt                                                  33 s           3 s
-eb_compare                  Pair 0                       78 s           8 s
-eb_csr                                                   75 s           7 s
-eb_drain                                                 187 s          18 s
-eb_epoch                    Pair 0                       43 s           5 s
-eb_fwd                                                   185 s          13 s
-eb_io                       Pair 0                       207 s          10 s
-eb_irq                                                   56 s           8 s
-eb_quota                                                 36 s           2 s
-eb_ras                                                   106 s          5 s
-eb_sbuf                                                  1,744 s        76 s
-==========================  ===========================  =============  ==============
-
-On 406c540 the store buffer's part ended 56 s inside the default budget of 1,800 s, and
-the routed netlist holds more cells than the synthesized one.
+``make pnr-gates`` passed on the same netlist, with 40 upsets injected and
+rolled back and a worst restart of 92 cycles.

@@ -31,20 +31,18 @@ written in SystemVerilog for ASAP7 at 480 MHz.
 
 ## Release
 
-This is not a release. A release needs every block through `make pnr` (layout, equivalence of
-the routed netlist and the netlist test) on the RTL of this repository. On it, eleven of the
-twelve units passed `make pnr-BLOCK`. eb_sbuf was not laid out on it, the small build's layout
-on it missed setup, and `make regress` and `make synth` were not run on it. The small build's
-synthesized netlist passed `make pnr-gates`, and its equivalence check proved every unit but
-not the top. The features of the
-requirements are all built. The runs of `make test` listed in `dv/tests/known_failing.txt`
-(uc2_scatter and release_lookup_rate) fail, and no known failure is a data corruption or a hang.
-The misses, each detailed under Known issues, are:
+This is not a release, because of the misses below and because some rows of Measured results
+were measured on earlier RTL. On the RTL of this repository, `make synth` and then `make pnr`
+passed from a clean checkout: every block was laid out with no negative setup or hold slack at
+either corner and no router DRC, every routed netlist was proved equal to its RTL, and the small
+build's synthesized netlist passed the netlist test. `make regress` was not run on it. The
+features of the requirements are all built. The runs of `make test` listed in
+`dv/tests/known_failing.txt` (uc2_scatter and release_lookup_rate) fail, and no known failure is
+a data corruption or a hang. The misses, each detailed under Known issues, are:
 
 | Target | Best figure | Make target |
 |---|---|---|
-| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | on the RTL of commit b629956, the clock is met with 160 ps to spare, and the worst path from an input to a register (a main core's AW address to the capture unit's take register) has 32.6 ps beyond the 150 ps, against a spread of about 200 ps | `make synth` |
-| Layout of every block on this RTL | eleven of the twelve units pass, eb_sbuf was not laid out on this RTL, and the small build missed setup at WC by 1,253.3 ps on this RTL and by 71.4 ps at best on the RTL of commit 4d55b76 | `make pnr-BLOCK` |
+| Whole large build at 480 MHz with the 150 ps that layout needs, and the large build's spread of tree latencies to spare on paths from inputs | the clock is met with 167 ps to spare, and the worst path from an input to a register (a main core's AW address to the capture unit's take register) has 16.6 ps beyond the 150 ps, against a spread of about 200 ps | `make synth` |
 | New-line lookups, all pairs, 1 per cycle | 1,928 of the 1,934 cycles that owe a new line take one with four pairs at the top level (tb_sbuf: 192 in 192 cycles) | `make test` (release_lookup_rate, listed) |
 
 ## Builds
@@ -105,7 +103,7 @@ verification, Coverage and Physical design documents are in `doc/` beside it.
 | `make model` | the protocol models of `model/` (outside CI) |
 | `make synth` | synthesis of the whole large build at the slow corner |
 | `make synth-unit UNIT=eb_sbuf` | synthesis of one unit of the large build at the slow corner |
-| `make -k pnr` | layout of every block, with the report check, the equivalence check of each routed netlist and the netlist test (outside CI) |
+| `make pnr` | layout of every block, with the report check, the equivalence check of each routed netlist and the netlist test (outside CI) |
 | `make pnr-eb_ras` | one block (`small` or a unit name) through layout synthesis, layout, report check and equivalence check |
 | `make pnr-synth-small` | the layout synthesis of one block alone |
 | `make pnr-check-eb_ras`, `make pnr-equiv-eb_ras` | the report check or the equivalence check of an existing layout |
@@ -137,15 +135,12 @@ and eb_capture for the main core. Floorplan, macro placement, clock tree, repair
 checks and the layout figures are described in the Physical design document.
 
 Each routed netlist is proved equal to its RTL from reset, and a proof that ends without an
-answer fails. The small build is too large for one flat proof, so it is proved unit by unit.
-Synthesis and layout keep its twelve units as modules, and `make pnr-equiv-small` proves the top
-against the small build's RTL with the units as black boxes, and each unit's module against the
-unit's RTL at the parameters of its place, each part within its own budget. The synthesized
-netlist of the small build was proved this way on the RTL of commit 406c540
-(`make pnr-equiv-small PNR_EQ_NETLIST=synth`), where every part was proved. On this RTL the
-twelve units are proved and the top is not (Known issues), and `make pnr-gates` passes on the
-same netlist. The small build's layout on this RTL missed setup, and its routed netlist was not
-proved (Known issues).
+answer fails. The small build is too large for one proof against its RTL. Synthesis keeps its
+twelve units and its reset synchronizer as modules, and `make pnr-equiv-small` first proves the
+synthesized netlist part by part: the top against the small build's RTL with the units as black
+boxes, and each unit's module against the unit's RTL at the parameters of its place. It then
+proves the routed netlist, which the layout reads flat, against the whole synthesized netlist.
+The pair wiring of eb_pair is laid out only inside the small build.
 
 ## Measured results
 
@@ -179,19 +174,17 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Line and branch coverage | 90% of each, per build | large 99.2% lines (2,838 of 2,862), 98.7% branches (1,850 of 1,874), small 97.6% lines (2,789 of 2,857), 91.9% branches (1,714 of 1,866), over 168 runs with the unit tests, all passing. Cover points 126 of 157 (large) and 136 of 155 (small), every point hit by a run of one build or listed in `dv/cover/known_unhit.txt` | this RTL | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 50 rows: 43 killed, 5 proved equivalent (M03, M41 and M51 by the equivalence checker on the large build, M05 and M50 by SymbiYosys miters), M28 and M44 waived | this RTL | `make mutants` |
 | Paths from an input to an output in the same cycle, and outputs not driven from a register | only those of the port timing table (interface specification, Port timing) | 16 path groups, all into a main core's W ready from the same core's AW valid, line address bits, user and lock, and the main cores' W ready is the only output not driven from a register (4 groups), none outside the table | this RTL | `make ports` |
-| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 173 ps to spare by the layout estimate (eb_capture 161, eb_sbuf 161, eb_compare 161, eb_epoch 166, eb_irq 153, eb_io 158, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 152, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
-| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 160 ps to spare, 673,123 cells; the worst path from an input to a register has 32.6 ps beyond the 150 ps (Known issues) | b629956 | `make synth` |
-| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed, routed netlist equal to the RTL | every block | met by eb_capture, eb_compare, eb_epoch, eb_ras, eb_csr, eb_ckpt, eb_drain, eb_fwd, eb_io, eb_quota and eb_irq on their RTL of this repository (Physical design, Results); eb_sbuf not laid out on it; the small build routed with no DRC but missed setup by 125.6 ps at WC and 44.8 ps at BC, and its routed netlist was not proved (Known issues) | this RTL (eleven units and the small build) | `make pnr-BLOCK` |
-| Small build's layout netlist equal to its RTL, unit by unit | every part proved | every part proved, the store buffer's in 1,744 s of the 1,800 s budget, on the synthesized netlist (334,865 cells, 72,042 registers) | 406c540 | `make pnr-synth-small`, `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
-| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist of this RTL (342,191 cells), 40 upsets injected and rolled back, worst restart 92 cycles | this RTL | `make pnr-synth-small`, `make pnr-gates` |
-| Small build's synthesized netlist of this RTL equal to its RTL, unit by unit | every part proved | the twelve units proved (the store buffer in 76 s); the top with the units as black boxes met all 13,859 equivalence goals but ended inconclusive on the checker's control rule at the reset synchronizer (Known issues) | this RTL | `make pnr-equiv-small PNR_EQ_NETLIST=synth` |
+| Clock at the ASAP7 slow corner, per unit of the large build | 480 MHz (2,083 ps) with 150 ps for layout | met by every unit, with 150 to 174 ps to spare by the layout estimate (eb_capture 161, eb_sbuf 161, eb_compare 161, eb_epoch 166, eb_irq 153, eb_io 158, eb_ras 163, eb_csr 151, eb_ckpt 152, eb_drain 174, eb_fwd 150, eb_quota 161) | this RTL (each unit run on a commit whose files of that unit are those of this RTL) | `make synth-unit UNIT=...` |
+| Clock at the ASAP7 slow corner, whole large build | 480 MHz (2,083 ps) with 150 ps for layout, and the spread of tree latencies spared on paths from inputs | clock met with 167 ps to spare, 672,570 cells; the worst path from an input to a register has 16.6 ps beyond the 150 ps (Known issues) | this RTL | `make synth` |
+| Layout at 2,083 ps: no negative slack at WC or BC, no router DRC, every net routed | every block | met by the small build and the twelve units in one run (Physical design, Results); the least setup slack at WC is eb_sbuf's 4.8 ps, then the small build's 5.7 ps | this RTL | `make pnr` |
+| Routed netlist equal to the RTL | every block | every unit's routed netlist proved against its RTL; the small build's synthesized netlist proved part by part (15 parts, the store buffer's in 54 s) and its routed netlist proved against the synthesized one in 15 s | this RTL | `make pnr` |
+| Netlist of the small build in uc1_upset, from unknown register values | passes, every control output known through reset and 16 cycles after it | passes on the synthesized netlist (343,395 cells), 40 upsets injected and rolled back, worst restart 92 cycles | this RTL | `make pnr` (`make pnr-gates`) |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Input paths do not spare the tree latency spread | On the RTL of commit b629956, `make synth` meets 480 MHz with 160 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 32.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
-| Layout of eb_sbuf not run on this RTL, and the small build's layout misses setup | eb_sbuf changed after its last layout and was not laid out again. A layout of eb_sbuf on the RTL of commit b629956 was stopped during the repair before detailed routing, with setup 52 ps short at that point. The small build was laid out a fourth time on this RTL, with its units kept as modules. It routed every net with no DRC, but missed setup by 125.6 ps at WC and 44.8 ps at BC, with 1,015 max slew violations. Its worst path runs from the reset synchronizer's last stage into a net of the drain unit that drives 1,017 clear and set pins and that the repair left unbuffered (about 4.2 ns slew at the far pin). The equivalence checker refused the routed netlist of 11 of its 14 parts for undriven nets. The best of the four attempts missed setup at WC by 71.4 ps (RTL 4d55b76). The pair wiring of eb_pair is laid out only inside the small build. |
+| Input paths do not spare the tree latency spread | `make synth` meets 480 MHz with 167 ps to spare, but its worst path from an input to a register, from a main core's AW address through the capture unit's head request, the store buffer's held-result match and next port and the I/O unit's atomic readiness to the capture unit's take register, has 16.6 ps beyond the 150 ps for layout, where the spread of about 200 ps between the late and early tree latencies is to be spared. Taking the atomic's line compare off the store buffer's next port would shorten it. Two designs of the registered write port and one of the capture unit's head request were the attempts. |
 | A new line costs the first beat one cycle | The first beat of a store to the next line is accepted a cycle after its AW (488 of 496 next-line stores in release_store_rate), so a pair streaming consecutive lines is accepted at 0.909 beats per cycle. A store to a line that no held result serves waits four cycles, so single stores to new lines are accepted at 0.200 per cycle. The interface specification (Acceptance, Store buffer lookup, Performance) states these figures. |
 | New-line lookups of four pairs at the top level | release_lookup_rate takes a new line in 1,928 of the 1,934 cycles that owe one away from a commit or a free (0.997) against 1 per cycle, while tb_sbuf measures 192 lookups in 192 cycles. Two designs of the registered lookup select were the attempts, and the test is listed as failing. |
 | Scattered single-beat stores miss the weight shares (uc2_scatter, design review DR-19) | On the quarter of the scatter program that `make test` runs, the three healthy pairs drain 0.32 to 0.34 of the bytes each against 0.571, 0.286 and 0.143, because each pair presents one request at a time under rule K1 and a store to a line that no held result serves waits four cycles. The test stays listed. |
@@ -200,9 +193,9 @@ shows about 150 ps to spare and that time is kept for the wires of layout (see
 | Mutants M28 and M44 waived | Each changes a reset value that is read only under a qualifier. M28 was proved equivalent on the small build, and on the large build the equivalence checker ended undecided at 1,800 s and 2,400 s. M44 changes the reset value of the store buffer's drain output queue; its miter at the formal build passed the base case and its induction step was undecided after 38 minutes. These are the two that may stay waived. M05 is proved only for the formal build. |
 | Other cases found by reading | The manager port's AW ready still acts in its own cycle in the drain. An ERR_INJECT flip taken by a flush written in a discard cycle lands in the discarded line and is never reported, as the interface specification states. The capture unit relies on the core contract for no AW or AR in the cycle of fence_clear and asserts it. A checker that is itself faulty can have a write accepted past its limit while the skew FIFO holds main copies of its epoch; the compare, the count checks or the stall timeout then detect it. The store buffer forms its take a second time for a cycle without a commit or discard, to keep those inputs off the port's next line; assertions tie the two forms together in simulation, and no proof does. eb_capture.sv, eb_epoch.sv, eb_sbuf.sv, eb_compare.sv and eb_io_head.sv hold about 615 to 700 lines of logic each, past the split at about 600. |
 | io_device_write_release cannot follow lock contention | The trace-driven cores cannot spin, so a run with a contended spinlock ends as inconclusive and fails. None occurred in the listed runs. |
-| Top of the small build's netlist not proved equal | `make pnr-equiv-small PNR_EQ_NETLIST=synth` on this RTL proved the twelve units. For the top part, with the units as black boxes, the equivalence checker proved all 13,859 of its goals (`eqcheck open` on the same job) but ended inconclusive on its control rule, because it finds no partner of its own in the RTL for the last stage of the reset synchronizer. That stage clears the control port's input registers, which lie in the top part since commit 6df0e9b. The same check of a synthesis of the top alone, with the units as black boxes, passes on the parent of commit 6df0e9b and fails on 6df0e9b. Paired registers, plain controls, timed clears, a longer reset, other modes and hints from a synthesis of the top alone all ended the same way. The check is not waived and stays failing. |
 | A pair disabled longer than PAIR_TIMEOUT can time out | A pair whose PAIR_CTRL.enable is cleared for longer than PAIR_TIMEOUT while its checker has not matched every main-core beat in the skew FIFO takes a compare timeout and a rollback, because a main-core beat that waits for the checker is a stall whatever the main core waits for (interface specification, Checker). A probe run of rules_disable with a hold of 6,000 cycles, with the checker write wait and on the RTL before it, rolled back each held pair once and ended at its image. The specification states no exception for a disabled pair, so no test asserts either outcome. |
 | Stall timeout cases found by reading, not simulated | A main core's device read or shared load-reserved that the capture unit holds for a close in front, while the epoch in front of it is still closing, does not count as a wait for the block, so the checker's copy waiting at the compare is a stall. When that commit waits for the manager port (a device write's B response that the order of device writes and stores needs) for longer than PAIR_TIMEOUT, a healthy pair would time out and roll back. A PAIR_TIMEOUT of 0 turns the stall timeout off, which the register map does not state. In rules_early_front with a held device read, the timeout came PAIR_TIMEOUT cycles after the checker's last R beat and not after the checker's AR for that read, which the block took five cycles later. The Checker section does not say whether that AR counts as a compared request. |
 | A main core's held write excuses the checker's wait, tested in the unit only | The main core's W beat presented and not taken at its port (a device write or atomic at its limit) excuses a checker write that waits for it, and an accepted AW whose beat the main core has not presented excuses nothing. The capture unit's testbench checks the wait flag of both cores in every cycle, but no top-level run holds a main core's device write at its limit for longer than PAIR_TIMEOUT. |
 | A replayed shared load-reserved sets no reservation | A rollback clears the pair's reservation, and a replayed shared load-reserved is answered from the I/O log without setting it again, so the store-conditional after it fails, which the ISA allows as a spurious failure. |
-| Port timing across corners | The SDC's virtual clock has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path at WC are pessimistic by their difference (91 ps for eb_fwd and 199 ps for the small build, on earlier RTL). In the small build's two layouts on commit 4d55b76, hold repair padded input paths to about 180 ps at WC, and they then missed setup at WC by up to 76.1 ps. The flow sets up no timing mode for each corner. |
+| Thin setup slack at WC in two layouts | eb_sbuf meets setup at WC by 4.8 ps and the small build by 5.7 ps (`make pnr`), both on paths from inputs launched at the virtual clock's late latency. A change to the logic near those inputs, or to the flow, can turn either into a miss, and `make pnr` then fails. |
+| Port timing across corners | The SDC's virtual clock has one late and one early latency for both corners, so during repair output setup at WC, output hold at BC, input hold at WC and setup of the W ready path at WC are pessimistic by their difference (91 ps for eb_fwd on earlier RTL, and 201 ps for the small build). The flow sets up no timing mode for each corner. |
