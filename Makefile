@@ -13,7 +13,7 @@ include tools/flow.mk
 CASES_OUT := $(BUILD_DIR)/cases
 include dv/tests/cases/cases.mk
 
-.PHONY: all ci lint test regress elab ports coverage coverage-models coverage-runs model synth synth-unit mutants formal planted pnr pnr-gates clean
+.PHONY: all ci lint test regress elab ports coverage coverage-models coverage-runs model synth synth-unit mutants formal planted pnr pnr-programs pnr-gates clean
 
 all: lint test elab
 
@@ -89,7 +89,15 @@ pnr_top = $(if $(filter small,$(1)),eb_top,$(1))
 pnr_list = $(if $(filter small,$(1)),rtl/eb_small.f,rtl/eb_large.f)
 pnr_units = $(if $(filter small,$(1)),$(PNR_KEEP))
 
-pnr: $(PNR_BLOCKS:%=pnr-%) pnr-gates
+# The netlist test's programs are built first, so that a missing cross compiler or ISA simulator
+# stops make pnr at once and not after the layouts.
+PNR_GATES_TRACES := $(foreach prog,stream_half sameline basic,$(foreach pair,$(CASES_PAIRS),$(CASES_OUT)/$(prog)_p$(pair).trace))
+
+pnr: pnr-programs $(PNR_BLOCKS:%=pnr-%) pnr-gates
+
+pnr-programs:
+	@for tool in $(CASES_CC) $(CASES_ISS) dtc; do command -v $$tool > /dev/null || { echo "pnr: $$tool is missing, and the netlist test's programs need it (README, Use)"; exit 1; }; done
+	$(MAKE) --no-print-directory $(PNR_GATES_TRACES)
 
 pnr-%:
 	$(MAKE) --no-print-directory pnr-synth-$*
@@ -109,7 +117,7 @@ pnr-equiv-%:
 	$(if $(call pnr_units,$*),$(call pnr_equiv_units,$*,$(call pnr_top,$*),$(call pnr_list,$*),$(call pnr_units,$*)),$(call pnr_equiv,$*,$(call pnr_top,$*),$(call pnr_list,$*)))
 
 # the small build's netlist in a top-level test, from x
-pnr-gates: cases
+pnr-gates: $(PNR_GATES_TRACES)
 	@test -s build/pnr/small/synth/eb_top.v || { echo "pnr-gates: no small build netlist, run make pnr-synth-small"; exit 1; }
 	$(call pnr_gates,1,+test=uc1_upset +cases=$(CASES_OUT) +points=40 +known_after_reset)
 

@@ -142,6 +142,12 @@ boxes, and each unit's module against the unit's RTL at the parameters of its pl
 proves the routed netlist, which the layout reads flat, against the whole synthesized netlist.
 The pair wiring of eb_pair is laid out only inside the small build.
 
+Besides the flow tools of `tools/`, `make pnr` needs what the netlist test's programs are built
+and run with: the RISC-V cross compiler and the device tree compiler (Debian's
+gcc-riscv64-unknown-elf and device-tree-compiler) and Spike (PyPI's `spike`), which `.ci/run`
+installs. It checks for them and builds the test's programs before the first layout, and stops
+there when one is missing. `make pnr-<block>` needs none of them.
+
 ## Measured results
 
 Each row gives the make target and the RTL it was measured on. This RTL is that of this
