@@ -232,7 +232,9 @@ Results
 =======
 
 The rows come from one run of ``make synth`` and then ``make pnr`` from a
-clean checkout of this repository, on the RTL of commit e42173d, on 8 cores
+clean checkout of this repository, on the RTL of commit e42173d (a second
+such run, with the netlist test's programs built first, gave the same cells
+and slacks), on 8 cores
 with the layout on four of them. Tree latency is the median clock arrival at
 the register clock pins of the routed design, and the measured latency is
 that of the update after the tree. Cells count every placed cell but fillers.

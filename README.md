@@ -116,7 +116,7 @@ kept in `tools/`, and `tools/README.rst` lists which tool runs each step.
 from Debian, the Spike ISA simulator from PyPI's `spike` package) and runs lint, elab, test,
 mutants, coverage, formal and ports. Its stages add up to about 19,400 s of CPU, or about 40
 minutes of 8 cores with no core idle. On this RTL, `.ci/run` in a fresh clone with an empty HOME
-passed every stage in about 50 minutes: `make test` passed 439 runs, and the 2 runs listed as
+passed every stage in about 62 minutes: `make test` passed 439 runs, and the 2 runs listed as
 known failures failed as listed.
 
 The core models are driven by commit logs of test programs (`dv/tests/cases/`) built with
