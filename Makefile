@@ -96,7 +96,7 @@ PNR_GATES_TRACES := $(foreach prog,stream_half sameline basic,$(foreach pair,$(C
 pnr: pnr-programs $(PNR_BLOCKS:%=pnr-%) pnr-gates
 
 pnr-programs:
-	@for tool in $(CASES_CC) $(CASES_ISS) dtc; do command -v $$tool > /dev/null || { echo "pnr: $$tool is missing, and the netlist test's programs need it (README, Use)"; exit 1; }; done
+	@for tool in $(CASES_CC) $(CASES_ISS) dtc; do command -v $$tool > /dev/null || { echo "pnr: $$tool is missing, and the netlist test's programs need it (README, Layout)"; exit 1; }; done
 	$(MAKE) --no-print-directory $(PNR_GATES_TRACES)
 
 pnr-%:
